@@ -1,0 +1,43 @@
+// Job broadcast of programs, tables and epoch
+
+interface pgn_job_if;
+  import pgn_pkg::*;
+
+  logic                                  load_valid;
+  logic                                  load_slot;
+  logic [   JOB_WORD_W-1:0]              load_index;
+  logic [       WORD_W-1:0]              load_data;
+  logic [PROGRAM_SLOTS-1:0][EPOCH_W-1:0] slot_epoch;
+  logic [      EPOCH_W-1:0]              epoch;
+  logic                                  epoch_start;
+
+  modport command(
+      output load_valid,
+      output load_slot,
+      output load_index,
+      output load_data,
+      output slot_epoch,
+      output epoch,
+      output epoch_start
+  );
+
+  modport listener(
+      input load_valid,
+      input load_slot,
+      input load_index,
+      input load_data,
+      input slot_epoch,
+      input epoch,
+      input epoch_start
+  );
+
+  modport monitor(
+      input load_valid,
+      input load_slot,
+      input load_index,
+      input load_data,
+      input slot_epoch,
+      input epoch,
+      input epoch_start
+  );
+endinterface
