@@ -749,8 +749,9 @@ Every op works lane by lane on INT16 values and writes temporary ``dst``.
      - sat16(a x 2^imm).
    * - 11 to 14
      - ``EXP``, ``LOG``, ``SQRT``, ``RECIP``
-     - The table function of each lane of a, as defined in the function specification
-       (``doc/functions.rst``).
+     - The table function of each lane of a, as the Perugia-GNN function specification
+       defines it. The overflow flag is set exactly when the function unit flags the
+       lane, which includes a domain error such as LOG of a value at or below 0.
    * - 15
      - ``SCW``
      - Scalar value imm[1:0] of the node for chunk *g* takes lane imm[5:2] of a. Only
