@@ -1,0 +1,56 @@
+# Tool invocations
+#
+# Every command line that names a tool of the flow is built here, so the
+# Makefile and the scripts under dv/ stay tool neutral.
+
+# Simulator (compile and run in one step)
+SIM := poppy
+
+# Start the design in two states drawn from the seed, so no register
+# silently relies on X pessimism to pass.
+#   $(call SIM_RUN,file list,top,seed,design scopes,plusargs)
+SIM_RUN = $(SIM) sim -f $(1) --top $(2) --seed $(3) \
+  $(if $(strip $(4)),--two-state=random:$(3) $(foreach s,$(4),--two-state-scope $(s))) \
+  $(5)
+
+# Verilator for testbenches
+# Testbench files are waived in $(VL_TB_CONFIG), so their warnings never
+# stop a build while warnings in the RTL still do.
+VL := verilator
+VL_BUILD_JOBS ?= 2
+VL_TB_CONFIG := dv/scripts/tb_waivers.vlt
+
+#   $(call VL_BUILD,file list,top,build folder)
+VL_BUILD = $(VL) --binary --timing --assert \
+  --x-assign unique --x-initial unique \
+  $(VL_TB_CONFIG) \
+  -j $(VL_BUILD_JOBS) -Mdir $(3) \
+  -f $(1) --top-module $(2)
+
+#   $(call VL_RUN,top,build folder,seed,plusargs)
+VL_RUN = $(2)/V$(1) +verilator+rand+reset+2 +verilator+seed+$(3) $(4)
+
+# Verilator lint
+VL_LINT_CONFIG := rtl/lint_waivers.vlt
+
+#   $(call VL_LINT,file lists,top,parameter overrides)
+VL_LINT = $(VL) --lint-only --quiet -Wall --timing $(VL_LINT_CONFIG) \
+  $(foreach f,$(1),-f $(f)) --top-module $(2) $(foreach p,$(3),-G$(p))
+
+# slang lint
+SLANG := slang
+
+#   $(call SLANG_LINT,file lists,top,parameter overrides)
+SLANG_LINT = $(SLANG) -q -Wextra -Werror --error-limit 0 \
+  $(foreach f,$(1),-f $(f)) --top $(2) $(foreach p,$(3),-G $(p))
+
+# Synthesis chip-rule lint
+#   $(call SYN_LINT,file list,top,parameter overrides,log file)
+SYN_LINT = tools/syn_lint.sh $(1) $(2) $(4) $(3)
+
+# The same, passing only when synthesis refuses the design with the given text
+#   $(call SYN_LINT_REFUSED,file list,top,parameter overrides,log file,text)
+SYN_LINT_REFUSED = tools/syn_lint.sh --refused '$(5)' $(1) $(2) $(4) $(3)
+
+# Synthesis
+SYN_TOOL := gatesyn
