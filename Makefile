@@ -1,0 +1,153 @@
+# Perugia-GNN build and test
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+MAKEFLAGS += --no-print-directory
+
+include tools/tools.mk
+
+BUILD := build
+JOBS ?= $(shell nproc)
+SEED ?= 1
+TB_TIMEOUT ?= 900
+
+# Design top for elaboration
+TOP ?= pgn_top
+TOP_F ?= rtl/$(TOP).f
+
+# Tests. A testbench folder may hold a tb.mk with its TB_* settings (below),
+# and dv/top/*.mk may add names to TOP_TESTS.
+UNIT_TESTS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
+TOP_TESTS ?=
+-include $(wildcard dv/unit/*/tb.mk dv/top/*.mk)
+TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+SIMS := sim vl
+KNOWN_FAILING := dv/known_failing.txt
+
+# Common cells and the shapes that lint and elab cover.
+# An entry is a module name, optionally followed by +NAME=VALUE overrides.
+COMMON_SHAPES := \
+  pgn_ram_sp \
+  pgn_ram_sp+WORDS=256+WIDTH=256 \
+  pgn_ram_sp+WORDS=1024+WIDTH=512 \
+  pgn_ram_sp+WORDS=1280+WIDTH=512+OUTPUT_REG=1 \
+  pgn_ram_sp+WORDS=256+WIDTH=512 \
+  pgn_ram_sp+WORDS=64+WIDTH=512 \
+  pgn_ram_sp+WORDS=2048+WIDTH=32 \
+  pgn_ram_sp+WORDS=256+WIDTH=100 \
+  pgn_ram_1r1w \
+  pgn_ram_1r1w+WORDS=128+WIDTH=128+OUTPUT_REG=1 \
+  pgn_ram_1r1w+WORDS=256+WIDTH=64 \
+  pgn_ram_1r1w+WORDS=32+WIDTH=184 \
+  pgn_fifo \
+  pgn_fifo+DEPTH=1+WIDTH=8 \
+  pgn_fifo+DEPTH=3+PASS_THROUGH=1 \
+  pgn_fifo+WIDTH=512+DEPTH=256 \
+  pgn_fifo+WIDTH=32+DEPTH=40+PASS_THROUGH=1 \
+  pgn_skid \
+  pgn_rr_arb \
+  pgn_rr_arb+N=1 \
+  pgn_rr_arb+N=16 \
+  pgn_credit \
+  pgn_credit+CREDITS=1 \
+  pgn_reset_sync \
+  pgn_reset_sync+OUTPUTS=4
+
+# Shipped builds, each a file list with its own top modules. Other lists under
+# rtl/ are fragments that only these include.
+LINT_LISTS ?= rtl/common.f $(wildcard $(TOP_F))
+LINT_TOPS_common := $(COMMON_SHAPES)
+LINT_EXTRA_common := rtl/common_sva.f rtl/macro_models.f
+LINT_EXTRA_$(TOP) ?= rtl/macro_models.f rtl/common_sva.f
+lint_tops = $(or $(LINT_TOPS_$(1)),$(1))
+lint_extra = $(LINT_EXTRA_$(1))
+
+# Elaborate the top once it exists, else each common cell
+ELAB_LIST := $(if $(wildcard $(TOP_F)),$(TOP_F),rtl/common.f)
+ELAB_TOPS := $(if $(wildcard $(TOP_F)),$(TOP),$(COMMON_SHAPES))
+
+# RAM shapes that must stop elaboration
+ELAB_REFUSED := \
+  pgn_ram_sp+WORDS=8+WIDTH=4096 \
+  pgn_ram_sp+WORDS=8192+WIDTH=256 \
+  pgn_ram_1r1w+WORDS=4096+WIDTH=512
+
+# Shape entry helpers
+shape_top = $(word 1,$(subst +, ,$(1)))
+shape_params = $(wordlist 2,99,$(subst +, ,$(1)))
+
+# Testbench settings, each overridable per test name
+tb_f = $(or $(TB_F_$(1)),$(if $(wildcard dv/unit/$(1)/tb.f),dv/unit/$(1)/tb.f,dv/top/$(1)/tb.f))
+tb_top = $(or $(TB_TOP_$(1)),tb_$(1))
+tb_dut = $(or $(TB_DUT_$(1)),$(call tb_top,$(1)).dut)
+tb_seed = $(or $(TB_SEED_$(1)),$(SEED))
+tb_args = +seed=$(call tb_seed,$(1)) $(TB_ARGS_$(1))
+
+.PHONY: help lint elab test test-unit tools-check clean
+
+help:
+	@echo "make lint        Verilator and slang lint of every shipped file list"
+	@echo "make elab        synthesis chip-rule lint ($(TOP), or each common cell)"
+	@echo "make test        every testbench in both simulators"
+	@echo "make test-unit T=NAME   one testbench in both simulators"
+	@echo "tests: $(TESTS)"
+
+tools-check:
+	@for tool in $(SIM) $(VL) $(SLANG) $(SYN_TOOL); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+
+# Lint
+lint: tools-check
+	@echo "lint: $(LINT_LISTS)"
+	@test -n "$(strip $(LINT_LISTS))" || { echo "lint: no file list"; exit 1; }
+	$(foreach list,$(LINT_LISTS),$(foreach entry,$(call lint_tops,$(basename $(notdir $(list)))),\
+	  @echo "lint: $(entry) ($(list))"$(\n)\
+	  @$(call VL_LINT,$(list) $(call lint_extra,$(basename $(notdir $(list)))),$(call shape_top,$(entry)),$(call shape_params,$(entry)))$(\n)\
+	  @$(call SLANG_LINT,$(list) $(call lint_extra,$(basename $(notdir $(list)))),$(call shape_top,$(entry)),$(call shape_params,$(entry)))$(\n)))
+	@echo "lint: PASS"
+
+# Elaboration
+elab: tools-check
+	$(foreach entry,$(ELAB_TOPS),\
+	  @$(call SYN_LINT,$(ELAB_LIST),$(call shape_top,$(entry)),$(call shape_params,$(entry)),$(BUILD)/elab/$(subst =,_,$(subst +,_,$(entry))).log)$(\n))
+	$(foreach entry,$(ELAB_REFUSED),\
+	  @$(call SYN_LINT_REFUSED,rtl/common.f,$(call shape_top,$(entry)),$(call shape_params,$(entry)),$(BUILD)/elab/refused_$(subst =,_,$(subst +,_,$(entry))).log,unsupported shape)$(\n))
+	@echo "elab: PASS"
+
+# Tests
+RUNS := $(foreach t,$(TESTS),$(foreach s,$(SIMS),$(s)/$(t)))
+
+test: tools-check
+	@echo "test: $(words $(TESTS)) testbenches, $(words $(RUNS)) runs, $(JOBS) jobs, seed $(SEED)"
+	@rm -f $(RUNS:%=$(BUILD)/%/result)
+	@$(MAKE) -k -j$(JOBS) $(RUNS:%=run/%) || true
+	@dv/scripts/summarize.sh $(BUILD) $(KNOWN_FAILING) $(RUNS)
+
+test-unit: tools-check
+	@test -n "$(T)" || { echo "test-unit: set T=NAME"; exit 1; }
+	@test -f "$(call tb_f,$(T))" || { echo "test-unit: no file list $(call tb_f,$(T))"; exit 1; }
+	@rm -f $(SIMS:%=$(BUILD)/%/$(T)/result)
+	@$(MAKE) -k -j$(JOBS) $(SIMS:%=run/%/$(T)) || true
+	@dv/scripts/summarize.sh $(BUILD) $(KNOWN_FAILING) $(SIMS:%=%/$(T))
+
+run/sim/%: FORCE
+	@dv/scripts/run_tb.sh sim $* $(BUILD)/sim/$* $(TB_TIMEOUT) \
+	  '' \
+	  '$(call SIM_RUN,$(call tb_f,$*),$(call tb_top,$*),$(call tb_seed,$*),$(call tb_dut,$*),$(call tb_args,$*))'
+
+run/vl/%: FORCE
+	@dv/scripts/run_tb.sh vl $* $(BUILD)/vl/$* $(TB_TIMEOUT) \
+	  '$(call VL_BUILD,$(call tb_f,$*),$(call tb_top,$*),$(BUILD)/vl/$*)' \
+	  '$(call VL_RUN,$(call tb_top,$*),$(BUILD)/vl/$*,$(call tb_seed,$*),$(call tb_args,$*))'
+
+FORCE:
+
+clean:
+	rm -rf $(BUILD)
+
+define \n
+
+
+endef

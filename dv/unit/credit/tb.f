@@ -1,0 +1,3 @@
+-f rtl/common.f
+-f rtl/common_sva.f
+dv/unit/credit/tb_credit.sv

@@ -1,0 +1,54 @@
+// Skid buffer
+
+module pgn_skid #(
+    parameter int unsigned WIDTH = 32
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  logic [WIDTH-1:0] in_data,
+    output logic             out_valid,
+    input  logic             out_ready,
+    output logic [WIDTH-1:0] out_data
+);
+
+  logic             skid_valid;
+  logic [WIDTH-1:0] skid_data;
+  logic             out_stalled;
+
+  assign in_ready    = rst_n && !skid_valid;
+  assign out_stalled = out_valid && !out_ready;
+
+  // Valid flags
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid  <= 1'b0;
+      skid_valid <= 1'b0;
+    end else if (skid_valid) begin
+      if (out_ready) begin
+        skid_valid <= 1'b0;
+      end
+    end else if (out_stalled) begin
+      skid_valid <= in_valid;
+    end else begin
+      out_valid <= in_valid;
+    end
+  end
+
+  // Data registers
+  always_ff @(posedge clk) begin
+    if (skid_valid) begin
+      if (out_ready) begin
+        out_data <= skid_data;
+      end
+    end else if (out_stalled) begin
+      if (in_valid) begin
+        skid_data <= in_data;
+      end
+    end else if (in_valid) begin
+      out_data <= in_data;
+    end
+  end
+
+endmodule

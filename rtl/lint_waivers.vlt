@@ -1,0 +1,3 @@
+`verilator_config
+
+// Each waiver below carries its reason.
