@@ -117,7 +117,10 @@ elab: tools-check
 	@echo "elab: PASS"
 
 # Tests
-RUNS := $(foreach t,$(TESTS),$(foreach s,$(SIMS),$(s)/$(t)))
+# A Python test is a script that prints RESULT: PASS or RESULT: FAIL
+PY_TESTS += regs
+PY_SCRIPT_regs := sw/test/check_regs.py
+RUNS := $(foreach t,$(TESTS),$(foreach s,$(SIMS),$(s)/$(t))) $(PY_TESTS:%=py/%)
 
 test: tools-check
 	@echo "test: $(words $(TESTS)) testbenches, $(words $(RUNS)) runs, $(JOBS) jobs, seed $(SEED)"
@@ -141,6 +144,9 @@ run/vl/%: FORCE
 	@dv/scripts/run_tb.sh vl $* $(BUILD)/vl/$* $(TB_TIMEOUT) \
 	  '$(call VL_BUILD,$(call tb_f,$*),$(call tb_top,$*),$(BUILD)/vl/$*)' \
 	  '$(call VL_RUN,$(call tb_top,$*),$(BUILD)/vl/$*,$(call tb_seed,$*),$(call tb_args,$*))'
+
+run/py/%: FORCE
+	@dv/scripts/run_tb.sh py $* $(BUILD)/py/$* $(TB_TIMEOUT) '' 'python3 $(PY_SCRIPT_$*)'
 
 FORCE:
 

@@ -68,6 +68,7 @@ def main():
             print(f"check_regs: {name} is {got}, expected {want}")
             failures += 1
     print(f"check_regs: {checks - failures} passed, {failures} failed")
+    print("RESULT: FAIL ({} errors)".format(failures) if failures else "RESULT: PASS")
     return 1 if failures else 0
 
 
