@@ -1,0 +1,236 @@
+// Layer barrier
+//
+// An engine's position in its job is the pair (wave round, layer). A wave that starts joins
+// the job's open round, the latest round any engine of the job has started, or opens the next
+// round when the engine's own last wave already belongs to the open round. Positions are
+// ordered by round, then layer, and a round follows the last layer of the round before it.
+//
+// A request is granted when its image is resident and no active engine of the same job (one
+// waiting or holding a grant) is more than one position behind it. The active engine with
+// the lowest position is never blocked, and a granted engine never waits on the barrier again
+// before its layer_done, so the lowest engine always advances or leaves and no engine that
+// waits can hold back the engine it waits for. An engine between layers counts as inactive,
+// so a wave that ends early never keeps the others waiting.
+
+module pgn_cmd_barrier
+  import pgn_pkg::*;
+#(
+    parameter int unsigned ENGINES = NUM_ENGINES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Engine requests
+    input  logic [ENGINES-1:0]              req_valid,
+    input  logic [ENGINES-1:0]              req_prog_slot,
+    input  logic [ENGINES-1:0][LAYER_W-1:0] req_layer,
+    input  logic [ENGINES-1:0]              layer_done,
+    output logic [ENGINES-1:0]              grant,
+    output logic [ENGINES-1:0][ TILE_W-1:0] grant_image_tile,
+
+    // Images
+    input logic [PROGRAM_SLOTS-1:0][MAX_LAYERS-1:0]             resident,
+    input logic [PROGRAM_SLOTS-1:0][MAX_LAYERS-1:0][TILE_W-1:0] image_tile,
+    input logic [PROGRAM_SLOTS-1:0]                             failed,
+
+    // Jobs entering a slot
+    input logic             accept,
+    input logic             accept_slot,
+    input logic [LAYER_W:0] accept_layers
+);
+
+  localparam int unsigned RoundW = 16;
+
+  typedef enum logic [1:0] {
+    ENGINE_IDLE,
+    ENGINE_WAIT,
+    ENGINE_HOLD
+  } engine_state_e;
+
+  engine_state_e [      ENGINES-1:0]                    state;
+  logic          [      ENGINES-1:0]                    slot;
+  logic          [      ENGINES-1:0][      LAYER_W-1:0] layer;
+  logic          [      ENGINES-1:0][       RoundW-1:0] round;
+  logic          [      ENGINES-1:0][PROGRAM_SLOTS-1:0] in_open;
+  logic          [PROGRAM_SLOTS-1:0][       RoundW-1:0] open_round;
+  logic          [PROGRAM_SLOTS-1:0]                    open_valid;
+  logic          [PROGRAM_SLOTS-1:0][        LAYER_W:0] num_layers;
+
+  logic          [      ENGINES-1:0]                    capture;
+  logic          [      ENGINES-1:0][       RoundW-1:0] capture_round;
+  logic          [      ENGINES-1:0]                    active;
+  logic          [      ENGINES-1:0]                    blocked;
+  logic          [      ENGINES-1:0]                    blocked_q;
+  logic          [      ENGINES-1:0]                    ready_q;
+  logic                                                 captured_q;
+  logic          [      ENGINES-1:0]                    grant_now;
+  logic          [      ENGINES-1:0]                    image_ready;
+  logic          [      ENGINES-1:0]                    holding;
+  logic          [      ENGINES-1:0]                    waiting;
+  logic          [PROGRAM_SLOTS-1:0]                    open_step;
+  logic          [PROGRAM_SLOTS-1:0]                    open_first;
+
+  // True when position (round_a, layer_a) is more than one layer ahead of (round_b, layer_b)
+  function automatic logic too_far(
+      input logic [RoundW-1:0] round_a, input logic [LAYER_W-1:0] layer_a,
+      input logic [RoundW-1:0] round_b, input logic [LAYER_W-1:0] layer_b,
+      input logic [LAYER_W:0] layers);
+    logic [RoundW-1:0] difference;
+    difference = round_a - round_b;
+    if (difference == '0) begin
+      return (LAYER_W + 1)'(layer_a) > (LAYER_W + 1)'(layer_b) + 1'b1;
+    end else if (difference == RoundW'(1)) begin
+      return !((layer_a == '0) && ((LAYER_W + 1)'(layer_b) + 1'b1 == layers));
+    end
+    return !difference[RoundW-1];
+  endfunction
+
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_capture
+    logic request_slot;
+    assign request_slot = req_prog_slot[engine];
+    assign capture[engine] = (state[engine] == ENGINE_IDLE) && req_valid[engine];
+
+    // A new wave joins the open round, or opens the next one
+    always_comb begin
+      if (req_layer[engine] != '0) begin
+        capture_round[engine] = (slot[engine] == request_slot) ? round[engine] :
+            open_round[request_slot];
+      end else if (!open_valid[request_slot]) begin
+        capture_round[engine] = '0;
+      end else if (in_open[engine][request_slot]) begin
+        capture_round[engine] = open_round[request_slot] + 1'b1;
+      end else begin
+        capture_round[engine] = open_round[request_slot];
+      end
+    end
+
+    assign waiting[engine] = (state[engine] == ENGINE_WAIT);
+    assign holding[engine] = (state[engine] == ENGINE_HOLD);
+    assign active[engine] = waiting[engine] || holding[engine];
+    assign image_ready[engine] = resident[slot[engine]][layer[engine]] || failed[slot[engine]];
+  end
+
+  // Compare every pair of engines of the same job
+  always_comb begin
+    for (int unsigned engine = 0; engine < ENGINES; engine++) begin
+      blocked[engine] = 1'b0;
+      for (int unsigned other = 0; other < ENGINES; other++) begin
+        if (other != engine && active[other] && slot[other] == slot[engine] && too_far(
+                round[engine], layer[engine], round[other], layer[other], num_layers[slot[engine]]
+            )) begin
+          blocked[engine] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blocked_q  <= '1;
+      ready_q    <= '0;
+      captured_q <= 1'b0;
+    end else begin
+      blocked_q  <= blocked;
+      captured_q <= capture != '0;
+      ready_q    <= image_ready;
+    end
+  end
+
+  // The comparison is a cycle old, so a grant waits out a cycle after any new request
+  always_comb begin
+    for (int unsigned engine = 0; engine < ENGINES; engine++) begin
+      grant_now[engine] = waiting[engine] && !blocked_q[engine] && ready_q[engine] && !captured_q;
+    end
+  end
+
+  // Open rounds move with the layer-0 grants
+  always_comb begin
+    open_step  = '0;
+    open_first = '0;
+    for (int unsigned engine = 0; engine < ENGINES; engine++) begin
+      if (grant_now[engine] && layer[engine] == '0) begin
+        if (!open_valid[slot[engine]]) begin
+          open_first[slot[engine]] = 1'b1;
+        end else if (round[engine] == open_round[slot[engine]] + 1'b1) begin
+          open_step[slot[engine]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state      <= '{default: ENGINE_IDLE};
+      slot       <= '0;
+      layer      <= '0;
+      round      <= '0;
+      in_open    <= '0;
+      open_round <= '0;
+      open_valid <= '0;
+      num_layers <= '0;
+      grant      <= '0;
+    end else begin
+      grant <= grant_now;
+
+      for (int unsigned engine = 0; engine < ENGINES; engine++) begin
+        case (state[engine])
+          ENGINE_IDLE: begin
+            if (capture[engine]) begin
+              state[engine] <= ENGINE_WAIT;
+              slot[engine]  <= req_prog_slot[engine];
+              layer[engine] <= req_layer[engine];
+              round[engine] <= capture_round[engine];
+            end
+          end
+          ENGINE_WAIT: begin
+            if (grant_now[engine]) begin
+              state[engine] <= ENGINE_HOLD;
+            end
+          end
+          ENGINE_HOLD: begin
+            if (layer_done[engine]) begin
+              state[engine] <= ENGINE_IDLE;
+            end
+          end
+          default: state[engine] <= ENGINE_IDLE;
+        endcase
+      end
+
+      for (int unsigned job_slot = 0; job_slot < PROGRAM_SLOTS; job_slot++) begin
+        if (open_first[job_slot]) begin
+          open_valid[job_slot] <= 1'b1;
+          open_round[job_slot] <= '0;
+        end else if (open_step[job_slot]) begin
+          open_round[job_slot] <= open_round[job_slot] + 1'b1;
+        end
+        for (int unsigned engine = 0; engine < ENGINES; engine++) begin
+          if (grant_now[engine] && layer[engine] == '0 && slot[engine] == 1'(job_slot)) begin
+            in_open[engine][job_slot] <= open_first[job_slot] ? (round[engine] == '0) :
+                (round[engine] == open_round[job_slot] + RoundW'(open_step[job_slot]));
+          end else if (open_step[job_slot]) begin
+            in_open[engine][job_slot] <= 1'b0;
+          end
+        end
+      end
+
+      // A job entering a slot starts its rounds afresh
+      if (accept) begin
+        open_valid[accept_slot] <= 1'b0;
+        num_layers[accept_slot] <= accept_layers;
+        for (int unsigned engine = 0; engine < ENGINES; engine++) begin
+          in_open[engine][accept_slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Image tile of the granted layer
+  always_ff @(posedge clk) begin
+    for (int unsigned engine = 0; engine < ENGINES; engine++) begin
+      if (grant_now[engine]) begin
+        grant_image_tile[engine] <= image_tile[slot[engine]][layer[engine]];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,216 @@
+// Weight buffer
+
+module pgn_weight_buf
+  import pgn_pkg::*;
+#(
+    parameter int unsigned ENGINES = NUM_ENGINES,
+    parameter int unsigned BANKS   = NUM_TREES,
+    parameter int unsigned TILES   = WBUF_TILES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    pgn_wload_if.buffer  load,
+    pgn_mem_rd_if.client mem,
+    pgn_wtile_if.buffer  tile[ENGINES]
+);
+
+  localparam int unsigned BEATS_PER_TILE = BANKS;
+  localparam int unsigned BANK_INDEX_W = $clog2(BANKS);
+  localparam int unsigned LOAD_BEATS_W = TILE_W + BANK_INDEX_W + 1;
+  localparam int unsigned REQ_BEATS = MEM_MAX_REQ_BEATS;
+  localparam int unsigned REQ_INDEX_W = LOAD_BEATS_W - $clog2(REQ_BEATS);
+  localparam int unsigned ENGINE_INDEX_W = (ENGINES > 1) ? $clog2(ENGINES) : 1;
+  // RAM read, RAM output register, two broadcast slices
+  localparam int unsigned READ_STAGES = 4;
+
+  // Image load state
+  logic                                        loading;
+  logic      [   BEAT_ADDR_W-1:0]              load_addr;
+  logic      [  LOAD_BEATS_W-1:0]              load_beats;
+  logic      [  LOAD_BEATS_W-1:0]              issued_beats;
+  logic      [  LOAD_BEATS_W-1:0]              written_beats;
+  logic      [        TILE_W-1:0]              load_base;
+  axi_resp_e                                   load_resp;
+  logic      [  LOAD_BEATS_W-1:0]              remaining_beats;
+  logic                                        issue_fire;
+
+  // Beat write stage
+  logic                                        write_valid;
+  logic      [  LOAD_BEATS_W-1:0]              write_beat;
+  logic      [        WORD_W-1:0]              write_data;
+  axi_resp_e                                   write_resp;
+  axi_resp_e                                   worst_resp;
+  logic      [        TILE_W-1:0]              write_tile;
+  logic      [  BANK_INDEX_W-1:0]              write_bank;
+
+  // Tile read arbitration
+  logic      [       ENGINES-1:0]              request;
+  logic      [       ENGINES-1:0]              granted;
+  logic                                        grant_valid;
+  logic      [ENGINE_INDEX_W-1:0]              grant_index;
+  logic      [        TILE_W-1:0]              read_tile;
+  logic      [       ENGINES-1:0]              served;
+  logic      [       ENGINES-1:0][ TILE_W-1:0] requested_tile;
+  logic                                        read_fire;
+
+  // Read pipeline
+  logic      [   READ_STAGES-1:0][ENGINES-1:0] stage_served;
+  logic      [   READ_STAGES-1:0][ TILE_W-1:0] stage_tile;
+  logic      [         BANKS-1:0][ WORD_W-1:0] bank_rdata;
+  logic      [         BANKS-1:0][ WORD_W-1:0] slice_data      [2];
+
+  // Accept one image load at a time
+  assign load.req_ready = !loading;
+  assign remaining_beats = load_beats - issued_beats;
+  assign issue_fire = mem.req_valid && mem.req_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loading <= 1'b0;
+      load_addr <= '0;
+      load_beats <= '0;
+      issued_beats <= '0;
+      written_beats <= '0;
+      load_base <= '0;
+      load_resp <= RESP_OKAY;
+      load.done_valid <= 1'b0;
+      load.done_resp <= RESP_OKAY;
+    end else begin
+      load.done_valid <= 1'b0;
+      if (load.req_valid && load.req_ready) begin
+        loading <= load.req_tiles != '0;
+        load_addr <= load.req_addr;
+        load_beats <= LOAD_BEATS_W'(load.req_tiles) << BANK_INDEX_W;
+        issued_beats <= '0;
+        written_beats <= '0;
+        load_base <= load.req_base_tile;
+        load_resp <= RESP_OKAY;
+        load.done_valid <= load.req_tiles == '0;
+        load.done_resp <= RESP_OKAY;
+      end else begin
+        if (issue_fire) begin
+          issued_beats <= issued_beats + LOAD_BEATS_W'(mem.req_beats);
+        end
+        if (write_valid) begin
+          written_beats <= written_beats + 1'b1;
+          load_resp <= worst_resp;
+          if (written_beats + 1'b1 == load_beats) begin
+            loading <= 1'b0;
+            load.done_valid <= 1'b1;
+            load.done_resp <= worst_resp;
+          end
+        end
+      end
+    end
+  end
+
+  assign worst_resp = (write_resp > load_resp) ? write_resp : load_resp;
+
+  // Issue reads of up to 64 beats, the tag naming the request
+  assign mem.req_valid = loading && remaining_beats != '0;
+  assign mem.req_addr = load_addr + BEAT_ADDR_W'(issued_beats);
+  assign mem.req_beats = (remaining_beats >= LOAD_BEATS_W'(REQ_BEATS)) ?
+      MEM_REQ_BEATS_W'(REQ_BEATS) : MEM_REQ_BEATS_W'(remaining_beats);
+  assign mem.req_tag = MEM_TAG_W'(issued_beats >> $clog2(REQ_BEATS));
+  assign mem.req_wave = '0;
+
+  // Register each returning beat before its bank write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_valid <= 1'b0;
+      write_beat  <= '0;
+      write_data  <= '0;
+      write_resp  <= RESP_OKAY;
+    end else begin
+      write_valid <= mem.rsp_valid && loading;
+      write_resp  <= mem.rsp_resp;
+      write_beat  <= LOAD_BEATS_W'({mem.rsp_tag[REQ_INDEX_W-1:0], mem.rsp_beat});
+      write_data  <= mem.rsp_data;
+    end
+  end
+
+  assign write_tile = load_base + TILE_W'(write_beat >> BANK_INDEX_W);
+  assign write_bank = write_beat[BANK_INDEX_W-1:0];
+
+  // Pick one tile a cycle and serve every engine asking for it
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_request
+    assign request[engine] = tile[engine].req_valid;
+  end
+
+  pgn_rr_arb #(
+      .N(ENGINES)
+  ) u_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(request & {ENGINES{!write_valid}}),
+      .hold(1'b0),
+      .grant(granted),
+      .grant_valid(grant_valid),
+      .grant_index(grant_index)
+  );
+
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_requested
+    assign requested_tile[engine] = tile[engine].req_tile;
+  end
+
+  assign read_tile = requested_tile[grant_index];
+
+  assign read_fire = grant_valid && !write_valid;
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_served
+    assign served[engine] = read_fire && request[engine] && requested_tile[engine] == read_tile;
+    assign tile[engine].req_ready = served[engine];
+  end
+
+  // Banks
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic bank_write;
+    assign bank_write = write_valid && write_bank == BANK_INDEX_W'(bank);
+
+    pgn_ram_sp #(
+        .WORDS(TILES),
+        .WIDTH(WORD_W),
+        .OUTPUT_REG(1'b1)
+    ) u_bank (
+        .clk(clk),
+        .rst_n(rst_n),
+        .en(bank_write || read_fire),
+        .we(bank_write),
+        .addr(bank_write ? write_tile : read_tile),
+        .wdata(write_data),
+        .rdata(bank_rdata[bank])
+    );
+  end
+
+  // Track served engines alongside the read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_served <= '0;
+      stage_tile   <= '0;
+    end else begin
+      stage_served[0] <= served;
+      stage_tile[0]   <= read_tile;
+      for (int stage = 1; stage < READ_STAGES; stage++) begin
+        stage_served[stage] <= stage_served[stage-1];
+        stage_tile[stage]   <= stage_tile[stage-1];
+      end
+    end
+  end
+
+  // Register slices on the broadcast bus
+  always_ff @(posedge clk) begin
+    slice_data[0] <= bank_rdata;
+    slice_data[1] <= slice_data[0];
+  end
+
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_response
+    assign tile[engine].rsp_valid = stage_served[READ_STAGES-1][engine];
+    assign tile[engine].rsp_tile  = stage_tile[READ_STAGES-1];
+    assign tile[engine].rsp_data  = slice_data[1];
+  end
+
+  // Address bits of the response are implied by the load state
+  logic unused_rsp;
+  assign unused_rsp = ^{mem.rsp_wave, mem.rsp_last, mem.rsp_tag[MEM_TAG_W-1:REQ_INDEX_W], granted};
+
+endmodule
