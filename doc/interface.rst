@@ -69,13 +69,15 @@ the same cycle, the read returns the value before the write.
 Reset
 ~~~~~
 
-``rst_n`` is registered twice, so the block leaves reset two cycles after ``rst_n``
-rises. While it is in reset, including those two cycles, every ``ready`` and ``valid``
-output is low and ``irq`` is low, so no port accepts a transfer. Reset returns every
-register to the value in the register table, empties the error log, clears the encoding
-cache and the weight buffer's contents are lost. In the first cycle after reset ends,
-an AXI4-Lite access is accepted and answered normally, and a doorbell written then is
-acted on. Reads still outstanding on the memory port when reset is asserted are
+``rst_n`` is registered twice, so the block enters reset two cycles after ``rst_n``
+falls and leaves it two cycles after ``rst_n`` rises. While the block is in reset,
+every ``ready`` and ``valid`` output is low and ``irq`` is low, so no port accepts a
+transfer. Reset returns every register to the value in the register table, empties the
+error log and clears the encoding cache, and the weight buffer's contents are lost. In
+the first cycle after reset ends, an AXI4-Lite access is accepted and answered
+normally, and a doorbell written then is acted on. Transfers in the two cycles after
+``rst_n`` falls complete normally on the ports where they were accepted, and the
+responses to them may never come. Reads still outstanding on the memory port when reset is asserted are
 abandoned. The memory system should be reset with the block.
 
 Register map
@@ -127,7 +129,8 @@ Register map
      - ``EPOCH``
      - RO
      - 0
-     - Encoding-cache epoch, 4 bits, incremented on every epoch change.
+     - Encoding-cache epoch, 4 bits, incremented on every epoch change. The first job
+       after reset starts a new epoch, so it reads 1 after that job starts.
    * - 0x020, 0x024
      - ``RING0_BASE_LO``, ``_HI``
      - RW
@@ -162,7 +165,8 @@ Register map
      - ``CQ_SIZE``
      - RW
      - 0
-     - Entries in the completion ring, a power of two from 2 to 65536.
+     - Entries in the completion ring, a power of two from 2 to 65536. With any other
+       value the block waits before writing a completion entry.
    * - 0x06C
      - ``CQ_PROD``
      - RO
@@ -947,8 +951,12 @@ Errors
 ------
 
 Every graph of a job that was taken from a ring gets exactly one status record, except
-that a job failing before any of its graphs is dispatched writes no status records.
-Every error is also entered in the error log.
+that a job failing before any of its graphs is dispatched or recorded writes no status
+records. Every error is also entered in the error log. When a job breaks several
+job-level rules, the code reported is the first met in the order job descriptor read,
+alignment, program read, header checks, pass checks, table configuration read, table
+configuration checks. The detail word of a descriptor-limit or job-level error other
+than a bus error is 0.
 
 Error codes
 ~~~~~~~~~~~
@@ -1049,7 +1057,9 @@ Error codes
    * - 0x42
      - ``PROGRAM_FORMAT``
      - command processor
-     - Bad magic, version, pass, region or layer count, or layer marks. Job-level.
+     - Bad magic, version, pass, region or layer count, layer marks, an ``out_kind``
+       above 1, a region field not below ``num_regions``, ``msg_len`` above 8,
+       ``upd_len`` above 12, an aggregator above 4, or pool mode 3. Job-level.
    * - 0x43
      - ``FOOTPRINT``
      - command processor
@@ -1113,7 +1123,8 @@ Memory errors
    * - output
      - The graph's record carries ``WRITE_SLVERR`` or ``WRITE_DECERR``.
    * - status record or completion entry
-     - Logged with source 0. The record or entry counts as written.
+     - Logged with source 0 and ``WRITE_SLVERR`` or ``WRITE_DECERR``. The record or
+       entry counts as written.
 
 Watchdog
 ~~~~~~~~

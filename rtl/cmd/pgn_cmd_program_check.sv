@@ -63,6 +63,9 @@ module pgn_cmd_program_check
   logic                                         pass_mark_b;
   logic                                         pass_last_b;
   logic                                         pass_error_b;
+  logic                                         pass_format_a;
+  logic                                         pass_format_b;
+  logic                                         pass_format_bad;
   logic                                         last_marked;
 
   // Table words and the previous job's
@@ -94,7 +97,8 @@ module pgn_cmd_program_check
         (header.num_passes == '0) || (header.num_passes > 8'(MAX_PASSES)) ||
         (header.num_regions < 8'd2) || (header.num_regions > 8'(MAX_REGIONS)) ||
         (header.region_wpn == '0) || (header.region_wpn > 8'(MAX_WPN)) ||
-        (header.num_layers == '0) || (header.num_layers > 8'(MAX_LAYERS));
+        (header.num_layers == '0) || (header.num_layers > 8'(MAX_LAYERS)) ||
+        (header.out_kind > OUT_GRAPH) || (header.out_region >= header.num_regions);
   end
 
   // Regions plus the load and drain regions within the feature memory
@@ -153,7 +157,8 @@ module pgn_cmd_program_check
       (table_cfg.node_width > 8'(MAX_FEATURES)) || (table_cfg.node_width > width_limit);
 
   assign header_image_bad = header_tile_big || (total_tiles > TOTAL_TILES_W'(WBUF_TILES));
-  assign marks_bad = (marks_seen != PASS_W'(header.num_layers)) || !last_marked;
+  // A field out of range counts with the layer marks as a format error
+  assign marks_bad = (marks_seen != PASS_W'(header.num_layers)) || !last_marked || pass_format_bad;
   assign table_last = table_valid_a && (table_received == TableIndexW'(TableWords - 1));
   assign node_width = table_cfg.node_width;
 
@@ -193,12 +198,20 @@ module pgn_cmd_program_check
     pass_layer_end_a <= pass_word.layer_end;
     pass_beat_a <= response_beat;
     pass_error_a <= !response_ok(response_resp);
+    pass_format_a <= (pass_word.msg_len > 4'(MSG_OPS)) || (pass_word.upd_len > 4'(UPD_OPS)) ||
+        (pass_word.aggregator > AGG_STD) || (pass_word.pool == 2'd3) ||
+        (8'(pass_word.gemm_in_region) >= header.num_regions) ||
+        (8'(pass_word.gemm_out_region) >= header.num_regions) ||
+        (8'(pass_word.src_region) >= header.num_regions) ||
+        (8'(pass_word.dst_region) >= header.num_regions) ||
+        (8'(pass_word.out_region) >= header.num_regions);
     pass_width_bad_b <= (pass_in_width_a == '0) || (pass_in_width_a > 8'(MAX_FEATURES)) ||
         (pass_in_width_a > width_limit) || (pass_out_width_a == '0) ||
         (pass_out_width_a > 8'(MAX_FEATURES)) || (pass_out_width_a > width_limit);
     pass_mark_b <= pass_layer_end_a;
     pass_last_b <= (8'(pass_beat_a) == header.num_passes - 1'b1);
     pass_error_b <= pass_error_a;
+    pass_format_b <= pass_format_a;
   end
 
   always_ff @(posedge clk) begin
@@ -208,21 +221,24 @@ module pgn_cmd_program_check
       last_marked     <= 1'b0;
       pass_width_bad  <= 1'b0;
       pass_bus_bad    <= 1'b0;
+      pass_format_bad <= 1'b0;
     end else if (pass_clear) begin
       passes_received <= '0;
       marks_seen      <= '0;
       last_marked     <= 1'b0;
       pass_width_bad  <= 1'b0;
       pass_bus_bad    <= 1'b0;
+      pass_format_bad <= 1'b0;
     end else begin
       if (pass_valid) begin
         passes_received <= passes_received + 1'b1;
       end
       if (pass_valid_b) begin
-        marks_seen     <= marks_seen + PASS_W'(pass_mark_b);
-        last_marked    <= last_marked || (pass_last_b && pass_mark_b);
-        pass_width_bad <= pass_width_bad || pass_width_bad_b;
-        pass_bus_bad   <= pass_bus_bad || pass_error_b;
+        marks_seen      <= marks_seen + PASS_W'(pass_mark_b);
+        last_marked     <= last_marked || (pass_last_b && pass_mark_b);
+        pass_width_bad  <= pass_width_bad || pass_width_bad_b;
+        pass_bus_bad    <= pass_bus_bad || pass_error_b;
+        pass_format_bad <= pass_format_bad || pass_format_b;
       end
     end
   end
@@ -285,14 +301,10 @@ module pgn_cmd_program_check
   logic unused_check;
   assign unused_check = ^{table_cfg.reserved_e, table_cfg.edge_tables, table_cfg.node_tables,
                           table_cfg.reserved, table_cfg.reserved_b, pass_word.reserved,
-                          pass_word.upd_ops, pass_word.msg_ops, pass_word.upd_len,
-                          pass_word.msg_len, pass_word.agg_shift, pass_word.aggregator,
-                          pass_word.edge_chunk, pass_word.out_region, pass_word.dst_region,
-                          pass_word.src_region, pass_word.const_tile, pass_word.gemm_shift,
-                          pass_word.weight_tile, pass_word.gemm_out_region,
-                          pass_word.gemm_in_region, pass_word.gemm_in_gvec, pass_word.pool,
+                          pass_word.upd_ops, pass_word.msg_ops, pass_word.agg_shift,
+                          pass_word.edge_chunk, pass_word.const_tile, pass_word.gemm_shift,
+                          pass_word.weight_tile, pass_word.gemm_in_gvec,
                           pass_word.route_en, pass_word.gemm_en, header.reserved,
-                          header.reserved_b, header.reserved_c, header.out_region,
-                          header.out_kind};
+                          header.reserved_b, header.reserved_c};
 
 endmodule
