@@ -283,7 +283,8 @@ Every counter is 64 bits wide and counts from reset or from the last clear.
      - Engine cycles spent waiting at the layer barrier, added up over engines.
    * - 4 to 7
      - ``CACHE_LOOKUPS``, ``CACHE_HITS``, ``CACHE_MISSES``, ``CACHE_MERGES``
-     - Encoding-cache lookups and their outcome. A merge is also counted as a miss.
+     - Encoding-cache lookups and their outcome. A merge is also counted as a miss,
+       and a lookup refused because every MSHR is busy is not counted.
    * - 8
      - ``GRAPHS``
      - Status records written.

@@ -1,0 +1,369 @@
+// Encoding cache checker
+
+module pgn_enc_cache_checker
+  import pgn_pkg::*;
+  import pgn_enc_cache_pkg::*;
+#(
+    parameter int unsigned RESPONSE_LIMIT = 100000
+) (
+    input logic                                              clk,
+    input logic                                              rst_n,
+    // Engine ports
+    input logic           [          PORTS-1:0]              req_valid,
+    input logic           [          PORTS-1:0]              req_ready,
+    input cache_request_t [          PORTS-1:0]              request,
+    input logic           [          PORTS-1:0]              rsp_valid,
+    input response_meta_t [          PORTS-1:0]              rsp_meta,
+    // Memory requests
+    input logic                                              mem_req_valid,
+    input logic                                              mem_req_ready,
+    input logic           [    BEAT_ADDR_W-1:0]              mem_req_addr,
+    input logic           [MEM_REQ_BEATS_W-1:0]              mem_req_beats,
+    input logic           [      MEM_TAG_W-1:0]              mem_req_tag,
+    // MSHRs
+    input logic                                              alloc_valid,
+    input logic           [         MSHR_W-1:0]              alloc_mshr,
+    input logic                                              merge_valid,
+    input logic           [         MSHR_W-1:0]              merge_mshr,
+    input logic                                              refuse_valid,
+    input logic           [    CACHE_MSHRS-1:0]              mshr_busy,
+    input logic           [    CACHE_MSHRS-1:0]              mshr_mergeable,
+    input cache_key_t     [    CACHE_MSHRS-1:0]              mshr_key,
+    input logic           [    CACHE_MSHRS-1:0][ENTRY_W-1:0] mshr_entry,
+    input mshr_phase_e    [    CACHE_MSHRS-1:0]              mshr_phase,
+    input logic                                              beat_valid,
+    input logic           [         MSHR_W-1:0]              beat_mshr,
+    // Entries
+    input logic           [        ENTRIES-1:0]              entry_valid,
+    input cache_key_t     [        ENTRIES-1:0]              entry_tag,
+    input logic           [        EPOCH_W-1:0]              current_epoch,
+    input logic                                              epoch_start,
+    // Hit queue
+    input logic                                              hit_push,
+    input logic           [        ENTRY_W-1:0]              hit_push_entry,
+    input logic                                              hit_pop,
+    input logic           [        ENTRY_W-1:0]              hit_pop_entry,
+    input logic           [    HIT_COUNT_W-1:0]              hit_count,
+    // Data RAM use
+    input logic                                              install_start,
+    input logic           [         MSHR_W-1:0]              install_start_mshr,
+    input logic           [        ENTRY_W-1:0]              install_start_entry,
+    input logic                                              install_write,
+    input logic                                              install_read,
+    input logic                                              install_read_grant,
+    input logic                                              read_issue,
+    input logic           [    DATA_ADDR_W-1:0]              job_base,
+    input logic           [         PORT_W-1:0]              job_port,
+    input logic           [    CACHE_TAG_W-1:0]              job_tag,
+    input logic           [   CACHE_WORD_W-1:0]              job_word,
+    input logic           [  ENTRY_WORDS_W-1:0]              job_entry_words,
+    // Perf pulses
+    input logic                                              lookup_event,
+    input logic                                              hit_event,
+    input logic                                              miss_event,
+    input logic                                              merge_event
+);
+
+  localparam int unsigned Tags = 2 ** CACHE_TAG_W;
+  localparam int unsigned Bases = 2 ** DATA_ADDR_W;
+
+  // Engine port handshakes. Antecedents also require rst_n, so that no attempt
+  // starts in the last cycle of a reset.
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    a_no_ready_in_reset :
+    assert property (@(posedge clk) !rst_n |-> !req_ready[port]);
+
+    a_ready_with_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) req_ready[port] |-> req_valid[port]);
+
+    a_request_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && req_valid[port] && !req_ready[port] |=> req_valid[port] &&
+        $stable(
+        request[port]
+    ));
+
+    a_valid_known :
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rsp_valid[port]));
+
+    a_response_known :
+    assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[port] |-> !$isunknown(
+        rsp_meta[port]
+    ));
+
+    // A beat without data ends its response
+    a_single_beat_last :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rsp_valid[port] && rsp_meta[port].status != CACHE_OK |-> rsp_meta[port].last &&
+        !rsp_meta[port].hit);
+
+    // Words of one response follow each other in order
+    a_words_contiguous :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && rsp_valid[port] && rsp_meta[port].status == CACHE_OK && !rsp_meta[port].last |=>
+        rsp_valid[port] && rsp_meta[port].status == CACHE_OK &&
+        rsp_meta[port].tag == $past(
+        rsp_meta[port].tag
+    ) && rsp_meta[port].hit == $past(
+        rsp_meta[port].hit
+    ) && rsp_meta[port].word == $past(
+        rsp_meta[port].word
+    ) + 1'b1);
+  end
+
+  // Memory request handshake
+  a_mem_no_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !mem_req_valid);
+
+  a_mem_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && mem_req_valid && !mem_req_ready |=> mem_req_valid &&
+      $stable(
+      {mem_req_addr, mem_req_beats, mem_req_tag}
+  ));
+
+  a_mem_request_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_req_valid |-> mem_req_beats != '0 && 32'(mem_req_beats) <= CACHE_ENTRY_WORDS);
+
+  // MSHR allocation and merge
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !mshr_busy[alloc_mshr]);
+
+  a_merge_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_valid |-> mshr_busy[merge_mshr] && mshr_mergeable[merge_mshr]);
+
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) !(alloc_valid && merge_valid) &&
+      !(alloc_valid && hit_push) && !(merge_valid && hit_push));
+
+  a_beat_for_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid |-> mshr_phase[beat_mshr] == MSHR_FILL);
+
+  // Busy MSHRs differ in key and in way
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned first = 0; first < CACHE_MSHRS; first++) begin
+        for (int unsigned second = first + 1; second < CACHE_MSHRS; second++) begin
+          if (mshr_busy[first] && mshr_busy[second]) begin
+            a_key_unique :
+            assert (mshr_key[first] != mshr_key[second])
+            else $error("MSHRs %0d and %0d hold the same key", first, second);
+            a_way_unique :
+            assert (mshr_entry[first] != mshr_entry[second])
+            else $error("MSHRs %0d and %0d fill the same way", first, second);
+          end
+        end
+      end
+    end
+  end
+
+  // Every valid entry belongs to the current epoch
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        a_valid_epoch :
+        assert (!entry_valid[entry] || entry_tag[entry].epoch == current_epoch)
+        else
+          $error(
+              "entry %0d is valid with epoch %0d, epoch is %0d",
+              entry,
+              entry_tag[entry].epoch,
+              current_epoch
+          );
+      end
+    end
+  end
+
+  // The lookup reserves hit queue room before it grants a request
+  a_hit_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hit_push |-> 32'(hit_count) < HIT_QUEUE_DEPTH || hit_pop);
+
+  // The data RAM port serves one read or one install write a cycle
+  a_data_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(read_issue && install_write));
+
+  // Cases the tests must reach
+  c_merge :
+  cover property (@(posedge clk) disable iff (!rst_n) merge_valid);
+
+  c_refuse_all_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) refuse_valid && mshr_busy == '1);
+
+  c_epoch_with_fills :
+  cover property (@(posedge clk) disable iff (!rst_n) epoch_start && mshr_busy != '0);
+
+  c_install_read_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) install_read && !install_read_grant);
+
+  // The bookkeeping below models the expected state for the assertions, so it
+  // updates its variables in order within the cycle.
+  /* verilator lint_off BLKSEQ */
+  // Hits queued on each entry. A fill may take a way whose hits still wait,
+  // but it installs only after they have been read.
+  int unsigned queued_hits[ENTRIES];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        queued_hits[entry] = 0;
+      end
+    end else begin
+      if (install_start) begin
+        a_install_after_hits :
+        assert (queued_hits[install_start_entry] == 0)
+        else
+          $error(
+              "install into entry %0d with %0d hits of its old key queued",
+              install_start_entry,
+              queued_hits[install_start_entry]
+          );
+      end
+      if (hit_pop) begin
+        queued_hits[hit_pop_entry]--;
+      end
+      if (hit_push) begin
+        queued_hits[hit_push_entry]++;
+      end
+    end
+  end
+
+  // Perf pulses
+  a_perf_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_event == (hit_event || miss_event) && !(hit_event && miss_event) &&
+      (merge_event -> miss_event));
+
+  // Requests outstanding on each port and tag, with their epochs
+  int unsigned outstanding[PORTS][Tags];
+  logic [EPOCH_W-1:0] request_epoch[PORTS][Tags];
+  int unsigned quiet_cycles[PORTS];
+  int unsigned open_requests[PORTS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        for (int unsigned tag = 0; tag < Tags; tag++) begin
+          outstanding[port][tag] = 0;
+        end
+        quiet_cycles[port]  = 0;
+        open_requests[port] = 0;
+      end
+    end else begin
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        // One response per accepted request
+        if (rsp_valid[port] && rsp_meta[port].last) begin
+          a_response_requested :
+          assert (outstanding[port][rsp_meta[port].tag] != 0)
+          else
+            $error(
+                "port %0d answered tag %0d with no request outstanding", port, rsp_meta[port].tag
+            );
+          if (outstanding[port][rsp_meta[port].tag] != 0) begin
+            outstanding[port][rsp_meta[port].tag]--;
+            open_requests[port]--;
+          end
+        end
+        if (req_valid[port] && req_ready[port]) begin
+          outstanding[port][request[port].tag]++;
+          open_requests[port]++;
+          request_epoch[port][request[port].tag] = request[port].epoch;
+        end
+
+        // Progress while requests are open
+        if (rsp_valid[port] || open_requests[port] == 0) begin
+          quiet_cycles[port] = 0;
+        end else begin
+          quiet_cycles[port]++;
+        end
+        a_progress :
+        assert (quiet_cycles[port] < RESPONSE_LIMIT)
+        else $error("port %0d has waited %0d cycles for a response", port, quiet_cycles[port]);
+      end
+    end
+  end
+
+  // Epoch of the data held in each entry's words, set when an install writes
+  // them. A response never reads words of another epoch than its request's.
+  logic [EPOCH_W-1:0] installing_epoch;
+  logic [EPOCH_W-1:0] data_epoch[Bases];
+
+  always @(posedge clk) begin
+    if (install_start) begin
+      installing_epoch <= mshr_key[install_start_mshr].epoch;
+    end
+    if (install_write) begin
+      data_epoch[job_base] <= installing_epoch;
+    end
+    if (rst_n && read_issue && job_word < job_entry_words) begin
+      a_read_epoch :
+      assert (data_epoch[job_base] == request_epoch[job_port][job_tag])
+      else
+        $error(
+            "port %0d tag %0d reads data of epoch %0d for a request of epoch %0d",
+            job_port,
+            job_tag,
+            data_epoch[job_base],
+            request_epoch[job_port][job_tag]
+        );
+    end
+  end
+
+  /* verilator lint_on BLKSEQ */
+
+endmodule
+
+bind pgn_enc_cache pgn_enc_cache_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .req_valid(port_req_valid),
+    .req_ready(port_req_ready),
+    .request(port_request),
+    .rsp_valid(port_rsp_valid),
+    .rsp_meta(port_rsp_meta),
+    .mem_req_valid(mem.req_valid),
+    .mem_req_ready(mem.req_ready),
+    .mem_req_addr(mem.req_addr),
+    .mem_req_beats(mem.req_beats),
+    .mem_req_tag(mem.req_tag),
+    .alloc_valid(alloc_valid),
+    .alloc_mshr(alloc_mshr),
+    .merge_valid(merge_valid),
+    .merge_mshr(merge_mshr),
+    .refuse_valid(refuse_valid),
+    .mshr_busy(mshr_busy),
+    .mshr_mergeable(mshr_mergeable),
+    .mshr_key(mshr_key),
+    .mshr_entry(mshr_entry),
+    .mshr_phase(u_mshr.phase_q),
+    .beat_valid(beat_valid),
+    .beat_mshr(beat_mshr),
+    .entry_valid(u_lookup.valid_q),
+    .entry_tag(u_lookup.tags_q),
+    .current_epoch(current_epoch),
+    .epoch_start(epoch_start),
+    .hit_push(hit_valid),
+    .hit_push_entry(hit_job.entry),
+    .hit_pop(hit_pop),
+    .hit_pop_entry(u_seq.queue_job.entry),
+    .hit_count(hit_count),
+    .install_start(install_start),
+    .install_start_mshr(install_start_mshr),
+    .install_start_entry(mshr_entry[install_start_mshr]),
+    .install_write(u_seq.i3_valid),
+    .install_read(install_read),
+    .install_read_grant(install_read_grant),
+    .read_issue(u_seq.read_issue),
+    .job_base(u_seq.job_base),
+    .job_port(u_seq.job_port),
+    .job_tag(u_seq.job_tag),
+    .job_word(u_seq.job_word),
+    .job_entry_words(u_seq.job_entry_words),
+    .lookup_event(lookup_event),
+    .hit_event(hit_event),
+    .miss_event(miss_event),
+    .merge_event(merge_event)
+);

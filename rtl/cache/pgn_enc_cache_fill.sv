@@ -1,0 +1,205 @@
+// Encoding cache fill accumulation
+
+module pgn_enc_cache_fill
+  import pgn_pkg::*;
+  import pgn_enc_cache_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    // Memory read responses
+    input  logic                       rsp_valid,
+    input  logic      [    WORD_W-1:0] rsp_data,
+    input  logic      [    MSHR_W-1:0] rsp_mshr,
+    input  logic      [ACC_BEAT_W-1:0] rsp_beat,
+    input  axi_resp_e                  rsp_resp,
+    // New fills clear their beats
+    input  logic                       alloc_valid,
+    input  logic      [    MSHR_W-1:0] alloc_mshr,
+    // Beat accounting
+    output logic                       beat_valid,
+    output logic      [    MSHR_W-1:0] beat_mshr,
+    output axi_resp_e                  beat_resp,
+    input  logic                       beat_final,
+    output logic                       fill_done_valid,
+    output logic      [    MSHR_W-1:0] fill_done_mshr,
+    // Install reads, granted when no beat needs the read port
+    input  logic                       install_read,
+    input  logic      [    MSHR_W-1:0] install_read_mshr,
+    input  logic      [ACC_BEAT_W-1:0] install_read_beat,
+    output logic                       install_read_grant,
+    output logic                       install_read_touched,
+    output logic      [ACC_DATA_W-1:0] acc_rdata
+);
+
+  // Response register
+  logic                                       p0_valid;
+  logic      [     WORD_W-1:0]                p0_data;
+  logic      [ ACC_BEAT_W-1:0]                p0_beat;
+  axi_resp_e                                  p0_resp;
+  logic      [     MSHR_W-1:0]                p0_mshr;
+  logic      [ ACC_ADDR_W-1:0]                p0_addr;
+  logic                                       p0_first;
+  logic                                       p0_read;
+
+  // Beats already summed, per MSHR
+  logic      [CACHE_MSHRS-1:0][ACC_BEATS-1:0] touched_q;
+
+  // Read stage
+  logic                                       p1_valid;
+  logic      [ ACC_ADDR_W-1:0]                p1_addr;
+  logic                                       p1_first;
+  logic                                       p1_final;
+  logic      [     WORD_W-1:0]                p1_data;
+  logic                                       p1_forward;
+  logic      [ ACC_DATA_W-1:0]                p1_forward_data;
+
+  // Add stage
+  logic                                       p2_valid;
+  logic      [ ACC_ADDR_W-1:0]                p2_addr;
+  logic                                       p2_first;
+  logic                                       p2_final;
+  logic      [     WORD_W-1:0]                p2_data;
+  logic                                       p2_forward;
+  logic      [ ACC_DATA_W-1:0]                p2_forward_data;
+  logic      [ ACC_DATA_W-1:0]                p2_old;
+  logic      [ ACC_DATA_W-1:0]                p2_sum;
+
+  // Write stage
+  logic                                       p3_valid;
+  logic      [ ACC_ADDR_W-1:0]                p3_addr;
+  logic                                       p3_final;
+  logic      [ ACC_DATA_W-1:0]                p3_sum;
+
+  // Accumulator RAM port
+  logic                                       acc_ren;
+  logic      [ ACC_ADDR_W-1:0]                acc_raddr;
+
+  // Register the response
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p0_valid <= 1'b0;
+    end else begin
+      p0_valid <= rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_valid) begin
+      p0_data <= rsp_data;
+      p0_mshr <= rsp_mshr;
+      p0_beat <= rsp_beat;
+      p0_resp <= rsp_resp;
+    end
+  end
+
+  assign p0_addr = {p0_mshr, p0_beat};
+  assign p0_first = !touched_q[p0_mshr][p0_beat];
+  assign p0_read = p0_valid && !p0_first;
+
+  assign beat_valid = p0_valid;
+  assign beat_mshr = p0_mshr;
+  assign beat_resp = p0_resp;
+
+  // Mark summed beats
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      touched_q <= '0;
+    end else begin
+      if (alloc_valid) begin
+        touched_q[alloc_mshr] <= '0;
+      end
+      if (p0_valid) begin
+        touched_q[p0_mshr][p0_beat] <= 1'b1;
+      end
+    end
+  end
+
+  // Read the partial sum, or let an install read it
+  assign install_read_grant = !p0_read;
+  assign install_read_touched = touched_q[install_read_mshr][install_read_beat];
+  assign acc_ren = p0_read || install_read;
+  assign acc_raddr = p0_read ? p0_addr : {install_read_mshr, install_read_beat};
+
+  pgn_ram_1r1w #(
+      .WORDS(ACC_WORDS),
+      .WIDTH(ACC_DATA_W),
+      .OUTPUT_REG(1'b1)
+  ) u_accumulator (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ren  (acc_ren),
+      .raddr(acc_raddr),
+      .rdata(acc_rdata),
+      .wen  (p3_valid),
+      .waddr(p3_addr),
+      .wdata(p3_sum)
+  );
+
+  // Carry the beat while its read is in flight. Writes issued during that time
+  // are missed by the read, so a write of the same sum is kept as a forward.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p1_valid <= 1'b0;
+      p2_valid <= 1'b0;
+      p3_valid <= 1'b0;
+    end else begin
+      p1_valid <= p0_valid;
+      p2_valid <= p1_valid;
+      p3_valid <= p2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p1_addr <= p0_addr;
+    p1_first <= p0_first;
+    p1_final <= beat_final;
+    p1_data <= p0_data;
+    p1_forward <= p3_valid && (p3_addr == p0_addr);
+    p1_forward_data <= p3_sum;
+
+    p2_addr <= p1_addr;
+    p2_first <= p1_first;
+    p2_final <= p1_final;
+    p2_data <= p1_data;
+    if (p3_valid && (p3_addr == p1_addr)) begin
+      p2_forward <= 1'b1;
+      p2_forward_data <= p3_sum;
+    end else begin
+      p2_forward <= p1_forward;
+      p2_forward_data <= p1_forward_data;
+    end
+  end
+
+  // Pick the latest partial sum: zero for the first row, the write now in
+  // progress, a forwarded write, else the RAM
+  always_comb begin
+    if (p2_first) begin
+      p2_old = '0;
+    end else if (p3_valid && (p3_addr == p2_addr)) begin
+      p2_old = p3_sum;
+    end else if (p2_forward) begin
+      p2_old = p2_forward_data;
+    end else begin
+      p2_old = acc_rdata;
+    end
+  end
+
+  // Add the row, lane by lane
+  always_comb begin
+    for (int unsigned lane = 0; lane < ACC_LANES; lane++) begin
+      p2_sum[lane*ACC_LANE_W+:ACC_LANE_W] = p2_old[lane*ACC_LANE_W+:ACC_LANE_W] +
+          ACC_LANE_W'($signed(p2_data[lane*DATA_W+:DATA_W]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p3_addr  <= p2_addr;
+    p3_final <= p2_final;
+    p3_sum   <= p2_sum;
+  end
+
+  // The final beat's write completes the fill
+  assign fill_done_valid = p3_valid && p3_final;
+  assign fill_done_mshr  = p3_addr[ACC_BEAT_W+:MSHR_W];
+
+endmodule

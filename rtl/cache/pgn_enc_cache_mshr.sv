@@ -1,0 +1,320 @@
+// Encoding cache miss status registers
+
+module pgn_enc_cache_mshr
+  import pgn_pkg::*;
+  import pgn_enc_cache_pkg::*;
+(
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    // Allocation and merge
+    input  logic                                                 alloc_valid,
+    input  logic          [         MSHR_W-1:0]                  alloc_mshr,
+    input  logic          [        ENTRY_W-1:0]                  alloc_entry,
+    input  cache_key_t                                           alloc_key,
+    input  fill_plan_t                                           alloc_plan,
+    input  logic                                                 merge_valid,
+    input  logic          [         MSHR_W-1:0]                  merge_mshr,
+    input  logic          [         PORT_W-1:0]                  waiter_port,
+    input  waiter_t                                              waiter,
+    // Epoch
+    input  logic          [        EPOCH_W-1:0]                  current_epoch,
+    input  logic                                                 epoch_start,
+    // Hit queue
+    input  logic          [    HIT_COUNT_W-1:0]                  hit_count,
+    input  logic                                                 hit_pop,
+    // State
+    output logic          [    CACHE_MSHRS-1:0]                  mshr_busy,
+    output logic          [    CACHE_MSHRS-1:0]                  mshr_mergeable,
+    output cache_key_t    [    CACHE_MSHRS-1:0]                  mshr_key,
+    output fill_plan_t    [    CACHE_MSHRS-1:0]                  mshr_plan,
+    output logic          [    CACHE_MSHRS-1:0][    ENTRY_W-1:0] mshr_entry,
+    output logic          [    CACHE_MSHRS-1:0][      PORTS-1:0] mshr_waiting,
+    output waiter_t       [    CACHE_MSHRS-1:0][      PORTS-1:0] mshr_waiters,
+    output logic          [        ENTRIES-1:0]                  entry_locked,
+    output logic          [    CACHE_MSHRS-1:0]                  install_ready,
+    output logic          [    CACHE_MSHRS-1:0]                  deliver_ready,
+    // Memory read requests
+    output logic                                                 mem_req_valid,
+    input  logic                                                 mem_req_ready,
+    output logic          [    BEAT_ADDR_W-1:0]                  mem_req_addr,
+    output logic          [MEM_REQ_BEATS_W-1:0]                  mem_req_beats,
+    output logic          [      MEM_TAG_W-1:0]                  mem_req_tag,
+    // Fill beats
+    input  logic                                                 beat_valid,
+    input  logic          [         MSHR_W-1:0]                  beat_mshr,
+    input  axi_resp_e                                            beat_resp,
+    output logic                                                 beat_final,
+    input  logic                                                 fill_done_valid,
+    input  logic          [         MSHR_W-1:0]                  fill_done_mshr,
+    // Sequencer
+    input  logic                                                 install_start,
+    input  logic          [         MSHR_W-1:0]                  install_start_mshr,
+    input  logic                                                 install_end,
+    input  logic          [         MSHR_W-1:0]                  install_end_mshr,
+    input  logic                                                 deliver_take,
+    input  logic          [         MSHR_W-1:0]                  deliver_take_mshr,
+    input  logic          [         PORT_W-1:0]                  deliver_take_port,
+    output logic                                                 set_valid,
+    output logic          [        ENTRY_W-1:0]                  set_valid_entry,
+    // Error responses
+    output logic          [          PORTS-1:0]                  error_valid,
+    output logic          [          PORTS-1:0][CACHE_TAG_W-1:0] error_tag,
+    output cache_status_e [          PORTS-1:0]                  error_status,
+    input  logic          [          PORTS-1:0]                  error_take
+);
+
+  // State
+  mshr_phase_e [ CACHE_MSHRS-1:0]                   phase_q;
+  logic        [ CACHE_MSHRS-1:0]                   stale_q;
+  axi_resp_e   [ CACHE_MSHRS-1:0]                   worst_q;
+  logic        [ CACHE_MSHRS-1:0][      ROWS_W-1:0] requested_q;
+  logic        [ CACHE_MSHRS-1:0][FILL_BEATS_W-1:0] received_q;
+  logic        [ CACHE_MSHRS-1:0][ HIT_COUNT_W-1:0] barrier_q;
+  logic        [ CACHE_MSHRS-1:0][       PORTS-1:0] waiting_q;
+  waiter_t     [ CACHE_MSHRS-1:0][       PORTS-1:0] waiters_q;
+  cache_key_t  [ CACHE_MSHRS-1:0]                   key_q;
+  fill_plan_t  [ CACHE_MSHRS-1:0]                   plan_q;
+  logic        [ CACHE_MSHRS-1:0][     ENTRY_W-1:0] entry_q;
+
+  // Error beat selection
+  logic        [       PORTS-1:0][      MSHR_W-1:0] error_mshr;
+
+  // Request issue
+  logic        [ CACHE_MSHRS-1:0]                   issue_want;
+  logic        [ CACHE_MSHRS-1:0]                   issue_grant;
+  logic                                             issue_valid;
+  logic        [      MSHR_W-1:0]                   issue_mshr;
+  logic                                             out_can_load;
+  logic                                             stage_can_load;
+  logic                                             pick_can_load;
+  logic                                             pick_valid;
+  logic        [      MSHR_W-1:0]                   pick_mshr;
+  logic        [   ROW_SEL_W-1:0]                   pick_row;
+  logic                                             stage_valid;
+  logic        [ BEAT_ADDR_W-1:0]                   stage_base;
+  logic        [ROW_OFFSET_W-1:0]                   stage_offset;
+  logic        [ ROW_BEATS_W-1:0]                   stage_beats;
+  logic        [   MEM_TAG_W-1:0]                   stage_tag;
+
+  // Next beat count of the MSHR the arriving beat belongs to
+  assign beat_final = (received_q[beat_mshr] + 1'b1) == plan_q[beat_mshr].beats;
+
+  // Per MSHR state
+  for (genvar mshr = 0; mshr < CACHE_MSHRS; mshr++) begin : g_mshr
+    logic             alloc_here;
+    logic             merge_here;
+    logic             beat_here;
+    logic             done_here;
+    logic [PORTS-1:0] taken;
+    logic [PORTS-1:0] waiting_next;
+
+    assign alloc_here = alloc_valid && (alloc_mshr == MSHR_W'(mshr));
+    assign merge_here = merge_valid && (merge_mshr == MSHR_W'(mshr));
+    assign beat_here  = beat_valid && (beat_mshr == MSHR_W'(mshr));
+    assign done_here  = fill_done_valid && (fill_done_mshr == MSHR_W'(mshr));
+
+    // Waiters answered this cycle
+    always_comb begin
+      taken = '0;
+      if (deliver_take && (deliver_take_mshr == MSHR_W'(mshr))) begin
+        taken[deliver_take_port] = 1'b1;
+      end
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        if (error_take[port] && (error_mshr[port] == MSHR_W'(mshr))) begin
+          taken[port] = 1'b1;
+        end
+      end
+      waiting_next = waiting_q[mshr] & ~taken;
+      if (merge_here) begin
+        waiting_next[waiter_port] = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        phase_q[mshr]     <= MSHR_IDLE;
+        stale_q[mshr]     <= 1'b0;
+        worst_q[mshr]     <= RESP_OKAY;
+        requested_q[mshr] <= '0;
+        received_q[mshr]  <= '0;
+        barrier_q[mshr]   <= '0;
+        waiting_q[mshr]   <= '0;
+      end else if (alloc_here) begin
+        phase_q[mshr] <= (alloc_plan.beats == '0) ? MSHR_COMPLETE : MSHR_FILL;
+        stale_q[mshr] <= epoch_start || (alloc_key.epoch != current_epoch);
+        worst_q[mshr] <= RESP_OKAY;
+        requested_q[mshr] <= '0;
+        received_q[mshr] <= '0;
+        barrier_q[mshr] <= hit_count - HIT_COUNT_W'(hit_pop);
+        waiting_q[mshr] <= '0;
+        waiting_q[mshr][waiter_port] <= 1'b1;
+      end else begin
+        if (epoch_start) begin
+          stale_q[mshr] <= 1'b1;
+        end
+        if (issue_grant[mshr]) begin
+          requested_q[mshr] <= requested_q[mshr] + 1'b1;
+        end
+
+        // Count beats and keep the worst response
+        if (beat_here) begin
+          received_q[mshr] <= received_q[mshr] + 1'b1;
+          if (beat_resp == RESP_DECERR || (beat_resp == RESP_SLVERR && worst_q[mshr] != RESP_DECERR)) begin
+            worst_q[mshr] <= beat_resp;
+          end
+        end
+
+        // Hits queued before the allocation drain ahead of the install
+        if (hit_pop && barrier_q[mshr] != '0) begin
+          barrier_q[mshr] <= barrier_q[mshr] - 1'b1;
+        end
+
+        waiting_q[mshr] <= waiting_next;
+
+        // Phase
+        if (done_here) begin
+          phase_q[mshr] <= (worst_q[mshr] == RESP_SLVERR || worst_q[mshr] == RESP_DECERR) ?
+              MSHR_ERROR : MSHR_COMPLETE;
+        end else if (install_start && (install_start_mshr == MSHR_W'(mshr))) begin
+          phase_q[mshr] <= MSHR_INSTALL;
+        end else if (install_end && (install_end_mshr == MSHR_W'(mshr))) begin
+          phase_q[mshr] <= MSHR_DELIVER;
+        end else if ((phase_q[mshr] == MSHR_DELIVER || phase_q[mshr] == MSHR_ERROR) &&
+                     waiting_next == '0) begin
+          phase_q[mshr] <= MSHR_IDLE;
+        end
+      end
+    end
+
+    // Key, plan, entry and word windows
+    always_ff @(posedge clk) begin
+      if (alloc_here) begin
+        key_q[mshr]   <= alloc_key;
+        plan_q[mshr]  <= alloc_plan;
+        entry_q[mshr] <= alloc_entry;
+      end
+      if (alloc_here || merge_here) begin
+        waiters_q[mshr][waiter_port] <= waiter;
+      end
+    end
+
+    assign mshr_busy[mshr] = (phase_q[mshr] != MSHR_IDLE);
+    assign mshr_mergeable[mshr] = (phase_q[mshr] == MSHR_FILL) ||
+        (phase_q[mshr] == MSHR_COMPLETE) || (phase_q[mshr] == MSHR_INSTALL);
+    assign install_ready[mshr] = (phase_q[mshr] == MSHR_COMPLETE) && (barrier_q[mshr] == '0);
+    assign deliver_ready[mshr] = (phase_q[mshr] == MSHR_DELIVER);
+    assign issue_want[mshr] = (phase_q[mshr] == MSHR_FILL) && (requested_q[mshr] < plan_q[mshr].rows);
+  end
+
+  assign mshr_key = key_q;
+  assign mshr_plan = plan_q;
+  assign mshr_entry = entry_q;
+  assign mshr_waiting = waiting_q;
+  assign mshr_waiters = waiters_q;
+
+  // Ways with a fill pending
+  always_comb begin
+    entry_locked = '0;
+    for (int unsigned mshr = 0; mshr < CACHE_MSHRS; mshr++) begin
+      if (mshr_busy[mshr]) begin
+        entry_locked[entry_q[mshr]] = 1'b1;
+      end
+    end
+  end
+
+  // Install of a current fill makes its entry valid
+  assign set_valid = install_end && !stale_q[install_end_mshr] && !epoch_start;
+  assign set_valid_entry = entry_q[install_end_mshr];
+
+  // Error beats, from the lowest failed MSHR that waits on the port
+  for (genvar port = 0; port < PORTS; port++) begin : g_error
+    always_comb begin
+      error_valid[port] = 1'b0;
+      error_mshr[port]  = '0;
+      for (int mshr = CACHE_MSHRS - 1; mshr >= 0; mshr--) begin
+        if (phase_q[mshr] == MSHR_ERROR && waiting_q[mshr][port]) begin
+          error_valid[port] = 1'b1;
+          error_mshr[port]  = MSHR_W'(mshr);
+        end
+      end
+    end
+
+    assign error_tag[port] = waiters_q[error_mshr[port]][port].tag;
+    assign error_status[port] = (worst_q[error_mshr[port]] == RESP_DECERR) ? CACHE_DECERR :
+        CACHE_SLVERR;
+  end
+
+  // Request pipeline: pick, row offset, row address. A stage moves on when the
+  // next one is empty or is emptying into the request register, which is seen
+  // from registers alone, so req_ready reaches only that register.
+  assign out_can_load   = !mem_req_valid || mem_req_ready;
+  assign stage_can_load = !stage_valid || !mem_req_valid;
+  assign pick_can_load  = !pick_valid || stage_can_load;
+
+  pgn_rr_arb #(
+      .N(CACHE_MSHRS)
+  ) u_issue_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(issue_want & {CACHE_MSHRS{pick_can_load}}),
+      .hold(1'b0),
+      .grant(issue_grant),
+      .grant_valid(issue_valid),
+      .grant_index(issue_mshr)
+  );
+
+  // Register the pick
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid <= 1'b0;
+    end else if (pick_can_load) begin
+      pick_valid <= issue_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_can_load && issue_valid) begin
+      pick_mshr <= issue_mshr;
+      pick_row  <= ROW_SEL_W'(requested_q[issue_mshr]);
+    end
+  end
+
+  // Row offset in beats
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+    end else if (stage_can_load) begin
+      stage_valid <= pick_valid;
+    end else if (out_can_load) begin
+      stage_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_can_load && pick_valid) begin
+      stage_base <= plan_q[pick_mshr].row_base[pick_row];
+      stage_offset <= ROW_OFFSET_W'(key_q[pick_mshr].codes[pick_row]) *
+          ROW_OFFSET_W'(plan_q[pick_mshr].row_beats);
+      stage_beats <= plan_q[pick_mshr].row_beats;
+      stage_tag <= MEM_TAG_W'({pick_mshr, pick_row});
+    end
+  end
+
+  // Row address
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mem_req_valid <= 1'b0;
+    end else if (out_can_load) begin
+      mem_req_valid <= stage_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_can_load && stage_valid) begin
+      mem_req_addr  <= stage_base + BEAT_ADDR_W'(stage_offset);
+      mem_req_beats <= MEM_REQ_BEATS_W'(stage_beats);
+      mem_req_tag   <= stage_tag;
+    end
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/cache/pgn_enc_cache_checker.sv
