@@ -277,7 +277,8 @@ Every counter is 64 bits wide and counts from reset or from the last clear.
      - Cycles with a job in progress.
    * - 2
      - ``MAC``
-     - Useful multiply-accumulates issued by every GEMM unit, added up.
+     - Useful multiply-accumulates of every GEMM unit, added up. A GEMM pass counts
+       its rows x ``in_width`` x ``out_width``.
    * - 3
      - ``BARRIER_IDLE``
      - Engine cycles spent waiting at the layer barrier, added up over engines.
@@ -685,11 +686,13 @@ computed with 40 bits, which cannot overflow at 128 inputs. The output is
 INT16. Weights beyond ``in_width`` multiply features that are zero, and outputs at and
 beyond ``out_width`` are written as zero. Without pooling the outputs go to
 ``gemm_out_region`` (or to the graph vector store with ``gemm_in_gvec``). With sum
-pooling the accumulators of each graph's nodes are added exactly and the graph's
-result is ``round_sat16(sum, gemm_shift)``. With mean pooling it is
+pooling the accumulators of each graph's nodes are added exactly (45 bits hold the sum of
+64 nodes) and the graph's result is ``round_sat16(sum, gemm_shift)``. With mean pooling it is
 ``round_sat16(sum x inv(n), gemm_shift + 14)`` with *n* the graph's node count and
 inv(*n*) = RNE(2^14 / *n*), a single rounding of the exact product. Pooled results go
-to the graph vector store.
+to the graph vector store. A pass with ``gemm_in_gvec`` reads every graph vector before
+it writes any, so it may write the vectors it reads, and with mean pooling it scales by
+the graph's node count like any other pass.
 
 **Routed stage** (``route_en`` = 1). For each output chunk *g* from 0 to
 ceil(``out_width`` / 16) - 1 and each edge (*u*, *v*), the message sequence runs with
@@ -711,7 +714,8 @@ for each graph with ``DST`` the pooled chunk and writes the graph vector store.
 ``C3`` are chunk *g* of the pass's four constant vectors. The constant tile's word *r*
 holds features 32 x (*r* mod 4) to 32 x (*r* mod 4) + 31 of vector *r* / 4, and a pass
 without a constant tile sees zeros. ``ZERO`` is 0. Temporaries T0 to T3 are 0 at the
-start of every item. Output lanes at and beyond ``out_width`` are written as zero.
+start of every item. Output lanes at and beyond ``out_width`` are written as zero, and
+a saturation in them never sets the overflow flag.
 
 Element-wise ops
 ~~~~~~~~~~~~~~~~
@@ -1060,7 +1064,9 @@ Error codes
      - command processor
      - Bad magic, version, pass, region or layer count, layer marks, an ``out_kind``
        above 1, a region field not below ``num_regions``, ``msg_len`` above 8,
-       ``upd_len`` above 12, an aggregator above 4, or pool mode 3. Job-level.
+       ``upd_len`` above 12, an aggregator above 4, pool mode 3, a GEMM pass whose
+       output region is its input region, or a routed pass whose ``out_region`` is its
+       ``src_region`` or ``dst_region``. Job-level.
    * - 0x43
      - ``FOOTPRINT``
      - command processor
@@ -1091,7 +1097,9 @@ Error codes
 The edge processor checks each graph's arrays in the order row pointer, column indices,
 node attributes, edge attributes, and reports the first failure met in that order. The
 detail word of a graph error holds the index of the offending node or edge, or the
-failing address bits [37:6] for a bus error.
+failing address bits [37:6] for a bus error. For ``WATCHDOG`` it holds 1 in bit 31,
+30 or 29 when the wave expired in its load, compute or write-back, the pass in bits
+[15:8] and the layer in bits [7:0].
 
 A graph that fails on the edge processor is faulted before compute. Its rows are
 cleared, it takes no slot beyond its own range, and the graph that shares its wave runs
