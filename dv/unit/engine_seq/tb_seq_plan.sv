@@ -1,0 +1,134 @@
+// Engine sequencer testbench plan
+
+package tb_seq_plan;
+  import pgn_pkg::*;
+
+  localparam int unsigned GraphCount = 48;
+  localparam int unsigned StrideBeats = 256;
+  localparam logic [BEAT_ADDR_W-1:0] OutBase = BEAT_ADDR_W'(42'h100_0000);
+  localparam int unsigned HangLoadGraph = 17;
+  localparam int unsigned SlowGemmGraph = 23;
+  localparam int unsigned HangWriteGraph = 28;
+  localparam int unsigned LongBarrierGraph = 9;
+  localparam int unsigned StallWriteGraph = 14;
+  localparam int unsigned StallWriteCycles = 20000;
+  localparam int unsigned SlowGemmCycles = 30000;
+  localparam int unsigned LongBarrierCycles = 30000;
+
+  // Program A (slot 0) and B (slot 1)
+  localparam int unsigned WpnA = 2;
+  localparam int unsigned RegionsA = 3;
+  localparam int unsigned WidthA = 40;
+  localparam int unsigned WpnB = 1;
+  localparam int unsigned RegionsB = 2;
+  localparam int unsigned WidthB = 20;
+  localparam int unsigned FirstGraphB = 30;
+
+  // Graphs of each routing-table buffer, as the edge processor stand-in loaded them
+  int table_graph[2][GRAPHS_PER_WAVE];
+
+  function automatic bit load_fault(input int unsigned graph);
+    return (graph % 9 == 4) && graph != HangLoadGraph;
+  endfunction
+
+  function automatic bit fill_fault(input int unsigned graph);
+    return (graph % 13 == 6) && graph < FirstGraphB;
+  endfunction
+
+  function automatic bit write_fault(input int unsigned graph);
+    return (graph % 11 == 7);
+  endfunction
+
+  function automatic bit pass_overflow(input int unsigned graph);
+    return (graph % 10 == 3);
+  endfunction
+
+  function automatic bit plan_load_overflow(input int unsigned graph);
+    return (graph % 8 == 5);
+  endfunction
+
+  function automatic logic [BEAT_ADDR_W-1:0] out_addr(input int unsigned graph);
+    return OutBase + BEAT_ADDR_W'(graph * StrideBeats);
+  endfunction
+
+  // Node encoding written by the edge processor stand-in
+  function automatic logic [15:0] encoding(input int unsigned graph, input int unsigned node,
+                                           input int unsigned feature);
+    return 16'((graph * 131 + node * 17 + feature * 3) % 1000);
+  endfunction
+
+  function automatic logic [WORD_W-1:0] program_header(input int unsigned which);
+    program_header_t header;
+    header = '0;
+    header.magic = PROGRAM_MAGIC;
+    header.version = PROGRAM_VERSION;
+    if (which == 0) begin
+      header.num_passes = 8'd3;
+      header.num_regions = 8'(RegionsA);
+      header.region_wpn = 8'(WpnA);
+      header.out_kind = OUT_NODE;
+      header.out_region = 8'd2;
+      header.out_width = 8'(WidthA);
+      header.num_layers = 8'd2;
+    end else begin
+      header.num_passes = 8'd1;
+      header.num_regions = 8'(RegionsB);
+      header.region_wpn = 8'(WpnB);
+      header.out_kind = OUT_GRAPH;
+      header.out_region = 8'd1;
+      header.out_width = 8'(WidthB);
+      header.num_layers = 8'd1;
+    end
+    return WORD_W'(header);
+  endfunction
+
+  function automatic logic [WORD_W-1:0] program_pass(input int unsigned which,
+                                                     input int unsigned index);
+    pass_t pass;
+    pass = '0;
+    pass.const_tile = NO_CONST_TILE;
+    if (which == 0) begin
+      pass.out_width = 8'(WidthA);
+      pass.in_width  = 8'(32 * WpnA);
+      case (index)
+        0: begin
+          pass.gemm_en = 1'b1;
+          pass.route_en = 1'b1;
+          pass.gemm_in_region = 3'd0;
+          pass.gemm_out_region = 3'd1;
+          pass.src_region = 3'd1;
+          pass.dst_region = 3'd0;
+          pass.out_region = 3'd2;
+          pass.agg_shift = 6'd5;
+          pass.weight_tile = 10'd3;
+          pass.const_tile = 10'd1;
+          pass.layer_end = 1'b1;
+        end
+        1: begin
+          pass.gemm_en = 1'b1;
+          pass.gemm_in_region = 3'd2;
+          pass.gemm_out_region = 3'd1;
+          pass.weight_tile = 10'd0;
+        end
+        default: begin
+          pass.upd_len = 4'd2;
+          pass.dst_region = 3'd1;
+          pass.src_region = 3'd1;
+          pass.out_region = 3'd2;
+          pass.agg_shift = 6'd9;
+          pass.layer_end = 1'b1;
+        end
+      endcase
+    end else begin
+      pass.gemm_en = 1'b1;
+      pass.pool = POOL_SUM;
+      pass.gemm_in_region = 3'd0;
+      pass.gemm_out_region = 3'd1;
+      pass.in_width = 8'd32;
+      pass.out_width = 8'(WidthB);
+      pass.layer_end = 1'b1;
+    end
+    return WORD_W'(pass);
+  endfunction
+
+endpackage

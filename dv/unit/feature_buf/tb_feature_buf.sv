@@ -1,0 +1,93 @@
+// Feature memory testbench
+
+module tb_feature_buf;
+  import pgn_pkg::*;
+
+  localparam int unsigned Ports = 6;
+  localparam int unsigned GvecPorts = 5;
+  localparam int unsigned Cycles = 40000;
+  localparam int unsigned ResetCycle = 25000;
+  localparam int unsigned HalfWidth = WORD_W / 2;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned seed = 1;
+  int unsigned errors = 0;
+
+  always #5 clk = ~clk;
+
+  pgn_fbuf_if feature_port[Ports] ();
+  pgn_fbuf_if gvec_port[GvecPorts] ();
+
+  pgn_feature_buf #(
+      .PORTS(Ports)
+  ) dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .port (feature_port)
+  );
+
+  pgn_gvec_store #(
+      .PORTS(GvecPorts)
+  ) dut_gvec (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .port (gvec_port)
+  );
+
+  // One harness drives and checks each memory
+  tb_feature_buf_harness #(
+      .PORTS(Ports),
+      .WORDS_USED(FEAT_WORDS)
+  ) u_feature (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .port (feature_port)
+  );
+
+  tb_feature_buf_harness #(
+      .PORTS(GvecPorts),
+      .WORDS_USED(16)
+  ) u_gvec (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .port (gvec_port)
+  );
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    $display("tb_feature_buf: seed %0d, %0d cycles", seed, Cycles);
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    for (int unsigned cycle = 1; cycle <= Cycles; cycle++) begin
+      @(negedge clk);
+      if (cycle == ResetCycle) begin
+        $display("tb_feature_buf: reset in mid traffic at cycle %0d", cycle);
+        rst_n = 1'b0;
+        @(negedge clk);
+        rst_n = 1'b1;
+      end
+      if (cycle % 10000 == 0) begin
+        $display(
+            "tb_feature_buf: cycle %0d, feature memory %0d reads %0d writes, store %0d reads %0d writes",
+            cycle, u_feature.reads, u_feature.writes, u_gvec.reads, u_gvec.writes);
+      end
+    end
+    errors = u_feature.errors + u_gvec.errors;
+    $display("tb_feature_buf: worst wait %0d and %0d cycles, conflicts %0d and %0d",
+             u_feature.worst_wait, u_gvec.worst_wait, u_feature.conflicts, u_gvec.conflicts);
+    if (u_feature.reads < 1000 || u_gvec.reads < 1000) begin
+      $display("ERROR: too little traffic");
+      errors++;
+    end
+    if (errors == 0) begin
+      $display("RESULT: PASS");
+    end else begin
+      $display("RESULT: FAIL (%0d errors)", errors);
+      $fatal(1, "tb_feature_buf failed");
+    end
+    $finish;
+  end
+
+endmodule

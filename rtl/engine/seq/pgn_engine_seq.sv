@@ -1,0 +1,838 @@
+// Engine sequencer
+
+module pgn_engine_seq
+  import pgn_pkg::*;
+#(
+    parameter int unsigned WATCHDOG_CHUNK_ITEM_CYCLES = 16 * (MSG_OPS + UPD_OPS),
+    parameter int unsigned WATCHDOG_LOAD_ITEM_CYCLES = 8192,
+    parameter int unsigned WATCHDOG_MEMORY_CYCLES = 40960,
+    localparam int unsigned Waves = 1 << WAVE_W,
+    localparam int unsigned OffsetWidth = $clog2(MAX_NODES * MAX_WPN)
+) (
+    input logic clk,
+    input logic rst_n,
+    pgn_dispatch_if.engine dispatch,
+    pgn_barrier_if.engine barrier,
+    pgn_job_if.listener job,
+    pgn_pass_if.sequencer gemm_ctrl,
+    pgn_pass_if.sequencer route_ctrl,
+    input logic [9:0] mac_count,
+    // Edge processor: graph load
+    output logic load_start,
+    output wave_t load_wave,
+    output logic load_buf,
+    output logic [FEAT_ADDR_W-1:0] load_base,
+    output logic [2:0] load_wpn,
+    output logic [WAVE_W-1:0] load_wave_id,
+    input logic load_busy,
+    input logic load_done,
+    input err_code_e load_code[GRAPHS_PER_WAVE],
+    input logic [31:0] load_detail[GRAPHS_PER_WAVE],
+    input logic [GRAPHS_PER_WAVE-1:0] load_overflow,
+    output logic flush,
+    output logic [WAVE_W-1:0] flush_wave,
+    // Edge processor: slot fetch
+    output logic slot_fetch_start,
+    output logic slot_fetch_buf,
+    output logic slot_fetch_table_buf,
+    output logic slot_fetch_prog_slot,
+    output logic [LAYER_W-1:0] slot_fetch_layer,
+    input logic slot_fetch_done,
+    input logic [GRAPHS_PER_WAVE-1:0] slot_fetch_overflow,
+    input logic [GRAPHS_PER_WAVE-1:0] slot_fetch_error,
+    input err_code_e slot_fetch_code[GRAPHS_PER_WAVE],
+    // Write-back
+    output logic wb_start,
+    output logic [WAVE_W-1:0] wb_wave,
+    output logic wb_graph_out,
+    output logic [2:0] wb_wpn,
+    output logic [7:0] wb_out_width,
+    output logic [FEAT_ADDR_W-1:0] wb_base,
+    output logic wb_gvec_buf,
+    output logic [GRAPHS_PER_WAVE-1:0] wb_live,
+    output logic [GRAPHS_PER_WAVE-1:0][NODE_W-1:0] wb_node_base,
+    output logic [GRAPHS_PER_WAVE-1:0][NODE_COUNT_W-1:0] wb_nodes,
+    output logic [GRAPHS_PER_WAVE-1:0][BEAT_ADDR_W-1:0] wb_out_addr,
+    output logic wb_stop,
+    input logic wb_busy,
+    input logic wb_data_done,
+    input logic [Waves-1:0][GRAPHS_PER_WAVE-1:0] wb_complete,
+    input err_code_e [Waves-1:0][GRAPHS_PER_WAVE-1:0] wb_code,
+    input logic [Waves-1:0][GRAPHS_PER_WAVE-1:0][OffsetWidth-1:0] wb_offset
+);
+
+  localparam int unsigned ContextWidth = WAVE_W;
+  localparam int unsigned Units = FEAT_WORDS / MAX_NODES;
+  localparam int unsigned UnitWidth = $clog2(Units);
+  localparam int unsigned UnitShift = $clog2(MAX_NODES);
+  localparam int unsigned Graphs = GRAPHS_PER_WAVE;
+
+  typedef enum logic [2:0] {
+    CTX_FREE,
+    CTX_LOAD,
+    CTX_QUEUED,
+    CTX_COMPUTE,
+    CTX_WB_WAIT,
+    CTX_DRAIN,
+    CTX_RETIRE
+  } context_state_e;
+
+  typedef enum logic [1:0] {
+    LOAD_IDLE,
+    LOAD_START,
+    LOAD_RUN,
+    LOAD_FLUSH
+  } load_state_e;
+
+  // Wave contexts, indexed by wave id
+  context_state_e state[Waves];
+  logic [Waves-1:0] expired;
+  logic [Waves-1:0] prog_slot;
+  logic [Waves-1:0] table_buf;
+  logic [Waves-1:0] gvec_buf;
+  logic [Waves-1:0] gvec_held;
+  logic [Waves-1:0][Graphs-1:0] graph_valid;
+  logic [Waves-1:0][Graphs-1:0] reported;
+  logic [Waves-1:0][Graphs-1:0] done_pending;
+  logic [Waves-1:0][Graphs-1:0] overflow;
+  logic [Waves-1:0][Graphs-1:0] wb_wait;
+  logic [Waves-1:0][Graphs-1:0] live;
+  logic [Waves-1:0] dead;
+  err_code_e code[Waves][Graphs];
+  logic [31:0] detail[Waves][Graphs];
+  logic [31:0] graph_index[Waves][Graphs];
+  logic [NODE_COUNT_W-1:0] nodes[Waves][Graphs];
+  logic [NODE_W-1:0] node_base[Waves][Graphs];
+  logic [BEAT_ADDR_W-1:0] out_addr[Waves][Graphs];
+  logic [NODE_COUNT_W-1:0] wave_nodes[Waves];
+  logic [NODE_COUNT_W-1:0] wave_split[Waves];
+  logic [UnitWidth-1:0] region_unit[Waves][MAX_REGIONS];
+  logic [Waves-1:0][MAX_REGIONS-1:0] region_held;
+  logic [REGION_W-1:0] kept_region[Waves];
+
+  // Events on the contexts
+  logic [Waves-1:0][Graphs-1:0] report_now;
+  err_code_e report_code[Waves][Graphs];
+  logic [31:0] report_detail[Waves][Graphs];
+  logic [Waves-1:0][Graphs-1:0] overflow_now;
+  logic [Waves-1:0][Graphs-1:0] overflow_seen;
+  logic [Waves-1:0][Graphs-1:0] done_pick;
+  logic [Waves-1:0] expire;
+  logic [Waves-1:0] watchdog_run;
+  logic [Waves-1:0] retire_now;
+  logic [Waves-1:0] taken;
+  logic [Units-1:0] release_units;
+
+  // Program store
+  logic [PROGRAM_SLOTS-1:0][PASS_W-1:0] num_passes;
+  logic [PROGRAM_SLOTS-1:0][REGION_W:0] num_regions;
+  logic [PROGRAM_SLOTS-1:0][2:0] region_wpn;
+  logic [PROGRAM_SLOTS-1:0] out_graph;
+  logic [PROGRAM_SLOTS-1:0][REGION_W-1:0] out_region;
+  logic [PROGRAM_SLOTS-1:0][7:0] out_width;
+  logic [PROGRAM_SLOTS-1:0][LAYER_W:0] num_layers;
+  logic pass_read;
+  logic pass_read_ready;
+  logic pass_slot;
+  logic [PASS_W-1:0] pass_index;
+  logic pass_valid;
+  pass_t pass_word;
+
+  // Region allocator
+  logic alloc;
+  logic [2:0] alloc_wpn;
+  logic [7:0] alloc_available;
+  logic [UnitWidth-1:0] alloc_first[8];
+  logic compute_alloc;
+  logic [2:0] compute_wpn;
+  logic [REGION_W-1:0] region_index;
+
+  // Shared buffers
+  logic [1:0] table_busy;
+  logic [1:0] gvec_busy;
+  logic [1:0] table_release;
+  logic [1:0] gvec_release;
+  logic gvec_take;
+
+  // Load
+  load_state_e load_state;
+  logic [ContextWidth-1:0] load_context;
+  logic [Waves-1:0] context_free;
+  logic free_found;
+  logic [ContextWidth-1:0] free_context;
+  logic [ContextWidth-1:0] last_context;
+  logic accept;
+  logic new_slot;
+  logic [2:0] new_wpn;
+  logic new_table_buf;
+  logic [1:0] flush_wait;
+  logic load_end;
+  logic flush_end;
+  logic [Graphs-1:0] live_after_load;
+  logic [NODE_COUNT_W-1:0] arm_nodes;
+  logic [EDGE_COUNT_W-1:0] arm_edges;
+
+  // Compute
+  logic compute_queue_push;
+  logic compute_queue_pop;
+  logic compute_queue_valid;
+  logic [ContextWidth-1:0] compute_queue_head;
+  logic [ContextWidth-1:0] current;
+  logic [LAYER_W-1:0] layer;
+  logic allocating;
+  logic counting;
+  logic finish;
+  logic [Graphs-1:0] pass_overflow;
+  logic [ContextWidth-1:0] fetch_owner;
+
+  // Drain
+  logic drain_active;
+  logic [ContextWidth-1:0] drain_context;
+  logic drain_queue_pop;
+  logic drain_queue_valid;
+  logic [ContextWidth-1:0] drain_queue_head;
+
+  // --------------------------------------------------------------------------
+  // Program store, allocator, watchdog and pass sequencing
+
+  pgn_program_store u_program (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job(job),
+      .num_passes(num_passes),
+      .num_regions(num_regions),
+      .region_wpn(region_wpn),
+      .out_graph(out_graph),
+      .out_region(out_region),
+      .out_width(out_width),
+      .num_layers(num_layers),
+      .read_valid(pass_read),
+      .read_ready(pass_read_ready),
+      .read_slot(pass_slot),
+      .read_pass(pass_index),
+      .pass_valid(pass_valid),
+      .pass_word(pass_word)
+  );
+
+  pgn_region_alloc u_regions (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc(alloc),
+      .alloc_wpn(alloc_wpn),
+      .available(alloc_available),
+      .first_unit(alloc_first),
+      .release_units(release_units),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .busy_units()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  pgn_watchdog #(
+      .CONTEXTS(Waves),
+      .CHUNK_ITEM_CYCLES(WATCHDOG_CHUNK_ITEM_CYCLES),
+      .LOAD_ITEM_CYCLES(WATCHDOG_LOAD_ITEM_CYCLES),
+      .MEMORY_CYCLES(WATCHDOG_MEMORY_CYCLES)
+  ) u_watchdog (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arm(load_start),
+      .arm_context(load_context),
+      .arm_nodes(arm_nodes),
+      .arm_edges(arm_edges),
+      .arm_passes(num_passes[load_wave.prog_slot]),
+      .arm_layers(num_layers[load_wave.prog_slot]),
+      .arm_wpn(region_wpn[load_wave.prog_slot]),
+      .run(watchdog_run),
+      .disarm(retire_now),
+      .expire(expire)
+  );
+
+  pgn_seq_compute u_compute (
+      .clk(clk),
+      .rst_n(rst_n),
+      .queue_valid(compute_queue_valid),
+      .queue_head(compute_queue_head),
+      .queue_pop(compute_queue_pop),
+      .wave_taken(taken),
+      .prog_slot(prog_slot),
+      .table_buf(table_buf),
+      .gvec_buf(gvec_buf),
+      .live(live),
+      .region_unit(region_unit),
+      .wave_nodes(wave_nodes),
+      .wave_split(wave_split),
+      .num_passes(num_passes),
+      .num_regions(num_regions),
+      .region_wpn(region_wpn),
+      .num_layers(num_layers),
+      .pass_read(pass_read),
+      .pass_slot(pass_slot),
+      .pass_index(pass_index),
+      .pass_read_ready(pass_read_ready),
+      .pass_valid(pass_valid),
+      .pass_word(pass_word),
+      .alloc_available(alloc_available),
+      .alloc(compute_alloc),
+      .alloc_wpn(compute_wpn),
+      .region_index(region_index),
+      .gvec_free(gvec_busy != 2'b11),
+      .gvec_take(gvec_take),
+      .current(current),
+      .layer(layer),
+      .allocating(allocating),
+      .counting(counting),
+      .finish(finish),
+      .pass_overflow(pass_overflow),
+      .slot_fetch_start(slot_fetch_start),
+      .slot_fetch_buf(slot_fetch_buf),
+      .slot_fetch_table_buf(slot_fetch_table_buf),
+      .slot_fetch_prog_slot(slot_fetch_prog_slot),
+      .slot_fetch_layer(slot_fetch_layer),
+      .slot_fetch_done(slot_fetch_done),
+      .fetch_owner(fetch_owner),
+      .barrier(barrier),
+      .gemm_ctrl(gemm_ctrl),
+      .route_ctrl(route_ctrl)
+  );
+
+  // --------------------------------------------------------------------------
+  // Context status
+
+  for (genvar c = 0; c < Waves; c++) begin : g_status
+    assign live[c] = graph_valid[c] & ~reported[c];
+    assign dead[c] = (live[c] == '0);
+    assign context_free[c] = (state[c] == CTX_FREE);
+    assign taken[c] = accept && (free_context == ContextWidth'(c));
+    assign wave_nodes[c] = graph_valid[c][1] ? NODE_COUNT_W'(node_base[c][1]) + nodes[c][1] :
+        NODE_COUNT_W'(node_base[c][0]) + nodes[c][0];
+    assign wave_split[c] = graph_valid[c][1] ? NODE_COUNT_W'(node_base[c][1]) : wave_nodes[c];
+    // A region index the program does not have maps to region 0
+    assign kept_region[c] = ((REGION_W + 1)'(out_region[prog_slot[c]]) <
+                             num_regions[prog_slot[c]]) ? out_region[prog_slot[c]] : '0;
+  end
+
+  // Next free context after the last one taken, so wave ids are reused late
+  always_comb begin
+    logic [ContextWidth-1:0] candidate;
+    free_found   = 1'b0;
+    free_context = '0;
+    for (int unsigned step = 1; step <= Waves; step++) begin
+      candidate = last_context + ContextWidth'(step);
+      if (!free_found && context_free[candidate]) begin
+        free_found   = 1'b1;
+        free_context = candidate;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Dispatch and load
+
+  // A wave is taken only when its load can start at once and its region 0 fits,
+  // whichever program slot it names, so wave_ready never depends on the wave.
+  assign new_slot = dispatch.wave.prog_slot;
+  assign new_wpn = region_wpn[new_slot];
+  assign new_table_buf = table_busy[0];
+  assign dispatch.wave_ready = rst_n && (load_state == LOAD_IDLE) && !load_busy && free_found &&
+      (table_busy != 2'b11) && alloc_available[region_wpn[0]] &&
+      alloc_available[region_wpn[1]] && !allocating;
+  assign accept = dispatch.wave_valid && dispatch.wave_ready;
+
+  assign load_end = (load_state == LOAD_RUN) && load_done && !expired[load_context];
+  assign flush_end = (load_state == LOAD_FLUSH) && (flush_wait == 2'b11) && !load_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_state   <= LOAD_IDLE;
+      load_context <= '0;
+      last_context <= ContextWidth'(Waves - 1);
+      flush_wait   <= '0;
+    end else begin
+      case (load_state)
+        LOAD_IDLE: begin
+          if (accept) begin
+            load_state   <= LOAD_START;
+            load_context <= free_context;
+            last_context <= free_context;
+          end
+        end
+        LOAD_START: load_state <= LOAD_RUN;
+        LOAD_RUN: begin
+          if (expired[load_context]) begin
+            load_state <= LOAD_FLUSH;
+            flush_wait <= '0;
+          end else if (load_done) begin
+            load_state <= LOAD_IDLE;
+          end
+        end
+        LOAD_FLUSH: begin
+          // The edge processor drops the wave's late data, the load is over once it is idle
+          if (flush_wait != 2'b11) begin
+            flush_wait <= flush_wait + 1'b1;
+          end else if (!load_busy) begin
+            load_state <= LOAD_IDLE;
+          end
+        end
+        default: load_state <= LOAD_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      load_wave    <= dispatch.wave;
+      load_buf     <= new_table_buf;
+      load_base    <= FEAT_ADDR_W'(alloc_first[new_wpn]) << UnitShift;
+      load_wpn     <= new_wpn;
+      load_wave_id <= free_context;
+    end
+  end
+
+  assign load_start = (load_state == LOAD_START);
+
+  // Watchdog bound from the whole wave
+  always_comb begin
+    arm_nodes = '0;
+    arm_edges = '0;
+    for (int unsigned g = 0; g < Graphs; g++) begin
+      if (load_wave.graph_valid[g]) begin
+        arm_nodes = arm_nodes + load_wave.graphs[g].num_nodes;
+        arm_edges = arm_edges + load_wave.graphs[g].num_edges;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned g = 0; g < Graphs; g++) begin
+      live_after_load[g] = live[load_context][g] && (load_code[g] == ERR_NONE);
+    end
+  end
+
+  // Region 0 at dispatch, the others when compute starts, never in the same cycle
+  assign alloc = accept || compute_alloc;
+  assign alloc_wpn = accept ? new_wpn : compute_wpn;
+
+  // --------------------------------------------------------------------------
+  // Queues of waves to compute and to write back
+
+  assign compute_queue_push = load_end && (live_after_load != '0);
+
+  pgn_fifo #(
+      .WIDTH(ContextWidth),
+      .DEPTH(Waves)
+  ) u_compute_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(compute_queue_push),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data(load_context),
+      .out_valid(compute_queue_valid),
+      .out_ready(compute_queue_pop),
+      .out_data(compute_queue_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  pgn_fifo #(
+      .WIDTH(ContextWidth),
+      .DEPTH(Waves)
+  ) u_drain_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(finish && !dead[current]),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data(current),
+      .out_valid(drain_queue_valid),
+      .out_ready(drain_queue_pop),
+      .out_data(drain_queue_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // --------------------------------------------------------------------------
+  // Drain, one wave at a time
+
+  assign drain_queue_pop = !drain_active && !wb_busy && drain_queue_valid;
+  assign wb_start = drain_queue_pop && !dead[drain_queue_head];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_active  <= 1'b0;
+      drain_context <= '0;
+    end else if (wb_start) begin
+      drain_active  <= 1'b1;
+      drain_context <= drain_queue_head;
+    end else if (wb_data_done) begin
+      drain_active <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    wb_wave = drain_queue_head;
+    wb_graph_out = out_graph[prog_slot[drain_queue_head]];
+    wb_wpn = region_wpn[prog_slot[drain_queue_head]];
+    wb_out_width = out_width[prog_slot[drain_queue_head]];
+    wb_base      = FEAT_ADDR_W'(region_unit[drain_queue_head][kept_region[drain_queue_head]]) <<
+        UnitShift;
+    wb_gvec_buf = gvec_buf[drain_queue_head];
+    wb_live = live[drain_queue_head];
+    for (int unsigned g = 0; g < Graphs; g++) begin
+      wb_node_base[g] = node_base[drain_queue_head][g];
+      wb_nodes[g]     = nodes[drain_queue_head][g];
+      wb_out_addr[g]  = out_addr[drain_queue_head][g];
+    end
+  end
+
+  assign wb_stop = drain_active && expired[drain_context];
+
+  // --------------------------------------------------------------------------
+  // Reports and flags of each graph
+
+  always_comb begin
+    for (int unsigned c = 0; c < Waves; c++) begin
+      for (int unsigned g = 0; g < Graphs; g++) begin
+        report_now[c][g]    = 1'b0;
+        report_code[c][g]   = ERR_NONE;
+        report_detail[c][g] = '0;
+        overflow_now[c][g]  = 1'b0;
+
+        // Watchdog, load faults, fill errors of a slot fetch, then the write-back's result
+        if (expire[c]) begin
+          report_now[c][g] = 1'b1;
+          report_code[c][g] = ERR_WATCHDOG;
+          report_detail[c][g] = {
+            state[c] == CTX_LOAD,
+            state[c] == CTX_COMPUTE,
+            (state[c] == CTX_DRAIN) || (state[c] == CTX_RETIRE),
+            13'd0,
+            8'(pass_index),
+            8'(layer)
+          };
+        end else if (load_end && (load_context == ContextWidth'(c)) &&
+                     (load_code[g] != ERR_NONE)) begin
+          report_now[c][g]    = 1'b1;
+          report_code[c][g]   = load_code[g];
+          report_detail[c][g] = load_detail[g];
+        end else if (slot_fetch_done && slot_fetch_error[g] &&
+                     (fetch_owner == ContextWidth'(c))) begin
+          report_now[c][g]  = 1'b1;
+          report_code[c][g] = slot_fetch_code[g];
+        end else if (wb_complete[c][g]) begin
+          report_now[c][g]    = 1'b1;
+          report_code[c][g]   = wb_code[c][g];
+          report_detail[c][g] = out_addr[c][g][31:0] + 32'(wb_offset[c][g]);
+        end
+
+        if (load_end && (load_context == ContextWidth'(c)) && load_overflow[g]) begin
+          overflow_now[c][g] = 1'b1;
+        end
+        if (slot_fetch_done && (fetch_owner == ContextWidth'(c)) && slot_fetch_overflow[g]) begin
+          overflow_now[c][g] = 1'b1;
+        end
+        if ((current == ContextWidth'(c)) && pass_overflow[g]) begin
+          overflow_now[c][g] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Resources released this cycle
+
+  always_comb begin
+    release_units = '0;
+    table_release = '0;
+    gvec_release  = '0;
+    for (int unsigned c = 0; c < Waves; c++) begin
+      logic [MAX_REGIONS-1:0] regions;
+      regions = '0;
+
+      // A load that leaves no live graph, or one that was flushed
+      if ((load_end && (live_after_load == '0) || flush_end) &&
+          (load_context == ContextWidth'(c))) begin
+        regions = region_held[c];
+        table_release[table_buf[c]] = 1'b1;
+      end
+
+      // The end of compute keeps only what the write-back reads
+      if (finish && (current == ContextWidth'(c))) begin
+        regions = region_held[c];
+        if (!dead[c] && !out_graph[prog_slot[c]]) begin
+          regions[kept_region[c]] = 1'b0;
+        end
+        table_release[table_buf[c]] = 1'b1;
+        if (gvec_held[c] && (dead[c] || !out_graph[prog_slot[c]])) begin
+          gvec_release[gvec_buf[c]] = 1'b1;
+        end
+      end
+
+      // A drain that ends, or a wave that needs none
+      if ((drain_active && wb_data_done && (drain_context == ContextWidth'(c))) ||
+          (drain_queue_pop && dead[c] && (drain_queue_head == ContextWidth'(c)))) begin
+        regions = region_held[c];
+        if (gvec_held[c]) begin
+          gvec_release[gvec_buf[c]] = 1'b1;
+        end
+      end
+
+      for (int unsigned r = 0; r < MAX_REGIONS; r++) begin
+        if (regions[r]) begin
+          release_units = release_units |
+              (((Units'(1) << region_wpn[prog_slot[c]]) - 1'b1) << region_unit[c][r]);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Context registers
+
+  for (genvar c = 0; c < Waves; c++) begin : g_context
+    logic here;
+    assign here = (current == ContextWidth'(c));
+    assign retire_now[c] = (state[c] == CTX_RETIRE) && (done_pending[c] == '0) &&
+        (wb_wait[c] == '0);
+
+    // Graphs and their reports
+    for (genvar g = 0; g < Graphs; g++) begin : g_graph
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          reported[c][g]     <= 1'b0;
+          done_pending[c][g] <= 1'b0;
+          overflow[c][g]     <= 1'b0;
+          wb_wait[c][g]      <= 1'b0;
+          code[c][g]         <= ERR_NONE;
+          detail[c][g]       <= '0;
+        end else if (taken[c]) begin
+          reported[c][g]     <= 1'b0;
+          done_pending[c][g] <= 1'b0;
+          overflow[c][g]     <= 1'b0;
+          wb_wait[c][g]      <= 1'b0;
+          code[c][g]         <= ERR_NONE;
+          detail[c][g]       <= '0;
+        end else begin
+          if (report_now[c][g] && live[c][g]) begin
+            reported[c][g]     <= 1'b1;
+            done_pending[c][g] <= 1'b1;
+            code[c][g]         <= report_code[c][g];
+            detail[c][g]       <= report_detail[c][g];
+          end else if (done_pick[c][g]) begin
+            done_pending[c][g] <= 1'b0;
+          end
+          if (overflow_now[c][g]) begin
+            overflow[c][g] <= 1'b1;
+          end
+          if (wb_start && (drain_queue_head == ContextWidth'(c)) && live[c][g]) begin
+            wb_wait[c][g] <= 1'b1;
+          end else if (wb_complete[c][g]) begin
+            wb_wait[c][g] <= 1'b0;
+          end
+        end
+      end
+    end
+
+    // Wave description
+    always_ff @(posedge clk) begin
+      if (taken[c]) begin
+        prog_slot[c] <= dispatch.wave.prog_slot;
+        table_buf[c] <= new_table_buf;
+        for (int unsigned g = 0; g < Graphs; g++) begin
+          graph_index[c][g] <= dispatch.wave.graphs[g].graph_index;
+          nodes[c][g]       <= dispatch.wave.graphs[g].num_nodes;
+          node_base[c][g]   <= dispatch.wave.graphs[g].node_base;
+          out_addr[c][g]    <= dispatch.wave.graphs[g].out_addr;
+        end
+        region_unit[c][0] <= alloc_first[new_wpn];
+      end
+      if (compute_alloc && here) begin
+        region_unit[c][region_index] <= alloc_first[compute_wpn];
+      end
+      if (gvec_take && here) begin
+        gvec_buf[c] <= gvec_busy[0];
+      end
+    end
+
+    // State
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        state[c]       <= CTX_FREE;
+        expired[c]     <= 1'b0;
+        graph_valid[c] <= '0;
+        region_held[c] <= '0;
+        gvec_held[c]   <= 1'b0;
+      end else begin
+        if (expire[c]) begin
+          expired[c] <= 1'b1;
+        end
+        if (compute_alloc && here) begin
+          region_held[c][region_index] <= 1'b1;
+        end
+        if (gvec_take && here) begin
+          gvec_held[c] <= 1'b1;
+        end
+        case (state[c])
+          CTX_FREE: begin
+            if (taken[c]) begin
+              state[c]       <= CTX_LOAD;
+              expired[c]     <= 1'b0;
+              graph_valid[c] <= dispatch.wave.graph_valid;
+              region_held[c] <= MAX_REGIONS'(1);
+              gvec_held[c]   <= 1'b0;
+            end
+          end
+          CTX_LOAD: begin
+            if (load_end && (load_context == ContextWidth'(c))) begin
+              if (live_after_load == '0) begin
+                state[c]       <= CTX_RETIRE;
+                region_held[c] <= '0;
+              end else begin
+                state[c] <= CTX_QUEUED;
+              end
+            end else if (flush_end && (load_context == ContextWidth'(c))) begin
+              state[c]       <= CTX_RETIRE;
+              region_held[c] <= '0;
+            end
+          end
+          CTX_QUEUED: begin
+            if (compute_queue_pop && (compute_queue_head == ContextWidth'(c))) begin
+              state[c] <= CTX_COMPUTE;
+            end
+          end
+          CTX_COMPUTE: begin
+            if (finish && here) begin
+              if (dead[c]) begin
+                state[c]       <= CTX_RETIRE;
+                region_held[c] <= '0;
+                gvec_held[c]   <= 1'b0;
+              end else begin
+                state[c] <= CTX_WB_WAIT;
+                region_held[c] <= out_graph[prog_slot[c]] ? '0 :
+                    (MAX_REGIONS'(1) << kept_region[c]);
+                if (!out_graph[prog_slot[c]]) begin
+                  gvec_held[c] <= 1'b0;
+                end
+              end
+            end
+          end
+          CTX_WB_WAIT: begin
+            if (drain_queue_pop && (drain_queue_head == ContextWidth'(c))) begin
+              if (dead[c]) begin
+                state[c]       <= CTX_RETIRE;
+                region_held[c] <= '0;
+                gvec_held[c]   <= 1'b0;
+              end else begin
+                state[c] <= CTX_DRAIN;
+              end
+            end
+          end
+          CTX_DRAIN: begin
+            if (wb_data_done && (drain_context == ContextWidth'(c))) begin
+              state[c]       <= CTX_RETIRE;
+              region_held[c] <= '0;
+              gvec_held[c]   <= 1'b0;
+            end
+          end
+          CTX_RETIRE: begin
+            if (retire_now[c]) begin
+              state[c]       <= CTX_FREE;
+              graph_valid[c] <= '0;
+            end
+          end
+          default: state[c] <= CTX_FREE;
+        endcase
+      end
+    end
+
+    // Count every cycle of the wave's own work until its graphs are reported
+    always_comb begin
+      case (state[c])
+        CTX_LOAD: watchdog_run[c] = 1'b1;
+        CTX_COMPUTE: watchdog_run[c] = counting;
+        CTX_DRAIN: watchdog_run[c] = 1'b1;
+        CTX_RETIRE: watchdog_run[c] = (wb_wait[c] & live[c]) != '0;
+        default: watchdog_run[c] = 1'b0;
+      endcase
+    end
+  end
+
+  // Shared buffer ownership
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_busy <= '0;
+      gvec_busy  <= '0;
+    end else begin
+      for (int unsigned b = 0; b < 2; b++) begin
+        if (accept && (new_table_buf == 1'(b))) begin
+          table_busy[b] <= 1'b1;
+        end else if (table_release[b]) begin
+          table_busy[b] <= 1'b0;
+        end
+        if (gvec_take && (gvec_busy[0] == 1'(b))) begin
+          gvec_busy[b] <= 1'b1;
+        end else if (gvec_release[b]) begin
+          gvec_busy[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Drop an expiring wave's late read data in the edge processor
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush      <= 1'b0;
+      flush_wave <= '0;
+    end else begin
+      flush <= 1'b0;
+      for (int unsigned c = 0; c < Waves; c++) begin
+        if (expire[c]) begin
+          flush      <= 1'b1;
+          flush_wave <= ContextWidth'(c);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Graph completions, one a cycle
+
+  assign overflow_seen = overflow | overflow_now;
+
+  pgn_seq_done #(
+      .WAVES(Waves)
+  ) u_done (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pending(done_pending),
+      .pick(done_pick),
+      .prog_slot(prog_slot),
+      .graph_index(graph_index),
+      .code(code),
+      .overflow(overflow_seen),
+      .detail(detail),
+      .done_valid(dispatch.done_valid),
+      .done_ready(dispatch.done_ready),
+      .done(dispatch.done)
+  );
+
+  // Performance and idle
+  assign dispatch.mac_count = mac_count;
+  assign dispatch.barrier_idle = barrier.waiting;
+
+  always_comb begin
+    dispatch.idle = 1'b1;
+    for (int unsigned c = 0; c < Waves; c++) begin
+      // A wave whose every graph is reported and sent only waits for late write responses
+      if ((state[c] != CTX_FREE) &&
+          !((state[c] == CTX_RETIRE) && dead[c] && (done_pending[c] == '0))) begin
+        dispatch.idle = 1'b0;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,141 @@
+// Engine sequencer checker
+
+module pgn_engine_seq_checker
+  import pgn_pkg::*;
+#(
+    parameter int unsigned WAVES = 4,
+    parameter int unsigned UNITS = 16,
+    parameter int unsigned UNIT_WIDTH = 4
+) (
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input logic                                                   done_valid,
+    input logic                                                   done_ready,
+    input graph_done_t                                            done,
+    input logic                                                   wave_valid,
+    input logic                                                   wave_ready,
+    input logic        [GRAPHS_PER_WAVE-1:0]                      graph_valid,
+    input logic        [                2:0]                      state       [WAVES],
+    input logic        [          WAVES-1:0][GRAPHS_PER_WAVE-1:0] reported,
+    input logic        [          WAVES-1:0][GRAPHS_PER_WAVE-1:0] done_pending,
+    input logic        [          WAVES-1:0][    MAX_REGIONS-1:0] region_held,
+    input logic        [     UNIT_WIDTH-1:0]                      region_unit [WAVES][MAX_REGIONS],
+    input logic        [                2:0]                      wpn         [WAVES],
+    input logic        [          UNITS-1:0]                      busy_units,
+    input logic        [                1:0]                      table_busy,
+    input logic        [                1:0]                      gvec_busy,
+    input logic        [          WAVES-1:0]                      gvec_held,
+    input logic        [          WAVES-1:0]                      expire
+);
+
+  // Context states as the sequencer numbers them
+  localparam logic [2:0] Free = 3'd0;
+  localparam logic [2:0] Load = 3'd1;
+  localparam logic [2:0] Queued = 3'd2;
+  localparam logic [2:0] Compute = 3'd3;
+  localparam logic [2:0] Drain = 3'd5;
+
+  logic        [UNITS-1:0] held_units;
+  int unsigned             loading;
+  int unsigned             computing;
+  int unsigned             draining;
+  int unsigned             tables;
+  int unsigned             vectors;
+
+  always_comb begin
+    held_units = '0;
+    loading    = 0;
+    computing  = 0;
+    draining   = 0;
+    tables     = 0;
+    vectors    = 0;
+    for (int unsigned c = 0; c < WAVES; c++) begin
+      for (int unsigned r = 0; r < MAX_REGIONS; r++) begin
+        if (region_held[c][r]) begin
+          held_units = held_units | (((UNITS'(1) << wpn[c]) - 1'b1) << region_unit[c][r]);
+        end
+      end
+      loading += int'(state[c] == Load);
+      computing += int'(state[c] == Compute);
+      draining += int'(state[c] == Drain);
+      tables += int'((state[c] == Load) || (state[c] == Queued) || (state[c] == Compute));
+      vectors += int'(gvec_held[c]);
+    end
+  end
+
+  // Completions hold while they wait
+  a_done_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid && !done_ready |=> done_valid && $stable(
+      done
+  ));
+
+  // The engine takes waves of one or two graphs
+  a_wave_graphs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wave_valid && wave_ready |-> graph_valid != '0);
+
+  // A completion is queued only for a graph that has its code
+  for (genvar c = 0; c < WAVES; c++) begin : g_context
+    a_pending_reported :
+    assert property (@(posedge clk) disable iff (!rst_n) (done_pending[c] & ~reported[c]) == '0);
+
+    a_expire_in_use :
+    assert property (@(posedge clk) disable iff (!rst_n) expire[c] |-> state[c] != Free);
+  end
+
+  // One wave loads, one computes and one drains
+  a_one_load :
+  assert property (@(posedge clk) disable iff (!rst_n) loading <= 1);
+
+  a_one_compute :
+  assert property (@(posedge clk) disable iff (!rst_n) computing <= 1);
+
+  a_one_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) draining <= 1);
+
+  // The allocator's units are exactly the regions the waves hold, and the shared buffers
+  // are held by as many waves as are marked busy
+  a_regions_match :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_units == held_units);
+
+  a_tables_match :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(table_busy) == tables);
+
+  a_vectors_match :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(gvec_busy) == vectors);
+
+endmodule
+
+bind pgn_engine_seq pgn_engine_seq_checker #(
+    .WAVES(Waves),
+    .UNITS(Units),
+    .UNIT_WIDTH(UnitWidth)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .done_valid(dispatch.done_valid),
+    .done_ready(dispatch.done_ready),
+    .done(dispatch.done),
+    .wave_valid(dispatch.wave_valid),
+    .wave_ready(dispatch.wave_ready),
+    .graph_valid(dispatch.wave.graph_valid),
+    .state('{state[0], state[1], state[2], state[3]}),
+    .reported(reported),
+    .done_pending(done_pending),
+    .region_held(region_held),
+    .region_unit(region_unit),
+    .wpn(
+    '{
+        region_wpn[prog_slot[0]],
+        region_wpn[prog_slot[1]],
+        region_wpn[prog_slot[2]],
+        region_wpn[prog_slot[3]]
+    }
+    ),
+    .busy_units(u_regions.busy_units),
+    .table_busy(table_busy),
+    .gvec_busy(gvec_busy),
+    .gvec_held(gvec_held),
+    .expire(expire)
+);

@@ -1,0 +1,424 @@
+// Pass sequencing of the computing wave
+
+module pgn_seq_compute
+  import pgn_pkg::*;
+#(
+    localparam int unsigned Waves = 1 << WAVE_W,
+    localparam int unsigned ContextWidth = WAVE_W,
+    localparam int unsigned UnitWidth = $clog2(FEAT_WORDS / MAX_NODES)
+) (
+    input logic clk,
+    input logic rst_n,
+    // Loaded waves in dispatch order
+    input logic queue_valid,
+    input logic [ContextWidth-1:0] queue_head,
+    output logic queue_pop,
+    // The waves
+    input logic [Waves-1:0] wave_taken,
+    input logic [Waves-1:0] prog_slot,
+    input logic [Waves-1:0] table_buf,
+    input logic [Waves-1:0] gvec_buf,
+    input logic [Waves-1:0][GRAPHS_PER_WAVE-1:0] live,
+    input logic [UnitWidth-1:0] region_unit[Waves][MAX_REGIONS],
+    input logic [NODE_COUNT_W-1:0] wave_nodes[Waves],
+    input logic [NODE_COUNT_W-1:0] wave_split[Waves],
+    // Program headers and pass words
+    input logic [PROGRAM_SLOTS-1:0][PASS_W-1:0] num_passes,
+    input logic [PROGRAM_SLOTS-1:0][REGION_W:0] num_regions,
+    input logic [PROGRAM_SLOTS-1:0][2:0] region_wpn,
+    input logic [PROGRAM_SLOTS-1:0][LAYER_W:0] num_layers,
+    output logic pass_read,
+    output logic pass_slot,
+    output logic [PASS_W-1:0] pass_index,
+    input logic pass_read_ready,
+    input logic pass_valid,
+    input pass_t pass_word,
+    // Regions and the graph vector buffer, taken when compute starts
+    input logic [7:0] alloc_available,
+    output logic alloc,
+    output logic [2:0] alloc_wpn,
+    output logic [REGION_W-1:0] region_index,
+    input logic gvec_free,
+    output logic gvec_take,
+    // Progress of the computing wave
+    output logic [ContextWidth-1:0] current,
+    output logic [LAYER_W-1:0] layer,
+    output logic allocating,
+    output logic counting,
+    output logic finish,
+    output logic [GRAPHS_PER_WAVE-1:0] pass_overflow,
+    // Slot fetch
+    output logic slot_fetch_start,
+    output logic slot_fetch_buf,
+    output logic slot_fetch_table_buf,
+    output logic slot_fetch_prog_slot,
+    output logic [LAYER_W-1:0] slot_fetch_layer,
+    input logic slot_fetch_done,
+    output logic [ContextWidth-1:0] fetch_owner,
+    pgn_barrier_if.engine barrier,
+    pgn_pass_if.sequencer gemm_ctrl,
+    pgn_pass_if.sequencer route_ctrl
+);
+
+  localparam int unsigned UnitShift = $clog2(MAX_NODES);
+
+  typedef enum logic [3:0] {
+    COMPUTE_IDLE,
+    COMPUTE_ALLOC,
+    COMPUTE_GVEC,
+    COMPUTE_LAYER,
+    COMPUTE_BARRIER,
+    COMPUTE_READ,
+    COMPUTE_WAIT,
+    COMPUTE_SETUP,
+    COMPUTE_START,
+    COMPUTE_RUN,
+    COMPUTE_END,
+    COMPUTE_FINISH
+  } compute_state_e;
+
+  typedef enum logic [1:0] {
+    SLOT_FREE,
+    SLOT_FETCH,
+    SLOT_READY,
+    SLOT_USE
+  } slot_state_e;
+
+  compute_state_e                    state;
+  logic           [      REGION_W:0] next_region;
+  logic           [      TILE_W-1:0] image_tile;
+  logic                              layer_slot;
+  logic                              layer_granted;
+  logic                              last_pass;
+  logic                              layer_closes;
+  pass_t                             pass;
+  logic                              gemm_run;
+  logic                              route_run;
+  logic                              gemm_finished;
+  logic                              route_finished;
+  logic           [             1:0] gemm_settle;
+  pass_ctx_t                         context_word;
+  logic           [       Waves-1:0] dead;
+  logic                              slot;
+  logic           [      REGION_W:0] regions;
+
+  // Slot buffers
+  slot_state_e                       slot_state      [    2];
+  logic           [ContextWidth-1:0] slot_owner      [    2];
+  logic           [       LAYER_W:0] slot_layer      [    2];
+  logic           [             1:0] slot_discard;
+  logic           [       LAYER_W:0] layers_fetched  [Waves];
+  logic                              use_slot;
+  logic                              use_slot_found;
+  logic                              free_slot;
+  logic                              free_slot_found;
+  logic                              fetch_busy;
+  logic                              fetch_issue;
+  logic           [ContextWidth-1:0] fetch_context;
+  logic                              current_active;
+
+  for (genvar c = 0; c < Waves; c++) begin : g_dead
+    assign dead[c] = (live[c] == '0);
+  end
+
+  assign slot = prog_slot[current];
+  assign regions = num_regions[slot];
+  assign last_pass = (pass_index + 1'b1 == num_passes[slot]);
+  assign layer_closes = pass.layer_end || dead[current] || last_pass;
+  assign current_active = (state != COMPUTE_IDLE) && (state != COMPUTE_FINISH);
+
+  // Take the next loaded wave
+  assign queue_pop = (state == COMPUTE_IDLE) && queue_valid;
+
+  // Regions 1 to R - 1, one a cycle, then a graph vector buffer
+  assign allocating = (state == COMPUTE_ALLOC);
+  assign alloc_wpn = region_wpn[slot];
+  assign alloc = allocating && (next_region != regions) && alloc_available[alloc_wpn];
+  assign region_index = next_region[REGION_W-1:0];
+  assign gvec_take = (state == COMPUTE_GVEC) && gvec_free;
+  assign finish = (state == COMPUTE_FINISH);
+
+  // Physical base of a logical region, region 0's for an index the program does not have
+  function automatic logic [FEAT_ADDR_W-1:0] region_base(input logic [REGION_W-1:0] region);
+    logic [REGION_W-1:0] index;
+    index = ((REGION_W + 1)'(region) < regions) ? region : '0;
+    return FEAT_ADDR_W'(region_unit[current][index]) << UnitShift;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state          <= COMPUTE_IDLE;
+      current        <= '0;
+      next_region    <= '0;
+      layer          <= '0;
+      pass_index     <= '0;
+      gemm_run       <= 1'b0;
+      route_run      <= 1'b0;
+      gemm_finished  <= 1'b0;
+      route_finished <= 1'b0;
+      gemm_settle    <= '0;
+      layer_granted  <= 1'b0;
+      layer_slot     <= 1'b0;
+      image_tile     <= '0;
+    end else begin
+      gemm_settle <= {gemm_settle[0], 1'b0};
+      case (state)
+        COMPUTE_IDLE: begin
+          if (queue_valid) begin
+            current     <= queue_head;
+            next_region <= (REGION_W + 1)'(1);
+            layer       <= '0;
+            pass_index  <= '0;
+            state       <= dead[queue_head] ? COMPUTE_FINISH : COMPUTE_ALLOC;
+          end
+        end
+        COMPUTE_ALLOC: begin
+          if (next_region == regions) begin
+            state <= COMPUTE_GVEC;
+          end else if (alloc) begin
+            next_region <= next_region + 1'b1;
+          end
+        end
+        COMPUTE_GVEC: begin
+          if (gvec_free) begin
+            state <= COMPUTE_LAYER;
+          end
+        end
+        COMPUTE_LAYER: begin
+          if (dead[current]) begin
+            state <= COMPUTE_FINISH;
+          end else if (use_slot_found) begin
+            layer_slot <= use_slot;
+            state      <= COMPUTE_BARRIER;
+          end
+        end
+        COMPUTE_BARRIER: begin
+          if (barrier.grant) begin
+            image_tile    <= barrier.grant_image_tile;
+            layer_granted <= 1'b1;
+            state         <= COMPUTE_READ;
+          end
+        end
+        COMPUTE_READ: begin
+          if (pass_read_ready) begin
+            state <= COMPUTE_WAIT;
+          end
+        end
+        COMPUTE_WAIT: begin
+          if (pass_valid) begin
+            pass  <= pass_word;
+            state <= COMPUTE_SETUP;
+          end
+        end
+        COMPUTE_SETUP: begin
+          gemm_run       <= pass.gemm_en;
+          route_run      <= pass.route_en || (pass.upd_len != '0);
+          gemm_finished  <= !pass.gemm_en;
+          route_finished <= !(pass.route_en || (pass.upd_len != '0));
+          state          <= COMPUTE_START;
+        end
+        COMPUTE_START: begin
+          gemm_settle <= 2'b01;
+          state       <= COMPUTE_RUN;
+        end
+        COMPUTE_RUN: begin
+          if (gemm_run && gemm_ctrl.done) begin
+            gemm_finished <= 1'b1;
+          end
+          if (route_run && route_ctrl.done) begin
+            route_finished <= 1'b1;
+          end
+          if ((gemm_finished || (gemm_run && gemm_ctrl.done)) &&
+              (route_finished || (route_run && route_ctrl.done))) begin
+            state <= COMPUTE_END;
+          end
+        end
+        COMPUTE_END: begin
+          gemm_run   <= 1'b0;
+          route_run  <= 1'b0;
+          pass_index <= pass_index + 1'b1;
+          if (layer_closes) begin
+            layer_granted <= 1'b0;
+            layer         <= layer + 1'b1;
+          end
+          // A wave left without live graphs stops after the pass in flight
+          if (dead[current] || last_pass) begin
+            state <= COMPUTE_FINISH;
+          end else if (pass.layer_end) begin
+            state <= COMPUTE_LAYER;
+          end else begin
+            state <= COMPUTE_READ;
+          end
+        end
+        COMPUTE_FINISH: state <= COMPUTE_IDLE;
+        default: state <= COMPUTE_IDLE;
+      endcase
+    end
+  end
+
+  assign pass_read = (state == COMPUTE_READ);
+  assign pass_slot = slot;
+
+  // Barrier
+  assign barrier.req_valid = (state == COMPUTE_BARRIER);
+  assign barrier.req_prog_slot = slot;
+  assign barrier.req_layer = layer;
+  assign barrier.waiting = (state == COMPUTE_BARRIER) && !barrier.grant;
+  assign barrier.layer_done = (state == COMPUTE_END) && layer_granted && layer_closes;
+
+  // Pass context, fixed while the pass runs
+  always_ff @(posedge clk) begin
+    if (state == COMPUTE_SETUP) begin
+      context_word.pass          <= pass;
+      context_word.layer         <= layer;
+      context_word.gemm_in_base  <= region_base(pass.gemm_in_region);
+      context_word.gemm_out_base <= region_base(pass.gemm_out_region);
+      context_word.src_base      <= region_base(pass.src_region);
+      context_word.dst_base      <= region_base(pass.dst_region);
+      context_word.out_base      <= region_base(pass.out_region);
+      context_word.wpn           <= region_wpn[slot];
+      context_word.num_nodes     <= wave_nodes[current];
+      context_word.split         <= wave_split[current];
+      context_word.graph_live    <= live[current];
+      context_word.image_tile    <= image_tile;
+      context_word.table_buf     <= table_buf[current];
+      context_word.slot_buf      <= layer_slot;
+      context_word.gvec_buf      <= gvec_buf[current];
+    end
+  end
+
+  assign gemm_ctrl.start = (state == COMPUTE_START) && gemm_run;
+  assign gemm_ctrl.ctx = context_word;
+  assign gemm_ctrl.upstream_chunks = '0;
+  assign route_ctrl.start = (state == COMPUTE_START) && route_run;
+  assign route_ctrl.ctx = context_word;
+
+  // The routed block follows the GEMM chunk by chunk. The count is held at 0 until the
+  // GEMM has taken the start, since before that it may still show the last pass's count,
+  // and at every chunk once the GEMM is done.
+  always_comb begin
+    if (!gemm_run || gemm_finished) begin
+      route_ctrl.upstream_chunks = (CHUNK_IDX_W + 1)'(MAX_CHUNKS);
+    end else if ((state == COMPUTE_START) || (gemm_settle != '0)) begin
+      route_ctrl.upstream_chunks = '0;
+    end else begin
+      route_ctrl.upstream_chunks = gemm_ctrl.chunks_done;
+    end
+  end
+
+  // Flags of the units while the pass runs, sticky or not
+  assign pass_overflow = (state == COMPUTE_RUN) ?
+      (({GRAPHS_PER_WAVE{gemm_run}} & gemm_ctrl.overflow) |
+       ({GRAPHS_PER_WAVE{route_run}} & route_ctrl.overflow)) : '0;
+
+  // The watchdog pauses while the wave waits at the barrier or for an earlier wave
+  assign counting = !((state == COMPUTE_BARRIER) ||
+                      (allocating && !alloc && (next_region != regions)) ||
+                      ((state == COMPUTE_GVEC) && !gvec_free));
+
+  // --------------------------------------------------------------------------
+  // Slot fetch, one layer ahead in the order the layers will run
+
+  always_comb begin
+    use_slot_found  = 1'b0;
+    use_slot        = 1'b0;
+    free_slot_found = 1'b0;
+    free_slot       = 1'b0;
+    for (int unsigned s = 0; s < 2; s++) begin
+      if ((slot_state[s] == SLOT_READY) && (slot_owner[s] == current) &&
+          (slot_layer[s] == (LAYER_W + 1)'(layer)) && !use_slot_found) begin
+        use_slot_found = 1'b1;
+        use_slot       = 1'(s);
+      end
+      if ((slot_state[s] == SLOT_FREE) && !free_slot_found) begin
+        free_slot_found = 1'b1;
+        free_slot       = 1'(s);
+      end
+    end
+  end
+
+  assign fetch_busy  = (slot_state[0] == SLOT_FETCH) || (slot_state[1] == SLOT_FETCH);
+  assign fetch_owner = (slot_state[1] == SLOT_FETCH) ? slot_owner[1] : slot_owner[0];
+
+  // The computing wave has its layers fetched first, then the next wave in line
+  always_comb begin
+    fetch_issue   = 1'b0;
+    fetch_context = current;
+    if (current_active && (layers_fetched[current] != num_layers[slot])) begin
+      fetch_issue   = !dead[current];
+      fetch_context = current;
+    end else if (queue_valid &&
+                 (layers_fetched[queue_head] != num_layers[prog_slot[queue_head]])) begin
+      fetch_issue   = !dead[queue_head];
+      fetch_context = queue_head;
+    end
+    fetch_issue = fetch_issue && !fetch_busy && free_slot_found;
+  end
+
+  assign slot_fetch_start = fetch_issue;
+  assign slot_fetch_buf = free_slot;
+  assign slot_fetch_table_buf = table_buf[fetch_context];
+  assign slot_fetch_prog_slot = prog_slot[fetch_context];
+  assign slot_fetch_layer = LAYER_W'(layers_fetched[fetch_context]);
+
+  for (genvar c = 0; c < Waves; c++) begin : g_fetched
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        layers_fetched[c] <= '0;
+      end else if (wave_taken[c]) begin
+        layers_fetched[c] <= '0;
+      end else if (fetch_issue && (fetch_context == ContextWidth'(c))) begin
+        layers_fetched[c] <= layers_fetched[c] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : g_slot
+    logic owned_by_finish;
+    assign owned_by_finish = finish && (slot_owner[s] == current);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        slot_state[s]   <= SLOT_FREE;
+        slot_owner[s]   <= '0;
+        slot_layer[s]   <= '0;
+        slot_discard[s] <= 1'b0;
+      end else begin
+        case (slot_state[s])
+          SLOT_FREE: begin
+            if (fetch_issue && (free_slot == 1'(s))) begin
+              slot_state[s]   <= SLOT_FETCH;
+              slot_owner[s]   <= fetch_context;
+              slot_layer[s]   <= layers_fetched[fetch_context];
+              slot_discard[s] <= 1'b0;
+            end
+          end
+          SLOT_FETCH: begin
+            // A fetch for a wave that finished early is dropped when it completes
+            if (owned_by_finish) begin
+              slot_discard[s] <= 1'b1;
+            end
+            if (slot_fetch_done) begin
+              slot_state[s] <= (slot_discard[s] || owned_by_finish) ? SLOT_FREE : SLOT_READY;
+            end
+          end
+          SLOT_READY: begin
+            if (owned_by_finish) begin
+              slot_state[s] <= SLOT_FREE;
+            end else if ((state == COMPUTE_LAYER) && use_slot_found && !dead[current] &&
+                         (use_slot == 1'(s))) begin
+              slot_state[s] <= SLOT_USE;
+            end
+          end
+          SLOT_USE: begin
+            if ((barrier.layer_done && (layer_slot == 1'(s))) || finish) begin
+              slot_state[s] <= SLOT_FREE;
+            end
+          end
+          default: slot_state[s] <= SLOT_FREE;
+        endcase
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,95 @@
+// Pass sequencing checker
+
+module pgn_seq_compute_checker
+  import pgn_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+    input logic               req_valid,
+    input logic               grant,
+    input logic [LAYER_W-1:0] req_layer,
+    input logic               req_prog_slot,
+    input logic               waiting,
+    input logic               layer_done,
+    input logic               layer_granted,
+    input logic               gemm_start,
+    input logic               gemm_busy,
+    input logic               gemm_done,
+    input logic               gemm_run,
+    input logic               gemm_finished,
+    input logic               route_start,
+    input logic               route_busy,
+    input logic               route_done,
+    input logic               route_run,
+    input logic               route_finished,
+    input logic [        1:0] fetching,
+    input logic               slot_fetch_start,
+    input logic               slot_fetch_done
+);
+
+  // A barrier request stays up, unchanged, until its grant
+  a_barrier_held :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !grant |=> req_valid && $stable(
+      req_layer
+  ) && $stable(
+      req_prog_slot
+  ));
+
+  a_waiting_is_request :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting |-> req_valid && !grant);
+
+  a_layer_done_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) layer_done |-> layer_granted);
+
+  a_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) grant |-> req_valid);
+
+  // A unit starts only when idle and reports done only for the pass it runs
+  a_gemm_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) gemm_start |-> !gemm_busy);
+
+  a_route_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) route_start |-> !route_busy);
+
+  a_gemm_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) gemm_done |-> gemm_run && !gemm_finished);
+
+  a_route_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) route_done |-> route_run && !route_finished);
+
+  // One slot fetch at a time, each completed once
+  a_one_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) fetching != 2'b11);
+
+  a_fetch_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_fetch_start |-> fetching == 2'b00);
+
+  a_fetch_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_fetch_done |-> fetching != 2'b00);
+
+endmodule
+
+bind pgn_seq_compute pgn_seq_compute_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .req_valid(barrier.req_valid),
+    .grant(barrier.grant),
+    .req_layer(barrier.req_layer),
+    .req_prog_slot(barrier.req_prog_slot),
+    .waiting(barrier.waiting),
+    .layer_done(barrier.layer_done),
+    .layer_granted(layer_granted),
+    .gemm_start(gemm_ctrl.start),
+    .gemm_busy(gemm_ctrl.busy),
+    .gemm_done(gemm_ctrl.done),
+    .gemm_run(gemm_run),
+    .gemm_finished(gemm_finished),
+    .route_start(route_ctrl.start),
+    .route_busy(route_ctrl.busy),
+    .route_done(route_ctrl.done),
+    .route_run(route_run),
+    .route_finished(route_finished),
+    .fetching({slot_state[1] == SLOT_FETCH, slot_state[0] == SLOT_FETCH}),
+    .slot_fetch_start(slot_fetch_start),
+    .slot_fetch_done(slot_fetch_done)
+);

@@ -1,0 +1,5 @@
+-f rtl/common_sva.f
+-f rtl/mem_sva.f
+-f rtl/cache_sva.f
+-f rtl/cmd_sva.f
+-f rtl/engine_sva.f
