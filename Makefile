@@ -140,10 +140,15 @@ run/sim/%: FORCE
 	  '' \
 	  '$(call SIM_RUN,$(call tb_f,$*),$(call tb_top,$*),$(call tb_seed,$*),$(call tb_dut,$*),$(call tb_args,$*))'
 
+# Tests that share a testbench may share one Verilator build (TB_VL_DIR_name),
+# built under a lock by whichever run gets there first
+tb_vl_dir = $(or $(TB_VL_DIR_$(1)),$(BUILD)/vl/$(1))
+
 run/vl/%: FORCE
+	@mkdir -p $(call tb_vl_dir,$*)
 	@dv/scripts/run_tb.sh vl $* $(BUILD)/vl/$* $(TB_TIMEOUT) \
-	  '$(call VL_BUILD,$(call tb_f,$*),$(call tb_top,$*),$(BUILD)/vl/$*)' \
-	  '$(call VL_RUN,$(call tb_top,$*),$(BUILD)/vl/$*,$(call tb_seed,$*),$(call tb_args,$*))'
+	  'flock $(call tb_vl_dir,$*)/.lock $(call VL_BUILD,$(call tb_f,$*),$(call tb_top,$*),$(call tb_vl_dir,$*))' \
+	  '$(call VL_RUN,$(call tb_top,$*),$(call tb_vl_dir,$*),$(call tb_seed,$*),$(call tb_args,$*))'
 
 run/py/%: FORCE
 	@dv/scripts/run_tb.sh py $* $(BUILD)/py/$* $(TB_TIMEOUT) '' 'python3 $(PY_SCRIPT_$*)'
