@@ -82,16 +82,16 @@ module pgn_host_if
   logic                                           errlog_in_ready;
   logic                                           errlog_drop;
 
-  // Accept a write when address and data are both present and no response waits
-  assign write_fire = s_axil_awvalid && s_axil_wvalid && !s_axil_bvalid;
+  // Accept a write when address and data are both present and no response waits, never in reset
+  assign write_fire = rst_n && s_axil_awvalid && s_axil_wvalid && !s_axil_bvalid;
   assign s_axil_awready = write_fire;
   assign s_axil_wready = write_fire;
   assign write_addr = {s_axil_awaddr[AXIL_ADDR_W-1:2], 2'b00};
   assign write_data = s_axil_wdata;
   assign write_strb = s_axil_wstrb;
 
-  // Accept a read when no read data waits
-  assign read_fire = s_axil_arvalid && !s_axil_rvalid;
+  // Accept a read when no read data waits, never in reset
+  assign read_fire = rst_n && s_axil_arvalid && !s_axil_rvalid;
   assign s_axil_arready = read_fire;
 
   // Merge a write under its byte strobes

@@ -1,0 +1,759 @@
+Perugia-GNN microarchitecture
+=============================
+
+Perugia-GNN is built from five shared units and eight graph engines on one clock,
+``clk``, with one synchronous active-low reset. The host interface and the command
+processor turn ring entries into waves of one or two graphs. The memory engine carries
+all traffic to the 512-bit AXI4 port, and the weight buffer and the encoding cache feed
+the engines with layer weights and summed embeddings. Each engine can load one wave,
+compute a second and write back a third at the same time.
+
+You find the behaviour at the ports in the Perugia-GNN interface specification, and the
+arithmetic of the table functions and the degree scalars in the Perugia-GNN function
+specification. This guide describes how the RTL implements them in the shipped
+configuration of ``pgn_pkg`` (``NUM_ENGINES`` = 8, ``NUM_TREES`` = 16,
+``MACS_PER_TREE`` = 32, ``NUM_MPUS`` = 8, ``NUM_LANES`` = 16).
+
+Top level
+---------
+
+``pgn_top`` has flat ports only. Beside the units below it holds ``pgn_reset_sync`` and
+adds the MAC counts and barrier-idle flags of the engines (``g_engine[0..7]``) into the
+performance counter inputs.
+
+::
+
+       s_axil_*   irq
+           |       ^
+   +-------+-------+---+  host_cmd  +--------------------+   rd, wr   +-----------------+
+   | pgn_host_if       |<---------->| pgn_cmd_proc       |<---------->| pgn_mem_engine  |
+   | registers, rings, |            | job fetch, checks, |            |                 |
+   | error log, perf   |            | window, pairing,   |            | 11 read clients |
+   +-------------------+            | barrier, records   |            | 9 write clients |
+                                    +--+------+------+---+            | 32 read IDs     |
+                         job (cache    |      |      | dispatch[8]    | 32 write IDs    |
+                         and engines)  |wload |      | barrier[8]     |                 |
+          +----------------------------+      v      |                |                 |
+          |                  +------------------+    |      rd        |                 |
+          |                  | pgn_weight_buf   |<---|--------------->|                 |
+          v                  | 1 MiB, 16 banks  |    |                |                 |-- m_axi_*
+   +----------------+        +--------+---------+    |                |                 |
+   | pgn_enc_cache  |        rd       |              |                |                 |
+   | 16 sets x 4    |<----------------|--------------|--------------->|                 |
+   | 8 MSHRs        |                 | wtile[8]     |                |                 |
+   +-------+--------+                 |              |                |                 |
+           | enc[8]                   |              |                |                 |
+           v                          v              v                |                 |
+   +----------------------------------------------------------+ rd, wr |                 |
+   |                      pgn_engine x 8                      |<------>|                 |
+   +----------------------------------------------------------+  (x8)  +-----------------+
+
+The units are connected through SystemVerilog interfaces, one modport on each side.
+
+===============  =====================  ==================================================
+Instance         Interface              Carries
+===============  =====================  ==================================================
+``host_cmd``     ``pgn_host_cmd_if``    Rings, completion ring, error records, busy, epoch
+                                        and event pulses, between ``pgn_host_if``
+                                        (``host``) and ``pgn_cmd_proc`` (``command``).
+``job``          ``pgn_job_if``         Program and table words and epochs, from
+                                        ``pgn_cmd_proc`` to the cache and the engines.
+``wload``        ``pgn_wload_if``       Image loads, to ``pgn_weight_buf``.
+``mem_rd[11]``   ``pgn_mem_rd_if``      Reads of client 0 (command processor), 1 (weight
+                                        buffer), 2 (cache) and 3 to 10 (engines).
+``mem_wr[9]``    ``pgn_mem_wr_if``      Writes of client 0 (command processor) and 1 to 8
+                                        (engines).
+``wtile[8]``     ``pgn_wtile_if``       Tile requests and responses of each engine.
+``enc[8]``       ``pgn_enc_if``         Cache lookups and responses of each engine.
+``dispatch[8]``  ``pgn_dispatch_if``    Waves to each engine, graph completions, MAC count
+                                        and barrier idle back.
+``barrier[8]``   ``pgn_barrier_if``     Layer requests, grants with the image tile and
+                                        layer done.
+===============  =====================  ==================================================
+
+Graph engine
+------------
+
+``pgn_engine`` holds one sequencer, one edge processor, one GEMM unit, one routed block,
+one write-back unit, the feature memory and the graph vector store. The GEMM unit and
+the routed block share the engine's weight port through ``pgn_wtile_mux``.
+
+::
+
+    dispatch  barrier  job            cache       rd
+       |         |      |               |          |
+   +---+---------+------+---+ load_*, +-+----------+------------------+
+   | pgn_engine_seq         | flush   | pgn_edge_proc                 |
+   |  program store         |-------->|  loader, CSR checker,         |
+   |  region allocator      | slot_   |  slot map, tables,            |
+   |  watchdog, 4 waves     | fetch_* |  degree ROM, node encoder,    |
+   |  pass sequencing       |-------->|  slot fetch                   |
+   +--+--------+--------+---+         +--+----------------+-----------+
+      | gemm_  | route_ | wb_*           | enc_wr         | route
+      | ctrl   | ctrl   |                |                v
+      v        |        |                |      +--------------------------+
+   +----------+|        |                |      | pgn_routed               |
+   | pgn_gemm |+--------|----------------|----->|  config, const, scalars, |
+   | 16 trees |         v                |      |  pgn_scatter + loader,   |
+   | x 32 MAC |  +---------------+       |      |  8 x pgn_mpu, 8 x        |
+   +----+-----+  | pgn_writeback |--> wr |      |  pgn_gather, output      |
+        |        +-------+-------+       |      +------------+-------------+
+        |                |               |                   |
+   =====+================+===============+===================+====== feature_port[6]
+        pgn_feature_buf: 1,024 words of 512 bits, 4 banks x 2 halves
+   =====+================+===================================+====== gvec_port[5]
+        pgn_gvec_store: 2 buffers x 2 graphs x 4 words
+
+   pgn_gemm (gemm_tile), pgn_routed (routed_tile) --> pgn_wtile_mux --> wtile
+
+The sequencer drives the edge processor and the write-back unit over flat ports
+(``load_*``, ``flush``, ``slot_fetch_*`` and ``wb_*``), and the rest are interfaces.
+
+===================  ===================  ==================================================
+Instance             Interface            Carries
+===================  ===================  ==================================================
+``feature_port[6]``  ``pgn_fbuf_if``      Feature memory ports 0 (edge processor
+                                          ``enc_wr``), 1 and 2 (GEMM ``in_rd``,
+                                          ``out_wr``), 3 and 4 (routed ``piece_rd``,
+                                          ``out_wr``) and 5 (write-back ``fbuf_rd``).
+``gvec_port[5]``     ``pgn_fbuf_if``      Graph vector store ports 0 and 1 (GEMM), 2 and 3
+                                          (routed block) and 4 (write-back).
+``gemm_ctrl``,       ``pgn_pass_if``      Pass start, context and progress, between the
+``route_ctrl``                            sequencer and the GEMM unit or routed block.
+``route``            ``pgn_route_if``     Code rows, slot masks, edge pieces and scalar
+                                          initialisation, from the edge processor.
+``gemm_tile``,       ``pgn_wtile_if``     Tile requests of the GEMM unit and the routed
+``routed_tile``                           constants, to ``pgn_wtile_mux``.
+``mcast[8]``         ``pgn_mcast_if``     Multicasts and pieces from the scatter to each
+                                          MPU, and credits back.
+``agg[8]``           ``pgn_agg_if``       Messages and aggregate requests from each MPU to
+                                          its gather unit, and aggregates back.
+===================  ===================  ==================================================
+
+How a job flows
+---------------
+
+**Rings and validation.** Software writes a job descriptor into ring 0 or ring 1 and
+advances the ring's ``HEAD``. While ``CTRL.ENABLE`` is set and a job context is free,
+``pgn_cmd_fetch`` takes the next job, ring 0 first, and advances ``TAIL`` once the
+descriptor has been read. It checks the descriptor, waits until the next of the two
+program slots is free, and reads and checks the header, the passes and the table
+configuration. A job that fails a check or a read, and a job without graphs, goes
+straight to its completion entry.
+
+**Program broadcast.** Each program and table word that reads without error is broadcast
+on ``job`` into the program slot as it arrives. Words 0 to 31 hold the header and passes,
+and words 32 to 35 the table configuration (``JOB_WORD_TABLE``). The engines' program
+stores, the edge processors and the encoding cache capture what they need. When the job
+is accepted, the epoch advances if its ``generation`` or table configuration differs
+from the previous job's, and ``epoch_start`` clears the cache. The weight scheduler then
+loads the job's layer images into the weight ring.
+
+**Window and pairing.** The graph front end reads the graph descriptors, records a graph
+that breaks a limit at once, and passes the others into the 16-entry window. When the
+window is full, or the job has no more descriptors, the graph with the most edges is
+paired with the graph of fewest edges that fits beside it (at most 64 nodes, 1,024 edges
+and 32 declared slots in all). The graph with fewer slots goes first, so the partner's
+nodes and slots follow it (``node_base``, ``slot_base``).
+
+**Dispatch and load.** The wave goes to an engine that raises ``wave_ready``, in
+round-robin order. The engine gives it a wave context (whose index is the wave's tag),
+region 0 and a routing-table buffer, and arms its watchdog. The edge processor reads the
+arrays, checks them, builds the routing tables and in-degrees, writes the node encodings
+into region 0 and initialises the scalar table. A graph that fails is reported when the
+load ends, and the other graph of the wave goes on.
+
+**Passes and barrier.** When the wave's turn to compute comes, it takes its other regions
+and a graph-vector buffer. Before the first pass of each layer the sequencer waits for the
+barrier's grant, which carries the ring tile of the layer image, while the slot vectors
+are fetched one layer ahead. For each pass the sequencer reads the pass word, maps the
+logical regions to physical bases and starts the GEMM unit, the routed block or both.
+The routed block follows the GEMM column group by column group.
+
+**Write-back, records and completion.** A finished wave keeps only its output region (or
+its graph vectors) and joins the drain queue. The write-back writes each live graph's
+rows into its output slot and reports the graph when its last write response is back.
+The command processor writes the status record of each reported graph. Once all
+records of the job have their responses and the job's image loads are over, it writes
+the completion entry, advances ``CQ_PROD`` and sets the interrupt status. Jobs complete
+in the order they were taken.
+
+Units
+-----
+
+The RAM macros of each unit are listed under `Storage`_.
+
+Host interface
+~~~~~~~~~~~~~~
+
+``pgn_host_if`` connects the flat ``s_axil_*`` ports, ``irq``, ``cmd``
+(``pgn_host_cmd_if.host``) and the ``perf_add`` vector of the top level. It holds the
+register map of the Perugia-GNN interface specification in flops, the 16-entry error log
+(a ``pgn_fifo`` of ``errlog_t``) and twelve 64-bit performance counters. It takes one
+write and one read at a time. A write is accepted in the cycle that ``s_axil_awvalid``
+and ``s_axil_wvalid`` are both high and no write response waits, and both responses are
+registered. The error log does not stall the command processor (``errlog_ready`` is tied
+high), so a record that arrives while the log is full is dropped and counted.
+``IRQ_COAL_COUNT`` and ``IRQ_COAL_TIMER`` are stored and read back but have no effect.
+
+Command processor
+~~~~~~~~~~~~~~~~~
+
+``pgn_cmd_proc`` connects ``host``, ``rd``, ``wr``, ``wload``, ``job``, ``dispatch[8]``
+and ``barrier[8]``. It contains the following modules.
+
+- ``pgn_cmd_fetch`` and ``pgn_cmd_program_check`` choose the ring, read and check the
+  job, the header, the passes and the table configuration, broadcast the words on
+  ``job`` and keep the epoch. The header checks take two cycles and the others run as
+  the words arrive. The previous job's four table words are kept in flops.
+- ``pgn_cmd_slots`` marks a program slot busy while its graph front end or image load is
+  active or any of its graphs is in an engine.
+- ``pgn_cmd_weight`` places the images of a job in the 1,024-tile ring after the previous
+  job's images and loads them one at a time. All images of a job stay resident until the
+  job leaves its program slot, and a job waits until its images and those of the job in
+  the other slot fit together.
+- ``pgn_cmd_barrier`` keeps each engine's position as a pair of wave round and layer. A
+  request is granted when its image is resident (or its load failed) and no active
+  engine of the same job is more than one position behind. The comparison is registered,
+  so a grant reaches the engine three cycles after its request at the earliest.
+- ``pgn_cmd_graph_fetch`` reads descriptors in requests of up to 16 beats, four in
+  flight, into a 32-entry staging RAM, checks the limits of each as it arrives, and
+  flushes the window when an image load fails.
+- ``pgn_cmd_window`` and ``pgn_cmd_pair`` hold the 16-entry window, rank it by edge
+  count and keep the wave register.
+- ``pgn_cmd_record`` and ``pgn_cmd_errlog`` keep four job contexts in take order, write
+  status records as masked one-beat writes and completion entries with 16 write tags,
+  and merge job, graph and write errors into the error log.
+
+The job fetch and the descriptor reads share ``rd``, the fetch first, and the read tag
+carries the read kind in its top two bits. About one wave can be formed every seven
+cycles, because each change of the window restarts the six-stage pairing pipeline.
+Records are taken from the front end and the eight engines in round-robin order, one a
+cycle.
+
+Memory engine
+~~~~~~~~~~~~~
+
+``pgn_mem_engine`` serves ``rd[11]`` and ``wr[9]`` and drives the ``m_axi_*`` ports. The
+read path (``pgn_mem_read``) gives each read client a splitter that holds one request of
+up to 64 beats and cuts it into INCR bursts of at most 16 beats that do not cross 4 KiB
+(``pgn_mem_burst_size``). A round-robin arbiter issues one burst a cycle, each with the
+lowest free of 32 read IDs (``pgn_mem_id_pool``), through a skid register on AR. A table
+indexed by ID holds the client, tag, wave and first beat index of each burst. R beats
+are registered, looked up and broadcast to all clients with one valid per client, two
+cycles after the R handshake. RREADY is held high, because each client reserves room
+before it asks. The weight buffer may hold at most 16 read IDs (``WBUF_READ_LIMIT``), and
+no IDs are reserved for the other clients.
+
+The write path (``pgn_mem_write``) registers one request per client and splits one
+request at a time into bursts, with a separate pool of 32 write IDs. An 8-entry order
+queue takes W beats from the clients in AW order, one beat a cycle. Each client request
+gets one ``done`` after its last B response, with the worst response of its bursts and
+its wave tag.
+
+Weight buffer
+~~~~~~~~~~~~~
+
+``pgn_weight_buf`` connects ``load``, ``mem`` and ``tile[8]``. It has 16 banks, one per
+reduction tree, each a ``pgn_ram_sp`` of 1,024 words of 512 bits with an output
+register, and tile *t* is word *t* of all banks. A load reads the image in 64-beat
+requests and writes beat *b* to bank *b* mod 16 at tile ``req_base_tile`` + *b* / 16. One
+load runs at a time, and ``done`` carries the worst response.
+
+Reads serve one tile a cycle. A round-robin arbiter picks an engine, and each engine
+that asks for the same tile in that cycle is served by the same read. A bank write takes
+the cycle, so no read is granted while load beats arrive. The 16 words of a tile reach
+the engines four cycles after the grant through two register slices of the 8,192-bit
+broadcast bus. Each engine's requests are answered in order.
+
+Encoding cache
+~~~~~~~~~~~~~~
+
+``pgn_enc_cache`` serves ``port[8]``, reads tables through ``mem`` and listens to
+``job``. It is built from ``pgn_enc_cache_config`` (table configuration of both program
+slots and the current epoch), ``pgn_enc_cache_lookup``, ``pgn_enc_cache_mshr``,
+``pgn_enc_cache_fill``, ``pgn_enc_cache_seq`` and ``pgn_enc_cache_respond``.
+
+The cache has 16 sets of 4 ways. The tag of an entry is the 72-bit key {kind, group,
+four codes, epoch}, and the tags, valid bits and 2-bit ages sit in flops. The set index
+is a hash of the key (``set_index``). Each entry owns 20 words (``CACHE_ENTRY_WORDS``) of
+a 1,280-word data RAM with a one-bit overflow flag per word. A node entry holds
+ceil(*D0* / 16) words of 32-bit sums, and an edge entry ``edge_row_words`` words of
+saturated INT16 sums.
+
+A lookup hits a valid way with an equal key. A miss that matches a fill in flight joins
+that fill, and is refused when its port already waits on it. A miss that matches no fill
+takes the lowest free of 8 MSHRs and a victim way (the lowest invalid way without a
+pending fill, else the oldest such way), and is refused when either is lacking. The MSHR
+reads one table row per attribute, and the fill adds the rows in an accumulator RAM of
+18 bits per lane. The sequencer then installs the entry into the data RAM and delivers
+it to each waiting port from there. Hits wait in an 8-entry hit queue and alternate with
+installs and deliveries.
+
+The lookup pipeline takes one request a cycle. The data RAM is single-port and one
+response bus serves all ports, so the cache returns one data word a cycle in all. The
+words of one response are not interleaved with another response on the same port.
+
+Engine sequencer
+~~~~~~~~~~~~~~~~
+
+``pgn_engine_seq`` keeps four wave contexts (``1 << WAVE_W``). A context moves through
+the states ``CTX_LOAD``, ``CTX_QUEUED``, ``CTX_COMPUTE``, ``CTX_WB_WAIT``, ``CTX_DRAIN``
+and ``CTX_RETIRE``, and at most one context is loading, one computing and one draining.
+Waves compute and drain in the order they were taken. The engine raises ``wave_ready``
+when the load path is idle, a context and a routing-table buffer are free, region 0 fits
+for the region size of both program slots, and no compute start is taking regions. The
+sequencer contains the following modules.
+
+- ``pgn_program_store`` holds both program slots in one ``pgn_ram_sp`` of 64 words and
+  the header fields of each slot in flops. A pass word is read two cycles after the
+  request, and the job broadcast takes priority.
+- ``pgn_region_alloc`` treats the feature memory as 16 units of 64 words and places a
+  region of ``region_wpn`` units first-fit at a multiple of its size. Region 0 is taken
+  at dispatch and the others when compute starts, and at the end of compute only the
+  output region is kept.
+- ``pgn_watchdog`` keeps one down-counter per context, loaded with the bound of the
+  wave.
+- ``pgn_seq_compute`` sequences the passes, handles the barrier, forms the pass context
+  (``pass_ctx_t``) and schedules the slot fetch one layer ahead into one of two
+  slot-store buffers.
+- ``pgn_seq_done`` sends one graph completion a cycle on ``dispatch``.
+
+Two routing-table buffers (taken at dispatch, freed at the end of compute) and two
+graph-vector buffers (taken when compute starts, kept through the drain only for a
+graph-level output) let a wave be loaded while another computes. ``pgn_writeback`` reads
+the output region or the graph vectors at one word a cycle into a 4-entry queue, writes
+requests of up to 64 beats, and checks each request against the graph's output slot
+before it issues. ``pgn_wtile_mux`` keeps 8 tile requests outstanding and returns the
+responses in order.
+
+Feature memory and graph vector store
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pgn_feature_buf`` holds 1,024 words of 512 bits in four banks, selected by address bits
+9 and 8. Regions are placed anywhere in it, and no bank is set aside as an input or
+output buffer. Each bank is two halves of 256 words of 256 bits with their own address,
+so chunk *g* of one node and chunk *g* + 1 of another can be accessed in the same cycle.
+A chunk write enables one half and a word access both. In each cycle a rotating priority
+over the six ports grants each request whose halves are still free. The port at the
+head of the rotation always wins, so a request waits at most five cycles. Reads return
+``FBUF_LATENCY`` (2) cycles after acceptance, in order. ``pgn_gvec_store`` is the same
+module with one bank of 16 words, addressed {buffer, graph, word}, and five ports.
+
+Edge processor
+~~~~~~~~~~~~~~
+
+``pgn_edge_proc`` connects ``job``, ``rd``, ``cache``, ``enc_wr`` and ``route``. It
+contains the following modules.
+
+- ``pgn_edge_loader`` reads the wave's eight arrays in stream order (row pointer, column
+  indices, node attributes and edge attributes of the first graph, then of the second)
+  in requests of up to 16 beats. The tag holds a 6-bit load number (``LOAD_SEQ_W``) and
+  the ring position. Responses land out of order in a 64-beat landing ring and are read
+  in order into a two-beat queue.
+- ``pgn_edge_csr`` checks the arrays in stream order. It takes a whole row-pointer beat,
+  one column index, one node or one edge a cycle. A 128-word buffer keeps each edge's
+  endpoints until its attributes arrive.
+- ``pgn_edge_slot_map`` checks the edge codes against their vocabularies, looks the
+  combination up among the graph's slots and allocates the next slot of the graph's
+  range, one edge a cycle.
+- ``pgn_edge_tables`` holds the code matrix (per table buffer, row *u* holds 64 entries
+  of {present, slot}), the slot masks ``slot_present`` and ``slot_sources``, and the
+  in-degrees. After the load it runs each in-degree through ``pgn_degree_rom`` and writes
+  the scalar word into all chunks of the scalar table, one node a cycle.
+- ``pgn_edge_node_enc`` keeps up to 16 nodes in flight, makes one cache lookup per group,
+  adds the partial sums in 35-bit lanes and writes the encodings, saturated to INT16,
+  into region 0.
+- ``pgn_edge_slot_fetch`` requests, one layer ahead of its use, the layer's window of
+  each present slot's edge entry and writes it into the slot store (2 buffers of 32
+  slots of 4 words), with zero words elsewhere.
+
+Node lookups and slot fetches share ``cache`` in round-robin order, and a refusal stops
+new lookups for 8 cycles. Only in-degrees are counted. The code matrix is also the
+adjacency mask, since an entry without its present bit is no edge.
+
+GEMM unit
+~~~~~~~~~
+
+``pgn_gemm`` connects ``ctrl``, ``in_rd``, ``out_wr``, ``gvec_rd``, ``gvec_wr``,
+``wtile`` and ``mac_count``. It has 16 reduction trees (``pgn_gemm_tree``) of 32
+multipliers, the tile holder ``pgn_gemm_tiles``, the accumulators ``pgn_gemm_acc`` and 16
+rounding lanes (``pgn_gemm_round``).
+
+The loop runs over column groups, then k-steps, then rows, so tile *t* = *g* x
+ceil(``in_width`` / 32) + *c* stays in the trees while all rows of the wave stream
+past, one row a cycle. A row multiplies a 32-feature k-slice by 16 rows of 32 weights,
+512 MACs. The trees accumulate into a 64-entry register file of 16 lanes of 45 bits,
+indexed by node, or by graph in a pooling pass. The first contribution to an entry
+writes it without reading, and the last sends the sum to rounding instead of the
+register file. Each emitted row gives one 16-lane chunk, queued (15 entries, reserved
+by credit at issue) for the feature memory or the graph vector store, and
+``chunks_done`` counts finished column groups. In a pass with ``gemm_in_gvec`` the graph vectors are first copied into flops,
+because the outputs may overwrite them.
+
+``pgn_gemm_tiles`` holds the tile in use and two prefetched tiles. With fewer rows in the
+wave than the tile round trip, the unit waits for tiles. ``mac_count`` reports the
+useful MACs of each accepted row.
+
+Routed block
+~~~~~~~~~~~~
+
+``pgn_routed`` connects ``ctrl``, ``route``, ``piece_rd``, ``out_wr``, ``gvec_rd``,
+``gvec_wr`` and ``wconst``. Destination node *v* belongs to MPU *v* mod 8 as local node
+*v* / 8. The block contains the following modules.
+
+- ``pgn_routed_config`` decodes the pass and scans both op sequences in 12 cycles to
+  find the operands in use and the table ops whose operand is the same in all lanes.
+- ``pgn_routed_const`` fetches the pass's constant tile once and hands each chunk's four
+  constant vectors to the MPUs, by chunk parity.
+- ``pgn_scalar_table`` has eight RAMs, one per chunk, of 128 words of 64 bits (two
+  buffers of 64 nodes). It is written by scalar initialisation and by ``OP_SCW``
+  results.
+- ``pgn_scatter`` and ``pgn_scatter_loader`` work chunk by chunk. The loader sends each
+  live destination node's piece, scalar word and inverse degree, as far as the pass uses
+  them, to its MPU. The walker runs one round per slot present. A round loads the slot's
+  edge piece into each MPU's register of the round parity, then reads the code row,
+  source piece and source scalar word of each source of the slot and multicasts them to
+  the destinations whose code names the slot. A multicast is sent only when each
+  targeted MPU holds a credit (8-entry queues), and round *r* + 2 starts only after
+  all MPUs have retired round *r*.
+- Eight ``pgn_mpu`` units, each with four ``pgn_mpu_alu`` slots and ``pgn_mpu_func``
+  around one ``pgn_func_unit``, and eight ``pgn_gather`` units with
+  ``pgn_gather_finish``.
+- ``pgn_routed_output`` writes one result chunk a cycle to the feature memory or the
+  graph vector store and queues scalar writes.
+
+The scatter has no staging buffer. Source and destination pieces are always read from
+the feature memory through ``piece_rd``, which the loader and the walker take in turns,
+and the loader starts chunk *g* only when ``upstream_chunks`` shows that the GEMM has
+written column group *g*. Destination pieces, gather entries and constants are held in
+two sets by chunk parity, so chunk *g* + 1 loads while chunk *g* runs.
+
+An MPU expands each multicast into one message a cycle. Its ring has 19 registers, which
+are the entry register, two stages in each ALU slot, the function stage's entry register
+and nine carrier registers around the function unit. One trip executes up to four ALU
+ops and then one table op. An item goes round again until its sequence ends, and items
+going round take the entry before aggregates, which take it before new messages. A
+table op on 16 lanes holds the ring for 16 cycles and on a lane-uniform operand for one.
+After a chunk's marker has passed and its messages have left the ring, the MPU asks its
+gather unit for each node's aggregate and runs the update sequence.
+
+A gather unit keeps 16 entries (8 local nodes, 2 parities) of 16 lanes with a 32-bit sum
+and a 48-bit sum of squares, in flops, and takes one message a cycle. Sum, minimum and
+maximum finish at once. Mean and standard deviation finish one lane a cycle, so the MPU
+keeps at most two such requests outstanding, and a standard deviation goes through the
+function unit as a square root.
+
+Pipelines
+---------
+
+The clock is 2.5 ns at the ASAP7 slow corner. A stage may hold at most one 16x16
+multiply (1.5 ns) or one 40-bit add (a 32-bit add takes 1.1 ns), and a RAM output is
+registered before any logic. The tables below give each pipeline as counted from the
+RTL, with the element that limits each stage. No timing report of the assembled design
+exists yet. A stage marked *unverified* holds more than the rule allows, or logic whose
+depth cannot be judged from the code, and you should check it first when the design is
+timed.
+
+**Feature memory access** (``pgn_feature_buf``)
+
+=====  =========================================  ================================================
+Stage  Work                                       Limiting element
+=====  =========================================  ================================================
+0      Rotating grant over 6 ports, half          Six-step priority chain, then the multiplexer
+       conflicts, address and data to the halves  into the macro pins (*unverified*)
+1      Macro read                                 RAM access, then register
+2      Bank multiplexer to the port               4-to-1 multiplexer of 512 bits, registered by
+                                                  the client
+=====  =========================================  ================================================
+
+**GEMM datapath** (``pgn_gemm``), counted from the cycle the feature read is accepted
+
+=====  =========================================  ================================================
+Stage  Work                                       Limiting element
+=====  =========================================  ================================================
+0      Row address, feature memory grant          Row x wpn product and two 10-bit adds, then
+                                                  the feature memory grant (*unverified*)
+1      Feature memory read                        RAM access, then register
+2      Feature word into ``feature_word``         Bank multiplexer
+3      512 products                               One 16x16 multiply, 1.5 ns
+4      Tree level 1, four products to one         One 4:2 carry-save level and a 34-bit add
+5      Tree level 2, accumulator read issued      One 4:2 carry-save level and a 36-bit add
+6      Tree level 3, accumulator macro read       37-bit add, RAM access then register
+7      Accumulate, with 3-deep forwarding         Five-way multiplexer and a 45-bit add
+                                                  (*unverified*)
+8      Scale by inv(*n*) in two partial products  45 x 8-bit multiply (*unverified*)
+9      Add the lower halves of the products       31-bit add
+10     Add the upper halves with the carry        30-bit add
+11     Shift by ``gemm_shift`` + 14, round bit    60-bit barrel shift and sticky OR
+       and sticky                                 (*unverified*)
+12     Round half to even and saturate            47-bit increment and compare
+13     Chunk into the output queue                Register
+=====  =========================================  ================================================
+
+**MPU ALU slot** (``pgn_mpu_alu``), four slots in series
+
+=====  =========================================  ================================================
+Stage  Work                                       Limiting element
+=====  =========================================  ================================================
+A      Operand select, per-lane multiply, add,    16-to-1 operand multiplexer in front of one
+       min, max or broadcast                      16x16 multiply (*unverified*)
+B      Round or saturate, write the temporary,    Variable shift of 34 bits, then a 36-bit
+       look up the next op                        increment and compare
+=====  =========================================  ================================================
+
+The function stage registers the operand and feeds ``pgn_func_unit`` one lane a cycle.
+The unit's eight stages are listed in the Perugia-GNN function specification, section
+Pipeline, and the item waits for its results in nine carrier registers.
+
+**Gather** (``pgn_gather``) and **finish** (``pgn_gather_finish``)
+
+=====  =========================================  ================================================
+Stage  Work                                       Limiting element
+=====  =========================================  ================================================
+G1     Register the message or finish request     Register
+G2     Sum, minimum or maximum into the entry,    16-to-1 entry read and a 32-bit add, 1.1 ns,
+       square of each lane                        beside one 16x16 multiply
+G3     Low 24 bits of the sum of squares          24-bit add
+G4     High 24 bits with the carry                24-bit add
+G5     Saturate a sum, or queue for the finish    Compare
+F1     Sum and squares times inv(*d*)             17 x 16-bit multiplies in parallel
+F2     First carry-propagating adds               34-bit add
+F3     Mean rounded, upper squares added          35-bit add and a 68-bit increment
+F4     Mean squared, mean of squares rounded      18 x 18-bit multiply (*unverified*)
+F5     Variance, clamped at zero                  41-bit subtract (*unverified*)
+F6     Round and saturate by ``agg_shift``        Variable shift and increment
+=====  =========================================  ================================================
+
+**Scatter walker** (``pgn_scatter``)
+
+=====  =========================================  ================================================
+Stage  Work                                       Limiting element
+=====  =========================================  ================================================
+W0     Take the lowest source into the held       64-bit priority encoder
+       request, read its scalar word
+W1     Piece and code row requests                Piece address, then the feature memory grant
+                                                  (*unverified*)
+W2     Code matrix and feature memory reads       RAM access, then register
+W3     Targets of the source, push to the buffer  64 compares of 5 bits against the slot
+W4     Multicast against credits                  8-way credit check
+=====  =========================================  ================================================
+
+**Edge processor**: slot map (``pgn_edge_slot_map``) and node encoder
+(``pgn_edge_node_enc``)
+
+=====  =========================================  ================================================
+Stage  Work                                       Limiting element
+=====  =========================================  ================================================
+S1     Edge codes against their vocabularies      Four 16-bit compares
+S2     Combination against the graph's slots,     32 compares of 64 bits, then the allocation
+       allocate a slot
+S3     Edge into the tables                       6-bit add of the node base
+E1     Registered cache word, sum RAM read        Register
+E2     Sum RAM, write-history compare             RAM access, then register
+E3     Add the group's partial sums, write back   Four-way forwarding multiplexer and a 35-bit
+                                                  add
+O1     Write-out read                             Register
+O2     Sum RAM, word address                      RAM access, then register
+O3     Saturate to INT16, clear beyond *D0*       35-bit compare per lane
+=====  =========================================  ================================================
+
+**Encoding cache**: lookup, fill request, accumulation and data read
+
+=====  =========================================  ================================================
+Stage  Work                                       Limiting element
+=====  =========================================  ================================================
+L0     Round-robin grant over 8 ports             8-way arbiter with credit checks
+L1     Key, set hash, tags of the set, fill plan  Set hash, then the 16-to-1 tag multiplexer
+L2     Compare 4 ways and 8 MSHRs, pick victim    72-bit equality compares, then the decision
+       and MSHR, decide                           and the tag, valid and age updates
+                                                  (*unverified*)
+M1     Pick an MSHR to read a row                 8-way arbiter
+M2     Row offset                                 16 x 5-bit multiply
+M3     Row address into the request register      42-bit add
+P0     Register the table beat, read the          Register
+       partial sum
+P1     Accumulator RAM                            RAM access, then register
+P2     Add the row, lane by lane                  Forwarding multiplexer and an 18-bit add
+P3     Write the partial sum                      Register
+D0     Entry word address                         11-bit add into the macro
+D1     Data RAM                                   RAM access, then register
+D2     Zero words past the entry, port register   Register
+=====  =========================================  ================================================
+
+**Weight buffer tile read** (``pgn_weight_buf``)
+
+=====  =========================================  ================================================
+Stage  Work                                       Limiting element
+=====  =========================================  ================================================
+T0     Grant, compare each engine's tile          8-way arbiter and eight 10-bit compares
+T1     Bank read                                  RAM access, then register
+T2     First slice of the broadcast bus           Wire
+T3     Second slice, response to the engines      Wire
+=====  =========================================  ================================================
+
+**Memory engine read path** (``pgn_mem_read``)
+
+=====  =========================================  ================================================
+Stage  Work                                       Limiting element
+=====  =========================================  ================================================
+R0     Request into the splitter, first burst     6-bit page offset subtract and compares
+       sized
+R1     Grant, free ID, splitter steps             11-way arbiter and a 42-bit address add
+R2     AR skid register to ``m_axi_ar*``          Register
+D1     R beat registered                          Register
+D2     Route by ID, beat index, one valid per     32-to-1 multiplexer and a 6-bit add
+       client
+=====  =========================================  ================================================
+
+**Command processor pairing** (``pgn_cmd_pair``)
+
+=====  =========================================  ================================================
+Stage  Work                                       Limiting element
+=====  =========================================  ================================================
+1      Order each pair of the window by edges     11-bit compares
+2      Rank of each graph                         16-input population count
+3      Largest graph and its sizes                One-hot multiplexer
+4      Graphs that fit beside it                  11-bit adds and compares
+5      Fitting graphs by rank                     Rank decode
+6      Fitting graph with the fewest edges        16-bit priority encoder
+=====  =========================================  ================================================
+
+**Watchdog bound** (``pgn_watchdog``)
+
+=====  =========================================  ================================================
+Stage  Work                                       Limiting element
+=====  =========================================  ================================================
+1      Items, chunk passes, memory term           8-bit product and a constant multiply
+2      Cycles per item from the chunk passes      Multiply by a constant
+3      Add the load term                          24-bit add
+4      Items times cycles per item                12 x 24-bit multiply (*unverified*)
+5      Bound into the wave's counter              32-bit add, 1.1 ns
+=====  =========================================  ================================================
+
+Storage
+-------
+
+Each RAM sits behind ``pgn_ram_sp`` or ``pgn_ram_1r1w``. A shape of at most 4,096 bits is
+built from flops. A larger shape is tiled with the macro that covers it in the least
+area, from the ASAP7 SRAM macros for ``pgn_ram_sp`` and the register-file macros for
+``pgn_ram_1r1w``, so when you change a shape the wrapper picks its macro again. The
+table lists the macros that the shipped configuration selects. The
+area is that of the wrappers' selection table, including the placement halo.
+
+===========================  ==============  ===================  =====  =========
+Instance                     Shape (words    Macro                Count  Area
+                             x bits)                                     (um^2)
+===========================  ==============  ===================  =====  =========
+Weight buffer banks          16 x 1024x512   fakeram7_256x256     128    419,584
+Cache data                   1280 x 512      fakeram7_256x256     10     32,780
+Cache fill accumulator       256 x 576       fakeregfile_128x64   18     8,365
+Descriptor staging           32 x 232        fakeregfile_32x46    6      1,258
+**Shared, total**                                                 162    461,987
+Feature memory               8 x 256x256     fakeram7_256x256     8      26,224
+Program store                64 x 512        fakeram7_64x256      2      3,785
+Scalar table                 8 x 128x64      fakeram7_128x64      8      4,243
+Endpoint buffer              128 x 96        fakeram7_128x64      2      1,061
+Landing ring                 64 x 512        fakeregfile_64x64    8      3,164
+Node encoder sums            128 x 560       fakeregfile_128x64   9      4,183
+Slot store                   256 x 512       fakeregfile_128x64   16     7,436
+Code matrix                  128 x 384       fakeregfile_128x64   6      2,788
+GEMM accumulators            64 x 720        fakeregfile_64x64    12     4,746
+**Per engine, total**                                             71     57,630
+**Block, total**                                                  730    923,029
+===========================  ==============  ===================  =====  =========
+
+The macros hold 1,123 KiB in the shared units and 119 KiB in each engine. The
+arrays below are built from flops. Their sizes are counted from the declarations, and
+synthesis may trim bits that are never read.
+
+==============================================  =============  =================
+Array                                           Unit           Bits
+==============================================  =============  =================
+Gather accumulators, 8 x 16 entries x 16 lanes  Engine         163,840
+MPU ring registers, 19 items of 1,380 bits and  Engine         about 250,000
+their stage state, 8 MPUs
+MPU destination pieces, scalars, edge pieces    Engine         47,104
+GEMM tiles (3) and graph-vector copy            Engine         28,672
+Graph vector store                              Engine         8,192
+Routed constants and graph-vector chunks        Engine         11,264
+Slot codes and slot sources, 2 buffers          Engine         8,192
+Cache tags, valid bits, ages, overflow flags     Cache          6,080
+Window, 16 graphs                               Command        4,256
+Previous and incoming table configuration       Command        4,096
+Error log, 16 records                           Host           1,728
+==============================================  =============  =================
+
+Fault containment
+-----------------
+
+**Wave tags.** Each engine read and write request carries its wave context index on
+``req_wave``, and the memory engine returns it on ``rsp_wave`` and ``done_wave``. The
+write-back charges each write completion to its wave and graph by ``done_wave``. The
+edge loader accepts a read beat only when the load number in its tag matches the load in
+progress, so late data of a cancelled or earlier load is dropped. A context, and so its
+tag, is reused only after all of its writes have completed.
+
+**Watchdog.** At dispatch ``pgn_watchdog`` computes the bound
+
+  (*N* + *E* + 64) x (*P* x 2 x *W* x 320 + 8192) + (*L* + 8) x 40960 cycles
+
+with *N* and *E* the wave's nodes and edges, *P* the passes, *W* the program's
+``region_wpn`` and *L* the layers. The three constants are the parameters
+``WATCHDOG_CHUNK_ITEM_CYCLES``, ``WATCHDOG_LOAD_ITEM_CYCLES`` and
+``WATCHDOG_MEMORY_CYCLES`` of ``pgn_engine``. The counter runs while the wave loads,
+computes and drains, and while its write responses are outstanding. It stops while the
+wave waits at the barrier, for regions or a graph-vector buffer, or behind an earlier
+wave. An expiry reports ``WATCHDOG`` for the wave's live graphs. A load in progress is
+cancelled with ``flush``, and a drain in progress stops issuing requests (``wb_stop``).
+An expiry does not flush the GEMM or routed pipelines. The pass in flight runs to its
+end and the remaining passes are skipped. The other waves of the engine run on.
+
+**Graph masks.** A graph is live while it is valid and not yet reported, and the pass
+context carries the live mask (``graph_live``). The GEMM skips the rows of a dead graph,
+the routed block masks its nodes as sources and destinations, and the write-back writes
+nothing for it. In the edge processor each graph owns the slot range of its declared
+count, so it cannot take its partner's slots. A faulted graph makes no further cache
+lookups, and when the load ends its rows, slot masks and degrees are cleared. Write-back
+addresses are computed from the graph's output slot and checked against its bounds,
+and a request outside them is not issued.
+
+**Record issue.** Each graph of an engine context has a ``reported`` bit, set by its
+first report (a fault or the write-back's completion). Later reports of the graph are
+ignored, and the context is freed only after all reports have been sent and all writes
+have completed. The command processor keeps no bit per graph. A graph is held by one of
+the staging RAM, the window, the wave register or an engine at a time, and the holder
+issues its record. Each job context counts the records still to come and the record
+writes still outstanding. When an image load fails, the front end flushes the window and
+records each graph not yet dispatched with ``WEIGHT_BUS``, unless no record and no
+dispatch of the job has happened yet, in which case the job writes no records. A graph
+of that job that comes back from an engine without a fault of its own is recorded with
+``WEIGHT_BUS`` too. Such a graph has run with the ring tiles of an image that did not
+load, because the barrier grants a failed layer, and its output slot has been written.
+
+**Cache epochs.** The 4-bit epoch is part of the cache key, and each lookup carries the
+epoch of its job's program slot (``slot_epoch``). ``epoch_start`` clears all valid bits.
+An MSHR allocated in an older epoch, or when a new epoch starts during its fill, is marked
+stale. Its data is delivered to its waiters but the entry is not made valid.
+
+**Lost responses.** An AXI read ID is released only on the burst's last beat, so a read
+whose response never returns keeps its ID. A write whose response never returns keeps its
+wave context in ``CTX_RETIRE``, and the engine runs on with one context fewer.
+
+Reset
+-----
+
+``rst_n`` is registered twice in ``pgn_reset_sync``, and each unit takes the result
+as its synchronous active-low reset. Control state is reset. Datapath registers and RAM
+contents are not, and nothing depends on their values, because valid bits guard them
+(cache valid bits, resident image bits, context and slot states). The program store's
+header fields reset to one pass, two regions of one word per node and one layer.
+
+While the block is in reset, the memory port drives ``m_axi_arvalid``, ``m_axi_awvalid``,
+``m_axi_wvalid``, ``m_axi_rready`` and ``m_axi_bready`` low, and RREADY and BREADY rise
+in the second cycle after reset ends. The FIFOs, the feature memory and the ports of
+the memory engine and the cache accept nothing in reset. ``s_axil_awready``,
+``s_axil_wready`` and ``s_axil_arready`` are formed from the request valids and the
+response registers without the reset, so an access presented while the block is in
+reset is accepted and never answered. The Reset section of the Perugia-GNN interface
+specification does not allow this.
