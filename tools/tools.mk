@@ -9,9 +9,14 @@ SIM := poppy
 # Start the design in two states drawn from the seed, so no register
 # silently relies on X pessimism to pass.
 #   $(call SIM_RUN,file list,top,seed,design scopes,plusargs)
-SIM_RUN = $(SIM) sim -f $(1) --top $(2) --seed $(3) \
+SIM_MAX_ERRORS ?= 100
+SIM_RUN = $(SIM) sim -f $(1) --top $(2) --seed $(3) --stop-after-errors $(SIM_MAX_ERRORS) \
   $(if $(strip $(4)),--two-state=random:$(3) $(foreach s,$(4),--two-state-scope $(s))) \
   $(5)
+
+# The same compile without the run
+#   $(call SIM_ELAB,file list,top)
+SIM_ELAB = $(SIM) sim -f $(1) --top $(2) --lint-only
 
 # Verilator for testbenches
 # Testbench files are waived in $(VL_TB_CONFIG), so their warnings never
