@@ -91,6 +91,7 @@ help:
 	@echo "make elab        synthesis chip-rule lint ($(TOP), or each common cell)"
 	@echo "make test        every testbench in both simulators"
 	@echo "make test-unit T=NAME   one testbench in both simulators"
+	@echo "make mutants     deliberate one-line faults against their unit tests"
 	@echo "tests: $(TESTS)"
 
 tools-check:
@@ -152,6 +153,8 @@ run/vl/%: FORCE
 
 run/py/%: FORCE
 	@dv/scripts/run_tb.sh py $* $(BUILD)/py/$* $(TB_TIMEOUT) '' 'python3 $(PY_SCRIPT_$*)'
+
+include dv/mutants/mutants.mk
 
 FORCE:
 
