@@ -27,6 +27,7 @@ module pgn_cmd_barrier
     input  logic [ENGINES-1:0]              layer_done,
     output logic [ENGINES-1:0]              grant,
     output logic [ENGINES-1:0][ TILE_W-1:0] grant_image_tile,
+    output logic [ENGINES-1:0]              grant_fault,
 
     // Images
     input logic [PROGRAM_SLOTS-1:0][MAX_LAYERS-1:0]             resident,
@@ -229,6 +230,17 @@ module pgn_cmd_barrier
     for (int unsigned engine = 0; engine < ENGINES; engine++) begin
       if (grant_now[engine]) begin
         grant_image_tile[engine] <= image_tile[slot[engine]][layer[engine]];
+      end
+    end
+  end
+
+  // Tell an engine when its image never loaded, so its graphs fault instead of computing
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_fault <= '0;
+    end else begin
+      for (int unsigned engine = 0; engine < ENGINES; engine++) begin
+        grant_fault[engine] <= grant_now[engine] && failed[slot[engine]];
       end
     end
   end

@@ -95,6 +95,7 @@ module pgn_cmd_proc
   logic          [        ENGINES-1:0]                             barrier_done;
   logic          [        ENGINES-1:0]                             barrier_grant;
   logic          [        ENGINES-1:0][    TILE_W-1:0]             barrier_tile;
+  logic          [        ENGINES-1:0]                             barrier_fault;
   logic          [        ENGINES-1:0]                             engine_unused;
 
   // Read port sharing
@@ -240,6 +241,7 @@ module pgn_cmd_proc
       .layer_done(barrier_done),
       .grant(barrier_grant),
       .grant_image_tile(barrier_tile),
+      .grant_fault(barrier_fault),
       .resident(resident),
       .image_tile(image_tile),
       .failed(weight_failed),
@@ -386,6 +388,7 @@ module pgn_cmd_proc
     assign barrier_done[engine] = barrier[engine].layer_done;
     assign barrier[engine].grant = barrier_grant[engine];
     assign barrier[engine].grant_image_tile = barrier_tile[engine];
+    assign barrier[engine].grant_fault = barrier_fault[engine];
 
     // Idle, MAC and barrier-idle reports go to the counters at the top
     assign engine_unused[engine] = ^{dispatch[engine].idle, dispatch[engine].mac_count,

@@ -8,6 +8,7 @@ interface pgn_barrier_if;
   logic [LAYER_W-1:0] req_layer;
   logic               grant;
   logic [ TILE_W-1:0] grant_image_tile;
+  logic               grant_fault;
   logic               layer_done;
   logic               waiting;
 
@@ -17,6 +18,7 @@ interface pgn_barrier_if;
       input req_layer,
       output grant,
       output grant_image_tile,
+      output grant_fault,
       input layer_done,
       input waiting
   );
@@ -27,6 +29,7 @@ interface pgn_barrier_if;
       output req_layer,
       input grant,
       input grant_image_tile,
+      input grant_fault,
       output layer_done,
       output waiting
   );

@@ -489,6 +489,7 @@ module tb_engine_seq;
       #1;
       barrier.grant = 1;
       barrier.grant_image_tile = TILE_W'(100 * barrier.req_layer + 7 * barrier.req_prog_slot);
+      barrier.grant_fault = 0;
       granted = 1;
       grants++;
       @(posedge clk);
@@ -500,6 +501,7 @@ module tb_engine_seq;
   initial begin
     barrier.grant = 0;
     barrier.grant_image_tile = '0;
+    barrier.grant_fault = 0;
   end
 
   // --------------------------------------------------------------------------

@@ -118,6 +118,7 @@ module pgn_engine_seq
   logic [Waves-1:0][Graphs-1:0] overflow_seen;
   logic [Waves-1:0][Graphs-1:0] done_pick;
   logic [Waves-1:0] expire;
+  logic weight_fault;
   logic [Waves-1:0] watchdog_run;
   logic [Waves-1:0] retire_now;
   logic [Waves-1:0] taken;
@@ -283,6 +284,7 @@ module pgn_engine_seq
       .counting(counting),
       .finish(finish),
       .pass_overflow(pass_overflow),
+      .weight_fault(weight_fault),
       .slot_fetch_start(slot_fetch_start),
       .slot_fetch_buf(slot_fetch_buf),
       .slot_fetch_table_buf(slot_fetch_table_buf),
@@ -519,6 +521,9 @@ module pgn_engine_seq
           report_now[c][g]    = 1'b1;
           report_code[c][g]   = load_code[g];
           report_detail[c][g] = load_detail[g];
+        end else if (weight_fault && (current == ContextWidth'(c))) begin
+          report_now[c][g]  = 1'b1;
+          report_code[c][g] = ERR_WEIGHT_BUS;
         end else if (slot_fetch_done && slot_fetch_error[g] &&
                      (fetch_owner == ContextWidth'(c))) begin
           report_now[c][g]  = 1'b1;

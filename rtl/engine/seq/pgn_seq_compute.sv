@@ -47,6 +47,7 @@ module pgn_seq_compute
     output logic counting,
     output logic finish,
     output logic [GRAPHS_PER_WAVE-1:0] pass_overflow,
+    output logic weight_fault,
     // Slot fetch
     output logic slot_fetch_start,
     output logic slot_fetch_buf,
@@ -264,6 +265,7 @@ module pgn_seq_compute
   assign barrier.req_prog_slot = slot;
   assign barrier.req_layer = layer;
   assign barrier.waiting = (state == COMPUTE_BARRIER) && !barrier.grant;
+  assign weight_fault = (state == COMPUTE_BARRIER) && barrier.grant && barrier.grant_fault;
   assign barrier.layer_done = (state == COMPUTE_END) && layer_granted && layer_closes;
 
   // Pass context, fixed while the pass runs
