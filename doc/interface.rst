@@ -714,8 +714,10 @@ for each graph with ``DST`` the pooled chunk and writes the graph vector store.
 ``C3`` are chunk *g* of the pass's four constant vectors. The constant tile's word *r*
 holds features 32 x (*r* mod 4) to 32 x (*r* mod 4) + 31 of vector *r* / 4, and a pass
 without a constant tile sees zeros. ``ZERO`` is 0. Temporaries T0 to T3 are 0 at the
-start of every item. Output lanes at and beyond ``out_width`` are written as zero, and
-a saturation in them never sets the overflow flag.
+start of every item. Output lanes at and beyond ``out_width`` are written as zero. A
+saturation in such a lane of the GEMM stage never sets the overflow flag, while one in
+an element-wise op or an aggregator sets it as in any other lane, so a program keeps
+those lanes of its constants and edge vectors zero.
 
 Element-wise ops
 ~~~~~~~~~~~~~~~~
@@ -769,7 +771,16 @@ Every op works lane by lane on INT16 values and writes temporary ``dst``.
 Operands are encoded as 0 to 3 for T0 to T3, 4 ``SRC``, 5 ``DST``, 6 ``EDGE``, 7
 ``AGG``, 8 ``SSC``, 9 ``DSC``, 10 ``GVEC``, 11 to 14 ``C0`` to ``C3`` and 15 ``ZERO``.
 ``SSC`` and ``DSC`` give every lane the scalar value selected by imm[1:0] of the op
-that names them.
+that names them. Because imm is also the shift of ``MUL`` and ``LRELU``, a product with
+a scalar value is shifted by an amount whose low two bits are the scalar index, and a
+following ``SHR`` completes the scaling. ``DSC`` reads the values as they were when the
+sequence started, so an ``SCW`` in the same sequence is seen only by later passes.
+
+In an update sequence ``SRC`` reads the same chunk as ``DST``, ``SSC`` reads the
+destination's values like ``DSC``, and ``EDGE`` is 0. In the update sequence of a
+pooling pass ``SRC``, ``DST`` and ``GVEC`` are all the pooled chunk, the scalar values
+are 0 and ``SCW`` has no effect. A pooling pass with ``route_en`` set runs an ordinary
+routed stage after the pooling.
 
 Every saturation sets the overflow flag of the graph that owns the value: the
 destination's graph in a message sequence, the node's graph in an update sequence, the

@@ -1,0 +1,230 @@
+// Mean and standard deviation finish
+
+module pgn_gather_finish
+  import pgn_pkg::*;
+  import pgn_routed_pkg::*;
+#(
+    parameter int unsigned DEPTH = 2
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              deviation,
+    input  logic [          5:0]              agg_shift,
+    input  logic                              in_valid,
+    input  logic [    LOCAL_W:0]              in_entry,
+    input  logic [   DATA_W-1:0]              in_inv,
+    input  logic [NUM_LANES-1:0][  SUM_W-1:0] in_sum,
+    input  logic [NUM_LANES-1:0][SUMSQ_W-1:0] in_sumsq,
+    output logic                              out_valid,
+    output logic [    LOCAL_W:0]              out_entry,
+    output logic [  CHUNK_W-1:0]              out_data,
+    output logic                              out_overflow
+);
+
+  // Kept as one model for all instances, which shortens simulator builds
+  /* verilator no_inline_module */
+
+  localparam int unsigned Stages = 6;
+  localparam int unsigned InvShift = 14;
+  localparam int unsigned MeanWidth = 18;
+  localparam int unsigned MsqWidth = 40;
+  localparam int unsigned WideWidth = 4 * DATA_W + 4;
+
+  typedef struct packed {
+    logic [LOCAL_W:0]                  entry;
+    logic [DATA_W-1:0]                 inv;
+    logic [NUM_LANES-1:0][SUM_W-1:0]   sums;
+    logic [NUM_LANES-1:0][SUMSQ_W-1:0] squares;
+  } snapshot_t;
+
+  // Waiting aggregates
+  snapshot_t                                 head;
+  logic                                      head_valid;
+  logic                                      head_pop;
+  logic        [     LANE_W-1:0]             lane;
+
+  // Read by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                      queue_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Lane pipeline
+  logic        [     Stages-1:0]             stage_valid;
+  logic        [     Stages-1:0]             stage_last;
+  logic        [     Stages-1:0][LANE_W-1:0] stage_lane;
+  logic        [     Stages-1:0][ LOCAL_W:0] stage_entry;
+
+  logic signed [     2*DATA_W:0]             product_low;
+  logic signed [   2*DATA_W-1:0]             product_high;
+  logic signed [     2*DATA_W:0]             square_0;
+  logic signed [     2*DATA_W:0]             square_1;
+  logic signed [     2*DATA_W:0]             square_2;
+
+  logic signed [     2*DATA_W:0]             sum_upper;
+  logic        [     DATA_W-1:0]             sum_low;
+  logic signed [   2*DATA_W+1:0]             square_middle;
+  logic        [     DATA_W-1:0]             square_low;
+  logic signed [     2*DATA_W:0]             square_top;
+
+  logic signed [  MeanWidth-1:0]             mean;
+  logic signed [      RAW_W-1:0]             mean_wide;
+  logic signed [   2*DATA_W+2:0]             square_upper;
+  logic        [   2*DATA_W-1:0]             square_lower;
+
+  logic signed [   MsqWidth-1:0]             msq;
+  logic signed [2*MeanWidth-1:0]             mean_square;
+  logic        [       DATA_W:0]             mean_result;
+
+  logic signed [      RAW_W-1:0]             variance;
+  logic        [       DATA_W:0]             kept_mean;
+  logic        [       DATA_W:0]             lane_result;
+
+  logic        [    CHUNK_W-1:0]             collected;
+  logic                                      collected_overflow;
+
+  // Round half to even of value / 2^14
+  function automatic logic signed [WideWidth-1:0] divide_round(
+      input logic signed [WideWidth-1:0] value);
+    logic signed [WideWidth-1:0] shifted;
+    logic                        increment;
+    shifted   = value >>> InvShift;
+    increment = value[InvShift-1] && ((|value[InvShift-2:0]) || shifted[0]);
+    return shifted + WideWidth'(increment);
+  endfunction
+
+  // The MPU keeps at most DEPTH requests outstanding, so the queue never refuses one
+  /* verilator lint_off PINCONNECTEMPTY */
+  pgn_fifo #(
+      .WIDTH($bits(snapshot_t)),
+      .DEPTH(DEPTH)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(in_valid),
+      .in_ready(queue_ready),
+      .in_data({in_entry, in_inv, in_sum, in_sumsq}),
+      .out_valid(head_valid),
+      .out_ready(head_pop),
+      .out_data(head),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Walk the lanes of the oldest aggregate
+  assign head_pop = head_valid && (lane == LANE_W'(NUM_LANES - 1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane <= '0;
+    end else if (head_valid) begin
+      lane <= lane + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_valid[Stages-2:0], head_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_last[0]  <= head_pop;
+    stage_lane[0]  <= lane;
+    stage_entry[0] <= head.entry;
+    for (int stage = 1; stage < Stages; stage++) begin
+      stage_last[stage]  <= stage_last[stage-1];
+      stage_lane[stage]  <= stage_lane[stage-1];
+      stage_entry[stage] <= stage_entry[stage-1];
+    end
+  end
+
+  // Stage 1: partial products with the inverse degree
+  always_ff @(posedge clk) begin
+    logic signed [  SUM_W-1:0] total;
+    logic        [SUMSQ_W-1:0] squared;
+    logic signed [ DATA_W-1:0] inv;
+    total = head.sums[lane];
+    squared = head.squares[lane];
+    inv = head.inv;
+    product_low <= $signed({1'b0, total[DATA_W-1:0]}) * inv;
+    product_high <= $signed(total[SUM_W-1:DATA_W]) * inv;
+    square_0 <= $signed({1'b0, squared[DATA_W-1:0]}) * inv;
+    square_1 <= $signed({1'b0, squared[2*DATA_W-1:DATA_W]}) * inv;
+    square_2 <= $signed({1'b0, squared[3*DATA_W-1:2*DATA_W]}) * inv;
+  end
+
+  // Stage 2: first carry-propagating adds
+  always_ff @(posedge clk) begin
+    sum_upper <= (2 * DATA_W + 1)'(product_high) + (product_low >>> DATA_W);
+    sum_low <= product_low[DATA_W-1:0];
+    square_middle <= (2 * DATA_W + 2)'(square_1) + (2 * DATA_W + 2)'(square_0 >>> DATA_W);
+    square_low <= square_0[DATA_W-1:0];
+    square_top <= square_2;
+  end
+
+  // Stage 3: mean, and the top of the sum of squares
+  always_ff @(posedge clk) begin
+    logic signed [RAW_W-1:0] rounded;
+    rounded = RAW_W'(divide_round(WideWidth'($signed({sum_upper, sum_low}))));
+    mean <= MeanWidth'(rounded);
+    mean_wide <= rounded;
+    square_upper <= (2 * DATA_W + 3)'(square_top) + (2 * DATA_W + 3)'(square_middle >>> DATA_W);
+    square_lower <= {square_middle[DATA_W-1:0], square_low};
+  end
+
+  // Stage 4: mean square, and both values rounded
+  always_ff @(posedge clk) begin
+    msq <= MsqWidth'(divide_round(WideWidth'($signed({square_upper, square_lower}))));
+    mean_square <= mean * mean;
+    mean_result <= saturate(mean_wide);
+  end
+
+  // Stage 5: variance, never below zero
+  always_ff @(posedge clk) begin
+    logic signed [MsqWidth:0] difference;
+    difference = (MsqWidth + 1)'(msq) - (MsqWidth + 1)'(mean_square);
+    variance  <= difference[MsqWidth] ? '0 : RAW_W'(difference);
+    kept_mean <= mean_result;
+  end
+
+  // Stage 6: variance to the square root input format
+  always_ff @(posedge clk) begin
+    lane_result <= deviation ? round_sat(variance, agg_shift) : kept_mean;
+  end
+
+  // Collect the lanes and answer after the last
+  always_ff @(posedge clk) begin
+    if (stage_valid[Stages-1]) begin
+      collected[DATA_W*stage_lane[Stages-1]+:DATA_W] <= lane_result[DATA_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      collected_overflow <= 1'b0;
+    end else begin
+      collected_overflow <= (collected_overflow && !out_valid) ||
+          (stage_valid[Stages-1] && lane_result[DATA_W]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= stage_valid[Stages-1] && stage_last[Stages-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[Stages-1] && stage_last[Stages-1]) begin
+      out_entry <= stage_entry[Stages-1];
+      out_overflow <= collected_overflow || lane_result[DATA_W];
+    end
+  end
+
+  assign out_data = collected;
+
+endmodule

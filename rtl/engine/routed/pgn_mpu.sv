@@ -1,0 +1,488 @@
+// Message processing unit
+
+module pgn_mpu
+  import pgn_pkg::*;
+  import pgn_routed_pkg::*;
+#(
+    parameter int unsigned OP_SLOTS = 4
+) (
+    input  logic                                                                    clk,
+    input  logic                                                                    rst_n,
+    input  logic            [          MPU_W-1:0]                                   index,
+    input  mpu_cfg_t                                                                cfg,
+    input  logic            [                1:0][GRAPHS_PER_WAVE-1:0][CHUNK_W-1:0] gvec,
+    input  logic            [                1:0][  CONST_VECTORS-1:0][CHUNK_W-1:0] consts,
+           pgn_mcast_if.mpu                                                         mcast,
+           pgn_agg_if.mpu                                                           agg,
+    output logic                                                                    out_valid,
+    input  logic                                                                    out_ready,
+    output out_entry_t                                                              out_data,
+    output logic            [GRAPHS_PER_WAVE-1:0]                                   overflow
+);
+
+  // Kept as one model for all instances, which shortens simulator builds
+  /* verilator no_inline_module */
+
+  localparam int unsigned InflightWidth = 6;
+  localparam int unsigned PendingWidth = LOCAL_W + 2;
+  localparam int unsigned SerialLimit = 2;
+
+  typedef struct packed {
+    logic                   parity;
+    logic [LOCAL_NODES-1:0] nodes;
+  } marker_t;
+
+  // Registers loaded by the scatter
+  logic [1:0][LOCAL_NODES-1:0][CHUNK_W-1:0] dst_piece;
+  logic [1:0][LOCAL_NODES-1:0][SCALAR_WORD_W-1:0] dst_scalar;
+  logic [1:0][LOCAL_NODES-1:0][DATA_W-1:0] dst_inv;
+  logic [1:0][CHUNK_W-1:0] edge_piece;
+  operand_bank_t bank;
+
+  // Input queue and target expansion
+  logic queue_valid;
+  mcast_entry_t head;
+  logic queue_pop;
+  logic [LOCAL_NODES-1:0] taken;
+  logic [LOCAL_NODES-1:0] remaining;
+  logic [LOCAL_NODES-1:0] target_onehot;
+  logic [LOCAL_W-1:0] target_index;
+  logic target_available;
+  logic take_message;
+
+  // Chunk markers
+  logic marker_push;
+  logic marker_ready;
+  logic marker_valid;
+  marker_t marker;
+  logic marker_pop;
+  logic [1:0][CHUNK_IDX_W-1:0] chunk_of;
+
+  // Update issue
+  logic [1:0][InflightWidth-1:0] inflight;
+  logic [LOCAL_NODES-1:0] issued;
+  logic [LOCAL_NODES-1:0] pending_nodes;
+  logic [LOCAL_NODES-1:0] node_onehot;
+  logic [LOCAL_W-1:0] node_index;
+  logic routed;
+  logic serial;
+  logic issue_ready;
+  logic issue;
+  logic credit_available;
+  logic [1:0] fin_outstanding;
+  logic [1:0] all_issued;
+  logic [1:0][PendingWidth-1:0] upd_pending;
+  logic done_pick;
+  logic done_any;
+
+  // Aggregates and bypass nodes waiting for the ring
+  logic update_push;
+  // Read by the checker only, since credits keep the queue from filling
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic update_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  update_entry_t update_in;
+  logic update_valid;
+  update_entry_t update_head;
+  logic update_pop;
+
+  // Ring
+  logic advance;
+  logic func_hold;
+  logic ring_valid;
+  mpu_item_t ring_data;
+  mpu_item_t ring_in;
+  mpu_item_t ring_next;
+  mpu_item_t slot_in[OP_SLOTS+1];
+  mpu_item_t exit_item;
+  logic exit_done;
+  logic loop_back;
+  logic exit_block;
+  logic message_push;
+  logic update_exit;
+
+  // Results
+  logic out_ready_in;
+  out_entry_t out_next;
+  logic [NODE_W-1:0] exit_node;
+  logic [CHUNK_IDX_W-1:0] exit_chunk;
+  logic [CHUNK_W-1:0] exit_result;
+
+  function automatic logic [LOCAL_W-1:0] encode(input logic [LOCAL_NODES-1:0] onehot);
+    logic [LOCAL_W-1:0] position;
+    position = '0;
+    for (int bit_index = 0; bit_index < LOCAL_NODES; bit_index++) begin
+      position |= onehot[bit_index] ? LOCAL_W'(bit_index) : '0;
+    end
+    return position;
+  endfunction
+
+  function automatic logic graph_of(input logic [LOCAL_W-1:0] node, input logic [MPU_W-1:0] unit,
+                                    input route_mode_e mode, input logic [NODE_COUNT_W-1:0] split);
+    if (mode == MODE_POOL) begin
+      return unit[0];
+    end
+    return NODE_COUNT_W'({node, unit}) >= split;
+  endfunction
+
+  // Load destination pieces, scalar words and edge pieces
+  always_ff @(posedge clk) begin
+    if (mcast.dst_valid) begin
+      dst_piece[mcast.dst_parity][mcast.dst_node]  <= mcast.dst_data;
+      dst_scalar[mcast.dst_parity][mcast.dst_node] <= mcast.dst_scalar;
+      dst_inv[mcast.dst_parity][mcast.dst_node]    <= mcast.dst_inv;
+    end
+    if (mcast.edge_valid) begin
+      edge_piece[mcast.edge_round] <= mcast.edge_data;
+    end
+  end
+
+  assign bank.pool = (cfg.mode == MODE_POOL);
+  assign bank.dst = dst_piece;
+  assign bank.dsc = dst_scalar;
+  assign bank.edge_piece = edge_piece;
+  assign bank.gvec = gvec;
+  assign bank.consts = consts;
+
+  // Queue the scatter's entries. The scatter sends only against a credit.
+  /* verilator lint_off PINCONNECTEMPTY */
+  pgn_fifo #(
+      .WIDTH($bits(mcast_entry_t)),
+      .DEPTH(MPU_QUEUE_DEPTH)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(mcast.item_valid),
+      .in_ready(),
+      .in_data({
+        mcast.item_marker,
+        mcast.item_targets,
+        mcast.item_round,
+        mcast.item_parity,
+        mcast.item_chunk,
+        mcast.item_src,
+        mcast.item_ssc
+      }),
+      .out_valid(queue_valid),
+      .out_ready(queue_pop),
+      .out_data(head),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Expand a multicast into one message per target
+  assign remaining = head.targets & ~taken;
+  assign target_onehot = remaining & (~remaining + 1'b1);
+  assign target_index = encode(target_onehot);
+  assign target_available = queue_valid && !head.marker && (remaining != '0);
+  assign take_message = advance && !loop_back && !update_valid && target_available;
+
+  assign marker_push = queue_valid && head.marker && marker_ready;
+  assign queue_pop = (take_message && ((remaining & ~target_onehot) == '0)) || marker_push ||
+      (queue_valid && !head.marker && (remaining == '0));
+  assign mcast.credit = queue_pop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken <= '0;
+    end else if (queue_pop) begin
+      taken <= '0;
+    end else if (take_message) begin
+      taken <= taken | target_onehot;
+    end
+  end
+
+  // Hold markers until their messages have retired
+  /* verilator lint_off PINCONNECTEMPTY */
+  pgn_fifo #(
+      .WIDTH($bits(marker_t)),
+      .DEPTH(2)
+  ) u_markers (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(marker_push),
+      .in_ready(marker_ready),
+      .in_data({head.parity, head.targets}),
+      .out_valid(marker_valid),
+      .out_ready(marker_pop),
+      .out_data(marker),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_ff @(posedge clk) begin
+    if (marker_push) begin
+      chunk_of[head.parity] <= head.chunk;
+    end
+  end
+
+  // Count messages in the ring by chunk parity
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inflight <= '0;
+    end else begin
+      for (int parity = 0; parity < 2; parity++) begin
+        inflight[parity] <= inflight[parity] +
+            InflightWidth'(take_message && (head.parity == parity[0])) -
+            InflightWidth'(message_push && (exit_item.parity == parity[0]));
+      end
+    end
+  end
+
+  // Issue the nodes of the oldest finished chunk
+  assign routed = (cfg.mode == MODE_ROUTED);
+  assign serial = (cfg.aggregator == AGG_MEAN) || (cfg.aggregator == AGG_STD);
+  assign pending_nodes = marker.nodes & ~issued;
+  assign node_onehot = pending_nodes & (~pending_nodes + 1'b1);
+  assign node_index = encode(node_onehot);
+  assign issue_ready = marker_valid && (inflight[marker.parity] == '0);
+  assign issue = issue_ready && (pending_nodes != '0) && credit_available &&
+      (!routed || (!message_push && (!serial || (fin_outstanding < 2'(SerialLimit)))));
+  assign marker_pop = issue_ready &&
+      ((pending_nodes == '0) || (issue && ((pending_nodes & ~node_onehot) == '0)));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issued <= '0;
+    end else if (marker_pop) begin
+      issued <= '0;
+    end else if (issue) begin
+      issued <= issued | node_onehot;
+    end
+  end
+
+  assign agg.fin_valid  = issue && routed;
+  assign agg.fin_node   = node_index;
+  assign agg.fin_parity = marker.parity;
+  assign agg.fin_inv    = dst_inv[marker.parity][node_index];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fin_outstanding <= '0;
+    end else begin
+      fin_outstanding <= fin_outstanding + 2'(agg.fin_valid) - 2'(agg.rsp_valid);
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  pgn_credit #(
+      .CREDITS(UPDATE_DEPTH)
+  ) u_update_credit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take(issue),
+      .give(update_pop),
+      .available(credit_available),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Aggregates from the gather, or empty aggregates of a bypass pass
+  assign update_push = agg.rsp_valid || (issue && !routed);
+
+  always_comb begin
+    update_in = '0;
+    if (agg.rsp_valid) begin
+      update_in.node     = agg.rsp_node;
+      update_in.parity   = agg.rsp_parity;
+      update_in.sqrt     = agg.rsp_sqrt;
+      update_in.overflow = agg.rsp_overflow;
+      update_in.agg      = agg.rsp_data;
+    end else begin
+      update_in.node   = node_index;
+      update_in.parity = marker.parity;
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  pgn_fifo #(
+      .WIDTH($bits(update_entry_t)),
+      .DEPTH(UPDATE_DEPTH)
+  ) u_updates (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(update_push),
+      .in_ready(update_ready),
+      .in_data(update_in),
+      .out_valid(update_valid),
+      .out_ready(update_pop),
+      .out_data(update_head),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Track each chunk parity until its results are written
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      all_issued  <= '0;
+      upd_pending <= '0;
+    end else begin
+      for (int parity = 0; parity < 2; parity++) begin
+        upd_pending[parity] <= upd_pending[parity] +
+            PendingWidth'(issue && (marker.parity == parity[0])) -
+            PendingWidth'(out_valid && out_ready && (out_data.parity == parity[0]));
+        if (marker_pop && (marker.parity == parity[0])) begin
+          all_issued[parity] <= 1'b1;
+        end else if (done_any && (done_pick == parity[0])) begin
+          all_issued[parity] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign done_any = (all_issued[0] && (upd_pending[0] == '0)) ||
+      (all_issued[1] && (upd_pending[1] == '0));
+  assign done_pick = !(all_issued[0] && (upd_pending[0] == '0));
+  assign mcast.chunk_done = done_any;
+  assign mcast.chunk_done_parity = done_pick;
+
+  // Ring entry: looping items first, then aggregates, then new messages
+  assign update_pop = advance && !loop_back && update_valid;
+
+  always_comb begin
+    mpu_item_t entering;
+    entering = '0;
+    if (loop_back) begin
+      entering = exit_item;
+    end else if (update_valid) begin
+      entering.valid    = 1'b1;
+      entering.update   = 1'b1;
+      entering.node     = update_head.node;
+      entering.parity   = update_head.parity;
+      entering.graph    = graph_of(update_head.node, index, cfg.mode, cfg.split);
+      entering.sqrt     = update_head.sqrt;
+      entering.overflow = update_head.overflow;
+      entering.scalar   = dst_scalar[update_head.parity][update_head.node];
+      entering.x        = update_head.agg;
+    end else if (target_available) begin
+      entering.valid  = 1'b1;
+      entering.node   = target_index;
+      entering.parity = head.parity;
+      entering.round  = head.round;
+      entering.graph  = graph_of(target_index, index, cfg.mode, cfg.split);
+      entering.scalar = head.ssc;
+      entering.x      = head.src;
+    end
+    ring_next = with_op(entering, cfg.msg_ops, cfg.msg_len, cfg.upd_ops, cfg.upd_len);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_valid <= 1'b0;
+    end else if (advance) begin
+      ring_valid <= ring_next.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      ring_data <= ring_next;
+    end
+  end
+
+  always_comb begin
+    ring_in = ring_data;
+    ring_in.valid = ring_valid;
+  end
+
+  // ALU slots, then the function stage
+  assign slot_in[0] = ring_in;
+
+  for (genvar slot = 0; slot < OP_SLOTS; slot++) begin : g_slot
+    pgn_mpu_alu u_alu (
+        .clk(clk),
+        .rst_n(rst_n),
+        .advance(advance),
+        .msg_ops(cfg.msg_ops),
+        .msg_len(cfg.msg_len),
+        .upd_ops(cfg.upd_ops),
+        .upd_len(cfg.upd_len),
+        .bank(bank),
+        .in_item(slot_in[slot]),
+        .out_item(slot_in[slot+1])
+    );
+  end
+
+  pgn_mpu_func u_func (
+      .clk(clk),
+      .rst_n(rst_n),
+      .advance(advance),
+      .hold(func_hold),
+      .msg_uniform(cfg.msg_uniform),
+      .upd_uniform(cfg.upd_uniform),
+      .bank(bank),
+      .in_item(slot_in[OP_SLOTS]),
+      .out_item(exit_item)
+  );
+
+  // Leave the ring, or go round again
+  assign exit_done = exit_item.valid && !exit_item.sqrt &&
+      (exit_item.pc >= (exit_item.update ? cfg.upd_len : cfg.msg_len));
+  assign loop_back = exit_item.valid && !exit_done;
+  assign exit_block = exit_done && exit_item.update && !out_ready_in;
+  assign advance = !func_hold && !exit_block;
+  assign message_push = advance && exit_done && !exit_item.update;
+  assign update_exit = advance && exit_done && exit_item.update;
+
+  // Messages go to the gather
+  assign agg.msg_valid = message_push;
+  assign agg.msg_node = exit_item.node;
+  assign agg.msg_parity = exit_item.parity;
+  assign agg.msg_data = exit_item.temps[0];
+  assign mcast.retire = message_push;
+  assign mcast.retire_round = exit_item.round;
+
+  always_comb begin
+    overflow = '0;
+    if ((message_push || update_exit) && exit_item.overflow) begin
+      overflow[exit_item.graph] = 1'b1;
+    end
+  end
+
+  // Update results go to the output queue, lanes past the width cleared
+  assign exit_chunk = chunk_of[exit_item.parity];
+  assign exit_node  = bank.pool ? NODE_W'(exit_item.graph) : {exit_item.node, index};
+
+  always_comb begin
+    exit_result = (cfg.upd_len == '0) ? exit_item.x : exit_item.temps[0];
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if ({1'b0, exit_chunk, LANE_W'(lane)} >= cfg.out_width) begin
+        exit_result[DATA_W*lane+:DATA_W] = '0;
+      end
+    end
+  end
+
+  always_comb begin
+    out_next.parity = exit_item.parity;
+    out_next.pool   = bank.pool;
+    out_next.scw    = exit_item.scw;
+    out_next.chunk  = exit_chunk;
+    out_next.node   = exit_node;
+    out_next.data   = exit_result;
+    out_next.scalar = exit_item.scalar;
+    if (bank.pool) begin
+      out_next.addr = FEAT_ADDR_W'({cfg.gvec_buf, exit_item.graph, exit_chunk[CHUNK_IDX_W-1:1]});
+    end else begin
+      out_next.addr = cfg.out_base + FEAT_ADDR_W'(exit_node * cfg.wpn) +
+          FEAT_ADDR_W'(exit_chunk[CHUNK_IDX_W-1:1]);
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  pgn_fifo #(
+      .WIDTH($bits(out_entry_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(update_exit),
+      .in_ready(out_ready_in),
+      .in_data(out_next),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data(out_data),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+endmodule

@@ -1,0 +1,142 @@
+// MPU checker
+
+module pgn_mpu_checker
+  import pgn_pkg::*;
+  import pgn_routed_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   item_valid,
+    input logic                   item_marker,
+    input logic [LOCAL_NODES-1:0] item_targets,
+    input logic                   item_round,
+    input logic                   item_parity,
+    input logic                   credit,
+    input logic                   edge_valid,
+    input logic                   edge_round,
+    input logic                   dst_valid,
+    input logic                   dst_parity,
+    input logic                   retire,
+    input logic                   retire_round,
+    input logic                   message_parity,
+    input logic                   chunk_done,
+    input logic                   chunk_done_parity,
+    input logic                   msg_valid,
+    input logic                   fin_valid,
+    input logic                   update_push,
+    input logic                   update_ready,
+    input logic                   advance,
+    input logic                   func_hold,
+    input logic                   out_valid,
+    input logic                   out_ready
+);
+
+  localparam int unsigned QueueWidth = $clog2(MPU_QUEUE_DEPTH + 1);
+  localparam int unsigned LiveWidth = OUTSTANDING_W + 2;
+
+  logic [QueueWidth-1:0]                queued;
+  logic [           1:0][LiveWidth-1:0] round_live;
+  logic [           1:0][LiveWidth-1:0] parity_live;
+  logic [           1:0]                marker_live;
+
+  function automatic logic [LiveWidth-1:0] targets(input logic [LOCAL_NODES-1:0] mask);
+    logic [LiveWidth-1:0] count;
+    count = '0;
+    for (int bit_index = 0; bit_index < LOCAL_NODES; bit_index++) begin
+      count += LiveWidth'(mask[bit_index]);
+    end
+    return count;
+  endfunction
+
+  // Messages not yet retired, by round parity and by chunk parity, and open chunks
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued      <= '0;
+      round_live  <= '0;
+      parity_live <= '0;
+      marker_live <= '0;
+    end else begin
+      queued <= queued + QueueWidth'(item_valid) - QueueWidth'(credit);
+      for (int parity = 0; parity < 2; parity++) begin
+        round_live[parity] <= round_live[parity] +
+            ((item_valid && !item_marker && item_round == parity[0]) ? targets(
+            item_targets
+        ) : '0) - LiveWidth'(retire && retire_round == parity[0]);
+        parity_live[parity] <= parity_live[parity] +
+            ((item_valid && !item_marker && item_parity == parity[0]) ? targets(
+            item_targets
+        ) : '0) - LiveWidth'(retire && message_parity == parity[0]);
+        if (item_valid && item_marker && item_parity == parity[0]) begin
+          marker_live[parity] <= 1'b1;
+        end else if (chunk_done && chunk_done_parity == parity[0]) begin
+          marker_live[parity] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // No register that a queued item needs changes before the item retires
+  a_edge_piece_free :
+  assert property (@(posedge clk) disable iff (!rst_n) edge_valid |-> round_live[edge_round] == '0);
+
+  a_destination_set_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dst_valid |-> parity_live[dst_parity] == '0 && !marker_live[dst_parity]);
+
+  // Credits bound the queue
+  a_queue_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    item_valid |-> queued < QueueWidth'(MPU_QUEUE_DEPTH) || credit);
+
+  a_multicast_targets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    item_valid && !item_marker |-> item_targets != '0);
+
+  // A chunk ends only after its messages, and never twice
+  a_chunk_done_after_messages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chunk_done |-> marker_live[chunk_done_parity] && parity_live[chunk_done_parity] == '0);
+
+  // The gather takes one message or one request a cycle, and aggregates find room
+  a_gather_one_a_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(msg_valid && fin_valid));
+
+  a_update_room :
+  assert property (@(posedge clk) disable iff (!rst_n) update_push |-> update_ready);
+
+  // The ring holds still only for the function unit or a full result queue
+  a_ring_moves :
+  assert property (@(posedge clk) disable iff (!rst_n) func_hold |-> !advance);
+
+  a_result_held :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid);
+
+endmodule
+
+bind pgn_mpu pgn_mpu_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .item_valid(mcast.item_valid),
+    .item_marker(mcast.item_marker),
+    .item_targets(mcast.item_targets),
+    .item_round(mcast.item_round),
+    .item_parity(mcast.item_parity),
+    .credit(mcast.credit),
+    .edge_valid(mcast.edge_valid),
+    .edge_round(mcast.edge_round),
+    .dst_valid(mcast.dst_valid),
+    .dst_parity(mcast.dst_parity),
+    .retire(mcast.retire),
+    .retire_round(mcast.retire_round),
+    .message_parity(exit_item.parity),
+    .chunk_done(mcast.chunk_done),
+    .chunk_done_parity(mcast.chunk_done_parity),
+    .msg_valid(agg.msg_valid),
+    .fin_valid(agg.fin_valid),
+    .update_push(update_push),
+    .update_ready(update_ready),
+    .advance(advance),
+    .func_hold(func_hold),
+    .out_valid(out_valid),
+    .out_ready(out_ready)
+);

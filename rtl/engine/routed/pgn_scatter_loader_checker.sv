@@ -1,0 +1,76 @@
+// Scatter destination loader checker
+
+module pgn_scatter_loader_checker
+  import pgn_pkg::*;
+  import pgn_routed_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   load_start,
+    input logic [  CHUNK_IDX_W:0] chunk,
+    input logic [  CHUNK_IDX_W:0] upstream_chunks,
+    input logic                   gvec_arrives,
+    input logic                   scalar_arrives,
+    input logic                   gvec_rsp_valid,
+    input logic                   scalar_valid,
+    input logic                   scalar_push,
+    input logic                   scalar_ready,
+    input logic                   piece_want,
+    input logic                   piece_accept,
+    input logic [FEAT_ADDR_W-1:0] piece_addr,
+    input logic                   gvec_valid,
+    input logic                   gvec_ready,
+    input logic [FEAT_ADDR_W-1:0] gvec_addr,
+    input logic [            1:0] gvec_half
+);
+
+  // A chunk starts only when the GEMM has written it
+  a_upstream :
+  assert property (@(posedge clk) disable iff (!rst_n) load_start |-> upstream_chunks > chunk);
+
+  // Every read's data returns when the loader expects it, the scalar word first, while the
+  // scatter checks the feature memory reads
+  a_gvec_returns :
+  assert property (@(posedge clk) disable iff (!rst_n) gvec_arrives |-> gvec_rsp_valid);
+
+  a_scalar_first :
+  assert property (@(posedge clk) disable iff (!rst_n) scalar_arrives |-> scalar_valid);
+
+  a_scalar_room :
+  assert property (@(posedge clk) disable iff (!rst_n) scalar_push |-> scalar_ready);
+
+  // Waiting reads hold still
+  a_piece_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    piece_want && !piece_accept |=> piece_want && $stable(
+      piece_addr
+  ));
+
+  a_gvec_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gvec_valid && !gvec_ready |=> gvec_valid && $stable(
+      {gvec_addr, gvec_half}
+  ));
+
+endmodule
+
+bind pgn_scatter_loader pgn_scatter_loader_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .load_start(load_start),
+    .chunk(chunk),
+    .upstream_chunks(upstream_chunks),
+    .gvec_arrives(arrive.valid && (arrive.gvec || arrive.pooled)),
+    .scalar_arrives(arrive.valid && arrive.scalar),
+    .gvec_rsp_valid(gvec_rd.rsp_valid),
+    .scalar_valid(scalar_valid),
+    .scalar_push(scalar_line[FBUF_LATENCY-1]),
+    .scalar_ready(scalar_ready),
+    .piece_want(piece_want),
+    .piece_accept(piece_accept),
+    .piece_addr(piece_addr),
+    .gvec_valid(gvec_rd.req_valid),
+    .gvec_ready(gvec_rd.req_ready),
+    .gvec_addr(gvec_rd.req_addr),
+    .gvec_half(gvec_rd.req_half)
+);
