@@ -69,16 +69,15 @@ the same cycle, the read returns the value before the write.
 Reset
 ~~~~~
 
-``rst_n`` is registered twice, so the block enters reset two cycles after ``rst_n``
-falls and leaves it two cycles after ``rst_n`` rises. While the block is in reset,
-every ``ready`` and ``valid`` output is low and ``irq`` is low, so no port accepts a
-transfer. Reset returns every register to the value in the register table, empties the
-error log and clears the encoding cache, and the weight buffer's contents are lost. In
-the first cycle after reset ends, an AXI4-Lite access is accepted and answered
-normally, and a doorbell written then is acted on. Transfers in the two cycles after
-``rst_n`` falls complete normally on the ports where they were accepted, and the
-responses to them may never come. Reads still outstanding on the memory port when reset is asserted are
-abandoned. The memory system should be reset with the block.
+The block enters reset at the first clock edge at which ``rst_n`` is low and leaves it
+two cycles after ``rst_n`` rises, because the release is registered twice. While the
+block is in reset, every ``ready`` and ``valid`` output is low and ``irq`` is low, so no
+port accepts a transfer. Reset returns every register to the value in the register
+table, empties the error log and clears the encoding cache, and the weight buffer's
+contents are lost. In the first cycle after reset ends, an AXI4-Lite access is accepted
+and answered normally, so software can program the rings and ring a doorbell from that
+cycle on. Reads and writes outstanding on the memory port when reset is asserted are
+abandoned, and the memory system should be reset with the block.
 
 Register map
 ------------
@@ -971,8 +970,12 @@ that a job failing before any of its graphs is dispatched or recorded writes no 
 records. Every error is also entered in the error log. When a job breaks several
 job-level rules, the code reported is the first met in the order job descriptor read,
 alignment, program read, header checks, pass checks, table configuration read, table
-configuration checks. The detail word of a descriptor-limit or job-level error other
-than a bus error is 0.
+configuration checks. A graph descriptor is checked in the order
+node count, edge count, slot count, alignment (row pointer, column indices, node
+attributes, edge attributes) and output size, and the detail word holds the offending
+count, bits [31:0] of the misaligned address, or the graph's output size in bytes. The
+detail word of a job-level error other than a bus error is informative only and may
+hold any value.
 
 Error codes
 ~~~~~~~~~~~

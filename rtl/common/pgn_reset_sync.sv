@@ -15,11 +15,16 @@ module pgn_reset_sync #(
     first_stage <= rst_n;
   end
 
-  // One second stage for each fanout branch
+  // Assert with the pad at once, release two cycles after it rises. The pad term keeps the
+  // block in reset from the first edge, even while the stages still hold their start state.
   for (genvar branch = 0; branch < OUTPUTS; branch++) begin : g_branch
+    logic second_stage;
+
     always_ff @(posedge clk) begin
-      rst_n_sync[branch] <= first_stage;
+      second_stage <= first_stage && rst_n;
     end
+
+    assign rst_n_sync[branch] = second_stage && rst_n;
   end
 
 endmodule

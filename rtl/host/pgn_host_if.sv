@@ -181,7 +181,7 @@ module pgn_host_if
 
       // Apply the register write
       if (write_fire && write_hit) begin
-        unique case (write_addr)
+        case (write_addr)
           REG_CTRL: enable <= merge(32'(enable), write_data, write_strb) [0];
           REG_RING0_BASE_LO: begin
             ring_base[0][31:0] <= merge(ring_base[0][31:0], write_data, write_strb) & ~32'h3f;

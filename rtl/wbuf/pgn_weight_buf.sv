@@ -15,7 +15,6 @@ module pgn_weight_buf
     pgn_wtile_if.buffer  tile[ENGINES]
 );
 
-  localparam int unsigned BEATS_PER_TILE = BANKS;
   localparam int unsigned BANK_INDEX_W = $clog2(BANKS);
   localparam int unsigned LOAD_BEATS_W = TILE_W + BANK_INDEX_W + 1;
   localparam int unsigned REQ_BEATS = MEM_MAX_REQ_BEATS;
@@ -125,7 +124,7 @@ module pgn_weight_buf
     end else begin
       write_valid <= mem.rsp_valid && loading;
       write_resp  <= mem.rsp_resp;
-      write_beat  <= LOAD_BEATS_W'({mem.rsp_tag[REQ_INDEX_W-1:0], mem.rsp_beat});
+      write_beat  <= {mem.rsp_tag[REQ_INDEX_W-1:0], mem.rsp_beat};
       write_data  <= mem.rsp_data;
     end
   end

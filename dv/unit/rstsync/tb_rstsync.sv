@@ -27,14 +27,14 @@ module tb_rstsync;
       .rst_n_sync(rst_n_sync)
   );
 
-  // Check against a two-cycle delay line, once the start state has passed through it
+  // Check against the input and a two-cycle delay line, once the start state has passed
   always @(posedge clk) begin
     if ($time > 10 * (Delay + 1)) begin
-      if (rst_n_sync !== {Outputs{history[Delay-1]}}) begin
+      if (rst_n_sync !== {Outputs{rst_n && (&history)}}) begin
         errors++;
         if (errors <= 10) begin
           $display("ERROR %0t: rst_n_sync %b, expected %b", $time, rst_n_sync,
-                   {Outputs{history[Delay-1]}});
+                   {Outputs{rst_n && (&history)}});
         end
       end else begin
         checked++;

@@ -41,7 +41,7 @@ module pgn_routed_const
       ready <= !fetch;
       zero  <= !fetch;
     end else begin
-      unique case (state)
+      case (state)
         CONST_REQUEST: begin
           if (wconst.req_ready) begin
             state <= CONST_WAIT;
