@@ -552,8 +552,14 @@ chunk *g* (features 16\ *g* to 16\ *g* + 15) of node *n* lies in word *n* x
 the wave it computes, the region that the next wave is loaded into and the region that
 the previous wave drains from, so a program is accepted only when *R* + 2 <=
 floor(1024 / *S*). Every width must fit a region: ``node_width``, ``out_width`` and each
-pass's ``in_width`` and ``out_width`` must not exceed 32 x ``region_wpn``. A
-node's features beyond the width written into a region are zero. In a wave of two
+pass's ``in_width`` and ``out_width`` must not exceed 32 x ``region_wpn``. Node
+encodings fill every word of a node in region 0, with zeros from *D0* upward. A pass
+writes the chunks of its own width, with zeros in the lanes of the last chunk at and
+beyond that width, and leaves the other chunks of the node as they were, so they are
+undefined unless an earlier pass wrote them. A GEMM stage treats input features at and
+beyond ``in_width`` as zero, and a route stage reads only the chunks below its own
+``out_width``, so a program must read a region only within the width last written
+there. In a wave of two
 graphs, the first graph's nodes are numbered from 0 and the second graph's follow them.
 
 Pass word

@@ -1,0 +1,384 @@
+Perugia-GNN verification
+========================
+
+The block is verified at its ports against a reference model. A Python and NumPy model
+of the program semantics gives every expected output word, status record, completion
+entry and error-log record bit for bit. A SystemVerilog testbench drives the block
+through its register port, serves its memory port from a sparse memory, checks both
+protocols with concurrent assertions, and compares everything that the block writes with
+the model. Both were written from the interface specification, the function
+specification and the shared package, without reading the design's RTL.
+
+Running the tests
+-----------------
+
+Every top-level test runs on one testbench, ``tb_top``, and is named by the case that it
+runs. You run one test in both simulators with
+
+.. code-block:: sh
+
+   make test-unit T=gcn_single
+
+and all of them with ``make test``. At start-up the testbench calls the case generator,
+``dv/model/gen_case.py``, which writes the memory image and the expected results of its
+case into ``build/top/vl/<case>`` or ``build/top/sim/<case>``. The generator is seeded by
+the test's seed (``+seed``, 1 unless the Makefile says otherwise), so a run can be
+repeated exactly. Every run prints its progress and ends with ``RESULT: PASS`` or
+``RESULT: FAIL (<n> errors)``.
+
+Before the design elaborates you can bring the testbench up on a stand-in, which answers
+the registers and replays the expected results through the ports:
+
+.. code-block:: sh
+
+   verilator --binary --timing --assert -Mdir build/top/standin \
+       -f dv/top/tb_standin.f --top-module tb_top
+   build/top/standin/Vtb_top +case=gcn_window +seed=1
+
+A pass against the stand-in only shows that the testbench agrees with itself.
+``+nogen`` runs the case files already in the work folder (``+workdir``) without calling
+the generator, so that you can rerun a case that you have edited by hand.
+``+standin_fault=1`` corrupts one output word and ``+standin_fault=2`` writes one status
+record twice, and both must make the run fail.
+
+Reference model
+---------------
+
+``dv/model/pgn_model.py`` runs a job as the specification describes it: descriptor
+reads and every limit with its error code, the program and table checks, the graph
+checks in the specified order, node encoding with exact group sums and one saturation,
+edge slots, the GEMM and route stages of every pass kind, sum and mean pooling, graph
+vector input, every element-wise op, the scalar values and their writes, every
+aggregator, the overflow flag, the output slot, the status record and the error log.
+Because a graph's result never depends on its partner, engine, wave or dispatch order,
+the model works graph by graph. The table functions follow the arithmetic of the
+function specification exactly. Over all 65,536 inputs they reproduce its accuracy
+table (for example 176 low, 15 high and 65,345 exact results for EXP).
+
+Where the specification leaves an outcome open, the model either lists every outcome it
+allows or raises ``Ambiguous``, and the generator never builds such a case. The graphs
+of a layer-image error may finish normally or carry ``WEIGHT_BUS``. The neighbours of a
+failed descriptor read may carry ``DESC_BUS``, and the partner of a graph that hits its
+watchdog may carry ``WATCHDOG``. The cases below are avoided.
+
+* Two violations of one check group at once, such as a node count of 65 with a
+  node-level output that then also exceeds ``output_stride``.
+* A column index that is both out of range and out of order.
+* A saturation in lanes at and beyond ``out_width``, or in an edge sum outside every
+  layer's window.
+* A pass that writes a region it reads, or reads a region or graph vector before it is
+  written.
+* ``SSC``, ``EDGE`` or ``SRC`` in a routed update sequence, ``DSC`` in a bypass or
+  pooling update, and ``DSC`` after an ``SCW`` of the same value in one sequence.
+* An update sequence on a graph-vector GEMM pass.
+
+``dv/model/pgn_asm.py`` assembles microcode from text (one statement a line, see the
+file's docstring), and ``dv/model/pgn_gcn.py`` holds the GCN program, its parameters and
+the float64 layer.
+
+GCN program
+-----------
+
+The GCN program has six passes in three layer images, two GCN layers and a readout,
+so that all four pass kinds run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Pass
+     - Kind
+     - Work
+   * - 0
+     - GEMM, routed
+     - Projects the node encodings by W0. The message is ReLU(SRC + EDGE) times the
+       source's s0, summed. The update is AGG times the destination's s0 plus
+       ReLU(DST + C0) times s1, then C1 times that plus C2, and ReLU.
+   * - 1
+     - GEMM, bypass
+     - Projects layer 0's result by W1.
+   * - 2
+     - bypass, routed
+     - The message, sum and update of pass 0 on that projection.
+   * - 3
+     - bypass, bypass
+     - The batch-norm affine C1, C2 and ReLU.
+   * - 4
+     - GEMM, bypass
+     - Mean pooling of a projection, plus a bias and ReLU, into the graph vector.
+   * - 5
+     - GEMM, bypass
+     - The final linear layer on the graph vector.
+
+Features are Q7.8, weights and batch-norm scales Q3.12 and scalar values Q1.14. The
+node-level variant stops after pass 3 and writes every node.
+
+Float64 check
+-------------
+
+``dv/model/test_gcn_float.py`` runs the GCN program on the bit-exact model and
+compares it with a float64 implementation of equation 4 of the appendix of "GN-Drive:
+Accelerating GNN Inference for Graph Prediction over Numerous Small Graphs",
+
+   h_v' = ReLU(W h_v + e_root) / d_v + sum over u of ReLU(W h_u + e_uv) / sqrt(d_u d_v),
+
+followed by the batch-norm affine and ReLU, with d the in-degree clamped to at least 1
+(the appendix's layer in text form).
+Both use the same quantized parameters, so the difference comes only from rounding.
+The bound is carried through the layer element by element: each rounding to a Q format
+adds half an LSB of it, a sum adds its terms' bounds, a product x y adds
+|x| e_y + |y| e_x + e_x e_y, ReLU keeps its argument's bound, a GEMM adds the bounds
+weighted by |W|, and the scalar values add their own half LSB of Q1.14. Every output
+element must lie within its bound, and no graph may set its overflow flag. The test runs
+on three seeds of 24 graphs each, in the node-level and the graph-level variant, with
+one node, no edges, isolated nodes, a 64-node star and 64 nodes with 1,024 edges among
+them. The largest error seen is about 3 LSB at node level, at about 0.18 of the bound.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Part
+     - Function
+   * - host model (``tb_top``)
+     - Writes the ring, completion-ring and interrupt registers, copies job descriptors
+       into the rings, rings the doorbells, waits when a ring is full, services the
+       interrupt, reads the completion ring and pops the error log.
+   * - memory model (``tb_axi_memory``)
+     - Sparse memory loaded from the generator's image. Read latency drawn up to 400
+       cycles, responses reordered across IDs and, in the random tests, interleaved
+       beat by beat. Random backpressure on AW, W and AR, random gaps on R and B.
+       SLVERR and DECERR by address range, a write error range that first lets a set
+       number of bursts pass, and withheld reads that never return.
+   * - protocol checks (``tb_protocol_checker``)
+     - Concurrent assertions on both ports, listed below.
+   * - scoreboard (``tb_top_pkg``)
+     - Checks every written byte and the invariants, listed below.
+   * - watchdog
+     - Fails the run at a cycle limit per case, and after 300,000 cycles without a
+       transfer on either port.
+
+The protocol checks are these.
+
+* While the block is in reset, including the two cycles after ``rst_n`` rises, every
+  ready and valid output and ``irq`` are low.
+* ``m_axi_rready`` and ``m_axi_bready`` are high whenever the block is out of reset.
+* AW, W and AR hold their payload until accepted.
+* Every burst is INCR, 64 bytes a beat, ``cache`` 4'b0011, ``prot`` 0, at most 16 beats,
+  64-byte aligned and inside one 4 KiB page. ``wlast`` marks the last beat.
+* No read ID and no write ID is reused while a burst with it is outstanding.
+* The register port accepts one read and one write at a time, answers only accepted
+  accesses, and holds each response until it is taken.
+
+The scoreboard checks these.
+
+* Every output byte equals the model's, and every expected output word is written.
+* No byte is written outside a graph's output, a status record or a completion entry,
+  and a graph whose outcome writes nothing writes no output.
+* Exactly one status record per graph of a job that reaches its graphs, and none for a
+  job that fails before. Its index, job ID, code, overflow flag and valid word match.
+* A graph's output writes are all answered before its status record is written, and no
+  output is written after it.
+* A job's status records are all answered before its completion entry is written.
+* Completion entries follow ring order within each ring. Code and ``graphs_faulted``
+  match, and the entry in memory is the one written.
+* ``CQ_PROD`` never shows an entry whose write is unanswered.
+* ``irq`` is high whenever ``IRQ_STATUS`` and ``IRQ_MASK`` share a bit.
+* Every error-log record is explained by a status record, a job-level code or a
+  written-record error, with its source and, where the specification fixes it, its
+  detail word. Records missing from the log are allowed only up to
+  ``ERRLOG_OVERFLOW``.
+* After the last job, ``STATUS`` is idle, ``TAIL`` equals ``HEAD``, ``CQ_PROD`` equals
+  ``CQ_CONS``, the error log is empty and ``GENERATION`` is the last job's.
+
+Tests
+-----
+
+Every test runs in Verilator and in the simulator, from a random initial state of the
+design, with assertions on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - Test
+     - What it checks
+     - Status
+   * - ``top_regs``
+     - Every register's reset value, access type and byte strobes, low address bits,
+       read-only registers under writes, unmapped reads and writes (SLVERR, data 0),
+       a read and a write of one register together, an access in the first cycle after
+       reset, ``IRQ_STATUS`` write-1-to-clear and masking, ring 0 before ring 1,
+       error-log overflow, pop and clear, counter clear, a reset during a 24-graph job
+       followed by reset values and a new job, and a full completion ring.
+     - passes in the simulator, see Results
+   * - ``gcn_single``
+     - One graph with a graph-level and a node-level output.
+     - passes in the simulator
+   * - ``gcn_window``
+     - 24 graphs of 6 to 32 nodes in one job, more than the look-ahead window, in
+       sizes that pair. Every fourth graph saturates a node encoding, so the overflow
+       flag must reach the right graph of a pair.
+     - passes in the simulator
+   * - ``gcn_empty``
+     - One node, 13 and 64 nodes without edges, isolated nodes, and one edge, with the
+       overflow flag required clear.
+     - passes in the simulator
+   * - ``gcn_star``
+     - Stars of 64, 33 and 9 nodes, every edge into one node.
+     - passes in the simulator
+   * - ``gcn_full``
+     - Two graphs of 64 nodes with 1,024 edges and 32 slots, and one with a single slot.
+     - passes in the simulator
+   * - ``gcn_widths``
+     - Widths that end inside a chunk or leave whole chunks of a region unwritten
+       (node width 35 and 17, hidden width 47 and 33, output width 40 and 5).
+     - fails, unwritten chunks
+   * - ``gcn_order``
+     - Three graphs alone, six together on ring 1, and the six in reverse order, all
+       bit-identical to the model.
+     - passes in the simulator
+   * - ``gcn_tables``
+     - Every embedding-table row rewritten between two jobs while the cache is warm,
+       with a new generation, then the same graphs again. Every result must change to
+       the new tables.
+     - passes in the simulator
+   * - ``gcn_graph_errors``
+     - Every graph-level error code (descriptor limits, row pointer, column index,
+       attribute code, slot overflow, load, fill and write errors, descriptor read
+       error) between valid graphs, then the valid graphs alone.
+     - fails, detail words
+   * - ``gcn_job_errors``
+     - Every job-level code, a job without graphs, a layer-image error, a status-record
+       write error and a completion-entry write error, between valid jobs.
+     - fails, see Results
+   * - ``gcn_watchdog``
+     - One graph's row-pointer read never answered while the engines load and drain 23
+       other graphs. The graph faults with ``WATCHDOG``, at most one partner with it,
+       and every other graph is bit-identical.
+     - passes in the simulator, 2.2 million cycles
+   * - ``gcn_malformed``
+     - 40 random graphs with a tenth malformed, then the valid ones again on ring 1.
+     - fails, detail words
+   * - ``mpu_ops``
+     - Every element-wise op, the min, max, mean and standard-deviation aggregators,
+       sum pooling, the graph vector operand and a scalar write.
+     - fails, unwritten chunks
+   * - ``gcn_random1``, ``gcn_random2``
+     - Three jobs of random graphs (molecules and random sparse graphs of 1 to 64
+       nodes) and random widths, on both rings, with random backpressure, latency,
+       R-beat interleaving and B delay.
+     - fail, unwritten chunks
+   * - ``gcn_float``
+     - The float64 check above.
+     - passes
+   * - ``model_check``
+     - The table functions against the function specification's accuracy table, the
+       degree scalars' ranges, rounding examples, the pass word against ``pass_t`` in
+       the shared package, and four aggregators on a graph worked out by hand.
+     - passes
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Cover point
+     - Test
+     - Status
+   * - all four pass kinds
+     - every GCN test
+     - hit in the simulator (``gcn_single`` and on)
+   * - every error code that GCN can reach
+     - ``gcn_graph_errors``, ``gcn_job_errors``, ``gcn_watchdog``
+     - hit in the simulator, every code seen
+   * - read data reordered across IDs
+     - every test, counted in the run's last lines
+     - hit, over 400 reordered bursts in every run
+   * - read data interleaved across IDs
+     - ``gcn_random1``, ``gcn_random2``
+     - hit, 827 and 26 interleaved bursts
+   * - ring full, completion ring full
+     - ``top_regs``
+     - completion ring full hit, ring full not yet forced
+   * - error-log overflow
+     - ``top_regs``
+     - hit, 4 records dropped
+   * - reset during traffic
+     - ``top_regs``
+     - hit, reset after 3 status records of a 24-graph job
+
+Results
+-------
+
+The design first elaborated while this document was written, before its file list was
+committed, so the runs below used a file list assembled from the unit lists. They ran in
+the simulator only, with seed 1 and a random initial state. The Verilator build of the
+whole design had compiled 3 of its 830 C++ files after 30 minutes on an 8-core machine
+that was running other builds, so no test has run in Verilator yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Test
+     - Time
+     - Outcome
+   * - ``top_regs``
+     - 272 s
+     - Every check passes.
+   * - ``gcn_single``
+     - 52 s
+     - Every output word, record and entry matches.
+   * - ``gcn_window``
+     - 154 s
+     - Matches, including the overflow flags of paired graphs.
+   * - ``gcn_empty``
+     - 125 s
+     - Matches, with no overflow on isolated nodes.
+   * - ``gcn_star``
+     - 160 s
+     - Matches.
+   * - ``gcn_full``
+     - 171 s
+     - Matches.
+   * - ``gcn_order``
+     - 119 s
+     - Matches alone, together and reversed.
+   * - ``gcn_tables``
+     - 96 s
+     - Matches before and after the tables are rewritten.
+   * - ``gcn_widths``
+     - 41 s
+     - Outputs differ wherever a pass leaves whole chunks of a region unwritten.
+   * - ``gcn_graph_errors``
+     - 257 s
+     - Every code is right. Descriptor-limit errors log a detail word other than 0.
+   * - ``gcn_job_errors``
+     - 159 s
+     - Every code is right. Graphs of a layer-image error write their output and then
+       record ``WEIGHT_BUS``, and ``FOOTPRINT`` and ``IMAGE_SIZE`` log a detail word
+       other than 0.
+   * - ``gcn_watchdog``
+     - 1,472 s
+     - Matches. The held graph faults after about 2.2 million cycles.
+   * - ``gcn_malformed``
+     - 458 s
+     - Codes and data match. Descriptor-limit errors log a detail word other than 0.
+   * - ``mpu_ops``
+     - 99 s
+     - Differs through unwritten chunks, and matches when the weights beyond
+       ``in_width`` are zero.
+   * - ``gcn_random1``, ``gcn_random2``
+     - 157 s, 371 s
+     - Jobs whose hidden width leaves whole chunks unwritten differ. The others match.
+
+Every run also ends with a non-zero exit, because about 600 of the design's own
+assertions fail at the first clock edge, while the reset synchronizer still holds its
+random start value. The times were taken with up to ten runs sharing the machine.
+

@@ -1,0 +1,1055 @@
+"""Perugia-GNN bit-exact transaction-level model."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+import pgn_fixed as fx
+import pgn_layout as lay
+from pgn_layout import ceil_div
+
+MAX_FEATURES = 128
+LANES = 16
+CHUNKS = MAX_FEATURES // LANES
+FEAT_WORDS = 1024
+
+
+# Raised where the specification leaves the outcome open, so that no test is built on it.
+# Where it allows several outcomes, the model lists them all instead.
+class Ambiguous(Exception):
+    """The specification does not fix the outcome of this case."""
+
+
+# Memory
+
+
+class Memory:
+    """Sparse memory of 64-byte words with injected read and write errors."""
+
+    def __init__(self):
+        self.words = {}
+        self.read_errors = []
+        self.write_errors = []
+        self.withheld = []
+
+    def copy(self):
+        other = Memory()
+        other.words = {addr: bytearray(data) for addr, data in self.words.items()}
+        other.read_errors = list(self.read_errors)
+        other.write_errors = list(self.write_errors)
+        other.withheld = list(self.withheld)
+        return other
+
+    def write(self, addr, data):
+        for offset, value in enumerate(data):
+            byte_addr = addr + offset
+            word = self.words.setdefault(byte_addr & ~63, bytearray(64))
+            word[byte_addr & 63] = value
+
+    def read(self, addr, length):
+        out = bytearray(length)
+        for offset in range(length):
+            byte_addr = addr + offset
+            word = self.words.get(byte_addr & ~63)
+            if word is None:
+                raise Ambiguous(f"read of unloaded memory at {byte_addr:#x}")
+            out[offset] = word[byte_addr & 63]
+        return bytes(out)
+
+    def read_u16(self, addr, count):
+        if count == 0:
+            return np.zeros(0, dtype=np.int64)
+        return np.frombuffer(self.read(addr, 2 * count), dtype="<u2").astype(np.int64)
+
+    def read_i16(self, addr, count):
+        if count == 0:
+            return np.zeros(0, dtype=np.int64)
+        return np.frombuffer(self.read(addr, 2 * count), dtype="<i2").astype(np.int64)
+
+    @staticmethod
+    def _span(addr, length):
+        low = addr & ~63
+        high = (addr + length + 63) & ~63
+        return low, high
+
+    def _fault(self, ranges, addr, length):
+        if length <= 0:
+            return None
+        low, high = self._span(addr, length)
+        kinds = {kind for start, end, kind in ranges if start < high and low < end}
+        if len(kinds) > 1:
+            raise Ambiguous(f"both error kinds in one span at {addr:#x}")
+        return kinds.pop() if kinds else None
+
+    def read_fault(self, addr, length):
+        if self._fault([(s, e, 0) for s, e in self.withheld], addr, length) is not None:
+            return "withheld"
+        return self._fault(self.read_errors, addr, length)
+
+    def write_fault(self, addr, length):
+        return self._fault(self.write_errors, addr, length)
+
+
+# Expected outcomes
+
+
+@dataclass
+class Outcome:
+    """One outcome that the specification allows for a graph."""
+
+    code: int
+    flag: object = None
+    writes: bool = False
+
+
+@dataclass
+class GraphExpect:
+    index: int
+    status_addr: int
+    outcomes: list
+    out_low: int = 0
+    out_high: int = 0
+    words: dict = field(default_factory=dict)
+
+
+@dataclass
+class LogExpect:
+    graph: int
+    code: int
+    sources: tuple
+    detail: object = None
+    required: bool = True
+    extra: bool = False
+
+
+@dataclass
+class JobExpect:
+    job_id: int
+    code: int
+    graphs: list = field(default_factory=list)
+    records: bool = True
+    log: list = field(default_factory=list)
+    max_optional_faults: object = None
+    generation: object = None
+    table_key: object = None
+    started: bool = False
+
+
+class GraphFault(Exception):
+    def __init__(self, code, detail=None, source=lay.SRC_EDGE):
+        super().__init__(lay.ERROR_NAMES.get(code, hex(code)))
+        self.code = code
+        self.detail = detail
+        self.source = source
+
+
+def _bus_code(kind, slverr, decerr):
+    return slverr if kind == lay.RESP_SLVERR else decerr
+
+
+# Vector arithmetic on INT16 lanes
+
+
+def shift_rne(values, shift):
+    values = np.asarray(values, dtype=np.int64)
+    if shift == 0:
+        return values.copy()
+    if shift >= 62:
+        if np.any(np.abs(values) >= (1 << 61)):
+            raise Ambiguous("shift of a value out of range")
+        return np.zeros_like(values)
+    quotient = values >> shift
+    rest = values & ((1 << shift) - 1)
+    half = 1 << (shift - 1)
+    up = (rest > half) | ((rest == half) & ((quotient & 1) == 1))
+    return quotient + up.astype(np.int64)
+
+
+def saturate(values):
+    clipped = np.clip(values, fx.INT16_MIN, fx.INT16_MAX)
+    return clipped, clipped != values
+
+
+def round_saturate(values, shift):
+    return saturate(shift_rne(values, shift))
+
+
+_FUNCTION_CACHE = [dict() for _ in range(4)]
+
+
+def apply_function(func, values):
+    cache = _FUNCTION_CACHE[func]
+    flat = values.reshape(-1)
+    unique, inverse = np.unique(flat, return_inverse=True)
+    results = np.empty(len(unique), dtype=np.int64)
+    flags = np.empty(len(unique), dtype=bool)
+    for position, value in enumerate(unique.tolist()):
+        if value not in cache:
+            cache[value] = fx.table_function(func, value)
+        results[position], flags[position] = cache[value]
+    return results[inverse].reshape(values.shape), flags[inverse].reshape(values.shape)
+
+
+# Graph state and pass execution
+
+
+class GraphRun:
+    """One graph going through the program."""
+
+    def __init__(self, job, graph, nodes, edges, slot_vectors, slot_of_edge, encodings):
+        self.job = job
+        self.graph = graph
+        self.nodes = nodes
+        self.sources = np.array([u for u, _, _ in edges], dtype=np.int64)
+        self.targets = np.array([v for _, v, _ in edges], dtype=np.int64)
+        self.slot_of_edge = np.array(slot_of_edge, dtype=np.int64)
+        self.slot_vectors = slot_vectors
+        self.degree = np.bincount(self.targets, minlength=nodes).astype(np.int64)
+        self.regions = {0: encodings}
+        initial = np.array([fx.degree_scalars(int(d)) for d in self.degree], dtype=np.int64)
+        self.scalars = np.repeat(initial[:, None, :], CHUNKS, axis=1)
+        self.gvec = None
+        self.flag = False
+        self.maybe_flag = False
+
+    def note(self, flags, width_mask):
+        """Record saturations, lanes at and beyond out_width only as possible."""
+        flags = np.asarray(flags, dtype=bool)
+        if flags.size == 0:
+            return
+        valid = flags & width_mask
+        if np.any(valid):
+            self.flag = True
+        if np.any(flags & ~width_mask):
+            self.maybe_flag = True
+
+    def region(self, index):
+        if index not in self.regions:
+            raise Ambiguous(f"region {index} read before it was written")
+        return self.regions[index]
+
+    def write_region(self, index, rows, width):
+        rows = rows.copy()
+        rows[:, width:] = 0
+        self.regions[index] = rows
+
+
+def lane_mask(chunk, width, items):
+    lanes = LANES * chunk + np.arange(LANES)
+    return np.broadcast_to(lanes < width, (items, LANES))
+
+
+def run_sequence(run, ops, kind, chunk, width, operand, scalar):
+    """Run an op sequence on all items of one chunk and return T0."""
+    items = operand("ZERO").shape[0]
+    temps = [np.zeros((items, LANES), dtype=np.int64) for _ in range(4)]
+    mask = lane_mask(chunk, width, items)
+    written_scalars = set()
+
+    def fetch(code, imm):
+        if code < 4:
+            return temps[code]
+        name = lay.OPERAND_NAMES[code]
+        if name in ("SSC", "DSC"):
+            if name == "DSC" and (imm & 3) in written_scalars:
+                raise Ambiguous("DSC read after SCW of the same value in one sequence")
+            return np.broadcast_to(scalar(name, imm & 3)[:, None], (items, LANES))
+        return operand(name)
+
+    for op in ops:
+        opcode = op["opcode"]
+        imm = op["imm"]
+        if opcode == lay.OP_NOP:
+            continue
+        a = fetch(op["a"], imm)
+        binary = opcode in (lay.OP_ADD, lay.OP_SUB, lay.OP_MUL, lay.OP_LRELU, lay.OP_MIN,
+                            lay.OP_MAX)
+        b = fetch(op["b"], imm) if binary else None
+        flags = None
+        if opcode == lay.OP_ADD:
+            result, flags = saturate(a + b)
+        elif opcode == lay.OP_SUB:
+            result, flags = saturate(a - b)
+        elif opcode == lay.OP_MUL:
+            result, flags = round_saturate(a * b, imm)
+        elif opcode == lay.OP_RELU:
+            result = np.maximum(a, 0)
+        elif opcode == lay.OP_LRELU:
+            scaled, scaled_flags = round_saturate(a * b, imm)
+            result = np.where(a >= 0, a, scaled)
+            flags = scaled_flags & (a < 0)
+        elif opcode == lay.OP_MIN:
+            result = np.minimum(a, b)
+        elif opcode == lay.OP_MAX:
+            result = np.maximum(a, b)
+        elif opcode == lay.OP_BCAST:
+            result = np.repeat(a[:, imm & 15][:, None], LANES, axis=1)
+        elif opcode == lay.OP_SHR:
+            result, flags = round_saturate(a, imm)
+        elif opcode == lay.OP_SHL:
+            if imm >= 40:
+                result = np.where(a > 0, fx.INT16_MAX, np.where(a < 0, fx.INT16_MIN, 0))
+                flags = a != 0
+            else:
+                result, flags = saturate(a * (1 << imm))
+        elif lay.OP_EXP <= opcode <= lay.OP_RECIP:
+            result, flags = apply_function(opcode - lay.OP_EXP, np.asarray(a))
+        elif opcode == lay.OP_SCW:
+            if kind not in ("update", "bypass"):
+                raise Ambiguous(f"SCW in a {kind} sequence")
+            run.scalars[:, chunk, imm & 3] = np.asarray(a)[:, (imm >> 2) & 15]
+            written_scalars.add(imm & 3)
+            continue
+        else:
+            raise Ambiguous(f"opcode {opcode}")
+        if flags is not None:
+            run.note(flags, mask)
+        temps[op["dst"]] = np.array(result, dtype=np.int64)
+    return temps[0]
+
+
+class Program:
+    """Decoded program, table configuration and job descriptor."""
+
+    def __init__(self, job, header, passes, table_cfg):
+        self.job = job
+        self.header = header
+        self.passes = passes
+        self.table = table_cfg
+        self.layer_of_pass = []
+        layer = 0
+        for word in passes:
+            self.layer_of_pass.append(layer)
+            if word["layer_end"]:
+                layer += 1
+
+    def image_base(self, layer):
+        return self.job["weight_base"] + lay.TILE_BYTES * self.header["layers"][layer]["image_offset"]
+
+    def output_words_per_row(self):
+        return ceil_div(self.header["out_width"], 32)
+
+    def output_bytes(self, nodes):
+        rows = nodes if self.header["out_kind"] == lay.OUT_NODE else 1
+        return rows * 64 * self.output_words_per_row()
+
+
+def _weights(memory, program, layer, word, groups, steps):
+    base = program.image_base(layer)
+    image_tiles = program.header["layers"][layer]["image_tiles"]
+    weights = np.zeros((groups * LANES, steps * 32), dtype=np.int64)
+    for group in range(groups):
+        for step in range(steps):
+            tile = word["weight_tile"] + group * steps + step
+            if tile >= image_tiles:
+                raise Ambiguous("weight tile beyond the layer image")
+            tile_addr = base + lay.TILE_BYTES * tile
+            for row in range(LANES):
+                values = memory.read_i16(tile_addr + 64 * row, 32)
+                weights[LANES * group + row, 32 * step:32 * step + 32] = values
+    return weights
+
+
+def _constants(memory, program, layer, word):
+    constants = np.zeros((4, MAX_FEATURES), dtype=np.int64)
+    if word["const_tile"] == lay.NO_CONST_TILE:
+        return constants
+    if word["const_tile"] >= program.header["layers"][layer]["image_tiles"]:
+        raise Ambiguous("constant tile beyond the layer image")
+    tile_addr = program.image_base(layer) + lay.TILE_BYTES * word["const_tile"]
+    for row in range(LANES):
+        values = memory.read_i16(tile_addr + 64 * row, 32)
+        constants[row // 4, 32 * (row % 4):32 * (row % 4) + 32] = values
+    return constants
+
+
+def run_pass(run, memory, program, index):
+    word = program.passes[index]
+    layer = program.layer_of_pass[index]
+    out_width = word["out_width"]
+    chunks = ceil_div(out_width, LANES)
+    nodes = run.nodes
+    constants = _constants(memory, program, layer, word)
+    pooled = None
+
+    for name in ("gemm_in_region", "gemm_out_region", "src_region", "dst_region", "out_region"):
+        if word[name] >= program.header["num_regions"]:
+            raise Ambiguous(f"{name} beyond the program's regions")
+
+    # GEMM stage
+    if word["gemm_en"]:
+        in_width = word["in_width"]
+        steps = ceil_div(in_width, 32)
+        groups = chunks
+        if word["gemm_in_gvec"]:
+            if run.gvec is None:
+                raise Ambiguous("graph vector read before it was written")
+            inputs = run.gvec[None, :].copy()
+        else:
+            inputs = run.region(word["gemm_in_region"]).copy()
+        inputs[:, in_width:] = 0
+        weights = _weights(memory, program, layer, word, groups, steps)
+        acc = inputs[:, :steps * 32] @ weights.T
+        columns = np.arange(groups * LANES)
+        if word["pool"] == lay.POOL_NONE:
+            values, flags = round_saturate(acc, word["gemm_shift"])
+            run.note(flags, np.broadcast_to(columns < out_width, flags.shape))
+            rows = np.zeros((acc.shape[0], MAX_FEATURES), dtype=np.int64)
+            rows[:, :groups * LANES] = values
+            rows[:, out_width:] = 0
+            if word["gemm_in_gvec"]:
+                if word["route_en"] or word["upd_len"]:
+                    raise Ambiguous("graph-vector GEMM with a route or update stage")
+                run.gvec = rows[0]
+            else:
+                if word["gemm_out_region"] == word["gemm_in_region"]:
+                    raise Ambiguous("GEMM output region is its input region")
+                run.write_region(word["gemm_out_region"], rows, out_width)
+        else:
+            if word["gemm_in_gvec"] or word["route_en"]:
+                raise Ambiguous("pooling with a graph-vector input or a routed stage")
+            total = acc.sum(axis=0)
+            if word["pool"] == lay.POOL_SUM:
+                values, flags = round_saturate(total, word["gemm_shift"])
+            elif word["pool"] == lay.POOL_MEAN:
+                values, flags = round_saturate(total * fx.inverse_count(nodes),
+                                               word["gemm_shift"] + 14)
+            else:
+                raise Ambiguous("pool mode 3")
+            run.note(flags, columns < out_width)
+            pooled = np.zeros(MAX_FEATURES, dtype=np.int64)
+            pooled[:groups * LANES] = values
+            pooled[out_width:] = 0
+    elif word["pool"] != lay.POOL_NONE or word["gemm_in_gvec"]:
+        raise Ambiguous("pooling or graph-vector input without the GEMM stage")
+
+    # Route stage
+    if word["route_en"]:
+        _routed(run, memory, program, word, layer, constants)
+    elif pooled is not None:
+        if word["upd_len"] == 0:
+            run.gvec = pooled
+        else:
+            result = np.zeros(MAX_FEATURES, dtype=np.int64)
+            for chunk in range(chunks):
+                lanes = slice(LANES * chunk, LANES * chunk + LANES)
+                piece = pooled[None, lanes]
+
+                def operand(name, piece=piece, lanes=lanes):
+                    if name in ("DST", "SRC"):
+                        return piece
+                    if name == "ZERO":
+                        return np.zeros((1, LANES), dtype=np.int64)
+                    if name == "AGG":
+                        return np.zeros((1, LANES), dtype=np.int64)
+                    if name.startswith("C"):
+                        return constants[int(name[1]), lanes][None, :]
+                    raise Ambiguous(f"{name} in a pooling update")
+
+                def scalar(name, value):
+                    raise Ambiguous(f"{name} in a pooling update")
+
+                ops = word["upd_ops"][:word["upd_len"]]
+                if any(op["opcode"] == lay.OP_SCW for op in ops):
+                    raise Ambiguous("SCW in a pooling update")
+                result[lanes] = run_sequence(run, ops, "pool", chunk, out_width, operand,
+                                             scalar)[0]
+            result[out_width:] = 0
+            run.gvec = result
+    elif word["upd_len"]:
+        _bypass_update(run, program, word, constants)
+
+
+def _gvec_rows(run, items):
+    if run.gvec is None:
+        raise Ambiguous("GVEC read before the graph vector was written")
+    return run.gvec
+
+
+def _bypass_update(run, program, word, constants):
+    out_width = word["out_width"]
+    chunks = ceil_div(out_width, LANES)
+    nodes = run.nodes
+    source = run.region(word["dst_region"])
+    if word["out_region"] == word["dst_region"]:
+        raise Ambiguous("bypass update writes its own input region")
+    result = np.zeros((nodes, MAX_FEATURES), dtype=np.int64)
+    ops = word["upd_ops"][:word["upd_len"]]
+    for chunk in range(chunks):
+        lanes = slice(LANES * chunk, LANES * chunk + LANES)
+
+        def operand(name, lanes=lanes):
+            if name in ("DST", "SRC"):
+                return source[:, lanes]
+            if name in ("ZERO", "AGG"):
+                return np.zeros((nodes, LANES), dtype=np.int64)
+            if name == "GVEC":
+                return np.broadcast_to(_gvec_rows(run, nodes)[lanes], (nodes, LANES))
+            if name.startswith("C"):
+                return np.broadcast_to(constants[int(name[1]), lanes], (nodes, LANES))
+            raise Ambiguous(f"{name} in a bypass update")
+
+        def scalar(name, value):
+            raise Ambiguous(f"{name} in a bypass update")
+
+        result[:, lanes] = run_sequence(run, ops, "bypass", chunk, out_width, operand, scalar)
+    run.write_region(word["out_region"], result, out_width)
+
+
+def _routed(run, memory, program, word, layer, constants):
+    out_width = word["out_width"]
+    chunks = ceil_div(out_width, LANES)
+    nodes = run.nodes
+    sources = run.sources
+    targets = run.targets
+    edges = len(sources)
+    src_rows = run.region(word["src_region"])
+    dst_rows = run.region(word["dst_region"])
+    if word["out_region"] in (word["src_region"], word["dst_region"]):
+        raise Ambiguous("routed pass writes a region that it reads")
+    layer_entry = program.header["layers"][layer]
+    window = layer_entry["edge_words"] * 32
+    result = np.zeros((nodes, MAX_FEATURES), dtype=np.int64)
+    degree = run.degree
+    msg_ops = word["msg_ops"][:word["msg_len"]]
+    upd_ops = word["upd_ops"][:word["upd_len"]]
+
+    for chunk in range(chunks):
+        lanes = slice(LANES * chunk, LANES * chunk + LANES)
+        edge_chunk = word["edge_chunk"] + chunk
+
+        def message_operand(name, lanes=lanes, edge_chunk=edge_chunk):
+            if name == "SRC":
+                return src_rows[sources][:, lanes]
+            if name == "DST":
+                return dst_rows[targets][:, lanes]
+            if name == "EDGE":
+                if LANES * edge_chunk >= window or edges == 0:
+                    return np.zeros((edges, LANES), dtype=np.int64)
+                start = LANES * edge_chunk
+                vectors = run.slot_vectors[layer]
+                return vectors[run.slot_of_edge][:, start:start + LANES]
+            if name == "ZERO":
+                return np.zeros((edges, LANES), dtype=np.int64)
+            if name == "GVEC":
+                return np.broadcast_to(_gvec_rows(run, edges)[lanes], (edges, LANES))
+            if name.startswith("C"):
+                return np.broadcast_to(constants[int(name[1]), lanes], (edges, LANES))
+            raise Ambiguous(f"{name} in a message sequence")
+
+        def message_scalar(name, value, chunk=chunk):
+            nodes_of = sources if name == "SSC" else targets
+            return run.scalars[nodes_of, chunk, value]
+
+        messages = run_sequence(run, msg_ops, "message", chunk, out_width, message_operand,
+                                message_scalar)
+
+        # Aggregate exactly at each destination
+        mask = lane_mask(chunk, out_width, nodes)
+        total = np.zeros((nodes, LANES), dtype=np.int64)
+        np.add.at(total, targets, messages)
+        aggregator = word["aggregator"]
+        if aggregator == lay.AGG_SUM:
+            agg, flags = saturate(total)
+            run.note(flags, mask)
+        elif aggregator in (lay.AGG_MIN, lay.AGG_MAX):
+            fill = np.iinfo(np.int64).max if aggregator == lay.AGG_MIN else np.iinfo(np.int64).min
+            agg = np.full((nodes, LANES), fill, dtype=np.int64)
+            if aggregator == lay.AGG_MIN:
+                np.minimum.at(agg, targets, messages)
+            else:
+                np.maximum.at(agg, targets, messages)
+            agg[degree == 0] = 0
+        elif aggregator == lay.AGG_MEAN:
+            inverse = np.array([fx.inverse_count(int(d)) for d in degree], dtype=np.int64)
+            agg, flags = round_saturate(total * inverse[:, None], 14)
+            run.note(flags, mask)
+        elif aggregator == lay.AGG_STD:
+            inverse = np.array([fx.inverse_count(int(d)) for d in degree], dtype=np.int64)
+            squares = np.zeros((nodes, LANES), dtype=np.int64)
+            np.add.at(squares, targets, messages * messages)
+            mean = shift_rne(total * inverse[:, None], 14)
+            mean_square = shift_rne(squares * inverse[:, None], 14)
+            variance = np.maximum(mean_square - mean * mean, 0)
+            scaled, flags = round_saturate(variance, word["agg_shift"])
+            run.note(flags, mask)
+            agg, flags = apply_function(fx.FUNC_SQRT, scaled)
+            run.note(flags, mask)
+        else:
+            raise Ambiguous(f"aggregator {aggregator}")
+        agg = np.where((degree == 0)[:, None], 0, agg)
+
+        # Update each node
+        if not upd_ops:
+            piece = agg
+        else:
+
+            def update_operand(name, lanes=lanes, agg=agg):
+                if name == "AGG":
+                    return agg
+                if name == "DST":
+                    return dst_rows[:, lanes]
+                if name == "ZERO":
+                    return np.zeros((nodes, LANES), dtype=np.int64)
+                if name == "GVEC":
+                    return np.broadcast_to(_gvec_rows(run, nodes)[lanes], (nodes, LANES))
+                if name.startswith("C"):
+                    return np.broadcast_to(constants[int(name[1]), lanes], (nodes, LANES))
+                raise Ambiguous(f"{name} in an update sequence")
+
+            def update_scalar(name, value, chunk=chunk):
+                if name != "DSC":
+                    raise Ambiguous("SSC in an update sequence")
+                return run.scalars[:, chunk, value]
+
+            piece = run_sequence(run, upd_ops, "update", chunk, out_width, update_operand,
+                                 update_scalar)
+        result[:, lanes] = piece
+    run.write_region(word["out_region"], result, out_width)
+
+
+# Job processing
+
+
+BUS_CODES = (lay.ERR_JOB_BUS, lay.ERR_PROGRAM_BUS, lay.ERR_TABLE_BUS, lay.ERR_DESC_BUS)
+
+
+def _job_level(job_id, code):
+    expect = JobExpect(job_id=job_id, code=code, records=False)
+    detail = None if code in BUS_CODES else 0
+    expect.log.append(LogExpect(graph=0xFFFFFFFF, code=code, sources=(lay.SRC_COMMAND,),
+                                detail=detail))
+    return expect
+
+
+def _check_program(header, passes, table):
+    """Job-level format checks, returning every violated code."""
+    codes = set()
+    if (header["magic"] != lay.PROGRAM_MAGIC or header["version"] != lay.PROGRAM_VERSION
+            or not 1 <= header["num_passes"] <= 31 or not 2 <= header["num_regions"] <= 8
+            or not 1 <= header["num_layers"] <= 8):
+        codes.add(lay.ERR_PROGRAM_FORMAT)
+    if passes is not None and 1 <= header["num_layers"] <= 8:
+        marks = sum(word["layer_end"] for word in passes)
+        if marks != header["num_layers"] or not passes[-1]["layer_end"]:
+            codes.add(lay.ERR_PROGRAM_FORMAT)
+    wpn = header["region_wpn"]
+    if not 1 <= wpn <= 4:
+        raise Ambiguous("region_wpn outside 1 to 4")
+    if header["out_kind"] > lay.OUT_GRAPH or header["out_region"] >= header["num_regions"]:
+        codes.add(lay.ERR_PROGRAM_FORMAT)
+    region_fields = ("gemm_in_region", "gemm_out_region", "src_region", "dst_region",
+                     "out_region")
+    for word in passes or ():
+        if (any(word[name] >= header["num_regions"] for name in region_fields)
+                or word["msg_len"] > 8 or word["upd_len"] > 12 or word["aggregator"] > 4
+                or word["pool"] == 3):
+            codes.add(lay.ERR_PROGRAM_FORMAT)
+    if header["num_regions"] + 2 > FEAT_WORDS // (64 * wpn):
+        codes.add(lay.ERR_FOOTPRINT)
+    widths = [header["out_width"], table["node_width"]]
+    for word in passes or ():
+        widths += [word["in_width"], word["out_width"]]
+    if any(width == 0 or width > MAX_FEATURES or width > 32 * wpn for width in widths):
+        codes.add(lay.ERR_WIDTH)
+    if table["node_width"] == 0:
+        raise Ambiguous("node_width 0 is both a width and a table configuration error")
+    if (table["node_attr_count"] > 16 or table["edge_attr_count"] > 4
+            or not 1 <= table["edge_row_words"] <= 20
+            or (table["node_attr_count"] and not 1 <= table["group_count"] <= 8)):
+        codes.add(lay.ERR_TABLE_CONFIG)
+    elif table["node_attr_count"]:
+        seen = []
+        for group in table["groups"][:table["group_count"]]:
+            if not 1 <= group["count"] <= 4:
+                codes.add(lay.ERR_TABLE_CONFIG)
+                break
+            attrs = group["attrs"][:group["count"]]
+            if any(attr >= table["node_attr_count"] for attr in attrs):
+                raise Ambiguous("group names an attribute beyond node_attr_count")
+            seen += attrs
+        else:
+            if sorted(seen) != list(range(table["node_attr_count"])):
+                raise Ambiguous("node attributes not in exactly one group")
+    num_layers = header["num_layers"]
+    if 1 <= num_layers <= 8:
+        tiles = [header["layers"][layer]["image_tiles"] for layer in range(num_layers)]
+        if any(count > 512 for count in tiles) or sum(tiles) > 1024:
+            codes.add(lay.ERR_IMAGE_SIZE)
+        for layer in range(num_layers):
+            entry = header["layers"][layer]
+            if entry["edge_words"] > 4:
+                raise Ambiguous("edge_words over 4")
+            if entry["edge_words"] and (entry["edge_word_offset"] + entry["edge_words"]
+                                        > table["edge_row_words"]):
+                raise Ambiguous("layer edge window beyond the edge row")
+    return codes
+
+
+def _graph_checks(memory, program, desc, index):
+    """Descriptor limits, returning the violated codes."""
+    codes = set()
+    if not 1 <= desc["num_nodes"] <= 64:
+        codes.add(lay.ERR_NODE_COUNT)
+    if desc["num_edges"] > 1024:
+        codes.add(lay.ERR_EDGE_COUNT)
+    if desc["num_slots"] > 32:
+        codes.add(lay.ERR_SLOT_COUNT)
+    for name in ("rowptr_addr", "colidx_addr", "node_attr_addr", "edge_attr_addr"):
+        if desc[name] & 63:
+            codes.add(lay.ERR_GRAPH_ALIGN)
+    if program.output_bytes(desc["num_nodes"]) > program.job["output_stride"]:
+        codes.add(lay.ERR_OUTPUT_SIZE)
+    return codes
+
+
+def _load_graph(memory, program, desc):
+    """Graph load and the edge processor's checks, in the specified order."""
+    table = program.table
+    nodes = desc["num_nodes"]
+    edge_count = desc["num_edges"]
+    addr_mask = (1 << 48) - 1
+
+    # Read faults on the graph's arrays
+    spans = [
+        (desc["rowptr_addr"] & addr_mask, 2 * (nodes + 1)),
+        (desc["colidx_addr"] & addr_mask, 2 * edge_count),
+        (desc["node_attr_addr"] & addr_mask, 32 * nodes if table["node_attr_count"] else 0),
+        (desc["edge_attr_addr"] & addr_mask, 8 * edge_count if table["edge_attr_count"] else 0),
+    ]
+    for addr, length in spans:
+        kind = memory.read_fault(addr, length)
+        if kind == "withheld":
+            raise GraphFault(lay.ERR_WATCHDOG, None, lay.SRC_ENGINE)
+        if kind is not None:
+            raise GraphFault(_bus_code(kind, lay.ERR_LOAD_SLVERR, lay.ERR_LOAD_DECERR), None, None)
+    for name, (addr, length) in zip(("colidx", "node_attr", "edge_attr"), spans[1:]):
+        if length == 0 and memory.read_fault(addr, 64) is not None:
+            raise Ambiguous(f"error on an empty {name} array")
+
+    # Row pointer
+    rowptr = memory.read_u16(spans[0][0], nodes + 1)
+    if rowptr[0] != 0:
+        raise GraphFault(lay.ERR_ROWPTR_START, 0)
+    for node in range(1, nodes + 1):
+        if rowptr[node] < rowptr[node - 1]:
+            raise GraphFault(lay.ERR_ROWPTR_ORDER, None)
+    if rowptr[nodes] != edge_count:
+        raise GraphFault(lay.ERR_ROWPTR_END, None)
+
+    # Column indices
+    colidx = memory.read_u16(spans[1][0], edge_count)
+    edges = []
+    for node in range(nodes):
+        previous = -1
+        for edge in range(rowptr[node], rowptr[node + 1]):
+            target = int(colidx[edge])
+            out_of_range = target >= nodes
+            out_of_order = target <= previous
+            if out_of_range and out_of_order:
+                raise Ambiguous("edge both out of range and out of order")
+            if out_of_range:
+                raise GraphFault(lay.ERR_COL_RANGE, int(edge))
+            if out_of_order:
+                raise GraphFault(lay.ERR_COL_ORDER, int(edge))
+            previous = target
+            edges.append((node, target, int(edge)))
+
+    # Node attributes
+    node_attr_count = table["node_attr_count"]
+    node_codes = None
+    if node_attr_count:
+        node_codes = memory.read_u16(spans[2][0], 16 * nodes).reshape(nodes, 16)
+        for node in range(nodes):
+            for attr in range(node_attr_count):
+                if node_codes[node, attr] >= table["node_tables"][attr][1]:
+                    raise GraphFault(lay.ERR_NODE_CODE, node)
+
+    # Edge attributes and slots
+    edge_attr_count = table["edge_attr_count"]
+    combinations = {}
+    slot_of_edge = [0] * edge_count
+    if edge_count:
+        edge_codes = (memory.read_u16(spans[3][0], 4 * edge_count).reshape(edge_count, 4)
+                      if edge_attr_count else np.zeros((edge_count, 4), dtype=np.int64))
+        for edge in range(edge_count):
+            key = tuple(int(code) for code in edge_codes[edge, :edge_attr_count])
+            for attr, code in enumerate(key):
+                if code >= table["edge_tables"][attr][1]:
+                    raise GraphFault(lay.ERR_EDGE_CODE, edge)
+            if key not in combinations:
+                if len(combinations) >= desc["num_slots"]:
+                    raise GraphFault(lay.ERR_SLOT_OVERFLOW, edge)
+                combinations[key] = len(combinations)
+        for node, target, edge in edges:
+            key = tuple(int(code) for code in edge_codes[edge, :edge_attr_count])
+            slot_of_edge[edges.index((node, target, edge))] = combinations[key]
+    return edges, node_codes, combinations, slot_of_edge
+
+
+def _encode_nodes(memory, program, nodes, node_codes, run_flags):
+    """Node encodings and the fill faults of their lookups."""
+    table = program.table
+    width = table["node_width"]
+    row_bytes = 64 * ceil_div(width, 32)
+    encodings = np.zeros((nodes, MAX_FEATURES), dtype=np.int64)
+    if not table["node_attr_count"]:
+        return encodings
+    total = np.zeros((nodes, width), dtype=np.int64)
+    for group in table["groups"][:table["group_count"]]:
+        for attr in group["attrs"][:group["count"]]:
+            base = table["node_tables"][attr][0]
+            for node in range(nodes):
+                addr = base + int(node_codes[node, attr]) * row_bytes
+                kind = memory.read_fault(addr, row_bytes)
+                if kind == "withheld":
+                    raise Ambiguous("withheld table read")
+                if kind is not None:
+                    raise GraphFault(_bus_code(kind, lay.ERR_FILL_SLVERR, lay.ERR_FILL_DECERR),
+                                     None, lay.SRC_CACHE)
+                total[node] += memory.read_i16(addr, width)
+    values, flags = saturate(total)
+    if np.any(flags):
+        run_flags.append(True)
+    encodings[:, :width] = values
+    return encodings
+
+
+def _slot_vectors(memory, program, combinations, run_flags):
+    table = program.table
+    header = program.header
+    row_words = table["edge_row_words"]
+    row_features = 32 * row_words
+    vectors = np.zeros((max(len(combinations), 1), row_features), dtype=np.int64)
+    for key, slot in combinations.items():
+        total = np.zeros(row_features, dtype=np.int64)
+        for attr, code in enumerate(key):
+            addr = table["edge_tables"][attr][0] + code * 64 * row_words
+            kind = memory.read_fault(addr, 64 * row_words)
+            if kind == "withheld":
+                raise Ambiguous("withheld table read")
+            if kind is not None:
+                raise GraphFault(_bus_code(kind, lay.ERR_FILL_SLVERR, lay.ERR_FILL_DECERR),
+                                 None, lay.SRC_CACHE)
+            total += memory.read_i16(addr, row_features)
+        values, flags = saturate(total)
+        windows = np.zeros(row_features, dtype=bool)
+        for layer in range(header["num_layers"]):
+            entry = header["layers"][layer]
+            start = 32 * entry["edge_word_offset"]
+            windows[start:start + 32 * entry["edge_words"]] = True
+        if np.any(flags & windows):
+            run_flags.append(True)
+        elif np.any(flags):
+            raise Ambiguous("edge sum saturates outside every layer's window")
+        vectors[slot] = values
+    per_layer = []
+    for layer in range(header["num_layers"]):
+        entry = header["layers"][layer]
+        start = 32 * entry["edge_word_offset"]
+        layer_vectors = np.zeros((vectors.shape[0], MAX_FEATURES * 2), dtype=np.int64)
+        width = 32 * entry["edge_words"]
+        layer_vectors[:, :width] = vectors[:, start:start + width]
+        per_layer.append(layer_vectors)
+    return per_layer
+
+
+def run_graph(memory, program, desc):
+    """Result of one valid-looking graph: (outcome code, detail, source, flag, words)."""
+    nodes = desc["num_nodes"]
+    flags = []
+    edges, node_codes, combinations, slot_of_edge = _load_graph(memory, program, desc)
+    encodings = _encode_nodes(memory, program, nodes, node_codes, flags)
+    slot_vectors = _slot_vectors(memory, program, combinations, flags)
+    run = GraphRun(program.job, desc, nodes, edges, slot_vectors, slot_of_edge, encodings)
+    run.flag = bool(flags)
+    for index in range(len(program.passes)):
+        run_pass(run, memory, program, index)
+
+    # Output rows
+    header = program.header
+    out_width = header["out_width"]
+    per_row = program.output_words_per_row()
+    if header["out_kind"] == lay.OUT_NODE:
+        rows = run.region(header["out_region"])[:, :32 * per_row].copy()
+    else:
+        if run.gvec is None:
+            raise Ambiguous("graph-level output without a graph vector")
+        rows = run.gvec[None, :32 * per_row].copy()
+    rows[:, out_width:] = 0
+    flag = run.flag
+    if run.maybe_flag and not run.flag:
+        flag = None
+    return rows, flag, run
+
+
+def output_words(rows, slot_addr):
+    words = {}
+    per_row = rows.shape[1] // 32
+    for row in range(rows.shape[0]):
+        for word in range(per_row):
+            values = rows[row, 32 * word:32 * word + 32].astype("<i2").tobytes()
+            words[slot_addr + 64 * (row * per_row + word)] = values
+    return words
+
+
+class Block:
+    """State that lasts across jobs: generation, epoch, and the model's memory."""
+
+    def __init__(self, memory):
+        self.memory = memory
+        self.generation = 0
+        self.epoch_changes = 0
+        self.previous_key = None
+
+    def run_job(self, desc_addr):
+        memory = self.memory
+        kind = memory.read_fault(desc_addr, 64)
+        if kind is not None:
+            if kind == "withheld":
+                raise Ambiguous("withheld job descriptor")
+            expect = _job_level(0, lay.ERR_JOB_BUS)
+            return expect
+        job = lay.decode_job(memory.read(desc_addr, 64))
+        job_id = job["job_id"]
+        addr_mask = (1 << 48) - 1
+        addresses = [job[name] for name in ("program_addr", "table_cfg_addr", "graph_desc_addr",
+                                            "output_base", "status_base", "weight_base")]
+        if any(addr & 63 for addr in addresses) or job["output_stride"] % 64:
+            return _job_level(job_id, lay.ERR_JOB_ALIGN)
+        for name in ("program_addr", "table_cfg_addr", "graph_desc_addr", "output_base",
+                     "status_base", "weight_base"):
+            job[name] &= addr_mask
+
+        # Program and table configuration
+        codes = set()
+        header_fault = memory.read_fault(job["program_addr"], 64)
+        header = passes = None
+        if header_fault is None:
+            header = lay.decode_header(memory.read(job["program_addr"], 64))
+            count = header["num_passes"]
+            if 1 <= count <= 31:
+                if memory.read_fault(job["program_addr"] + 64, 64 * count) is not None:
+                    codes.add(lay.ERR_PROGRAM_BUS)
+                else:
+                    passes = [lay.decode_pass(memory.read(job["program_addr"] + 64 * (i + 1), 64))
+                              for i in range(count)]
+        else:
+            codes.add(lay.ERR_PROGRAM_BUS)
+        table = None
+        if memory.read_fault(job["table_cfg_addr"], 256) is not None:
+            codes.add(lay.ERR_TABLE_BUS)
+        else:
+            table = lay.decode_table_cfg(memory.read(job["table_cfg_addr"], 256))
+        if header is not None and table is not None:
+            codes |= _check_program(header, passes, table)
+        if len(codes) > 1:
+            raise Ambiguous(f"several job-level errors: {sorted(codes)}")
+        if codes:
+            return _job_level(job_id, codes.pop())
+
+        # Generation and epoch of a started job
+        key = (job["generation"], memory.read(job["table_cfg_addr"], 256))
+        expect = JobExpect(job_id=job_id, code=lay.ERR_NONE, started=True,
+                           generation=job["generation"])
+        if self.previous_key is None or key != self.previous_key:
+            self.epoch_changes += 1
+        self.previous_key = key
+        self.generation = job["generation"]
+
+        program = Program(job, header, passes, table)
+        weight_fault = None
+        for layer in range(header["num_layers"]):
+            entry = header["layers"][layer]
+            kind = memory.read_fault(program.image_base(layer), lay.TILE_BYTES * entry["image_tiles"])
+            if kind == "withheld":
+                raise Ambiguous("withheld layer image")
+            if kind is not None:
+                weight_fault = kind
+        if weight_fault is not None:
+            expect.code = lay.ERR_WEIGHT_BUS
+
+        # Graph descriptor faults reach every graph of the failed burst
+        desc_faults = []
+        for index in range(job["graph_count"]):
+            kind = memory.read_fault(job["graph_desc_addr"] + 64 * index, 64)
+            if kind == "withheld":
+                raise Ambiguous("withheld graph descriptor")
+            if kind is not None:
+                desc_faults.append(index)
+
+        for index in range(job["graph_count"]):
+            graph_expect = self._graph(memory, program, job, index, desc_faults,
+                                       weight_fault is not None, expect)
+            expect.graphs.append(graph_expect)
+        return expect
+
+    def _graph(self, memory, program, job, index, desc_faults, weight_fault, expect):
+        status_addr = job["status_base"] + 16 * index
+        slot_addr = job["output_base"] + index * job["output_stride"]
+        graph_expect = GraphExpect(index=index, status_addr=status_addr, outcomes=[])
+        desc_addr = job["graph_desc_addr"] + 64 * index
+        outcomes = graph_expect.outcomes
+
+        def fault(code, detail=None, sources=(lay.SRC_COMMAND,), required=True):
+            outcomes.append(Outcome(code=code))
+            expect.log.append(LogExpect(graph=index, code=code, sources=sources, detail=detail,
+                                        required=required))
+
+        def weight_alternative():
+            if weight_fault:
+                outcomes.append(Outcome(code=lay.ERR_WEIGHT_BUS))
+                expect.log.append(LogExpect(graph=index, code=lay.ERR_WEIGHT_BUS,
+                                            sources=ALL_SOURCES, required=False))
+
+        if index in desc_faults:
+            fault(lay.ERR_DESC_BUS)
+            return graph_expect
+        burst_neighbour = any(abs(index - bad) < 16 and
+                              (desc_addr >> 12) == ((job["graph_desc_addr"] + 64 * bad) >> 12)
+                              for bad in desc_faults)
+        if burst_neighbour:
+            fault(lay.ERR_DESC_BUS, required=False)
+
+        desc = lay.decode_graph(memory.read(desc_addr, 64))
+        codes = _graph_checks(memory, program, desc, index)
+        if len(codes) > 1:
+            raise Ambiguous(f"graph {index}: several descriptor errors {sorted(codes)}")
+        if codes:
+            fault(codes.pop(), detail=0)
+            weight_alternative()
+            return graph_expect
+        try:
+            rows, flag, _ = run_graph(memory, program, desc)
+        except GraphFault as error:
+            sources = (error.source,) if error.source is not None else LOAD_SOURCES
+            if error.code == lay.ERR_WATCHDOG:
+                sources = ALL_SOURCES
+            fault(error.code, error.detail, sources)
+            weight_alternative()
+            return graph_expect
+
+        # Output and its write faults
+        words = output_words(rows, slot_addr)
+        graph_expect.words = words
+        graph_expect.out_low = slot_addr
+        graph_expect.out_high = slot_addr + program.output_bytes(desc["num_nodes"])
+        kind = memory.write_fault(slot_addr, graph_expect.out_high - slot_addr)
+        code = lay.ERR_NONE
+        if kind is not None:
+            code = _bus_code(kind, lay.ERR_WRITE_SLVERR, lay.ERR_WRITE_DECERR)
+            expect.log.append(LogExpect(graph=index, code=code, sources=WRITE_SOURCES))
+        outcomes.append(Outcome(code=code, flag=flag if code == lay.ERR_NONE else None,
+                                writes=True))
+        weight_alternative()
+        kind = memory.write_fault(status_addr, 16)
+        if kind is not None:
+            expect.log.append(LogExpect(graph=index, sources=(lay.SRC_COMMAND,), extra=True,
+                                        code=_bus_code(kind, lay.ERR_WRITE_SLVERR,
+                                                       lay.ERR_WRITE_DECERR)))
+        return graph_expect
+
+
+ALL_SOURCES = (lay.SRC_COMMAND, lay.SRC_EDGE, lay.SRC_MEMORY, lay.SRC_CACHE, lay.SRC_ENGINE)
+LOAD_SOURCES = (lay.SRC_EDGE, lay.SRC_MEMORY)
+WRITE_SOURCES = (lay.SRC_MEMORY, lay.SRC_ENGINE)

@@ -1,0 +1,1 @@
+dv/top/tb_model.sv

@@ -1,0 +1,595 @@
+// Perugia-GNN top-level testbench
+
+// The stand-in replaces the design while the testbench is brought up
+`ifdef TB_STANDIN
+`define TB_BLOCK tb_standin
+`else
+`define TB_BLOCK pgn_top
+`endif
+
+module tb_top;
+  import pgn_pkg::*;
+  import tb_top_pkg::*;
+
+  logic                   clk = 1'b0;
+  logic                   rst_n = 1'b0;
+
+  // AXI4-Lite
+  logic [AXIL_ADDR_W-1:0] s_axil_awaddr = '0;
+  logic [            2:0] s_axil_awprot = '0;
+  logic                   s_axil_awvalid = 1'b0;
+  logic                   s_axil_awready;
+  logic [AXIL_DATA_W-1:0] s_axil_wdata = '0;
+  logic [            3:0] s_axil_wstrb = '0;
+  logic                   s_axil_wvalid = 1'b0;
+  logic                   s_axil_wready;
+  logic [            1:0] s_axil_bresp;
+  logic                   s_axil_bvalid;
+  logic                   s_axil_bready = 1'b0;
+  logic [AXIL_ADDR_W-1:0] s_axil_araddr = '0;
+  logic [            2:0] s_axil_arprot = '0;
+  logic                   s_axil_arvalid = 1'b0;
+  logic                   s_axil_arready;
+  logic [AXIL_DATA_W-1:0] s_axil_rdata;
+  logic [            1:0] s_axil_rresp;
+  logic                   s_axil_rvalid;
+  logic                   s_axil_rready = 1'b0;
+
+  // AXI4 manager
+  logic [   AXI_ID_W-1:0] m_axi_awid;
+  logic [ AXI_ADDR_W-1:0] m_axi_awaddr;
+  logic [  AXI_LEN_W-1:0] m_axi_awlen;
+  logic [            2:0] m_axi_awsize;
+  logic [            1:0] m_axi_awburst;
+  logic [            3:0] m_axi_awcache;
+  logic [            2:0] m_axi_awprot;
+  logic                   m_axi_awvalid;
+  logic                   m_axi_awready;
+  logic [ AXI_DATA_W-1:0] m_axi_wdata;
+  logic [     STRB_W-1:0] m_axi_wstrb;
+  logic                   m_axi_wlast;
+  logic                   m_axi_wvalid;
+  logic                   m_axi_wready;
+  logic [   AXI_ID_W-1:0] m_axi_bid;
+  logic [            1:0] m_axi_bresp;
+  logic                   m_axi_bvalid;
+  logic                   m_axi_bready;
+  logic [   AXI_ID_W-1:0] m_axi_arid;
+  logic [ AXI_ADDR_W-1:0] m_axi_araddr;
+  logic [  AXI_LEN_W-1:0] m_axi_arlen;
+  logic [            2:0] m_axi_arsize;
+  logic [            1:0] m_axi_arburst;
+  logic [            3:0] m_axi_arcache;
+  logic [            2:0] m_axi_arprot;
+  logic                   m_axi_arvalid;
+  logic                   m_axi_arready;
+  logic [   AXI_ID_W-1:0] m_axi_rid;
+  logic [ AXI_DATA_W-1:0] m_axi_rdata;
+  logic [            1:0] m_axi_rresp;
+  logic                   m_axi_rlast;
+  logic                   m_axi_rvalid;
+  logic                   m_axi_rready;
+  logic                   irq;
+
+  always #5 clk = ~clk;
+
+  `TB_BLOCK dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_awprot(s_axil_awprot),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_arprot(s_axil_arprot),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot(m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .irq(irq)
+  );
+
+  tb_axi_memory axi_memory (
+      .clk(clk),
+      .rst_n(rst_n),
+      .awid(m_axi_awid),
+      .awaddr(m_axi_awaddr),
+      .awlen(m_axi_awlen),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .wdata(m_axi_wdata),
+      .wstrb(m_axi_wstrb),
+      .wlast(m_axi_wlast),
+      .wvalid(m_axi_wvalid),
+      .wready(m_axi_wready),
+      .bid(m_axi_bid),
+      .bresp(m_axi_bresp),
+      .bvalid(m_axi_bvalid),
+      .bready(m_axi_bready),
+      .arid(m_axi_arid),
+      .araddr(m_axi_araddr),
+      .arlen(m_axi_arlen),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .rid(m_axi_rid),
+      .rdata(m_axi_rdata),
+      .rresp(m_axi_rresp),
+      .rlast(m_axi_rlast),
+      .rvalid(m_axi_rvalid),
+      .rready(m_axi_rready)
+  );
+
+  tb_protocol_checker protocol (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot(m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rready(m_axi_rready),
+      .irq(irq)
+  );
+
+  // Host state
+  int unsigned seed = 1;
+  string case_name = "gcn_single";
+  string work_dir;
+  bit bus_busy = 1'b0;
+  int unsigned ring_head[2];
+  int unsigned cq_cons = 0;
+  int unsigned consumed = 0;
+  int unsigned cq_total = 0;
+  bit service_enable = 1'b0;
+  longint unsigned last_activity = 0;
+  longint unsigned max_cycles = 2_000_000;
+  longint unsigned idle_limit = 300_000;
+  longint unsigned reset_cycle = 0;
+  logic [31:0] irq_mask = 32'h3;
+
+  // Last activity on the memory port, for the idle watchdog
+  always @(posedge clk) begin
+    if ((m_axi_arvalid && m_axi_arready) || (m_axi_rvalid && m_axi_rready) ||
+        (m_axi_awvalid && m_axi_awready) || (m_axi_wvalid && m_axi_wready) ||
+        (m_axi_bvalid && m_axi_bready) || s_axil_arvalid || s_axil_awvalid) begin
+      last_activity <= cycle;
+    end
+  end
+
+  // Register access, one at a time
+
+  task automatic lock_bus();
+    while (bus_busy) @(negedge clk);
+    bus_busy = 1'b1;
+  endtask
+
+  task automatic unlock_bus();
+    bus_busy = 1'b0;
+  endtask
+
+  // Drive one write and return its response
+  task automatic axil_write_raw(input logic [15:0] addr, input logic [31:0] data,
+                                input logic [3:0] strb, output logic [1:0] resp);
+    bit aw_done = 1'b0;
+    bit w_done = 1'b0;
+    @(negedge clk);
+    s_axil_awaddr  = addr;
+    s_axil_awvalid = 1'b1;
+    s_axil_wdata   = data;
+    s_axil_wstrb   = strb;
+    s_axil_wvalid  = 1'b1;
+    s_axil_bready  = 1'b1;
+    while (!(aw_done && w_done)) begin
+      #1;
+      if (s_axil_awvalid && s_axil_awready) aw_done = 1'b1;
+      if (s_axil_wvalid && s_axil_wready) w_done = 1'b1;
+      @(negedge clk);
+      if (aw_done) s_axil_awvalid = 1'b0;
+      if (w_done) s_axil_wvalid = 1'b0;
+    end
+    while (!s_axil_bvalid) @(negedge clk);
+    resp = s_axil_bresp;
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+  endtask
+
+  task automatic axil_read_raw(input logic [15:0] addr, output logic [31:0] data,
+                               output logic [1:0] resp);
+    bit done = 1'b0;
+    @(negedge clk);
+    s_axil_araddr  = addr;
+    s_axil_arvalid = 1'b1;
+    s_axil_rready  = 1'b1;
+    while (!done) begin
+      #1;
+      if (s_axil_arready) done = 1'b1;
+      @(negedge clk);
+    end
+    s_axil_arvalid = 1'b0;
+    while (!s_axil_rvalid) @(negedge clk);
+    data = s_axil_rdata;
+    resp = s_axil_rresp;
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+  endtask
+
+  task automatic reg_write(input logic [15:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb = 4'hF, input logic [1:0] want = RESP_OKAY);
+    logic [1:0] resp;
+    lock_bus();
+    axil_write_raw(addr, data, strb, resp);
+    unlock_bus();
+    if (resp !== want)
+      error($sformatf("register write %h: response %0d, expected %0d", addr, resp, want));
+  endtask
+
+  task automatic reg_read(input logic [15:0] addr, output logic [31:0] data,
+                          input logic [1:0] want = RESP_OKAY);
+    logic [1:0] resp;
+    lock_bus();
+    axil_read_raw(addr, data, resp);
+    unlock_bus();
+    if (resp !== want)
+      error($sformatf("register read %h: response %0d, expected %0d", addr, resp, want));
+  endtask
+
+  task automatic reg_check(input logic [15:0] addr, input logic [31:0] want,
+                           input logic [31:0] mask = 32'hFFFF_FFFF, input string name = "");
+    logic [31:0] data;
+    reg_read(addr, data);
+    if ((data & mask) !== (want & mask)) begin
+      error($sformatf(
+            "register %h %s reads %h, expected %h under mask %h", addr, name, data, want, mask));
+    end
+  endtask
+
+  // Ring and completion set-up
+
+  task automatic configure_rings();
+    for (int ring = 0; ring < 2; ring++) begin
+      reg_write(REG_RING0_BASE_LO + 16'(32 * ring), ring_base[ring][31:0]);
+      reg_write(REG_RING0_BASE_HI + 16'(32 * ring), 32'(ring_base[ring] >> 32));
+      reg_write(REG_RING0_SIZE + 16'(32 * ring), ring_size[ring]);
+      ring_head[ring] = 0;
+    end
+    reg_write(REG_CQ_BASE_LO, cq_base[31:0]);
+    reg_write(REG_CQ_BASE_HI, 32'(cq_base >> 32));
+    reg_write(REG_CQ_SIZE, cq_size);
+    reg_write(REG_CQ_CONS, 0);
+    cq_cons = 0;
+    reg_write(REG_IRQ_MASK, irq_mask);
+  endtask
+
+  // Copy a staged descriptor into the ring and ring the doorbell
+  task automatic submit(input int ring, input addr_t staging, input int job_index);
+    logic [31:0] tail;
+    int unsigned next = (ring_head[ring] + 1) % ring_size[ring];
+    reg_read(REG_RING0_TAIL + 16'(32 * ring), tail);
+    while (next == tail) begin
+      repeat (50) @(negedge clk);
+      reg_read(REG_RING0_TAIL + 16'(32 * ring), tail);
+    end
+    memory[(ring_base[ring]+64*ring_head[ring])>>6] = read_word(staging);
+    job_submitted(job_index);
+    ring_head[ring] = next;
+    reg_write(REG_RING0_HEAD + 16'(32 * ring), next);
+  endtask
+
+  // Interrupt service
+
+  task automatic service_irq();
+    logic [31:0] status;
+    logic [31:0] produced;
+    logic [31:0] count;
+    reg_read(REG_IRQ_STATUS, status);
+    if ((status & irq_mask) != 0 && !irq) begin
+      error($sformatf("IRQ_STATUS %h under mask %h, but irq is low", status, irq_mask));
+    end
+    if (status != 0) reg_write(REG_IRQ_STATUS, status);
+
+    // Completion entries
+    if (status[IRQ_COMPLETION]) begin
+      reg_read(REG_CQ_PROD, produced);
+      if (produced >= cq_size)
+        error($sformatf("CQ_PROD %0d beyond CQ_SIZE %0d", produced, cq_size));
+      while (cq_cons != produced && produced < cq_size) begin
+        addr_t entry_addr = cq_base + 16 * cq_cons;
+        word_t word = read_word(entry_addr);
+        logic [127:0] entry = word[128*((entry_addr>>4)&3)+:128];
+        cq_total++;
+        if (cq_total > completions_acked) begin
+          error(
+              $sformatf(
+              "CQ_PROD shows %0d completion entries, %0d were answered", cq_total, completions_acked
+              ));
+        end
+        if (consumed < completion_log.size() && completion_ok[consumed] &&
+            entry !== completion_log[consumed][127:0]) begin
+          error($sformatf(
+                "completion entry %0d in memory reads %h, %h was written",
+                cq_cons,
+                entry,
+                completion_log[consumed][127:0]
+                ));
+        end
+        consumed++;
+        cq_cons = (cq_cons + 1) % cq_size;
+      end
+      reg_write(REG_CQ_CONS, cq_cons);
+      $display("%s [%0d]: %0d of %0d jobs complete", tb_name, cycle, consumed, jobs.size());
+    end
+
+    // Error log
+    if (status[IRQ_ERROR]) begin
+      reg_read(REG_ERRLOG_COUNT, count);
+      while (count != 0) begin
+        LogRecord record = new;
+        logic [31:0] value;
+        reg_read(REG_ERRLOG_JOB, value);
+        record.job_id = value;
+        reg_read(REG_ERRLOG_GRAPH, value);
+        record.graph = value;
+        reg_read(REG_ERRLOG_CODE, value);
+        record.code   = int'(value[7:0]);
+        record.source = int'(value[11:8]);
+        reg_read(REG_ERRLOG_DETAIL, value);
+        record.detail  = value;
+        record.matched = 0;
+        popped.push_back(record);
+        reg_write(REG_ERRLOG_POP, 0);
+        reg_read(REG_ERRLOG_COUNT, count);
+      end
+      reg_read(REG_ERRLOG_OVERFLOW, count);
+      log_overflow = count;
+    end
+  endtask
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (service_enable && irq) service_irq();
+    end
+  end
+
+  // Watchdogs and progress
+
+  always @(posedge clk) begin
+    if (cycle > max_cycles) begin
+      error(
+          $sformatf(
+          "cycle limit %0d reached with %0d of %0d jobs complete", max_cycles, consumed, jobs.size()
+          ));
+      finish_test();
+    end
+    if (rst_n && cycle - last_activity > idle_limit && cycle - reset_cycle > idle_limit) begin
+      error($sformatf(
+            "no bus activity for %0d cycles with %0d of %0d jobs complete",
+            idle_limit,
+            consumed,
+            jobs.size()
+            ));
+      finish_test();
+    end
+    if (cycle % 100_000 == 0 && cycle > 0) begin
+      $display("%s [%0d]: %0d of %0d jobs complete, %0d read and %0d write bursts", tb_name, cycle,
+               consumed, jobs.size(), axi_memory.read_bursts, axi_memory.write_bursts);
+    end
+  end
+
+  function automatic void finish_test();
+    $display(
+        "%s: %0d read bursts (%0d reordered, %0d interleaved), %0d write bursts, %0d unloaded word reads",
+        tb_name, axi_memory.read_bursts, axi_memory.reorders, axi_memory.interleaves,
+        axi_memory.write_bursts, unloaded_reads);
+    if (errors == 0) begin
+      $display("RESULT: PASS");
+      $finish;
+    end else begin
+      $display("RESULT: FAIL (%0d errors)", errors);
+      $fatal(1, "%s: %0d errors", tb_name, errors);
+    end
+  endfunction
+
+  // Reset
+
+  task automatic apply_reset(input int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+    reset_cycle = cycle;
+  endtask
+
+  // Wait until the block has left reset, two cycles after rst_n rose
+  task automatic wait_out_of_reset();
+    repeat (2) @(negedge clk);
+  endtask
+
+  // Case steps
+
+  task automatic run_steps();
+    foreach (steps[i]) begin
+      Step step = steps[i];
+      case (step.kind)
+        "submit": submit(int'(step.a), step.b, int'(step.c));
+        "enable": reg_write(REG_CTRL, 32'(step.a));
+        "wait": begin
+          while (consumed < step.a) @(negedge clk);
+        end
+        "delay":  repeat (step.a) @(negedge clk);
+        "poke":   memory[step.a>>6] = step.data;
+        "regw":   reg_write(16'(step.a), 32'(step.b));
+        "regr":   reg_check(16'(step.a), 32'(step.b), 32'(step.c));
+        default:  error($sformatf("unknown step %s", step.kind));
+      endcase
+    end
+  endtask
+
+  task automatic drain();
+    logic [31:0] count;
+    while (consumed < jobs.size()) @(negedge clk);
+    repeat (200) @(negedge clk);
+    service_enable = 1'b0;
+    lock_bus();
+    unlock_bus();
+    reg_read(REG_ERRLOG_COUNT, count);
+    if (count != 0) begin
+      service_irq();
+      reg_read(REG_ERRLOG_COUNT, count);
+    end
+  endtask
+
+  task automatic check_registers();
+    reg_check(REG_STATUS, 0, 32'h7, "STATUS");
+    for (int ring = 0; ring < 2; ring++) begin
+      reg_check(REG_RING0_TAIL + 16'(32 * ring), ring_head[ring], 32'hFFFF_FFFF, "TAIL");
+    end
+    reg_check(REG_CQ_PROD, cq_cons, 32'hFFFF_FFFF, "CQ_PROD");
+    reg_check(REG_ERRLOG_COUNT, 0, 32'hFFFF_FFFF, "ERRLOG_COUNT");
+    foreach (finals[i]) reg_check(16'(finals[i].a), 32'(finals[i].b), 32'(finals[i].c), "final");
+  endtask
+
+  // Case files from the generator
+
+  task automatic prepare_case();
+    int status;
+    int count;
+    string command;
+    command = $sformatf("python3 -B dv/model/gen_case.py %s --seed %0d --out %s", case_name, seed,
+                        work_dir);
+    if ($test$plusargs("nogen")) begin
+      $display("%s: using the case files already in %s", tb_name, work_dir);
+    end else begin
+      $display("%s: %s", tb_name, command);
+      status = $system(command);
+      if (status != 0) begin
+        error($sformatf("case generator exited with %0d", status));
+        finish_test();
+      end
+    end
+    write_log = $fopen({work_dir, "/writes.txt"}, "w");
+    count = load_memory({work_dir, "/memory.txt"});
+    if (count <= 0) begin
+      error("memory image missing or empty");
+      finish_test();
+    end
+    count = load_case({work_dir, "/case.txt"});
+    if (count <= 0) begin
+      error("case file missing or unreadable");
+      finish_test();
+    end
+    $display("%s: %0d memory words, %0d jobs, %0d host steps", tb_name, memory.num(), jobs.size(),
+             steps.size());
+    max_cycles = longint'(setting("max_cycles", 2_000_000));
+    idle_limit = longint'(setting("idle_limit", 300_000));
+  endtask
+
+  `include "tb_top_regs.svh"
+
+  initial begin
+    string mode;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("case=%s", case_name));
+    void'($urandom(seed));
+    tb_name = {"tb_top ", case_name};
+`ifdef VERILATOR
+    work_dir = {"build/top/vl/", case_name};
+`else
+    work_dir = {"build/top/sim/", case_name};
+`endif
+    void'($value$plusargs("workdir=%s", work_dir));
+    $display("%s: seed %0d, cases in %s", tb_name, seed, work_dir);
+    prepare_case();
+
+    // Leave reset from the random start state
+    apply_reset(10);
+    wait_out_of_reset();
+    if (case_name == "regs") begin
+      register_test();
+    end else begin
+      configure_rings();
+      service_enable = 1'b1;
+      run_steps();
+      drain();
+      check_registers();
+    end
+    check_final();
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,775 @@
+// Top-level testbench state and scoreboard
+
+package tb_top_pkg;
+  import pgn_pkg::*;
+
+  typedef logic [WORD_W-1:0] word_t;
+  typedef logic [STRB_W-1:0] strb_t;
+  typedef longint unsigned addr_t;
+
+  localparam int AnyCode = 'h100;
+  localparam int FlagAny = 2;
+  localparam int MaxShown = 40;
+
+  // Run state
+  int unsigned errors = 0;
+  longint unsigned cycle = 0;
+  int settings[string];
+  string tb_name = "tb_top";
+
+  // Every write beat is also logged here for later study
+  int write_log = 0;
+
+  // Memory, keyed by word address (byte address / 64)
+  word_t memory[addr_t];
+  int unsigned unloaded_reads = 0;
+
+  function automatic void error(input string text);
+    errors++;
+    if (errors <= MaxShown) $display("ERROR [%0d] %s", cycle, text);
+    if (errors == MaxShown) $display("%s: further errors are counted only", tb_name);
+  endfunction
+
+  function automatic int setting(input string key, input int fallback);
+    if (settings.exists(key)) return settings[key];
+    return fallback;
+  endfunction
+
+  // Error ranges
+  class Range;
+    addr_t low;
+    addr_t high;
+    int resp;
+    int skip;
+  endclass
+
+  Range read_errors[$];
+  Range write_errors[$];
+  Range withheld[$];
+
+  // Response of a read beat, or -1 when it is withheld
+  function automatic int read_resp(input addr_t addr);
+    foreach (withheld[i]) begin
+      if (addr >= withheld[i].low && addr < withheld[i].high) return -1;
+    end
+    foreach (read_errors[i]) begin
+      if (addr >= read_errors[i].low && addr < read_errors[i].high) return read_errors[i].resp;
+    end
+    return RESP_OKAY;
+  endfunction
+
+  // Response of a write burst, consuming the skip count of a range it meets
+  function automatic int write_resp(input addr_t low, input addr_t high);
+    int resp = RESP_OKAY;
+    foreach (write_errors[i]) begin
+      if (low < write_errors[i].high && write_errors[i].low < high) begin
+        if (write_errors[i].skip > 0) begin
+          write_errors[i].skip--;
+        end else begin
+          resp = write_errors[i].resp;
+        end
+      end
+    end
+    return resp;
+  endfunction
+
+  function automatic word_t read_word(input addr_t addr);
+    if (memory.exists(addr >> 6)) return memory[addr>>6];
+    unloaded_reads++;
+    return {(WORD_W / 64) {64'hDEAD_BEEF_0BAD_F00D}};
+  endfunction
+
+  function automatic void write_word(input addr_t addr, input word_t data, input strb_t strb);
+    word_t value = read_word(addr);
+    for (int b = 0; b < STRB_W; b++) begin
+      if (strb[b]) value[8*b+:8] = data[8*b+:8];
+    end
+    memory[addr>>6] = value;
+  endfunction
+
+  // Expected results
+  class Outcome;
+    int code;
+    int flag;
+    bit writes;
+  endclass
+
+  class LogExp;
+    int unsigned graph;
+    int code;
+    int sources;
+    longint detail;
+    int required;
+    bit matched;
+  endclass
+
+  class GraphExp;
+    int unsigned job_id;
+    int job_index;
+    int unsigned index;
+    addr_t status_addr;
+    addr_t out_low;
+    addr_t out_high;
+    Outcome outcomes[$];
+    addr_t words[$];
+    int records = 0;
+    int code = -1;
+    int flag = 0;
+    int writes_seen = 0;
+    int writes_pending = 0;
+    int words_wrong = 0;
+    bit record_acked = 0;
+  endclass
+
+  class JobExp;
+    int unsigned job_id;
+    int code;
+    bit records;
+    int graph_count;
+    int max_optional;
+    int ring;
+    GraphExp graphs[$];
+    LogExp logs[$];
+    bit submitted = 0;
+    bit completed = 0;
+    int records_acked = 0;
+    int faulted = 0;
+    bit abandoned = 0;
+  endclass
+
+  JobExp jobs[$];
+  JobExp ring_queue[2][$];
+  GraphExp status_owner[addr_t];
+  GraphExp word_owner[addr_t];
+  word_t expected[addr_t];
+  strb_t covered[addr_t];
+  addr_t cq_base = 0;
+  int unsigned cq_size = 0;
+  int unsigned completions_written = 0;
+  int unsigned completions_acked = 0;
+
+  // Completion entries in the order they were written, and whether memory took them
+  word_t completion_log[$];
+  bit completion_ok[$];
+
+  // Error-log records popped by the host
+  class LogRecord;
+    int unsigned job_id;
+    int unsigned graph;
+    int code;
+    int source;
+    int unsigned detail;
+    bit matched;
+  endclass
+
+  LogRecord popped[$];
+  int unsigned log_overflow = 0;
+
+  // Host steps and final register checks
+  class Step;
+    string kind;
+    longint unsigned a;
+    longint unsigned b;
+    longint unsigned c;
+    word_t data;
+  endclass
+
+  Step steps[$];
+  Step finals[$];
+  addr_t ring_base[2];
+  int unsigned ring_size[2];
+  int submits = 0;
+
+  // Case file
+  function automatic int load_memory(input string path);
+    int fd;
+    int count = 0;
+    addr_t addr;
+    word_t data;
+    fd = $fopen(path, "r");
+    if (fd == 0) return -1;
+    while ($fscanf(
+        fd, "%h %h", addr, data
+    ) == 2) begin
+      memory[addr>>6] = data;
+      count++;
+    end
+    $fclose(fd);
+    return count;
+  endfunction
+
+  function automatic int load_case(input string path);
+    int fd;
+    string kind;
+    JobExp job = null;
+    GraphExp graph = null;
+    int lines = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) return -1;
+    while ($fscanf(
+        fd, "%s", kind
+    ) == 1) begin
+      lines++;
+      if (kind == "set") begin
+        string key;
+        int value;
+        void'($fscanf(fd, "%s %d", key, value));
+        settings[key] = value;
+      end else if (kind == "rings") begin
+        void'($fscanf(
+            fd,
+            "%h %d %h %d %h %d",
+            ring_base[0],
+            ring_size[0],
+            ring_base[1],
+            ring_size[1],
+            cq_base,
+            cq_size
+        ));
+      end else if (kind == "errr" || kind == "errw" || kind == "hold") begin
+        Range range = new;
+        range.skip = 0;
+        range.resp = 0;
+        if (kind == "hold") begin
+          void'($fscanf(fd, "%h %h", range.low, range.high));
+          withheld.push_back(range);
+        end else begin
+          void'($fscanf(fd, "%h %h %d", range.low, range.high, range.resp));
+          if (kind == "errr") read_errors.push_back(range);
+          else write_errors.push_back(range);
+        end
+      end else if (kind == "skip") begin
+        int skip;
+        void'($fscanf(fd, "%d", skip));
+        write_errors[$].skip = skip;
+      end else if (kind == "job") begin
+        job = new;
+        void'($fscanf(
+            fd,
+            "%h %h %d %d %d",
+            job.job_id,
+            job.code,
+            job.records,
+            job.graph_count,
+            job.max_optional
+        ));
+        job.ring = -1;
+        jobs.push_back(job);
+      end else if (kind == "graph") begin
+        int alternatives;
+        graph = new;
+        void'($fscanf(
+            fd,
+            "%h %h %h %h %d",
+            graph.index,
+            graph.status_addr,
+            graph.out_low,
+            graph.out_high,
+            alternatives
+        ));
+        graph.job_id = job.job_id;
+        graph.job_index = jobs.size() - 1;
+        job.graphs.push_back(graph);
+        if (job.records) status_owner[graph.status_addr] = graph;
+      end else if (kind == "alt") begin
+        Outcome outcome = new;
+        void'($fscanf(fd, "%h %d %d", outcome.code, outcome.flag, outcome.writes));
+        graph.outcomes.push_back(outcome);
+      end else if (kind == "word") begin
+        addr_t addr;
+        word_t data;
+        void'($fscanf(fd, "%h %h", addr, data));
+        expected[addr>>6] = data;
+        word_owner[addr>>6] = graph;
+        covered[addr>>6] = '0;
+        graph.words.push_back(addr);
+      end else if (kind == "log") begin
+        LogExp entry = new;
+        void'($fscanf(
+            fd,
+            "%h %h %h %d %d",
+            entry.graph,
+            entry.code,
+            entry.sources,
+            entry.detail,
+            entry.required
+        ));
+        entry.matched = 0;
+        job.logs.push_back(entry);
+      end else if (kind == "final") begin
+        Step step = new;
+        step.kind = kind;
+        void'($fscanf(fd, "%h %h %h", step.a, step.b, step.c));
+        finals.push_back(step);
+      end else if (kind == "end") begin
+        break;
+      end else begin
+        Step step = new;
+        step.kind = kind;
+        step.a = 0;
+        step.b = 0;
+        step.data = '0;
+        if (kind == "submit") begin
+          void'($fscanf(fd, "%d %h", step.a, step.b));
+          if (submits >= jobs.size()) begin
+            $display("ERROR: %s has more submits than jobs", path);
+            return -1;
+          end
+          jobs[submits].ring = int'(step.a);
+          step.c = submits;
+          submits++;
+        end else if (kind == "poke") begin
+          void'($fscanf(fd, "%h %h", step.a, step.data));
+        end else if (kind == "enable" || kind == "wait" || kind == "delay") begin
+          void'($fscanf(fd, "%d", step.a));
+        end else if (kind == "regw") begin
+          void'($fscanf(fd, "%h %h", step.a, step.b));
+        end else if (kind == "regr") begin
+          void'($fscanf(fd, "%h %h %h", step.a, step.b, step.c));
+        end else
+        if (kind == "reset") begin
+        end else begin
+          $display("ERROR: %s line %0d: unknown record %s", path, lines, kind);
+          return -1;
+        end
+        steps.push_back(step);
+      end
+    end
+    $fclose(fd);
+    if (submits != jobs.size()) begin
+      $display("ERROR: %s has %0d jobs and %0d submits", path, jobs.size(), submits);
+      return -1;
+    end
+    return lines;
+  endfunction
+
+  // Write observation
+  class WriteBurst;
+    int serial;
+    int unsigned id;
+    addr_t addr;
+    int unsigned len;
+    int resp = 0;
+    int beats = 0;
+    GraphExp outputs[$];
+    GraphExp records[$];
+    JobExp completions[$];
+    int completion_index[$];
+    addr_t beat_addr[$];
+    strb_t beat_strb[$];
+  endclass
+
+  function automatic string code_list(input GraphExp graph);
+    string text = "";
+    foreach (graph.outcomes[i]) text = {text, $sformatf(" %02h", graph.outcomes[i].code)};
+    return text;
+  endfunction
+
+  function automatic string graph_name(input GraphExp graph);
+    return $sformatf("job %0h graph %0d", graph.job_id, graph.index);
+  endfunction
+
+  function automatic bit may_write(input GraphExp graph);
+    foreach (graph.outcomes[i]) if (graph.outcomes[i].writes) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit output_complete(input GraphExp graph);
+    foreach (graph.words[i]) begin
+      if (covered[graph.words[i]>>6] !== '1) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic void record_written(input GraphExp graph, input logic [127:0] bytes,
+                                         input WriteBurst burst);
+    int unsigned graph_index = bytes[31:0];
+    int unsigned job_id = bytes[63:32];
+    int code = int'(bytes[71:64]);
+    int flags = int'(bytes[79:72]);
+    int unsigned valid_word = bytes[127:96];
+    Outcome chosen = null;
+    string name = graph_name(graph);
+
+    graph.records++;
+    burst.records.push_back(graph);
+    if (graph.records > 1) begin
+      error($sformatf("%s: status record written %0d times", name, graph.records));
+      return;
+    end
+    if (valid_word != STATUS_VALID || graph_index != graph.index || job_id != graph.job_id) begin
+      error($sformatf(
+            "%s: status record reads graph %0d job %0h valid word %08h",
+            name,
+            graph_index,
+            job_id,
+            valid_word
+            ));
+    end
+    foreach (graph.outcomes[i]) begin
+      if (graph.outcomes[i].code == code && chosen == null) chosen = graph.outcomes[i];
+    end
+    graph.code = code;
+    graph.flag = flags & 1;
+    if (chosen == null) begin
+      error($sformatf("%s: status code %02h, expected one of%s", name, code, code_list(graph)));
+      return;
+    end
+    if (chosen.flag != FlagAny && chosen.flag != (flags & 1)) begin
+      error($sformatf("%s: overflow flag %0d, expected %0d", name, flags & 1, chosen.flag));
+    end
+    if (!chosen.writes && graph.writes_seen > 0) begin
+      error($sformatf(
+            "%s: code %02h, but %0d output beats were written", name, code, graph.writes_seen));
+    end
+    if (chosen.writes) begin
+      if (graph.writes_pending > 0) begin
+        error($sformatf(
+              "%s: status record written with %0d output bursts unanswered",
+              name,
+              graph.writes_pending
+              ));
+      end else if (!output_complete(graph)) begin
+        error($sformatf("%s: status record written before its whole output", name));
+      end
+    end
+  endfunction
+
+  function automatic JobExp completion_job(input int unsigned job_id);
+    for (int ring = 0; ring < 2; ring++) begin
+      if (ring_queue[ring].size() > 0) begin
+        JobExp head = ring_queue[ring][0];
+        if (head.job_id == job_id || (job_id == 0 && head.code == ERR_JOB_BUS)) begin
+          void'(ring_queue[ring].pop_front());
+          return head;
+        end
+      end
+    end
+    return null;
+  endfunction
+
+  function automatic void completion_written(input logic [127:0] bytes, input WriteBurst burst);
+    int unsigned job_id = bytes[31:0];
+    int code = int'(bytes[39:32]);
+    int unsigned faulted = bytes[95:64];
+    int unsigned valid_word = bytes[127:96];
+    int counted = 0;
+    JobExp job;
+
+    completion_log.push_back(word_t'(bytes));
+    completion_ok.push_back(1'b0);
+    burst.completion_index.push_back(completion_log.size() - 1);
+    completions_written++;
+    if (valid_word != COMPLETION_VALID) begin
+      error($sformatf("completion entry of job %0h: valid word %08h", job_id, valid_word));
+    end
+    job = completion_job(job_id);
+    if (job == null) begin
+      error($sformatf(
+            "completion entry for job %0h, which is not the next job of either ring", job_id));
+      return;
+    end
+    burst.completions.push_back(job);
+    job.completed = 1;
+    if (code != job.code) begin
+      error($sformatf("job %0h: completion code %02h, expected %02h", job.job_id, code, job.code));
+    end
+    if (job.records) begin
+      foreach (job.graphs[i]) begin
+        if (!job.graphs[i].record_acked) begin
+          error($sformatf(
+                "job %0h: completion entry written before the status record of graph %0d was answered",
+                job.job_id,
+                job.graphs[i].index
+                ));
+        end
+        if (job.graphs[i].code > 0) counted++;
+      end
+    end
+    job.faulted = counted;
+    if (faulted != counted) begin
+      error($sformatf(
+            "job %0h: graphs_faulted %0d, %0d status records carry an error",
+            job.job_id,
+            faulted,
+            counted
+            ));
+    end
+  endfunction
+
+  // One W beat of a burst whose AW has been seen
+  function automatic void write_beat(input WriteBurst burst, input addr_t addr, input word_t data,
+                                     input strb_t strb);
+    addr_t word_addr = addr >> 6;
+    burst.beat_addr.push_back(addr);
+    burst.beat_strb.push_back(strb);
+    if (write_log != 0) $fdisplay(write_log, "%h %h %h", addr, strb, data);
+    if (strb == '0) return;
+
+    // Output words
+    if (word_owner.exists(word_addr)) begin
+      GraphExp graph = word_owner[word_addr];
+      word_t   want = expected[word_addr];
+      if (!may_write(graph)) begin
+        error($sformatf(
+              "%s: output written at %h, but every outcome writes nothing", graph_name(graph), addr
+              ));
+      end
+      if (graph.records > 0) begin
+        error($sformatf("%s: output written at %h after its status record", graph_name(graph), addr
+              ));
+      end
+      graph.writes_seen++;
+      if (graph.writes_seen == 1 || burst.outputs.size() == 0 || burst.outputs[$] != graph) begin
+        burst.outputs.push_back(graph);
+        graph.writes_pending++;
+      end
+      for (int b = 0; b < STRB_W; b++) begin
+        if (strb[b] && data[8*b+:8] !== want[8*b+:8]) begin
+          graph.words_wrong++;
+          error($sformatf(
+                "%s: output word %h byte %0d is %02h, expected %02h (feature %0d: %04h, expected %04h)",
+                graph_name(
+                    graph
+                ),
+                addr,
+                b,
+                data[8*b+:8],
+                want[8*b+:8],
+                b / 2,
+                data[16*(b/2)+:16],
+                want[16*(b/2)+:16]
+                ));
+          break;
+        end
+      end
+      return;
+    end
+
+    // Status records and completion entries, 16 bytes each
+    for (int lane = 0; lane < 4; lane++) begin
+      logic [15:0] lane_strb = strb[16*lane+:16];
+      addr_t lane_addr = addr + 16 * lane;
+      if (lane_strb == '0) continue;
+      if (status_owner.exists(lane_addr)) begin
+        if (lane_strb != '1)
+          error($sformatf("status record at %h written with strobes %h", lane_addr, lane_strb));
+        record_written(status_owner[lane_addr], data[128*lane+:128], burst);
+      end else if (cq_size > 0 && lane_addr >= cq_base && lane_addr < cq_base + 16 * cq_size) begin
+        if (lane_strb != '1)
+          error($sformatf("completion entry at %h written with strobes %h", lane_addr, lane_strb));
+        completion_written(data[128*lane+:128], burst);
+      end else begin
+        error($sformatf(
+              "write at %h strobes %h lies outside every output slot, status record and completion entry",
+              addr,
+              strb
+              ));
+        return;
+      end
+    end
+  endfunction
+
+  // B response of a burst
+  function automatic void write_done(input WriteBurst burst, input int resp);
+    foreach (burst.beat_addr[i]) begin
+      addr_t word_addr = burst.beat_addr[i] >> 6;
+      if (word_owner.exists(word_addr)) covered[word_addr] |= burst.beat_strb[i];
+    end
+    foreach (burst.outputs[i]) burst.outputs[i].writes_pending--;
+    foreach (burst.records[i]) begin
+      if (!burst.records[i].record_acked) begin
+        burst.records[i].record_acked = 1;
+        jobs[burst.records[i].job_index].records_acked++;
+      end
+    end
+    foreach (burst.completion_index[i]) begin
+      completion_ok[burst.completion_index[i]] = resp == RESP_OKAY;
+      completions_acked++;
+    end
+  endfunction
+
+  // Host has placed a job on its ring
+  function automatic void job_submitted(input int index);
+    jobs[index].submitted = 1;
+    ring_queue[jobs[index].ring].push_back(jobs[index]);
+  endfunction
+
+  // Jobs cut short by a reset are no longer expected, and nothing may write their results
+  function automatic void abandon_jobs();
+    foreach (jobs[i]) begin
+      if (!jobs[i].submitted || jobs[i].completed) continue;
+      jobs[i].abandoned = 1;
+      foreach (jobs[i].graphs[g]) begin
+        GraphExp graph = jobs[i].graphs[g];
+        if (status_owner.exists(graph.status_addr)) status_owner.delete(graph.status_addr);
+        foreach (graph.words[w]) word_owner.delete(graph.words[w] >> 6);
+      end
+    end
+    ring_queue[0].delete();
+    ring_queue[1].delete();
+  endfunction
+
+  // Error log
+  function automatic bit log_matches(input LogRecord record, input int unsigned job_id,
+                                     input int unsigned graph, input int code);
+    if (record.matched) return 0;
+    if (record.job_id != job_id) return 0;
+    if (graph != 32'hFFFF_FFFE && record.graph != graph) return 0;
+    if (code != AnyCode && record.code != code) return 0;
+    return 1;
+  endfunction
+
+  function automatic LogExp model_entry(input JobExp job, input int unsigned graph, input int code);
+    foreach (job.logs[i]) begin
+      if (!job.logs[i].matched && job.logs[i].required != 2 && job.logs[i].graph == graph &&
+          job.logs[i].code == code) begin
+        return job.logs[i];
+      end
+    end
+    return null;
+  endfunction
+
+  function automatic void require_log(input JobExp job, input int unsigned job_id,
+                                      input int unsigned graph, input int code, input LogExp entry,
+                                      inout int missing);
+    foreach (popped[i]) begin
+      if (log_matches(popped[i], job_id, graph, code)) begin
+        popped[i].matched = 1;
+        if (entry != null) begin
+          entry.matched = 1;
+          if (((entry.sources >> popped[i].source) & 1) == 0) begin
+            error($sformatf(
+                  "error log: job %0h graph %0h code %02h has source %0d, expected mask %0h",
+                  job_id,
+                  graph,
+                  popped[i].code,
+                  popped[i].source,
+                  entry.sources
+                  ));
+          end
+          if (entry.detail >= 0 && popped[i].detail != entry.detail) begin
+            error($sformatf(
+                  "error log: job %0h graph %0h code %02h has detail %0h, expected %0h",
+                  job_id,
+                  graph,
+                  popped[i].code,
+                  popped[i].detail,
+                  entry.detail
+                  ));
+          end
+        end
+        return;
+      end
+    end
+    missing++;
+    if (missing > log_overflow) begin
+      error($sformatf("error log: no record of job %0h graph %0h code %02h", job_id, graph, code));
+    end
+  endfunction
+
+  function automatic void check_log();
+    int missing = 0;
+    foreach (jobs[j]) begin
+      JobExp job = jobs[j];
+      if (job.abandoned || !job.completed) continue;
+      if (!job.records && job.code != 0) begin
+        require_log(job, job.code == ERR_JOB_BUS ? 0 : job.job_id, 32'hFFFF_FFFF, job.code,
+                    model_entry(job, 32'hFFFF_FFFF, job.code), missing);
+      end
+      if (job.code == ERR_WEIGHT_BUS) begin
+        require_log(job, job.job_id, 32'hFFFF_FFFE, ERR_WEIGHT_BUS, null, missing);
+      end
+      foreach (job.graphs[g]) begin
+        GraphExp graph = job.graphs[g];
+        if (graph.code > 0 && graph.code != ERR_WEIGHT_BUS) begin
+          require_log(job, job.job_id, graph.index, graph.code, model_entry(
+                      job, graph.index, graph.code), missing);
+        end
+      end
+      // Records of failed status-record and completion-entry writes
+      foreach (job.logs[i]) begin
+        if (job.logs[i].required == 2 && !job.logs[i].matched) begin
+          job.logs[i].matched = 1;
+          require_log(job, job.job_id, job.logs[i].graph, job.logs[i].code, job.logs[i], missing);
+        end
+      end
+    end
+
+    // Records that no outcome explains
+    foreach (popped[i]) begin
+      bit explained = popped[i].matched;
+      foreach (jobs[j]) begin
+        if (explained) break;
+        if (jobs[j].job_id != popped[i].job_id) continue;
+        if (jobs[j].abandoned) explained = 1;
+        if (popped[i].code == ERR_WEIGHT_BUS && jobs[j].code == ERR_WEIGHT_BUS) explained = 1;
+        foreach (jobs[j].logs[k]) begin
+          if (jobs[j].logs[k].graph == popped[i].graph && jobs[j].logs[k].code == popped[i].code &&
+              !jobs[j].logs[k].required) begin
+            explained = 1;
+          end
+        end
+      end
+      if (!explained) begin
+        error($sformatf(
+              "error log: unexpected record job %0h graph %0h code %02h source %0d",
+              popped[i].job_id,
+              popped[i].graph,
+              popped[i].code,
+              popped[i].source
+              ));
+      end
+    end
+  endfunction
+
+  // Checks after the last job
+  function automatic void check_final();
+    foreach (jobs[j]) begin
+      JobExp job = jobs[j];
+      int optional_faults = 0;
+      if (job.abandoned) continue;
+      if (!job.submitted) begin
+        error($sformatf("job %0h was never submitted", job.job_id));
+        continue;
+      end
+      if (!job.completed) begin
+        error($sformatf("job %0h: no completion entry", job.job_id));
+        continue;
+      end
+      foreach (job.graphs[g]) begin
+        GraphExp graph = job.graphs[g];
+        if (!job.records) begin
+          if (graph.records > 0)
+            error($sformatf("%s: status record of a failed job", graph_name(graph)));
+          continue;
+        end
+        if (graph.records == 0) begin
+          error($sformatf("%s: no status record", graph_name(graph)));
+          continue;
+        end
+        if (graph.outcomes.size() > 0 && graph.code != graph.outcomes[0].code) optional_faults++;
+        if (graph.words_wrong > 0) begin
+          $display("%s: %0d of %0d output words differ from the model", graph_name(graph),
+                   graph.words_wrong, graph.words.size());
+        end
+        if ((graph.code == 0 || graph.code == ERR_WRITE_SLVERR || graph.code == ERR_WRITE_DECERR)
+            && !output_complete(
+                graph
+            )) begin
+          error($sformatf("%s: output incomplete", graph_name(graph)));
+        end
+      end
+      if (job.max_optional >= 0 && optional_faults > job.max_optional) begin
+        error($sformatf(
+              "job %0h: %0d graphs took an alternative outcome, at most %0d allowed",
+              job.job_id,
+              optional_faults,
+              job.max_optional
+              ));
+      end
+    end
+    check_log();
+  endfunction
+
+endpackage
