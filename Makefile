@@ -84,12 +84,13 @@ tb_dut = $(or $(TB_DUT_$(1)),$(call tb_top,$(1)).dut)
 tb_seed = $(or $(TB_SEED_$(1)),$(SEED))
 tb_args = +seed=$(call tb_seed,$(1)) $(TB_ARGS_$(1))
 
-.PHONY: help lint elab test test-unit tools-check clean
+.PHONY: help lint elab test test-top-vl test-unit tools-check clean
 
 help:
 	@echo "make lint        Verilator and slang lint of every shipped file list"
 	@echo "make elab        synthesis chip-rule lint ($(TOP), or each common cell)"
-	@echo "make test        every testbench in both simulators"
+	@echo "make test        every unit testbench in both simulators, top-level tests in the simulator"
+	@echo "make test-top-vl top-level tests in Verilator"
 	@echo "make test-unit T=NAME   one testbench in both simulators"
 	@echo "make mutants     deliberate one-line faults against their unit tests"
 	@echo "tests: $(TESTS)"
@@ -121,13 +122,24 @@ elab: tools-check
 # A Python test is a script that prints RESULT: PASS or RESULT: FAIL
 PY_TESTS += regs
 PY_SCRIPT_regs := sw/test/check_regs.py
-RUNS := $(foreach t,$(TESTS),$(foreach s,$(SIMS),$(s)/$(t))) $(PY_TESTS:%=py/%)
+# Top-level tests run in the simulator here. Their Verilator runs share one build of the
+# whole top, which takes too long for every change, so they have a target of their own.
+TOP_SIMS ?= sim
+RUNS := $(foreach t,$(UNIT_TESTS),$(foreach s,$(SIMS),$(s)/$(t))) \
+  $(foreach t,$(TOP_TESTS),$(foreach s,$(TOP_SIMS),$(s)/$(t))) $(PY_TESTS:%=py/%)
+TOP_VL_RUNS := $(TOP_TESTS:%=vl/%)
 
 test: tools-check
 	@echo "test: $(words $(TESTS)) testbenches, $(words $(RUNS)) runs, $(JOBS) jobs, seed $(SEED)"
 	@rm -f $(RUNS:%=$(BUILD)/%/result)
 	@$(MAKE) -k -j$(JOBS) $(RUNS:%=run/%) || true
 	@dv/scripts/summarize.sh $(BUILD) $(KNOWN_FAILING) $(RUNS)
+
+test-top-vl: tools-check
+	@echo "test-top-vl: $(words $(TOP_VL_RUNS)) runs, $(JOBS) jobs, seed $(SEED)"
+	@rm -f $(TOP_VL_RUNS:%=$(BUILD)/%/result)
+	@$(MAKE) -k -j$(JOBS) $(TOP_VL_RUNS:%=run/%) || true
+	@dv/scripts/summarize.sh $(BUILD) $(KNOWN_FAILING) $(TOP_VL_RUNS)
 
 test-unit: tools-check
 	@test -n "$(T)" || { echo "test-unit: set T=NAME"; exit 1; }

@@ -16,6 +16,11 @@ TOP_CASES := \
   gcn_watchdog \
   gcn_malformed \
   mpu_ops \
+  mpu_operands \
+  gcn_cache_groups \
+  gcn_desc_bus \
+  gcn_edge_saturate \
+  gcn_wave_queue \
   gcn_random1 \
   gcn_random2
 
