@@ -22,14 +22,17 @@ SIM_ELAB = $(SIM) sim -f $(1) --top $(2) --lint-only
 # Testbench files are waived in $(VL_TB_CONFIG), so their warnings never
 # stop a build while warnings in the RTL still do.
 VL := verilator
-VL_BUILD_JOBS ?= 2
+VL_BUILD_JOBS ?= $(shell nproc)
 VL_TB_CONFIG := dv/scripts/tb_waivers.vlt
 
 #   $(call VL_BUILD,file list,top,build folder)
+# The C++ of the whole top is large, so it is compiled at a low optimisation level
+VL_OPT ?= -O1
 VL_BUILD = $(VL) --binary --timing --assert \
   --x-assign unique --x-initial unique \
   $(VL_TB_CONFIG) \
   -j $(VL_BUILD_JOBS) -Mdir $(3) \
+  -MAKEFLAGS OPT_FAST=$(VL_OPT) -MAKEFLAGS OPT_SLOW=$(VL_OPT) -MAKEFLAGS OPT_GLOBAL=$(VL_OPT) \
   -f $(1) --top-module $(2)
 
 #   $(call VL_RUN,top,build folder,seed,plusargs)
@@ -59,3 +62,17 @@ SYN_LINT_REFUSED = tools/syn_lint.sh --refused '$(5)' $(1) $(2) $(4) $(3)
 
 # Synthesis
 SYN_TOOL := gatesyn
+
+# Slow-corner synthesis with the cells, barred cells and memory macros of
+# the open flow's ASAP7 platform. SYN_VT lists threshold voltages to mix,
+# primary first. A run that passes SYN_TIMEOUT seconds or SYN_MEMORY_GB of
+# address space fails.
+#   $(call SYN_RUN,top,constraints,output folder,file lists and sources,kept modules)
+SYN_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
+SYN_VT ?= RVT
+SYN_THREADS ?= $(shell nproc)
+SYN_TIMEOUT ?= 2400
+SYN_MEMORY_GB ?=
+SYN_RUN = SYN_PLATFORM='$(SYN_PLATFORM)' SYN_VT='$(SYN_VT)' SYN_THREADS=$(SYN_THREADS) \
+  SYN_TIMEOUT=$(SYN_TIMEOUT) SYN_MEMORY_GB=$(SYN_MEMORY_GB) SYN_KEEP='$(5)' \
+  tools/syn.sh $(1) $(2) $(3) $(4)
