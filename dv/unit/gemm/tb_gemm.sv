@@ -26,7 +26,8 @@ module tb_gemm;
     bit          gvec_buf;
     int unsigned image_tile;
     int unsigned weight_tile;
-    // 0 small, 1 full range, 2 extremes, 3 most negative only
+    // 0 small, 1 full range, 2 extremes, and only one value in the others:
+    // 3 most negative, 4 minus one, 5 one, 6 most positive
     int unsigned feature_style;
     int unsigned weight_style;
     // Zero features beyond in_width, else zero the weights there
@@ -200,7 +201,10 @@ module tb_gemm;
           default: return DATA_W'($urandom());
         endcase
       end
-      default: return 16'h8000;
+      3: return 16'h8000;
+      4: return 16'hffff;
+      5: return 16'h0001;
+      default: return 16'h7fff;
     endcase
   endfunction
 
@@ -501,11 +505,13 @@ module tb_gemm;
   always @(posedge clk) begin
     if (rst_n) begin
       bit used;
-      used = dut.u_acc.accumulate_entry.valid && !dut.u_acc.accumulate_entry.fresh;
-      cover_counts[0] += longint'(used && dut.u_acc.forward_result);
-      cover_counts[1] += longint'(used && !dut.u_acc.forward_result && dut.u_acc.forward_older);
-      cover_counts[2] += longint'(used && !dut.u_acc.forward_result && !dut.u_acc.forward_older &&
-                                  dut.u_acc.forward_oldest);
+      used = dut.u_acc.accumulate_entry.valid && !dut.u_acc.g_tree[0].select.fresh;
+      cover_counts[0] += longint'(used && dut.u_acc.g_tree[0].select.result);
+      cover_counts[1] += longint'(used && !dut.u_acc.g_tree[0].select.result &&
+                                  dut.u_acc.g_tree[0].select.older);
+      cover_counts[2] += longint'(used && !dut.u_acc.g_tree[0].select.result &&
+                                  !dut.u_acc.g_tree[0].select.older &&
+                                  dut.u_acc.g_tree[0].select.oldest);
       cover_counts[3] += longint'(in_rd.req_valid && !in_rd.req_ready);
       cover_counts[4] += longint'(dut.state == dut.STATE_RUN && !dut.tile_ready);
       cover_counts[5] += longint'(dut.state == dut.STATE_RUN && dut.tile_ready &&
@@ -829,6 +835,31 @@ module tb_gemm;
     cfg.feature_style = 2;
     cfg.weight_style = 2;
     plan_check(cfg, random_ports());
+
+    // Most negative pooled sums, each half way between two results
+    cfg = full_cfg("pool sum most negative", 64);
+    cfg.split = 64;
+    cfg.live = 2'b01;
+    cfg.pool = POOL_SUM;
+    cfg.shift = 29;
+    cfg.feature_style = 3;
+    cfg.weight_style = 6;
+    plan_check(cfg, random_ports());
+    cfg.name  = "pool mean most negative";
+    cfg.pool  = POOL_MEAN;
+    cfg.shift = 23;
+    plan_check(cfg, random_ports());
+
+    // Products of minus one, whose low halves carry through every adder
+    for (int pool = 0; pool < 3; pool++) begin
+      cfg = full_cfg("carry through", 64);
+      cfg.split = 40;
+      cfg.pool = pool_e'(pool);
+      cfg.shift = 0;
+      cfg.feature_style = 5;
+      cfg.weight_style = 4;
+      plan_check(cfg, random_ports());
+    end
 
     // Graph vector input with each pooling
     for (int pool = 0; pool < 3; pool++) begin

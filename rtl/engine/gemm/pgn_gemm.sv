@@ -40,7 +40,6 @@ module pgn_gemm
   localparam int unsigned StageMultiply = StageData + 1;
   localparam int unsigned StageRead = StageMultiply + 2;
   localparam int unsigned StageResult = StageMultiply + 5;
-  localparam int unsigned StageSaturate = StageResult + 4;
   localparam int unsigned StageOut = StageResult + 5;
 
   // Output queue, deep enough to cover the credit loop at one chunk a cycle
@@ -153,12 +152,14 @@ module pgn_gemm
   // Pipeline
   logic [StageOut:1] stage_valid;
   item_t [StageOut:1] stage_item;
+  logic [MACS_PER_TREE-1:0] issue_mask;
+  logic [StageData:1][MACS_PER_TREE-1:0] stage_mask;
   logic [RowWidth-1:0] feature_word;
   logic signed [DATA_W-1:0] features[MACS_PER_TREE];
   logic [NUM_TREES-1:0][RowWidth-1:0] weight_rows;
   logic signed [DATA_W-1:0] weights[NUM_TREES][MACS_PER_TREE];
   logic signed [SumWidth-1:0] sums[NUM_TREES];
-  logic signed [AccWidth-1:0] emitted[NUM_TREES];
+  logic [AccWidth+1:0] emitted[NUM_TREES];
   logic [ScaleWidth-1:0] result_scale;
   logic [NUM_TREES-1:0] lane_enable;
   logic signed [DATA_W-1:0] lane_value[NUM_TREES];
@@ -513,20 +514,26 @@ module pgn_gemm
     stage_item <= {stage_item[StageOut-1:1], issue_item};
   end
 
-  // Register the feature word
-  assign in_rsp_expected = stage_valid[StageData] && !pass_gvec;
-  assign preloading = state == STATE_PRELOAD;
-
-  always_ff @(posedge clk) begin
-    if (pass_gvec) begin
-      feature_word <= gvec_words[stage_item[StageData].graph][stage_item[StageData].kstep];
-    end else begin
-      feature_word <= in_rd.rsp_data[RowWidth-1:0];
+  // Features at and beyond in_width read as zero, since a region may hold stale chunks there
+  always_comb begin
+    for (int lane = 0; lane < MACS_PER_TREE; lane++) begin
+      issue_mask[lane] = 6'(lane) < kstep_lanes;
     end
   end
 
+  always_ff @(posedge clk) begin
+    stage_mask <= {stage_mask[StageData-1:1], issue_mask};
+  end
+
+  // Select the feature word, which each tree registers
+  assign in_rsp_expected = stage_valid[StageData] && !pass_gvec;
+  assign preloading = state == STATE_PRELOAD;
+  assign feature_word = pass_gvec ?
+      gvec_words[stage_item[StageData].graph][stage_item[StageData].kstep] :
+      in_rd.rsp_data[RowWidth-1:0];
+
   for (genvar lane = 0; lane < MACS_PER_TREE; lane++) begin : g_feature
-    assign features[lane] = feature_word[lane*DATA_W+:DATA_W];
+    assign features[lane] = stage_mask[StageData][lane] ? feature_word[lane*DATA_W+:DATA_W] : '0;
   end
 
   // Weight tiles
@@ -587,12 +594,10 @@ module pgn_gemm
   );
 
   // Round each lane, zeroing lanes at and beyond the output width
-  always_ff @(posedge clk) begin
-    result_scale <= mean ? graph_inverse[stage_item[StageResult-1].graph] : UnitScale;
-  end
+  assign result_scale = mean ? graph_inverse[stage_item[StageResult-1].graph] : UnitScale;
 
   for (genvar tree = 0; tree < NUM_TREES; tree++) begin : g_round
-    assign lane_enable[tree] = ({1'b0, stage_item[StageSaturate].group, 4'(tree)} < pass_out_width);
+    assign lane_enable[tree] = ({1'b0, stage_item[StageOut].group, 4'(tree)} < pass_out_width);
 
     pgn_gemm_round #(
         .ACC_WIDTH  (AccWidth),
@@ -616,7 +621,8 @@ module pgn_gemm
     end
   end
 
-  // Queue the chunks
+  // Queue the chunks. The rounding lanes end in logic, and the queue
+  // registers their chunk.
   assign push                  = stage_valid[StageOut] && stage_item[StageOut].emit;
   assign push_entry.addr       = stage_item[StageOut].out_addr;
   assign push_entry.half       = stage_item[StageOut].group[0];

@@ -5,10 +5,11 @@ module pgn_gemm_acc
 #(
     // The parameter takes the package's name and defaults to its value
     /* verilator lint_off VARHIDDEN */
-    parameter int unsigned NUM_TREES = pgn_pkg::NUM_TREES,
+    parameter  int unsigned NUM_TREES = pgn_pkg::NUM_TREES,
     /* verilator lint_on VARHIDDEN */
-    parameter int unsigned SUM_WIDTH = 37,
-    parameter int unsigned ACC_WIDTH = 45
+    parameter  int unsigned SUM_WIDTH = 37,
+    parameter  int unsigned ACC_WIDTH = 45,
+    localparam int unsigned WordWidth = ACC_WIDTH + 2
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -19,11 +20,22 @@ module pgn_gemm_acc
     input  logic                        read_write,
     // Accumulate stage
     input  logic signed [SUM_WIDTH-1:0] sums      [NUM_TREES],
-    // Sums of emitting items, one cycle after the sums
-    output logic signed [ACC_WIDTH-1:0] emitted   [NUM_TREES]
+    // Sums of emitting items, one cycle after the sums, as words of three parts
+    output logic        [WordWidth-1:0] emitted   [NUM_TREES]
 );
 
-  localparam int unsigned RowWidth = NUM_TREES * ACC_WIDTH;
+  // An accumulator is held in three parts of PartWidth bits, and each lower
+  // part keeps the carry out of its last addition. The carries join the part
+  // above in the next addition, which keeps every carry chain within one part.
+  localparam int unsigned Parts = 3;
+  localparam int unsigned PartWidth = ACC_WIDTH / Parts;
+  localparam int unsigned RowWidth = NUM_TREES * WordWidth;
+
+  typedef struct packed {
+    logic [PartWidth-1:0] top;
+    logic [PartWidth:0]   middle;
+    logic [PartWidth:0]   low;
+  } word_t;
 
   // Item state from the read stage to the last forwarding source
   typedef struct packed {
@@ -33,23 +45,47 @@ module pgn_gemm_acc
     logic [NODE_W-1:0] index;
   } entry_t;
 
-  entry_t                      compare_entry;
-  entry_t                      accumulate_entry;
-  entry_t                      result_entry;
+  // Source of the accumulate stage's base
+  typedef struct packed {
+    logic fresh;
+    logic result;
+    logic older;
+    logic oldest;
+  } select_t;
+
+  // Refuse sums that do not reach the top part
+  if (ACC_WIDTH % Parts != 0 || SUM_WIDTH <= 2 * PartWidth || SUM_WIDTH > ACC_WIDTH) begin : g_size
+    $error("pgn_gemm_acc: %0d-bit sums, %0d-bit accumulators", SUM_WIDTH, ACC_WIDTH);
+  end
+
+  entry_t                compare_entry;
+  entry_t                accumulate_entry;
+  entry_t                result_entry;
   // The fresh flag is not needed past the accumulate stage
   /* verilator lint_off UNUSEDSIGNAL */
-  entry_t                      older_entry;
+  entry_t                older_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                        forward_result;
-  logic                        forward_older;
-  logic                        forward_oldest;
-  logic                        ram_read;
-  logic        [ RowWidth-1:0] ram_rdata;
-  logic        [ RowWidth-1:0] ram_wdata;
-  logic                        ram_write;
-  logic signed [ACC_WIDTH-1:0] result           [NUM_TREES];
-  logic signed [ACC_WIDTH-1:0] older_result     [NUM_TREES];
-  logic signed [ACC_WIDTH-1:0] oldest_result    [NUM_TREES];
+  logic                  forward_result;
+  logic                  forward_older;
+  logic                  forward_oldest;
+  logic                  ram_read;
+  logic   [RowWidth-1:0] ram_rdata;
+  logic   [RowWidth-1:0] ram_wdata;
+  logic                  ram_write;
+  word_t                 result           [NUM_TREES];
+  word_t                 older_result     [NUM_TREES];
+  word_t                 oldest_result    [NUM_TREES];
+
+  // Add a sum to the parts, each with the carry of the part below
+  function automatic word_t accumulate(input word_t base, input logic signed [SUM_WIDTH-1:0] sum);
+    word_t total;
+    total.low = (PartWidth + 1)'(base.low[PartWidth-1:0]) + (PartWidth + 1)'(sum[PartWidth-1:0]);
+    total.middle = (PartWidth + 1)'(base.middle[PartWidth-1:0]) +
+        (PartWidth + 1)'(sum[2*PartWidth-1:PartWidth]) + (PartWidth + 1)'(base.low[PartWidth]);
+    total.top = base.top + PartWidth'($signed(sum[SUM_WIDTH-1:2*PartWidth])) +
+        PartWidth'(base.middle[PartWidth]);
+    return total;
+  endfunction
 
   // Read the entry unless the item starts it afresh
   assign ram_read = read_valid && !read_fresh;
@@ -76,44 +112,56 @@ module pgn_gemm_acc
 
   // Pick the forwarding source one cycle early. The three items ahead have
   // not reached the RAM by the time this item's read returns.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      forward_result <= 1'b0;
-      forward_older  <= 1'b0;
-      forward_oldest <= 1'b0;
-    end else begin
-      forward_result <= accumulate_entry.valid && accumulate_entry.write &&
-          (accumulate_entry.index == compare_entry.index);
-      forward_older <= result_entry.valid && result_entry.write &&
-          (result_entry.index == compare_entry.index);
-      forward_oldest <= older_entry.valid && older_entry.write &&
-          (older_entry.index == compare_entry.index);
-    end
-  end
+  assign forward_result = accumulate_entry.valid && accumulate_entry.write &&
+      (accumulate_entry.index == compare_entry.index);
+  assign forward_older = result_entry.valid && result_entry.write &&
+      (result_entry.index == compare_entry.index);
+  assign forward_oldest = older_entry.valid && older_entry.write &&
+      (older_entry.index == compare_entry.index);
 
   // Accumulate
   for (genvar tree = 0; tree < NUM_TREES; tree++) begin : g_tree
-    logic signed [ACC_WIDTH-1:0] stored;
-    logic signed [ACC_WIDTH-1:0] base;
+    (* keep *)
+    select_t select;
+    word_t   stored;
+    word_t   base;
+    word_t   total;
 
-    assign stored = ram_rdata[tree*ACC_WIDTH+:ACC_WIDTH];
+    // Register the choice in each tree, so that a register drives only one
+    // tree's multiplexers, and keep synthesis from merging the copies
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        select <= '0;
+      end else begin
+        select <= '{
+            fresh: compare_entry.fresh,
+            result: forward_result,
+            older: forward_older,
+            oldest: forward_oldest
+        };
+      end
+    end
+
+    assign stored = ram_rdata[tree*WordWidth+:WordWidth];
 
     always_comb begin
-      if (accumulate_entry.fresh) begin
+      if (select.fresh) begin
         base = '0;
-      end else if (forward_result) begin
+      end else if (select.result) begin
         base = result[tree];
-      end else if (forward_older) begin
+      end else if (select.older) begin
         base = older_result[tree];
-      end else if (forward_oldest) begin
+      end else if (select.oldest) begin
         base = oldest_result[tree];
       end else begin
         base = stored;
       end
     end
 
+    assign total = accumulate(base, sums[tree]);
+
     always_ff @(posedge clk) begin
-      result[tree]        <= base + ACC_WIDTH'(sums[tree]);
+      result[tree]        <= total;
       older_result[tree]  <= result[tree];
       oldest_result[tree] <= older_result[tree];
     end
@@ -122,11 +170,11 @@ module pgn_gemm_acc
     // keeps the scale multipliers off the loaded result bits
     always_ff @(posedge clk) begin
       if (accumulate_entry.valid && !accumulate_entry.write) begin
-        emitted[tree] <= base + ACC_WIDTH'(sums[tree]);
+        emitted[tree] <= total;
       end
     end
 
-    assign ram_wdata[tree*ACC_WIDTH+:ACC_WIDTH] = result[tree];
+    assign ram_wdata[tree*WordWidth+:WordWidth] = result[tree];
   end
 
   // Write back every result that a later item of the entry reads

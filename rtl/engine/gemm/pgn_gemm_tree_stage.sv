@@ -1,33 +1,40 @@
 // GEMM adder tree stage
 
 module pgn_gemm_tree_stage #(
-    parameter  int unsigned INPUTS   = 32,
-    parameter  int unsigned IN_WIDTH = 32,
-    parameter  int unsigned FAN_IN   = 4,
+    parameter  int unsigned INPUTS   = 64,
+    parameter  int unsigned IN_WIDTH = 16,
+    parameter  int unsigned FAN_IN   = 16,
+    parameter  bit          SIGNED   = 1'b1,
     localparam int unsigned Outputs  = INPUTS / FAN_IN,
     localparam int unsigned OutWidth = IN_WIDTH + $clog2(FAN_IN)
 ) (
-    input  logic                       clk,
-    input  logic signed [IN_WIDTH-1:0] terms[ INPUTS],
-    output logic signed [OutWidth-1:0] sums [Outputs]
+    input  logic                clk,
+    input  logic [IN_WIDTH-1:0] terms[ INPUTS],
+    output logic [OutWidth-1:0] sums [Outputs]
 );
 
-  // Refuse fan-ins other than 1, 2 and 4
-  if (FAN_IN != 1 && FAN_IN != 2 && FAN_IN != 4) begin : g_fan_in
-    $error("pgn_gemm_tree_stage: fan-in %0d", FAN_IN);
+  // Refuse fan-ins that are not a power of two dividing the inputs
+  if (FAN_IN == 0 || (FAN_IN & (FAN_IN - 1)) != 0 || INPUTS % FAN_IN != 0) begin : g_fan_in
+    $error("pgn_gemm_tree_stage: fan-in %0d of %0d inputs", FAN_IN, INPUTS);
   end
 
-  for (genvar index = 0; index < Outputs; index++) begin : g_sum
-    logic signed [OutWidth-1:0] total;
+  // Widen a term by its sign or by zeros
+  function automatic logic [OutWidth-1:0] widen(input logic [IN_WIDTH-1:0] term);
+    if (SIGNED) begin
+      return OutWidth'($signed(term));
+    end
+    return OutWidth'(term);
+  endfunction
 
-    // Add as one sum, which synthesis builds as a carry-save tree
-    if (FAN_IN == 4) begin : g_four
-      assign total = OutWidth'(terms[4*index]) + OutWidth'(terms[4*index+1]) +
-          OutWidth'(terms[4*index+2]) + OutWidth'(terms[4*index+3]);
-    end else if (FAN_IN == 2) begin : g_two
-      assign total = OutWidth'(terms[2*index]) + OutWidth'(terms[2*index+1]);
-    end else begin : g_one
-      assign total = terms[index];
+  for (genvar index = 0; index < Outputs; index++) begin : g_sum
+    logic [OutWidth-1:0] total;
+
+    // Add as one sum, which synthesis builds as a carry-save tree and one carry chain
+    always_comb begin
+      total = '0;
+      for (int term = 0; term < FAN_IN; term++) begin
+        total = total + widen(terms[FAN_IN*index+term]);
+      end
     end
 
     always_ff @(posedge clk) begin
