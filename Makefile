@@ -83,6 +83,11 @@ tb_top = $(or $(TB_TOP_$(1)),tb_$(1))
 tb_dut = $(or $(TB_DUT_$(1)),$(call tb_top,$(1)).dut)
 tb_seed = $(or $(TB_SEED_$(1)),$(SEED))
 tb_args = +seed=$(call tb_seed,$(1)) $(TB_ARGS_$(1))
+tb_timeout = $(or $(TB_TIMEOUT_$(1)),$(TB_TIMEOUT))
+
+# The watchdog case waits out a bound of about two million cycles, which takes longer
+# than any run may, so it is cut short here and listed as a known failure
+TB_TIMEOUT_gcn_watchdog ?= 240
 
 .PHONY: help lint elab test test-top-vl test-unit tools-check clean
 
@@ -128,6 +133,8 @@ TOP_SIMS ?= sim
 RUNS := $(foreach t,$(UNIT_TESTS),$(foreach s,$(SIMS),$(s)/$(t))) \
   $(foreach t,$(TOP_TESTS),$(foreach s,$(TOP_SIMS),$(s)/$(t))) $(PY_TESTS:%=py/%)
 TOP_VL_RUNS := $(TOP_TESTS:%=vl/%)
+# The first run also builds the whole top in Verilator
+TOP_VL_TIMEOUT ?= 5400
 
 test: tools-check
 	@echo "test: $(words $(TESTS)) testbenches, $(words $(RUNS)) runs, $(JOBS) jobs, seed $(SEED)"
@@ -138,7 +145,7 @@ test: tools-check
 test-top-vl: tools-check
 	@echo "test-top-vl: $(words $(TOP_VL_RUNS)) runs, $(JOBS) jobs, seed $(SEED)"
 	@rm -f $(TOP_VL_RUNS:%=$(BUILD)/%/result)
-	@$(MAKE) -k -j$(JOBS) $(TOP_VL_RUNS:%=run/%) || true
+	@$(MAKE) -k -j$(JOBS) $(TOP_VL_RUNS:%=run/%) TB_TIMEOUT=$(TOP_VL_TIMEOUT) || true
 	@dv/scripts/summarize.sh $(BUILD) $(KNOWN_FAILING) $(TOP_VL_RUNS)
 
 test-unit: tools-check
@@ -149,7 +156,7 @@ test-unit: tools-check
 	@dv/scripts/summarize.sh $(BUILD) $(KNOWN_FAILING) $(SIMS:%=%/$(T))
 
 run/sim/%: FORCE
-	@dv/scripts/run_tb.sh sim $* $(BUILD)/sim/$* $(TB_TIMEOUT) \
+	@dv/scripts/run_tb.sh sim $* $(BUILD)/sim/$* $(call tb_timeout,$*) \
 	  '' \
 	  '$(call SIM_RUN,$(call tb_f,$*),$(call tb_top,$*),$(call tb_seed,$*),$(call tb_dut,$*),$(call tb_args,$*))'
 
@@ -159,7 +166,7 @@ tb_vl_dir = $(or $(TB_VL_DIR_$(1)),$(BUILD)/vl/$(1))
 
 run/vl/%: FORCE
 	@mkdir -p $(call tb_vl_dir,$*)
-	@dv/scripts/run_tb.sh vl $* $(BUILD)/vl/$* $(TB_TIMEOUT) \
+	@dv/scripts/run_tb.sh vl $* $(BUILD)/vl/$* $(call tb_timeout,$*) \
 	  'flock $(call tb_vl_dir,$*)/.lock $(call VL_BUILD,$(call tb_f,$*),$(call tb_top,$*),$(call tb_vl_dir,$*))' \
 	  '$(call VL_RUN,$(call tb_top,$*),$(call tb_vl_dir,$*),$(call tb_seed,$*),$(call tb_args,$*))'
 

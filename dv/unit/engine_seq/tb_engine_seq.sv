@@ -17,6 +17,15 @@ module tb_engine_seq;
   always #5 clk = ~clk;
   always @(posedge clk) cycle++;
 
+  // Fail a run that hangs, since the dispatch loop waits for every wave
+  always @(posedge clk) begin
+    if (cycle == CycleLimit + 20000) begin
+      $display("ERROR: cycle watchdog at cycle %0d", cycle);
+      $display("RESULT: FAIL (1 errors)");
+      $fatal(1, "tb_engine_seq hung");
+    end
+  end
+
   pgn_dispatch_if dispatch ();
   pgn_barrier_if barrier ();
   pgn_job_if job ();
@@ -257,6 +266,7 @@ module tb_engine_seq;
     err_code_e code;
     bit overflow;
     logic [31:0] detail;
+    int unsigned watchdog_phase;
     int unsigned writes_open;
     int unsigned beats;
   } graph_t;
@@ -350,6 +360,7 @@ module tb_engine_seq;
       wave_stall = (g == StallWriteGraph) ||
           (graphs[g].paired && graphs[g].partner == StallWriteGraph && g > StallWriteGraph);
       graphs[g].check_overflow = 0;
+      graphs[g].watchdog_phase = wave_hang_load ? 31 : (wave_slow ? 30 : 29);
       if (wave_hang_load) begin
         graphs[g].expected = ERR_WATCHDOG;
       end else if (load_fault(g)) begin
@@ -695,6 +706,12 @@ module tb_engine_seq;
       end
       if (graphs[g].code == ERR_COL_RANGE && graphs[g].detail != g) begin
         $display("ERROR: graph %0d load fault detail %0d", g, graphs[g].detail);
+        errors++;
+      end
+      if (graphs[g].code == ERR_WATCHDOG &&
+          graphs[g].detail[31:29] != 3'(1 << (graphs[g].watchdog_phase - 29))) begin
+        $display("ERROR: graph %0d watchdog detail %h, expected the bit of phase %0d", g,
+                 graphs[g].detail, graphs[g].watchdog_phase);
         errors++;
       end
       if (graphs[g].code == ERR_WRITE_SLVERR && graphs[g].detail != out_addr(g)) begin
