@@ -88,7 +88,7 @@ yet, and the known issues in the README list it.
      - high
      - No layer in the tag, edge entries hold every layer, large vocabularies in
        groups of their own, merges count as misses, and the workload is specified.
-     - encoding cache testbench on the specified workload (97.8% at seed 1); the
+     - encoding cache testbench, top-level ``gcn_edge_saturate`` on the specified workload (97.8% at seed 1); the
        top-level target run is planned
    * - DR-12
      - The utilization budget left out destination reads, chunk drains and the weight
@@ -108,7 +108,7 @@ yet, and the known issues in the README list it.
      - high
      - The watchdog also pauses while the wave waits for an earlier wave on its engine.
      - engine sequencer testbench (a wave queued behind a slow one and a long
-       barrier hold, neither expiring)
+       barrier hold, neither expiring), top-level ``gcn_wave_queue``
    * - SR-2
      - Round retirement did not protect gather registers and destination pieces from
        reuse two chunks later.
@@ -123,7 +123,7 @@ yet, and the known issues in the README list it.
      - high
      - A new cache epoch starts when the generation or the table configuration changes.
      - command processor testbench (epoch changes), encoding cache testbench
-       (epoch change with fills in flight)
+       (epoch change with fills in flight), top-level ``gcn_cache_groups``
    * - SR-4
      - The scalar word could not hold the scores of a GAT layer with more than two
        heads.
@@ -136,11 +136,10 @@ yet, and the known issues in the README list it.
        without records.
      - high
      - Each graph of the failed burst gets a ``DESC_BUS`` record and the job goes on.
-     - command processor testbench (the job goes on after a failed descriptor
-       burst)
+     - command processor testbench, top-level ``gcn_desc_bus``
    * - SR-6
      - A hit on a saturated edge vector did not set the graph's overflow flag.
      - medium
      - Each edge entry keeps an overflow bit per word, returned with every hit, fill
        and merge.
-     - encoding cache testbench
+     - encoding cache testbench, top-level ``gcn_edge_saturate``

@@ -464,6 +464,40 @@ def gcn_graph_errors(seed):
     return finish(built, 1)
 
 
+def _pass_field(index, name, value):
+    """A change that sets one field of pass word index."""
+    low, width = next((low, width) for field, low, width in lay.PASS_FIELDS if field == name)
+
+    def change(data):
+        offset = 64 * (index + 1)
+        word = int.from_bytes(data[offset:offset + 64], "little")
+        word = (word & ~(((1 << width) - 1) << low)) | (value << low)
+        data[offset:offset + 64] = word.to_bytes(64, "little")
+    return change
+
+
+def _header_byte(offset, value):
+    def change(data):
+        data[offset] = value
+    return change
+
+
+# Each breaks one rule of the program format on the graph-level GCN program, whose pass 0
+# is GEMM 0 to 1 and routed 1 to 2, and whose pass 2 is routed 3 to 4
+FORMAT_VARIANTS = [
+    _header_byte(6, 2),
+    _header_byte(7, 6),
+    _pass_field(1, "src_region", 6),
+    _pass_field(0, "msg_len", 9),
+    _pass_field(0, "upd_len", 13),
+    _pass_field(0, "aggregator", 5),
+    _pass_field(0, "pool", 3),
+    _pass_field(0, "gemm_out_region", 0),
+    _pass_field(0, "out_region", 1),
+    _pass_field(2, "dst_region", 4),
+]
+
+
 def _program_variant(built, setup, change):
     """A copy of the program with one field changed."""
     data = bytearray(setup.program)
@@ -521,6 +555,8 @@ def gcn_job_errors(seed):
         data[16:22] = entry.to_bytes(6, "little")
 
     run(program=_program_variant(built, setup, bad_magic), expect=lay.ERR_PROGRAM_FORMAT)
+    for change in FORMAT_VARIANTS:
+        run(program=_program_variant(built, setup, change), expect=lay.ERR_PROGRAM_FORMAT)
     run(program=_program_variant(built, setup, footprint), expect=lay.ERR_FOOTPRINT)
     run(program=_program_variant(built, setup, width), expect=lay.ERR_WIDTH)
     run(expect=lay.ERR_JOB_ALIGN, desc_override={"output_stride": setup.stride + 32})
@@ -758,6 +794,176 @@ def mpu_ops(seed):
     expect = built.submit(fields)
     for graph, result in zip(batch, expect.graphs):
         assert result.outcomes[0].code == 0 and result.outcomes[0].flag is not None, graph.name
+    built.wait(1)
+    return finish(built, 1)
+
+
+# Operand rules of update and pooling sequences
+
+OPERANDS_PROGRAM = """\
+program regions=6 wpn=2 out_kind=node out_region=4 out_width=64
+layer image_offset={offset} image_tiles={tiles} edge_word_offset=0 edge_words=2
+pass gemm gemm_in=0 gemm_out=1 in_width=64 tile=0 shift=12 out_width=64
+pass route in_width=64 const={const} out_width=64 src=1 dst=1 out=2 agg=sum
+    msg ADD T0, SRC, EDGE
+    msg SHR T0, T0, 2
+    upd SCW T0, AGG, ZERO, 5
+    upd MUL T1, DSC, SRC, 13
+    upd ADD T2, SSC, ZERO, 3
+    upd ADD T0, T1, T2
+    upd ADD T0, T0, EDGE
+pass gemm route pool=mean gemm_in=2 in_width=64 tile={pool_tile} shift=12 const={const} out_width=64 src=2 dst=1 out=3 agg=max
+    msg SUB T0, SRC, DST
+    msg ADD T1, DSC, ZERO, 1
+    msg MUL T0, T0, T1, 13
+    upd ADD T0, AGG, GVEC
+pass gemm pool=sum gemm_in=3 in_width=64 tile={pool_tile} shift=14 const={const} out_width=64
+    upd ADD T0, SRC, GVEC
+    upd ADD T1, DSC, ZERO, 0
+    upd SCW T1, T0, ZERO, 0
+    upd SUB T0, T0, DST
+    upd ADD T0, T0, C0
+    upd ADD T0, T0, T1
+pass in_width=64 const={const} out_width=64 dst=3 out=4
+    upd ADD T1, SSC, ZERO, 3
+    upd SCW T0, DST, ZERO, 2
+    upd ADD T2, DSC, ZERO, 2
+    upd MUL T0, DST, T1, 2
+    upd ADD T0, T0, T2
+    upd ADD T0, T0, GVEC
+    upd SUB T0, T0, SRC
+"""
+
+
+@case
+def mpu_operands(seed):
+    """Operands of update and pooling sequences, scalar writes and a routed pooling pass.
+
+    Every width is 64, so that no GEMM stage reads features beyond those last written.
+    """
+    built = new_case("mpu_operands", seed)
+    rng = gcn_setup.rng_for(seed, 19)
+    cfg = gcn.GcnConfig(node_width=64, hidden=64, graph_output=False)
+    params = gcn.make_params(rng, cfg)
+    table_addr, _, _ = built.tables(params["node_tables"], params["edge_tables"], cfg.node_width,
+                                    gcn.EDGE_ROW_WORDS, gcn.NODE_GROUPS)
+    w0 = gcn.gemm_tiles(rng, params["w0"])
+    pool = gcn.gemm_tiles(rng, params["w1"])
+    constants = gcn.const_tile(rng, [rng.integers(-2000, 2000, 64)], 64)
+    images = [{"data": w0 + pool + constants}]
+    weight_base, offsets = built.weights(images)
+    text = OPERANDS_PROGRAM.format(offset=offsets[0], tiles=len(images[0]["data"]) // 1024,
+                                   pool_tile=len(w0) // 1024,
+                                   const=(len(w0) + len(pool)) // 1024)
+    program, _ = asm.assemble(text)
+    program_addr = built.program(program)
+    batch = [gcn_setup.molecule(rng, int(n), name=f"molecule {n}") for n in (6, 21, 38)]
+    batch += [gcn_setup.isolated(rng, 5, name="no edges"), gcn_setup.star(rng, 30, 2, name="star"),
+              gcn_setup.random_graph(rng, 64, 500, name="random")]
+    fields = built.job(program_addr, table_addr, weight_base, batch, 64 * 64 * 2)
+    built.enable()
+    built.submit(fields)
+    built.wait(1)
+    return finish(built, 1)
+
+
+# Cache, descriptor and queueing cases at the top level
+
+
+@case
+def gcn_cache_groups(seed):
+    """Jobs of one generation whose node groups differ, each equal to a cold run."""
+    built = new_case("gcn_cache_groups", seed)
+    rng = gcn_setup.rng_for(seed, 20)
+    setup = place_gcn(built, rng, gcn.GcnConfig(graph_output=False))
+    batch = [gcn_setup.molecule(rng, int(n), name=f"molecule {n}") for n in (12, 25, 18, 33, 40)]
+    config = _table_refs(built, setup)
+    node_refs = config["node_tables"][:config["node_attr_count"]]
+    edge_refs = config["edge_tables"][:config["edge_attr_count"]]
+
+    # Swap attributes of equal vocabulary between groups, then merge groups, so that the
+    # same group number and codes name a different sum
+    variants = [gcn.NODE_GROUPS,
+                ((0,), (1,), (3,), (2,), (4,), (6,), (5,), (7, 8)),
+                ((0, 1), (2, 3), (4, 5), (6, 7, 8)),
+                gcn.NODE_GROUPS]
+    built.enable()
+    for groups in variants:
+        table = built.place(lay.encode_table_cfg(
+            len(node_refs), len(edge_refs), len(groups), config["node_width"],
+            config["edge_row_words"], groups, node_refs, edge_refs))
+        fields = built.job(setup.program_addr, table, setup.weight_base, batch, setup.stride)
+        built.submit(fields)
+    built.wait(len(variants))
+    return finish(built, 1)
+
+
+@case
+def gcn_desc_bus(seed):
+    """A graph-descriptor read error in the middle of a job, which goes on."""
+    built = new_case("gcn_desc_bus", seed)
+    rng = gcn_setup.rng_for(seed, 21)
+    setup = place_gcn(built, rng, gcn.GcnConfig(graph_output=True))
+    batch = [gcn_setup.molecule(rng, int(rng.integers(5, 30)), name=f"molecule {i}")
+             for i in range(32)]
+    fields = built.job(setup.program_addr, setup.table_addr, setup.weight_base, batch,
+                       setup.stride)
+    bad = fields["graph_desc_addr"] + 64 * 17
+    built.read_error(bad, bad + 64, lay.RESP_SLVERR)
+    built.enable()
+    expect = built.submit(fields)
+    assert [o.code for o in expect.graphs[17].outcomes] == [lay.ERR_DESC_BUS]
+    expect.max_optional_faults = 15
+    built.wait(1)
+    return finish(built, 1)
+
+
+@case
+def gcn_edge_saturate(seed):
+    """A saturating edge combination used by two graphs one after the other."""
+    built = new_case("gcn_edge_saturate", seed)
+    rng = gcn_setup.rng_for(seed, 22)
+    setup = place_gcn(built, rng, gcn.GcnConfig(graph_output=False))
+    first = [gcn_setup.molecule(rng, int(n), name=f"first {n}") for n in (14, 22, 9)]
+    second = [gcn_setup.molecule(rng, int(n), name=f"second {n}") for n in (17, 30, 11)]
+
+    # Two edge rows whose sum saturates feature 5 of layer 0, kept for one graph of each job
+    table = _table_refs(built, setup)
+    row_bytes = 64 * gcn.EDGE_ROW_WORDS
+    loud = ((0, gcn.EDGE_VOCABS[0] - 1), (1, gcn.EDGE_VOCABS[1] - 1))
+    for attr, code in loud:
+        _reserve_codes(first + second, edge_code=(attr, code))
+        built.memory.write(table["edge_tables"][attr][0] + code * row_bytes + 10,
+                           (30000).to_bytes(2, "little", signed=True))
+    for graph in (first[1], second[2]):
+        edge = graph.edges // 2
+        for attr, code in loud:
+            graph.edge_codes[edge, attr] = code
+        graph.num_slots = graph.slots_used(3)
+    built.enable()
+    for batch, loud_graph in ((first, 1), (second, 2), (first + second, None)):
+        expect, _ = gcn_setup.submit(built, setup, batch)
+        flags = [result.outcomes[0].flag for result in expect.graphs]
+        wanted = [graph in (first[1], second[2]) for graph in batch]
+        assert flags == wanted, flags
+    built.wait(3)
+    return finish(built, 1)
+
+
+@case
+def gcn_wave_queue(seed):
+    """Small waves queued behind large ones on the same engines, none timing out."""
+    built = new_case("gcn_wave_queue", seed)
+    built.settings.update({"latency_max": 400, "r_valid": 60, "ar_ready": 50})
+    rng = gcn_setup.rng_for(seed, 23)
+    setup = place_gcn(built, rng, gcn.GcnConfig(graph_output=True))
+    large = [gcn_setup.random_graph(rng, 64, 400, name=f"large {i}") for i in range(8)]
+    small = [gcn_setup.molecule(rng, int(rng.integers(1, 4)), name=f"small {i}")
+             for i in range(16)]
+    built.enable()
+    expect, _ = gcn_setup.submit(built, setup, large + small)
+    for result in expect.graphs:
+        assert result.outcomes[0].code == lay.ERR_NONE and len(result.outcomes) == 1
     built.wait(1)
     return finish(built, 1)
 

@@ -254,6 +254,7 @@ def job_lines(expect):
     for graph in expect.graphs:
         lines.append(f"graph {graph.index:x} {graph.status_addr:x} {graph.out_low:x} "
                      f"{graph.out_high:x} {len(graph.outcomes)}")
+        lines.append(f"desc {graph.desc_addr:x}")
         for outcome in graph.outcomes:
             flag = CQ_FLAG_ANY if outcome.flag is None else int(outcome.flag)
             lines.append(f"alt {outcome.code:x} {flag} {int(outcome.writes)}")

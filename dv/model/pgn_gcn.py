@@ -199,7 +199,7 @@ def program_text(cfg, layer_images, offsets):
         text += f"pass gemm pool=mean gemm_in=5 in_width={hidden} tile={image['weight']} " \
             f"shift={WEIGHT_BITS} const={image['const']} out_width={hidden}\n"
         text += "    upd ADD T0, DST, C0\n    upd RELU T0, T0\n"
-        text += f"pass gemm gvec in_width={hidden} tile={image['weight2']} " \
+        text += f"pass gemm gvec gemm_in=5 in_width={hidden} tile={image['weight2']} " \
             f"shift={WEIGHT_BITS} out_width={cfg.out_width}\n"
     return text
 

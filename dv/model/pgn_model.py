@@ -109,6 +109,7 @@ class GraphExpect:
     outcomes: list
     out_low: int = 0
     out_high: int = 0
+    desc_addr: int = 0
     words: dict = field(default_factory=dict)
 
 
@@ -206,53 +207,47 @@ class GraphRun:
         self.slot_vectors = slot_vectors
         self.degree = np.bincount(self.targets, minlength=nodes).astype(np.int64)
         self.regions = {0: encodings}
+        self.widths = {0: MAX_FEATURES}
         initial = np.array([fx.degree_scalars(int(d)) for d in self.degree], dtype=np.int64)
         self.scalars = np.repeat(initial[:, None, :], CHUNKS, axis=1)
         self.gvec = None
         self.flag = False
-        self.maybe_flag = False
 
-    def note(self, flags, width_mask):
-        """Record saturations, lanes at and beyond out_width only as possible."""
-        flags = np.asarray(flags, dtype=bool)
-        if flags.size == 0:
-            return
-        valid = flags & width_mask
-        if np.any(valid):
+    def note(self, flags):
+        if np.any(flags):
             self.flag = True
-        if np.any(flags & ~width_mask):
-            self.maybe_flag = True
 
-    def region(self, index):
+    def region(self, index, width):
+        """Rows of a region, read up to a width within the chunks last written there."""
         if index not in self.regions:
             raise Ambiguous(f"region {index} read before it was written")
+        if ceil_div(width, LANES) > ceil_div(self.widths[index], LANES):
+            raise Ambiguous(f"region {index} read to width {width}, last written to "
+                            f"{self.widths[index]}")
         return self.regions[index]
 
     def write_region(self, index, rows, width):
         rows = rows.copy()
         rows[:, width:] = 0
         self.regions[index] = rows
+        self.widths[index] = width
 
 
-def lane_mask(chunk, width, items):
-    lanes = LANES * chunk + np.arange(LANES)
-    return np.broadcast_to(lanes < width, (items, LANES))
+def run_sequence(run, ops, kind, chunk, operand, scalar):
+    """Run an op sequence on all items of one chunk and return T0.
 
-
-def run_sequence(run, ops, kind, chunk, width, operand, scalar):
-    """Run an op sequence on all items of one chunk and return T0."""
+    Saturations in every lane set the overflow flag, those at and beyond out_width
+    included. Scalar operands come from scalar(), which reads the values as they were
+    when the sequence started.
+    """
     items = operand("ZERO").shape[0]
     temps = [np.zeros((items, LANES), dtype=np.int64) for _ in range(4)]
-    mask = lane_mask(chunk, width, items)
-    written_scalars = set()
 
     def fetch(code, imm):
         if code < 4:
             return temps[code]
         name = lay.OPERAND_NAMES[code]
         if name in ("SSC", "DSC"):
-            if name == "DSC" and (imm & 3) in written_scalars:
-                raise Ambiguous("DSC read after SCW of the same value in one sequence")
             return np.broadcast_to(scalar(name, imm & 3)[:, None], (items, LANES))
         return operand(name)
 
@@ -295,15 +290,16 @@ def run_sequence(run, ops, kind, chunk, width, operand, scalar):
         elif lay.OP_EXP <= opcode <= lay.OP_RECIP:
             result, flags = apply_function(opcode - lay.OP_EXP, np.asarray(a))
         elif opcode == lay.OP_SCW:
+            if kind == "pool":
+                continue
             if kind not in ("update", "bypass"):
                 raise Ambiguous(f"SCW in a {kind} sequence")
             run.scalars[:, chunk, imm & 3] = np.asarray(a)[:, (imm >> 2) & 15]
-            written_scalars.add(imm & 3)
             continue
         else:
             raise Ambiguous(f"opcode {opcode}")
         if flags is not None:
-            run.note(flags, mask)
+            run.note(flags)
         temps[op["dst"]] = np.array(result, dtype=np.int64)
     return temps[0]
 
@@ -372,10 +368,6 @@ def run_pass(run, memory, program, index):
     constants = _constants(memory, program, layer, word)
     pooled = None
 
-    for name in ("gemm_in_region", "gemm_out_region", "src_region", "dst_region", "out_region"):
-        if word[name] >= program.header["num_regions"]:
-            raise Ambiguous(f"{name} beyond the program's regions")
-
     # GEMM stage
     if word["gemm_en"]:
         in_width = word["in_width"]
@@ -386,14 +378,16 @@ def run_pass(run, memory, program, index):
                 raise Ambiguous("graph vector read before it was written")
             inputs = run.gvec[None, :].copy()
         else:
-            inputs = run.region(word["gemm_in_region"]).copy()
+            inputs = run.region(word["gemm_in_region"], in_width).copy()
         inputs[:, in_width:] = 0
         weights = _weights(memory, program, layer, word, groups, steps)
         acc = inputs[:, :steps * 32] @ weights.T
-        columns = np.arange(groups * LANES)
+        inside = np.arange(groups * LANES) < out_width
+
+        # Saturations at and beyond out_width never count in the GEMM stage
         if word["pool"] == lay.POOL_NONE:
             values, flags = round_saturate(acc, word["gemm_shift"])
-            run.note(flags, np.broadcast_to(columns < out_width, flags.shape))
+            run.note(flags[:, inside])
             rows = np.zeros((acc.shape[0], MAX_FEATURES), dtype=np.int64)
             rows[:, :groups * LANES] = values
             rows[:, out_width:] = 0
@@ -402,12 +396,8 @@ def run_pass(run, memory, program, index):
                     raise Ambiguous("graph-vector GEMM with a route or update stage")
                 run.gvec = rows[0]
             else:
-                if word["gemm_out_region"] == word["gemm_in_region"]:
-                    raise Ambiguous("GEMM output region is its input region")
                 run.write_region(word["gemm_out_region"], rows, out_width)
         else:
-            if word["gemm_in_gvec"] or word["route_en"]:
-                raise Ambiguous("pooling with a graph-vector input or a routed stage")
             total = acc.sum(axis=0)
             if word["pool"] == lay.POOL_SUM:
                 values, flags = round_saturate(total, word["gemm_shift"])
@@ -416,47 +406,24 @@ def run_pass(run, memory, program, index):
                                                word["gemm_shift"] + 14)
             else:
                 raise Ambiguous("pool mode 3")
-            run.note(flags, columns < out_width)
+            run.note(flags[inside])
             pooled = np.zeros(MAX_FEATURES, dtype=np.int64)
             pooled[:groups * LANES] = values
             pooled[out_width:] = 0
     elif word["pool"] != lay.POOL_NONE or word["gemm_in_gvec"]:
         raise Ambiguous("pooling or graph-vector input without the GEMM stage")
 
+    # Pooled result, with its own update sequence only in a bypass pass
+    if pooled is not None:
+        if word["route_en"] or word["upd_len"] == 0:
+            run.gvec = pooled
+        else:
+            run.gvec = _pool_update(run, word, constants, pooled)
+
     # Route stage
     if word["route_en"]:
         _routed(run, memory, program, word, layer, constants)
-    elif pooled is not None:
-        if word["upd_len"] == 0:
-            run.gvec = pooled
-        else:
-            result = np.zeros(MAX_FEATURES, dtype=np.int64)
-            for chunk in range(chunks):
-                lanes = slice(LANES * chunk, LANES * chunk + LANES)
-                piece = pooled[None, lanes]
-
-                def operand(name, piece=piece, lanes=lanes):
-                    if name in ("DST", "SRC"):
-                        return piece
-                    if name == "ZERO":
-                        return np.zeros((1, LANES), dtype=np.int64)
-                    if name == "AGG":
-                        return np.zeros((1, LANES), dtype=np.int64)
-                    if name.startswith("C"):
-                        return constants[int(name[1]), lanes][None, :]
-                    raise Ambiguous(f"{name} in a pooling update")
-
-                def scalar(name, value):
-                    raise Ambiguous(f"{name} in a pooling update")
-
-                ops = word["upd_ops"][:word["upd_len"]]
-                if any(op["opcode"] == lay.OP_SCW for op in ops):
-                    raise Ambiguous("SCW in a pooling update")
-                result[lanes] = run_sequence(run, ops, "pool", chunk, out_width, operand,
-                                             scalar)[0]
-            result[out_width:] = 0
-            run.gvec = result
-    elif word["upd_len"]:
+    elif pooled is None and word["upd_len"]:
         _bypass_update(run, program, word, constants)
 
 
@@ -466,22 +433,48 @@ def _gvec_rows(run, items):
     return run.gvec
 
 
+def _pool_update(run, word, constants, pooled):
+    out_width = word["out_width"]
+    result = np.zeros(MAX_FEATURES, dtype=np.int64)
+    ops = word["upd_ops"][:word["upd_len"]]
+    for chunk in range(ceil_div(out_width, LANES)):
+        lanes = slice(LANES * chunk, LANES * chunk + LANES)
+        piece = pooled[None, lanes]
+
+        def operand(name, piece=piece, lanes=lanes):
+            if name in ("DST", "SRC", "GVEC"):
+                return piece
+            if name in ("ZERO", "AGG", "EDGE"):
+                return np.zeros((1, LANES), dtype=np.int64)
+            if name.startswith("C"):
+                return constants[int(name[1]), lanes][None, :]
+            raise Ambiguous(f"{name} in a pooling update")
+
+        def scalar(name, value):
+            return np.zeros(1, dtype=np.int64)
+
+        result[lanes] = run_sequence(run, ops, "pool", chunk, operand, scalar)[0]
+    result[out_width:] = 0
+    return result
+
+
 def _bypass_update(run, program, word, constants):
     out_width = word["out_width"]
     chunks = ceil_div(out_width, LANES)
     nodes = run.nodes
-    source = run.region(word["dst_region"])
     if word["out_region"] == word["dst_region"]:
         raise Ambiguous("bypass update writes its own input region")
+    source = run.region(word["dst_region"], out_width)
     result = np.zeros((nodes, MAX_FEATURES), dtype=np.int64)
     ops = word["upd_ops"][:word["upd_len"]]
     for chunk in range(chunks):
         lanes = slice(LANES * chunk, LANES * chunk + LANES)
+        start = run.scalars[:, chunk, :].copy()
 
         def operand(name, lanes=lanes):
             if name in ("DST", "SRC"):
                 return source[:, lanes]
-            if name in ("ZERO", "AGG"):
+            if name in ("ZERO", "AGG", "EDGE"):
                 return np.zeros((nodes, LANES), dtype=np.int64)
             if name == "GVEC":
                 return np.broadcast_to(_gvec_rows(run, nodes)[lanes], (nodes, LANES))
@@ -489,10 +482,10 @@ def _bypass_update(run, program, word, constants):
                 return np.broadcast_to(constants[int(name[1]), lanes], (nodes, LANES))
             raise Ambiguous(f"{name} in a bypass update")
 
-        def scalar(name, value):
-            raise Ambiguous(f"{name} in a bypass update")
+        def scalar(name, value, start=start):
+            return start[:, value]
 
-        result[:, lanes] = run_sequence(run, ops, "bypass", chunk, out_width, operand, scalar)
+        result[:, lanes] = run_sequence(run, ops, "bypass", chunk, operand, scalar)
     run.write_region(word["out_region"], result, out_width)
 
 
@@ -503,8 +496,8 @@ def _routed(run, memory, program, word, layer, constants):
     sources = run.sources
     targets = run.targets
     edges = len(sources)
-    src_rows = run.region(word["src_region"])
-    dst_rows = run.region(word["dst_region"])
+    src_rows = run.region(word["src_region"], out_width)
+    dst_rows = run.region(word["dst_region"], out_width)
     if word["out_region"] in (word["src_region"], word["dst_region"]):
         raise Ambiguous("routed pass writes a region that it reads")
     layer_entry = program.header["layers"][layer]
@@ -541,17 +534,15 @@ def _routed(run, memory, program, word, layer, constants):
             nodes_of = sources if name == "SSC" else targets
             return run.scalars[nodes_of, chunk, value]
 
-        messages = run_sequence(run, msg_ops, "message", chunk, out_width, message_operand,
-                                message_scalar)
+        messages = run_sequence(run, msg_ops, "message", chunk, message_operand, message_scalar)
 
         # Aggregate exactly at each destination
-        mask = lane_mask(chunk, out_width, nodes)
         total = np.zeros((nodes, LANES), dtype=np.int64)
         np.add.at(total, targets, messages)
         aggregator = word["aggregator"]
         if aggregator == lay.AGG_SUM:
             agg, flags = saturate(total)
-            run.note(flags, mask)
+            run.note(flags)
         elif aggregator in (lay.AGG_MIN, lay.AGG_MAX):
             fill = np.iinfo(np.int64).max if aggregator == lay.AGG_MIN else np.iinfo(np.int64).min
             agg = np.full((nodes, LANES), fill, dtype=np.int64)
@@ -563,7 +554,7 @@ def _routed(run, memory, program, word, layer, constants):
         elif aggregator == lay.AGG_MEAN:
             inverse = np.array([fx.inverse_count(int(d)) for d in degree], dtype=np.int64)
             agg, flags = round_saturate(total * inverse[:, None], 14)
-            run.note(flags, mask)
+            run.note(flags)
         elif aggregator == lay.AGG_STD:
             inverse = np.array([fx.inverse_count(int(d)) for d in degree], dtype=np.int64)
             squares = np.zeros((nodes, LANES), dtype=np.int64)
@@ -572,24 +563,25 @@ def _routed(run, memory, program, word, layer, constants):
             mean_square = shift_rne(squares * inverse[:, None], 14)
             variance = np.maximum(mean_square - mean * mean, 0)
             scaled, flags = round_saturate(variance, word["agg_shift"])
-            run.note(flags, mask)
+            run.note(flags)
             agg, flags = apply_function(fx.FUNC_SQRT, scaled)
-            run.note(flags, mask)
+            run.note(flags)
         else:
             raise Ambiguous(f"aggregator {aggregator}")
         agg = np.where((degree == 0)[:, None], 0, agg)
 
-        # Update each node
+        # Update each node, with SRC the destination's chunk and both scalars its own
         if not upd_ops:
             piece = agg
         else:
+            start = run.scalars[:, chunk, :].copy()
 
             def update_operand(name, lanes=lanes, agg=agg):
                 if name == "AGG":
                     return agg
-                if name == "DST":
+                if name in ("DST", "SRC"):
                     return dst_rows[:, lanes]
-                if name == "ZERO":
+                if name in ("ZERO", "EDGE"):
                     return np.zeros((nodes, LANES), dtype=np.int64)
                 if name == "GVEC":
                     return np.broadcast_to(_gvec_rows(run, nodes)[lanes], (nodes, LANES))
@@ -597,13 +589,10 @@ def _routed(run, memory, program, word, layer, constants):
                     return np.broadcast_to(constants[int(name[1]), lanes], (nodes, LANES))
                 raise Ambiguous(f"{name} in an update sequence")
 
-            def update_scalar(name, value, chunk=chunk):
-                if name != "DSC":
-                    raise Ambiguous("SSC in an update sequence")
-                return run.scalars[:, chunk, value]
+            def update_scalar(name, value, start=start):
+                return start[:, value]
 
-            piece = run_sequence(run, upd_ops, "update", chunk, out_width, update_operand,
-                                 update_scalar)
+            piece = run_sequence(run, upd_ops, "update", chunk, update_operand, update_scalar)
         result[:, lanes] = piece
     run.write_region(word["out_region"], result, out_width)
 
@@ -611,14 +600,10 @@ def _routed(run, memory, program, word, layer, constants):
 # Job processing
 
 
-BUS_CODES = (lay.ERR_JOB_BUS, lay.ERR_PROGRAM_BUS, lay.ERR_TABLE_BUS, lay.ERR_DESC_BUS)
-
-
 def _job_level(job_id, code):
+    """A job that fails before its graphs, whose detail word is not checked."""
     expect = JobExpect(job_id=job_id, code=code, records=False)
-    detail = None if code in BUS_CODES else 0
-    expect.log.append(LogExpect(graph=0xFFFFFFFF, code=code, sources=(lay.SRC_COMMAND,),
-                                detail=detail))
+    expect.log.append(LogExpect(graph=0xFFFFFFFF, code=code, sources=(lay.SRC_COMMAND,)))
     return expect
 
 
@@ -644,6 +629,13 @@ def _check_program(header, passes, table):
         if (any(word[name] >= header["num_regions"] for name in region_fields)
                 or word["msg_len"] > 8 or word["upd_len"] > 12 or word["aggregator"] > 4
                 or word["pool"] == 3):
+            codes.add(lay.ERR_PROGRAM_FORMAT)
+        if word["route_en"] and word["out_region"] in (word["src_region"], word["dst_region"]):
+            codes.add(lay.ERR_PROGRAM_FORMAT)
+        if word["gemm_en"] and word["gemm_out_region"] == word["gemm_in_region"]:
+            # A GEMM pass that writes the graph vector store has no output region
+            if word["gemm_in_gvec"] or word["pool"] != lay.POOL_NONE:
+                raise Ambiguous("graph-vector or pooling GEMM pass with equal region fields")
             codes.add(lay.ERR_PROGRAM_FORMAT)
     if header["num_regions"] + 2 > FEAT_WORDS // (64 * wpn):
         codes.add(lay.ERR_FOOTPRINT)
@@ -687,20 +679,20 @@ def _check_program(header, passes, table):
 
 
 def _graph_checks(memory, program, desc, index):
-    """Descriptor limits, returning the violated codes."""
-    codes = set()
+    """The first descriptor limit broken, as (code, detail), or None."""
     if not 1 <= desc["num_nodes"] <= 64:
-        codes.add(lay.ERR_NODE_COUNT)
+        return lay.ERR_NODE_COUNT, desc["num_nodes"]
     if desc["num_edges"] > 1024:
-        codes.add(lay.ERR_EDGE_COUNT)
+        return lay.ERR_EDGE_COUNT, desc["num_edges"]
     if desc["num_slots"] > 32:
-        codes.add(lay.ERR_SLOT_COUNT)
+        return lay.ERR_SLOT_COUNT, desc["num_slots"]
     for name in ("rowptr_addr", "colidx_addr", "node_attr_addr", "edge_attr_addr"):
         if desc[name] & 63:
-            codes.add(lay.ERR_GRAPH_ALIGN)
-    if program.output_bytes(desc["num_nodes"]) > program.job["output_stride"]:
-        codes.add(lay.ERR_OUTPUT_SIZE)
-    return codes
+            return lay.ERR_GRAPH_ALIGN, desc[name] & 0xFFFFFFFF
+    size = program.output_bytes(desc["num_nodes"])
+    if size > program.job["output_stride"]:
+        return lay.ERR_OUTPUT_SIZE, size
+    return None
 
 
 def _load_graph(memory, program, desc):
@@ -871,16 +863,13 @@ def run_graph(memory, program, desc):
     out_width = header["out_width"]
     per_row = program.output_words_per_row()
     if header["out_kind"] == lay.OUT_NODE:
-        rows = run.region(header["out_region"])[:, :32 * per_row].copy()
+        rows = run.region(header["out_region"], out_width)[:, :32 * per_row].copy()
     else:
         if run.gvec is None:
             raise Ambiguous("graph-level output without a graph vector")
         rows = run.gvec[None, :32 * per_row].copy()
     rows[:, out_width:] = 0
-    flag = run.flag
-    if run.maybe_flag and not run.flag:
-        flag = None
-    return rows, flag, run
+    return rows, run.flag, run
 
 
 def output_words(rows, slot_addr):
@@ -981,14 +970,20 @@ class Block:
         for index in range(job["graph_count"]):
             graph_expect = self._graph(memory, program, job, index, desc_faults,
                                        weight_fault is not None, expect)
+
+            # List a neighbour's optional DESC_BUS after its own outcome
+            outcomes = graph_expect.outcomes
+            if len(outcomes) > 1 and outcomes[0].code == lay.ERR_DESC_BUS:
+                outcomes.append(outcomes.pop(0))
             expect.graphs.append(graph_expect)
         return expect
 
     def _graph(self, memory, program, job, index, desc_faults, weight_fault, expect):
         status_addr = job["status_base"] + 16 * index
         slot_addr = job["output_base"] + index * job["output_stride"]
-        graph_expect = GraphExpect(index=index, status_addr=status_addr, outcomes=[])
         desc_addr = job["graph_desc_addr"] + 64 * index
+        graph_expect = GraphExpect(index=index, status_addr=status_addr, outcomes=[],
+                                   desc_addr=desc_addr)
         outcomes = graph_expect.outcomes
 
         def fault(code, detail=None, sources=(lay.SRC_COMMAND,), required=True):
@@ -1012,11 +1007,9 @@ class Block:
             fault(lay.ERR_DESC_BUS, required=False)
 
         desc = lay.decode_graph(memory.read(desc_addr, 64))
-        codes = _graph_checks(memory, program, desc, index)
-        if len(codes) > 1:
-            raise Ambiguous(f"graph {index}: several descriptor errors {sorted(codes)}")
-        if codes:
-            fault(codes.pop(), detail=0)
+        broken = _graph_checks(memory, program, desc, index)
+        if broken is not None:
+            fault(*broken)
             weight_alternative()
             return graph_expect
         try:

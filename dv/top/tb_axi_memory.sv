@@ -179,6 +179,7 @@ module tb_axi_memory
       // Handshakes of the last cycle
       if (arvalid && arready) begin
         automatic ReadBurst burst = new;
+        automatic bit failed = 0;
         burst.id   = arid;
         burst.addr = araddr;
         burst.len  = arlen;
@@ -186,7 +187,15 @@ module tb_axi_memory
         burst.due  = cycle + latency();
         burst.held = 0;
         for (int beat = 0; beat <= arlen; beat++) begin
-          if (read_resp(araddr + 64 * beat) < 0) burst.held = 1;
+          automatic int resp = read_resp(araddr + 64 * beat);
+          if (resp < 0) burst.held = 1;
+          if (resp > 0) failed = 1;
+        end
+        if (failed) begin
+          automatic Range range = new;
+          range.low  = araddr;
+          range.high = araddr + 64 * (arlen + 1);
+          failed_reads.push_back(range);
         end
         if (read_ids.exists(arid)) begin
           error($sformatf("read ID %0d reused while a read with it is outstanding", arid));

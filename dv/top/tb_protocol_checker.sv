@@ -70,9 +70,10 @@ module tb_protocol_checker
     else if (held_low != 2'd3) held_low <= held_low + 2'd1;
   end
 
-  // The reset is registered twice, so the block enters it up to three edges after rst_n falls
+  // The block enters reset at the first edge that samples rst_n low, and its release is
+  // registered twice, so it stays in reset for two edges after rst_n rises
   assign in_reset = !rst_n || since_reset < 2'd2;
-  assign quiet = rst_n ? since_reset < 2'd2 : held_low == 2'd3;
+  assign quiet = rst_n ? since_reset < 2'd2 : held_low != 2'd0;
 
   // One AXI4-Lite read and one write outstanding at a time
   always @(posedge clk) begin

@@ -47,6 +47,9 @@ package tb_top_pkg;
   Range write_errors[$];
   Range withheld[$];
 
+  // Read bursts that returned SLVERR or DECERR on any beat
+  Range failed_reads[$];
+
   // Response of a read beat, or -1 when it is withheld
   function automatic int read_resp(input addr_t addr);
     foreach (withheld[i]) begin
@@ -110,6 +113,7 @@ package tb_top_pkg;
     addr_t status_addr;
     addr_t out_low;
     addr_t out_high;
+    addr_t desc_addr = 0;
     Outcome outcomes[$];
     addr_t words[$];
     int records = 0;
@@ -271,6 +275,8 @@ package tb_top_pkg;
         graph.job_index = jobs.size() - 1;
         job.graphs.push_back(graph);
         if (job.records) status_owner[graph.status_addr] = graph;
+      end else if (kind == "desc") begin
+        void'($fscanf(fd, "%h", graph.desc_addr));
       end else if (kind == "alt") begin
         Outcome outcome = new;
         void'($fscanf(fd, "%h %d %d", outcome.code, outcome.flag, outcome.writes));
@@ -723,6 +729,35 @@ package tb_top_pkg;
     end
   endfunction
 
+  function automatic bit in_failed_read(input addr_t addr);
+    foreach (failed_reads[i]) begin
+      if (addr >= failed_reads[i].low && addr < failed_reads[i].high) return 1;
+    end
+    return 0;
+  endfunction
+
+  // DESC_BUS on exactly the graphs whose descriptor was in a failed burst
+  function automatic void check_desc_bus(input GraphExp graph);
+    bit failed;
+    if (graph.desc_addr == 0 || graph.records == 0) return;
+    failed = in_failed_read(graph.desc_addr);
+    if (graph.code == ERR_DESC_BUS && !failed) begin
+      error($sformatf(
+            "%s: DESC_BUS, but no failed read burst held its descriptor at %h",
+            graph_name(graph),
+            graph.desc_addr
+            ));
+    end
+    if (graph.code != ERR_DESC_BUS && failed) begin
+      error($sformatf(
+            "%s: code %02h, but its descriptor at %h was in a failed read burst",
+            graph_name(graph),
+            graph.code,
+            graph.desc_addr
+            ));
+    end
+  endfunction
+
   // Checks after the last job
   function automatic void check_final();
     foreach (jobs[j]) begin
@@ -749,6 +784,7 @@ package tb_top_pkg;
           continue;
         end
         if (graph.outcomes.size() > 0 && graph.code != graph.outcomes[0].code) optional_faults++;
+        check_desc_bus(graph);
         if (graph.words_wrong > 0) begin
           $display("%s: %0d of %0d output words differ from the model", graph_name(graph),
                    graph.words_wrong, graph.words.size());

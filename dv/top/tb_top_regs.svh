@@ -166,16 +166,21 @@ task automatic axil_together(input logic [15:0] read_addr, input logic [15:0] wr
 endtask
 
 // Read and write presented in the first cycle after the block leaves reset
-task automatic first_cycle_access();
+task automatic first_cycle_access(input int low_cycles);
   logic [31:0] data;
   logic [1:0] read_resp;
   logic [1:0] write_resp;
   longint unsigned ar_cycle;
   longint unsigned aw_cycle;
+
+  // Leave state behind that the reset must clear
+  reg_write(REG_IRQ_COAL_TIMER, 32'h0BAD_0BAD);
+  reg_write(REG_RING1_SIZE, 32);
+  reg_write(REG_IRQ_MASK, 3);
   lock_bus();
   @(negedge clk);
   rst_n = 1'b0;
-  repeat (6) @(negedge clk);
+  repeat (low_cycles) @(negedge clk);
   rst_n = 1'b1;
   reset_cycle = cycle;
 
@@ -191,7 +196,11 @@ task automatic first_cycle_access();
   if (write_resp !== RESP_OKAY) error("first-cycle write answered with an error");
   reg_check(REG_IRQ_COAL_COUNT, 32'h600D_CAFE, 32'hFFFF_FFFF, "IRQ_COAL_COUNT");
   reg_write(REG_IRQ_COAL_COUNT, 0);
-  $display("%s: access in the first cycle after reset checked", tb_name);
+  reg_check(REG_IRQ_COAL_TIMER, 0, 32'hFFFF_FFFF, "IRQ_COAL_TIMER after the reset");
+  reg_check(REG_RING1_SIZE, 0, 32'hFFFF_FFFF, "RING1_SIZE after the reset");
+  reg_check(REG_IRQ_MASK, 0, 32'hFFFF_FFFF, "IRQ_MASK after the reset");
+  $display("%s: access in the first cycle after a reset of %0d cycles checked", tb_name,
+           low_cycles);
 endtask
 
 task automatic access_types();
@@ -457,7 +466,10 @@ endtask
 
 task automatic register_test();
   check_reset_values("after the first reset");
-  first_cycle_access();
+  first_cycle_access(6);
+
+  // One edge with rst_n low is a whole reset
+  first_cycle_access(1);
   access_types();
   unmapped_addresses();
   same_cycle_access();
