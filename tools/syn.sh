@@ -5,8 +5,9 @@
 # A source ending in .f is a file list.
 # Settings from the environment: SYN_PLATFORM (the ASAP7 platform folder of
 # the open flow), SYN_VT (threshold voltages, first one primary), SYN_THREADS,
-# SYN_TIMEOUT (seconds), SYN_MEMORY_GB (address space of the run) and
-# SYN_KEEP (modules built once and kept as blocks).
+# SYN_TIMEOUT (seconds), SYN_MEMORY_GB (address space of the run), SYN_KEEP
+# (modules built once and kept as blocks) and SYN_PATHS (0 to skip the path
+# reports).
 set -euo pipefail
 
 top=$1
@@ -27,6 +28,7 @@ platform=${SYN_PLATFORM:?set SYN_PLATFORM to the ASAP7 platform folder}
 vt=${SYN_VT:-RVT}
 threads=${SYN_THREADS:-$(nproc)}
 timeout=${SYN_TIMEOUT:-2400}
+paths=${SYN_PATHS:-1}
 memory_gb=${SYN_MEMORY_GB:-$(awk '/^MemTotal/ {print int($2 * 0.75 / 1048576)}' /proc/meminfo)}
 here=$(cd "$(dirname "$0")" && pwd)
 
@@ -78,7 +80,7 @@ status=0
 (ulimit -v $((memory_gb * 1048576)) && SYN_TOP=$top SYN_OUT=$out SYN_SDC=$sdc SYN_THREADS=$threads \
   SYN_SOURCES="${sources[*]}" SYN_PARAMS="${params[*]:-}" \
   SYN_LIBS="$cell_libs ${macro_libs[*]}" SYN_LEFS="$cell_lefs ${macro_lefs[*]}" \
-  SYN_DONT_USE="$dont_use" SYN_KEEP="${SYN_KEEP:-}" \
+  SYN_DONT_USE="$dont_use" SYN_KEEP="${SYN_KEEP:-}" SYN_PATHS=$paths \
   timeout "$timeout" gatesyn --run-record "$out/run.json" "$here/syn.tcl" \
   > "$log" 2>&1) || status=$?
 grep -E '^(ERROR|Note: \[FLOW-04[0-6]\])' "$log" || true
@@ -90,8 +92,11 @@ elif [[ $status -ne 0 ]]; then
 fi
 
 # Check that every report is there and has its figures
-for report in results area cells memories estimate paths endpoints units unit_ends unit_paths \
-  register_ends drv; do
+reports=(results area cells memories estimate)
+if [[ $paths -ne 0 ]]; then
+  reports+=(paths endpoints units unit_ends unit_paths register_ends drv)
+fi
+for report in "${reports[@]}"; do
   [[ -s $out/$report.rpt ]] || fail "missing report $report.rpt"
 done
 [[ -s $out/$top.v ]] || fail "missing netlist $top.v"
@@ -105,6 +110,7 @@ grep -q 'FLOW-040' "$log" || fail "no layout estimate in the log"
   grep -E '^(cells|registers|area|worst slack|total negative slack) ' "$out/results.rpt"
   awk '/ +fake(ram|regfile)/ {count += $1} END {print "macros " count + 0}' "$out/cells.rpt"
   sed -n 's/.*\[FLOW-040\] /estimate /p' "$log"
+  [[ $paths -ne 0 ]] || echo "path reports not run"
 } > "$out/summary.txt"
 cat "$out/summary.txt"
 echo "synth: PASS $top (reports in $out)"

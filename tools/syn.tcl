@@ -62,6 +62,12 @@ report_design_area > $out/area.rpt
 report_cell_usage -flat > $out/cells.rpt
 report_memories > $out/memories.rpt
 report_estimate -path_count 4 > $out/estimate.rpt
+
+# Time single paths only where asked, because the flat timing graph of the
+# whole top needs more memory than the synthesis itself
+if {!$env(SYN_PATHS)} {
+  exit 0
+}
 report_checks -path_count 10 > $out/paths.rpt
 report_checks -path_count 1000 -format end > $out/endpoints.rpt
 report_check_types -max_slew -max_capacitance -max_fanout > $out/drv.rpt

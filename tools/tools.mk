@@ -67,12 +67,13 @@ SYN_TOOL := gatesyn
 # the open flow's ASAP7 platform. SYN_VT lists threshold voltages to mix,
 # primary first. A run that passes SYN_TIMEOUT seconds or SYN_MEMORY_GB of
 # address space fails.
-#   $(call SYN_RUN,top,constraints,output folder,file lists and sources,kept modules)
+#   $(call SYN_RUN,top,constraints,output folder,file lists and sources,kept modules,
+#     path reports 1 or 0)
 SYN_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
 SYN_VT ?= RVT
 SYN_THREADS ?= $(shell nproc)
 SYN_TIMEOUT ?= 2400
 SYN_MEMORY_GB ?=
 SYN_RUN = SYN_PLATFORM='$(SYN_PLATFORM)' SYN_VT='$(SYN_VT)' SYN_THREADS=$(SYN_THREADS) \
-  SYN_TIMEOUT=$(SYN_TIMEOUT) SYN_MEMORY_GB=$(SYN_MEMORY_GB) SYN_KEEP='$(5)' \
+  SYN_TIMEOUT=$(SYN_TIMEOUT) SYN_MEMORY_GB=$(SYN_MEMORY_GB) SYN_KEEP='$(5)' SYN_PATHS=$(or $(6),1) \
   tools/syn.sh $(1) $(2) $(3) $(4)
