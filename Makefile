@@ -98,6 +98,7 @@ help:
 	@echo "make test-top-vl top-level tests in Verilator"
 	@echo "make test-unit T=NAME   one testbench in both simulators"
 	@echo "make mutants     deliberate one-line faults against their unit tests"
+	@echo "make synth       synthesis of the whole top; make synth-unit U=MODULE for one unit"
 	@echo "tests: $(TESTS)"
 
 tools-check:
@@ -174,6 +175,7 @@ run/py/%: FORCE
 	@dv/scripts/run_tb.sh py $* $(BUILD)/py/$* $(TB_TIMEOUT) '' 'python3 $(PY_SCRIPT_$*)'
 
 include dv/mutants/mutants.mk
+include syn/synth.mk
 
 FORCE:
 

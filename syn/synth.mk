@@ -1,0 +1,36 @@
+# Synthesis at full size
+
+SYN_SDC ?= syn/pgn.sdc
+SYN_DIR ?= $(BUILD)/syn
+
+# Repeated blocks of the top are built once and placed at every instance.
+# A flat engine took 7.9 GB, and 3.2 GB with its MPUs, gathers and trees kept.
+SYN_TOP_KEEP ?= pgn_engine pgn_mpu pgn_gather pgn_gemm_tree
+
+# Path reports of the whole top ran out of memory at 13 GB, so the top has
+# only the layout estimate and its paths. Time paths per unit instead.
+SYN_TOP_PATHS ?= 0
+
+# Sources of each unit that can be synthesized alone, after the package and
+# common cells
+SYN_BASE := rtl/pkg.f rtl/common.f
+SYN_SOURCES_pgn_engine := rtl/engine.f
+SYN_SOURCES_pgn_gemm := rtl/engine/gemm.f
+SYN_SOURCES_pgn_routed := rtl/engine/pgn_func_table_pkg.sv rtl/engine/pgn_func_unit.sv \
+  rtl/engine/routed.f
+SYN_SOURCES_pgn_edge_proc := rtl/engine/pgn_degree_rom.sv rtl/engine/edge.f
+SYN_SOURCES_pgn_engine_seq := rtl/engine/seq.f
+SYN_SOURCES_pgn_enc_cache := rtl/cache.f
+SYN_SOURCES_pgn_cmd_proc := rtl/cmd.f
+SYN_SOURCES_pgn_mem_engine := rtl/mem.f
+
+.PHONY: synth synth-unit
+
+synth: tools-check
+	@test -f $(TOP_F) || { echo "synth: no file list $(TOP_F)"; exit 1; }
+	@$(call SYN_RUN,$(TOP),$(SYN_SDC),$(SYN_DIR)/$(TOP),$(TOP_F),$(SYN_TOP_KEEP),$(SYN_TOP_PATHS))
+
+synth-unit: tools-check
+	@test -n "$(U)" || { echo "synth-unit: set U=MODULE"; exit 1; }
+	@test -n "$(SYN_SOURCES_$(U))" || { echo "synth-unit: no sources listed for $(U)"; exit 1; }
+	@$(call SYN_RUN,$(U),$(SYN_SDC),$(SYN_DIR)/$(U),$(SYN_BASE) $(SYN_SOURCES_$(U)))
