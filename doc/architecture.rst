@@ -383,7 +383,8 @@ rounding lanes (``pgn_gemm_round``).
 The loop runs over column groups, then k-steps, then rows, so tile *t* = *g* x
 ceil(``in_width`` / 32) + *c* stays in the trees while all rows of the wave stream
 past, one row a cycle. A row multiplies a 32-feature k-slice by 16 rows of 32 weights,
-512 MACs. The trees accumulate into a 64-entry register file of 16 lanes of 45 bits,
+512 MACs. The trees accumulate into a 64-entry register file of 16 lanes of 45 bits, each held
+as three 15-bit parts with their carries (752 bits a row),
 indexed by node, or by graph in a pooling pass. The first contribution to an entry
 writes it without reading, and the last sends the sum to rounding instead of the
 register file. Each emitted row gives one 16-lane chunk, queued (15 entries, reserved
@@ -475,20 +476,22 @@ Stage  Work                                       Limiting element
 0      Row address, feature memory grant          Row x wpn product and two 10-bit adds, then
                                                   the feature memory grant (*unverified*)
 1      Feature memory read                        RAM access, then register
-2      Feature word into ``feature_word``         Bank multiplexer
-3      512 products                               One 16x16 multiply, 1.5 ns
-4      Tree level 1, four products to one         One 4:2 carry-save level and a 34-bit add
-5      Tree level 2, accumulator read issued      One 4:2 carry-save level and a 36-bit add
-6      Tree level 3, accumulator macro read       37-bit add, RAM access then register
-7      Accumulate, with 3-deep forwarding         Five-way multiplexer and a 45-bit add
-                                                  (*unverified*)
-8      Scale by inv(*n*) in two partial products  45 x 8-bit multiply (*unverified*)
-9      Add the lower halves of the products       31-bit add
-10     Add the upper halves with the carry        30-bit add
-11     Shift by ``gemm_shift`` + 14, round bit    60-bit barrel shift and sticky OR
-       and sticky                                 (*unverified*)
-12     Round half to even and saturate            47-bit increment and compare
-13     Chunk into the output queue                Register
+2      Feature word, masked at ``in_width``,      Bank multiplexer and lane mask, one
+       copied into every tree                     registered copy per tree
+3      Two byte partial products per MAC          8x16 multiplies of 24 bits
+4      Tree stage 1, low and high halves apart    Carry chains of at most 22 bits
+5      Tree stage 2, accumulator read issued      Carry chains of at most 22 bits
+6      Join the halves into the 37-bit sum        21-bit carry chain, RAM read then register
+7      Accumulate in three 15-bit parts, each     15-bit adds, forwarding selects copied
+       lower part keeping its carry               per tree
+8      Scale by inv(*n*), six partial products    Small multiplies, scale copied per part
+9      Add the lowest 20-bit segment              20-bit add
+10     Add the middle segment with its carry      20-bit add
+11     Add the top segment with its carry         20-bit add
+12     Shift by ``gemm_shift`` + 14, round bit    Barrel shift and sticky OR
+       and sticky
+13     Round half to even and saturate into the   Increment and compare, queue storage as
+       output queue                               the register
 =====  =========================================  ================================================
 
 **MPU ALU slot** (``pgn_mpu_alu``), four slots in series
@@ -658,7 +661,7 @@ Landing ring                 64 x 512        fakeregfile_64x64    8      3,164
 Node encoder sums            128 x 560       fakeregfile_128x64   9      4,183
 Slot store                   256 x 512       fakeregfile_128x64   16     7,436
 Code matrix                  128 x 384       fakeregfile_128x64   6      2,788
-GEMM accumulators            64 x 720        fakeregfile_64x64    12     4,746
+GEMM accumulators            64 x 752        fakeregfile_64x64    12     4,746
 **Per engine, total**                                             71     57,630
 **Block, total**                                                  730    923,029
 ===========================  ==============  ===================  =====  =========
