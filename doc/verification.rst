@@ -138,8 +138,8 @@ followed by the batch-norm affine and ReLU, with d the in-degree clamped to at l
 Both use the same quantized parameters, so the difference comes only from rounding.
 The bound is carried through the layer element by element: each rounding to a Q format
 adds half an LSB of it, a sum adds its terms' bounds, a product x y adds
-|x| e_y + |y| e_x + e_x e_y, ReLU keeps its argument's bound, a GEMM adds the bounds
-weighted by |W|, and the scalar values add their own half LSB of Q1.14. Every output
+``|x| e_y + |y| e_x + e_x e_y``, ReLU keeps its argument's bound, a GEMM adds the bounds
+weighted by ``|W|``, and the scalar values add their own half LSB of Q1.14. Every output
 element must lie within its bound, and no graph may set its overflow flag. The test runs
 on three seeds of 24 graphs each, in the node-level and the graph-level variant, with
 one node, no edges, isolated nodes, a 64-node star and 64 nodes with 1,024 edges among
