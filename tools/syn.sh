@@ -2,12 +2,7 @@
 # Slow-corner synthesis
 #
 # Usage: tools/syn.sh TOP CONSTRAINTS OUT_DIR SOURCE... [NAME=VALUE ...]
-# A source ending in .f is a file list.
-# Settings from the environment: SYN_PLATFORM (the ASAP7 platform folder of
-# the open flow), SYN_VT (threshold voltages, first one primary), SYN_THREADS,
-# SYN_TIMEOUT (seconds), SYN_MEMORY_GB (address space of the run), SYN_KEEP
-# (modules built once and kept as blocks) and SYN_PATHS (0 to skip the path
-# reports).
+# Settings come from the SYN_* variables of tools.mk.
 set -euo pipefail
 
 top=$1
@@ -74,8 +69,8 @@ log=$out/synth.log
 echo "synth: $top (${sources[*]}) ${params[*]:-}"
 echo "synth: $vt cells at the slow corner, ${#macro_libs[@]} macros, $threads threads, $memory_gb GB"
 
-# Cap the address space so that a design too large for the machine fails
-# here instead of waking the kernel's out-of-memory killer
+# Cap the address space, so that a design too large for the machine stops
+# with a message of its own
 status=0
 (ulimit -v $((memory_gb * 1048576)) && SYN_TOP=$top SYN_OUT=$out SYN_SDC=$sdc SYN_THREADS=$threads \
   SYN_SOURCES="${sources[*]}" SYN_PARAMS="${params[*]:-}" \

@@ -16,6 +16,10 @@ proc list_files {list} {
     }
     if {[regexp {^-[fF]\s+(\S+)$} $line -> nested]} {
       lappend files {*}[list_files $nested]
+    } elseif {[regexp {^\+incdir\+(.+)$} $line -> folders]} {
+      foreach folder [split [string trimright $folders +] +] {
+        lappend ::include_folders $folder
+      }
     } else {
       lappend files $line
     }
@@ -31,10 +35,15 @@ foreach library $env(SYN_LIBS) {
 read_lef $env(SYN_LEFS)
 set_dont_use $env(SYN_DONT_USE)
 set_thread_count $env(SYN_THREADS)
+
+# Keep every register's polarity for the equivalence check, and gate each
+# synchronous reset at the data pin, so that a reset clears unknown values
+# when the netlist is simulated from X
 set_design_rules -same_polarity
 set_reset_gates
 
 # Read the design
+set include_folders {}
 set sources {}
 foreach item $env(SYN_SOURCES) {
   if {[string match *.f $item]} {
@@ -46,6 +55,9 @@ foreach item $env(SYN_SOURCES) {
 set parameters {}
 foreach parameter $env(SYN_PARAMS) {
   lappend parameters -parameter $parameter
+}
+foreach folder $include_folders {
+  lappend parameters -include $folder
 }
 read_rtl -top $top {*}$parameters $sources
 if {$env(SYN_KEEP) ne ""} {
