@@ -84,7 +84,8 @@ Measured results:
 | GEMM MAC utilization of one 64-node pass, width 128 | 98.8% | (unit figure) | `make test-unit T=gemm` |
 | Encoding-cache hit rate on the specified workload, unit testbench | 97.8% (seed 1) | 95% | `make test-unit T=enc_cache` |
 | GEMM unit at 2.5 ns, slow corner, synthesis estimate | +175 ps worst slack | met | `make synth-unit U=pgn_gemm` |
-| One engine at 2.5 ns, slow corner, synthesis estimate | -2,580 ps worst slack, 3.56 M cells | met | `make synth-unit U=pgn_engine` |
+| One engine at 2.5 ns, slow corner, synthesis estimate | -2,698 ps, 3.62 M cells | met | `make synth-unit U=pgn_engine` |
+| Whole top at 2.5 ns, slow corner, synthesis estimate | -2,074 ps, 29.5 M cells, 730 macros | met | `make synth` |
 
 ## Known issues
 
@@ -95,11 +96,15 @@ reason.
   GIN at width 128 on 1,024 graphs, barrier idle time, the encoding-cache hit rate at
   the top, and the run with 10% malformed graphs. No GIN, GAT or PNA program has been
   written for the top level yet.
-- One engine misses 2.5 ns in synthesis by 2.58 ns. The worst paths start at the
-  reset input, which the units combine into their handshake logic, and run through
-  the feature-memory arbitration and the MPU ring's hold signal. The whole top has not
-  been synthesized, and layout (`make pnr`), the equivalence check and the gate-level
-  test have not been run.
+- One engine misses 2.5 ns in synthesis by about 2.7 ns. The worst paths run from a
+  GEMM row register or the reset input through the feature memory's port arbiter, which
+  grants six ports in series in the cycle of the requests, back to every client's
+  accept. The reset input reaches the units' handshake logic through gates. The routed
+  block alone misses by 136 ps (MPU operand select before the multiply, MPU rounding,
+  gather read-modify-write). Layout (`make pnr`), the equivalence check and the
+  gate-level test have not been run.
+- The design is far larger than its budget: one engine is 3.6 M cells and 715 k
+  flops, mostly the MPU rings, which carry 1,400-bit items through 19 stages.
 - The routed block takes about 133 cycles per chunk on a 40-node molecular graph,
   where the architecture budgets about 60, because destination pieces share the
   feature-memory read port with the multicast. No staging buffer for GEMM outputs is
