@@ -991,6 +991,8 @@ def regs(seed):
     gcn_setup.submit(built, setup, small, generation=2)
     for _ in range(4):
         gcn_setup.submit(built, setup, [small[1]], generation=2)
+    # The test needs about 80,000 cycles, so a hang is cut off well before the run limit
+    built.settings["max_cycles"] = 400_000
     return built
 
 
