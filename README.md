@@ -39,15 +39,15 @@ cache, an AXI4-Lite control port and one 512-bit AXI4 memory port.
 
 ## Documents
 
-| Document | Contents |
-| --- | --- |
-| `doc/interface.rst` | The specification at the ports: registers, descriptors, programs, arithmetic, errors, ordering and reset. |
-| `doc/functions.rst` | The exact arithmetic of the table function unit and the degree scalars. |
-| `doc/architecture.rst` | The microarchitecture, its pipelines and storage. |
-| `doc/verification.rst` | The test plan and the status of every test. |
-| `doc/design_review.rst` | The design review cases and the test or run that covers each. |
-| `sw/pgn_regs.h` | The register header for software. |
-| `tools/README.rst` | The tools that run each step, with their versions. |
+| Document | Where | Contents |
+| --- | --- | --- |
+| Perugia-GNN interface specification | `doc/interface.rst` | Registers, descriptors, programs, arithmetic, errors, ordering and reset, as seen at the ports. |
+| Perugia-GNN function specification | `doc/functions.rst` | The exact arithmetic of the table function unit and the degree scalars. |
+| Microarchitecture | `doc/architecture.rst` | The units, their pipelines and storage. |
+| Verification | `doc/verification.rst` | The test plan and the status of every test. |
+| Design review | `doc/design_review.rst` | The review cases and the test or run that covers each. |
+| Register header | `sw/pgn_regs.h` | Register offsets, error codes and memory formats for software. |
+| Tools | `tools/README.rst` | The tools that run each step, with their versions. |
 
 ## Building and testing
 
