@@ -194,7 +194,9 @@ write and one read at a time. A write is accepted in the cycle that ``s_axil_awv
 and ``s_axil_wvalid`` are both high and no write response waits, and both responses are
 registered. The error log does not stall the command processor (``errlog_ready`` is tied
 high), so a record that arrives while the log is full is dropped and counted.
-``IRQ_COAL_COUNT`` and ``IRQ_COAL_TIMER`` are stored and read back but have no effect.
+Interrupt coalescing keeps a saturating count of unsignalled completion entries and a
+saturating cycle count from the first of them, and compares both with their registers
+in the cycle after they change, so the status bit is set two cycles after the event.
 
 Command processor
 ~~~~~~~~~~~~~~~~~

@@ -191,12 +191,14 @@ Register map
      - ``IRQ_COAL_COUNT``
      - RW
      - 0
-     - Reserved for interrupt coalescing. Holds its value and has no effect.
+     - Unsignalled completion entries that set ``COMPLETION`` (see `Interrupt
+       coalescing`_). 0 and 1 both signal every entry.
    * - 0x08C
      - ``IRQ_COAL_TIMER``
      - RW
      - 0
-     - Reserved for interrupt coalescing. Holds its value and has no effect.
+     - Cycles after the first unsignalled completion entry at which ``COMPLETION`` is
+       set (see `Interrupt coalescing`_). 0 signals at once.
    * - 0x0A0
      - ``ERRLOG_COUNT``
      - RO
@@ -252,6 +254,33 @@ Register map
 ``irq`` is high exactly when ``IRQ_STATUS & IRQ_MASK`` is not zero. When a write of 1
 clears a status bit in the same cycle as the event that sets it, the bit stays set. The
 ``ERROR`` bit is set whenever a record enters the log, including one that is dropped.
+
+Interrupt coalescing
+~~~~~~~~~~~~~~~~~~~~
+
+The ``COMPLETION`` bit signals completion entries in batches. An entry is unsignalled
+from the cycle in which ``CQ_PROD`` advances past it until the block next sets
+``COMPLETION``. The block sets ``COMPLETION`` when at least one entry is unsignalled and
+either of these holds:
+
+- the number of unsignalled entries is at least ``IRQ_COAL_COUNT``;
+- ``IRQ_COAL_TIMER`` cycles have passed since ``CQ_PROD`` advanced past the first of
+  them.
+
+Every entry is then signalled, and counting starts again from zero. Counting in cycles
+from the first cycle in which ``CQ_PROD`` reads the advanced value, ``IRQ_STATUS`` shows
+the bit one cycle later when the count ends the batch, and ``IRQ_COAL_TIMER`` + 1 cycles
+later when the timer ends it (counted from the first entry of the batch). With both
+registers at 0, the reset value, every entry is signalled one cycle after ``CQ_PROD``
+advances past it. To signal by count only, set ``IRQ_COAL_TIMER`` to 0xFFFFFFFF, which
+is longer than any run.
+
+A write to either register applies at once to the entries already unsignalled, so
+lowering the count to the number waiting sets the bit two cycles after the write is
+accepted. Coalescing works on ``IRQ_STATUS`` and is not affected by ``IRQ_MASK``. A
+masked ``COMPLETION`` bit is set as usual, and ``irq`` rises in the cycle after you
+unmask it. Clearing ``COMPLETION`` by a write of 1 does not change the count of
+unsignalled entries. The ``ERROR`` bit is never coalesced.
 
 The error-log source field takes these values: 0 command processor, 1 edge processor,
 2 memory engine, 3 encoding cache, 4 engine sequencer.

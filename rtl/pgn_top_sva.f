@@ -2,4 +2,5 @@
 -f rtl/mem_sva.f
 -f rtl/cache_sva.f
 -f rtl/cmd_sva.f
+-f rtl/host_sva.f
 -f rtl/engine_sva.f

@@ -60,6 +60,11 @@ module pgn_host_if
   logic    [              31:0]                   irq_coal_count;
   logic    [              31:0]                   irq_coal_timer;
   logic    [              31:0]                   errlog_overflow;
+
+  // Interrupt coalescing
+  logic    [              31:0]                   coal_pending;
+  logic    [              31:0]                   coal_elapsed;
+  logic                                           coal_fire;
   logic    [ PERF_COUNTERS-1:0][            63:0] perf_count;
   logic    [              31:0]                   perf_high;
 
@@ -229,11 +234,32 @@ module pgn_host_if
       if (write_fire && write_hit && write_addr == REG_IRQ_STATUS) begin
         irq_status <= irq_status & ~(write_data[1:0] &{2{write_strb[0]}});
       end
-      if (cmd.cq_push) begin
+      if (coal_fire) begin
         irq_status[IRQ_COMPLETION] <= 1'b1;
       end
       if (errlog_push || errlog_drop) begin
         irq_status[IRQ_ERROR] <= 1'b1;
+      end
+    end
+  end
+
+  // Signal a batch of completion entries once the count or the timer is reached
+  assign coal_fire = (coal_pending != '0) &&
+      (coal_pending >= irq_coal_count || coal_elapsed >= irq_coal_timer);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      coal_pending <= '0;
+      coal_elapsed <= '0;
+    end else if (coal_fire) begin
+      coal_pending <= 32'(cmd.cq_push);
+      coal_elapsed <= '0;
+    end else begin
+      if (cmd.cq_push && coal_pending != '1) begin
+        coal_pending <= coal_pending + 1'b1;
+      end
+      if (coal_pending != '0 && coal_elapsed != '1) begin
+        coal_elapsed <= coal_elapsed + 1'b1;
       end
     end
   end

@@ -1,0 +1,1 @@
+rtl/host/pgn_host_if_checker.sv
