@@ -307,6 +307,28 @@ test in one simulator, and every top-level case shares one Verilator build of
    * - ``gcn_malformed``
      - 40 random graphs with a tenth malformed, then the valid ones again on ring 1.
      - passes (``run/sim``)
+   * - ``irq_coal_count``
+     - ``IRQ_COAL_COUNT`` = 3 with the timer off and ``COMPLETION`` masked. After each
+       of three jobs the test polls ``CQ_PROD`` and reads ``IRQ_STATUS``, which must show
+       ``COMPLETION`` after the third entry only, with ``irq`` low throughout.
+     - passes (``run/sim``)
+   * - ``irq_coal_timer``
+     - ``IRQ_COAL_TIMER`` = 3,000 with a count that is never reached. ``COMPLETION`` must
+       be clear 2,800 cycles after the entry and set 3,200 cycles after it. Then the
+       count is lowered to the two entries waiting, which sets the bit at once.
+     - passes (``run/sim``)
+   * - ``irq_coal_both``
+     - Count 2 with a long timer ends the first batch at its second entry, and a
+       6,000-cycle timer ends the next batch of one entry.
+     - passes (``run/sim``)
+   * - ``irq_coal_mask``
+     - ``COMPLETION`` is set while masked and ``irq`` stays low, and unmasking it
+       raises ``irq`` and lets the host drain the ring.
+     - passes (``run/sim``)
+   * - ``irq_coal_service``
+     - Ten jobs with count 4 and a 4,000-cycle timer, serviced by the host model on
+       every interrupt. Every entry must be consumed.
+     - passes (``run/sim``)
    * - ``mpu_ops``
      - Every element-wise op, the min, max, mean and standard-deviation aggregators,
        sum pooling, the graph vector operand and a scalar write.

@@ -18,6 +18,10 @@ from pgn_layout import ceil_div
 
 CASES = {}
 
+# Case modules import this one by name, so run as a script it must also be that module
+if __name__ == "__main__":
+    sys.modules.setdefault("gen_case", sys.modules[__name__])
+
 
 def case(function):
     CASES[function.__name__] = function
@@ -994,6 +998,10 @@ def regs(seed):
     # The test needs about 80,000 cycles, so a hang is cut off well before the run limit
     built.settings["max_cycles"] = 400_000
     return built
+
+
+# Cases of their own modules
+import cases_irq  # noqa: E402,F401  pylint: disable=wrong-import-position,unused-import
 
 
 def main():

@@ -318,6 +318,22 @@ module tb_top;
     end
   endtask
 
+  // Poll a register until it shows a value under a mask
+  task automatic poll_register(input logic [15:0] addr, input logic [31:0] want,
+                               input logic [31:0] mask, input longint unsigned limit);
+    logic [31:0] data;
+    longint unsigned start = cycle;
+    reg_read(addr, data);
+    while ((data & mask) !== (want & mask)) begin
+      if (cycle - start > limit) begin
+        error($sformatf("register %h reads %h after %0d cycles, expected %h under mask %h", addr,
+                        data, limit, want, mask));
+        return;
+      end
+      reg_read(addr, data);
+    end
+  endtask
+
   // Ring and completion set-up
 
   task automatic configure_rings();
@@ -495,6 +511,10 @@ module tb_top;
         "poke":   memory[step.a>>6] = step.data;
         "regw":   reg_write(16'(step.a), 32'(step.b));
         "regr":   reg_check(16'(step.a), 32'(step.b), 32'(step.c));
+        "until":  poll_register(16'(step.a), 32'(step.b), 32'(step.c), step.d);
+        "irq": begin
+          if (irq !== step.a[0]) error($sformatf("irq is %b, expected %0d", irq, step.a));
+        end
         default:  error($sformatf("unknown step %s", step.kind));
       endcase
     end

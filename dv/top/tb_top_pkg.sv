@@ -175,6 +175,7 @@ package tb_top_pkg;
     longint unsigned a;
     longint unsigned b;
     longint unsigned c;
+    longint unsigned d;
     word_t data;
   endclass
 
@@ -332,6 +333,10 @@ package tb_top_pkg;
           void'($fscanf(fd, "%h %h", step.a, step.b));
         end else if (kind == "regr") begin
           void'($fscanf(fd, "%h %h %h", step.a, step.b, step.c));
+        end else if (kind == "until") begin
+          void'($fscanf(fd, "%h %h %h %d", step.a, step.b, step.c, step.d));
+        end else if (kind == "irq") begin
+          void'($fscanf(fd, "%d", step.a));
         end else
         if (kind == "reset") begin
         end else begin

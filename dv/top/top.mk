@@ -22,7 +22,12 @@ TOP_CASES := \
   gcn_edge_saturate \
   gcn_wave_queue \
   gcn_random1 \
-  gcn_random2
+  gcn_random2 \
+  irq_coal_count \
+  irq_coal_timer \
+  irq_coal_both \
+  irq_coal_mask \
+  irq_coal_service
 
 TOP_TESTS += top_regs $(TOP_CASES) gcn_float model_check
 
