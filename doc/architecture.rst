@@ -189,7 +189,7 @@ Host interface
 ``pgn_host_if`` connects the flat ``s_axil_*`` ports, ``irq``, ``cmd``
 (``pgn_host_cmd_if.host``) and the ``perf_add`` vector of the top level. It holds the
 register map of the Perugia-GNN interface specification in flops, the 16-entry error log
-(a ``pgn_fifo`` of ``errlog_t``) and twelve 64-bit performance counters. It takes one
+(a ``pgn_fifo`` of ``errlog_t``) and fifteen 64-bit performance counters. It takes one
 write and one read at a time. A write is accepted in the cycle that ``s_axil_awvalid``
 and ``s_axil_wvalid`` are both high and no write response waits, and both responses are
 registered. The error log does not stall the command processor (``errlog_ready`` is tied
@@ -197,6 +197,12 @@ high), so a record that arrives while the log is full is dropped and counted.
 Interrupt coalescing keeps a saturating count of unsignalled completion entries and a
 saturating cycle count from the first of them, and compares both with their registers
 in the cycle after they change, so the status bit is set two cycles after the event.
+The top level registers every engine's MAC count, barrier wait and layer activity, adds
+the eight engines up in the next stage and registers the sums into ``perf_add``, so no
+counter adds more than one registered value a cycle. The layer activity comes from the
+barrier, which keeps the convolution layers (those with a routed pass) of each program
+slot. The program check collects the routed passes and layer marks by pass index as the
+words arrive in any order and derives the convolution layers from them.
 
 Command processor
 ~~~~~~~~~~~~~~~~~

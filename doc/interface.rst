@@ -323,9 +323,22 @@ Every counter is 64 bits wide and counts from reset or from the last clear.
    * - 10, 11
      - ``READ_BEATS``, ``WRITE_BEATS``
      - Beats transferred on the memory port.
+   * - 12
+     - ``LAYER_BUSY``
+     - Engine cycles spent in a layer, added up over engines. An engine is in a layer
+       from its request at the layer barrier until it finishes the layer, so
+       ``BARRIER_IDLE`` is part of this count.
+   * - 13
+     - ``CONV_BUSY``
+     - The part of ``LAYER_BUSY`` spent in convolution layers, which are the layers
+       that hold at least one pass with ``route_en`` set.
+   * - 14
+     - ``CONV_MAC``
+     - The part of ``MAC`` done in convolution layers.
 
-Counters 2 to 11 are part of this version's register map, and their logic is not yet
-built. They read 0 until it is. Counters 0 and 1 count.
+The engine and MAC counters lag their events by up to four cycles. GEMM MAC
+utilization over the convolution layers is ``CONV_MAC`` / (512 x ``CONV_BUSY``), and
+the share of barrier idle time is ``BARRIER_IDLE`` / ``LAYER_BUSY``.
 
 Rings
 -----

@@ -75,7 +75,10 @@
 #define PGN_PERF_JOBS              9u
 #define PGN_PERF_READ_BEATS        10u
 #define PGN_PERF_WRITE_BEATS       11u
-#define PGN_PERF_COUNTERS          12u
+#define PGN_PERF_LAYER_BUSY        12u
+#define PGN_PERF_CONV_BUSY         13u
+#define PGN_PERF_CONV_MAC          14u
+#define PGN_PERF_COUNTERS          15u
 
 /* Error codes */
 #define PGN_ERR_NONE               0x00u

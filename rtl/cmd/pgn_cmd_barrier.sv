@@ -35,9 +35,14 @@ module pgn_cmd_barrier
     input logic [PROGRAM_SLOTS-1:0]                             failed,
 
     // Jobs entering a slot
-    input logic             accept,
-    input logic             accept_slot,
-    input logic [LAYER_W:0] accept_layers
+    input logic                  accept,
+    input logic                  accept_slot,
+    input logic [     LAYER_W:0] accept_layers,
+    input logic [MAX_LAYERS-1:0] accept_conv,
+
+    // Engines in a layer, and in a layer that routes
+    output logic [ENGINES-1:0] in_layer,
+    output logic [ENGINES-1:0] in_conv
 );
 
   localparam int unsigned RoundW = 16;
@@ -56,6 +61,7 @@ module pgn_cmd_barrier
   logic          [PROGRAM_SLOTS-1:0][       RoundW-1:0] open_round;
   logic          [PROGRAM_SLOTS-1:0]                    open_valid;
   logic          [PROGRAM_SLOTS-1:0][        LAYER_W:0] num_layers;
+  logic          [PROGRAM_SLOTS-1:0][   MAX_LAYERS-1:0] conv_mask;
 
   logic          [      ENGINES-1:0]                    capture;
   logic          [      ENGINES-1:0][       RoundW-1:0] capture_round;
@@ -221,6 +227,28 @@ module pgn_cmd_barrier
         for (int unsigned engine = 0; engine < ENGINES; engine++) begin
           in_open[engine][accept_slot] <= 1'b0;
         end
+      end
+    end
+  end
+
+  // Layers that route, per program slot
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      conv_mask <= '0;
+    end else if (accept) begin
+      conv_mask[accept_slot] <= accept_conv;
+    end
+  end
+
+  // Engine activity for the performance counters
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_layer <= '0;
+      in_conv  <= '0;
+    end else begin
+      for (int unsigned engine = 0; engine < ENGINES; engine++) begin
+        in_layer[engine] <= active[engine];
+        in_conv[engine]  <= active[engine] && conv_mask[slot[engine]][layer[engine]];
       end
     end
   end

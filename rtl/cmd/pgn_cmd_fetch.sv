@@ -48,15 +48,16 @@ module pgn_cmd_fetch
     output job_entry_t             job_entry,
 
     // Accepted jobs
-    output logic                    accept,
-    output logic                    accept_slot,
-    output logic        [LAYER_W:0] accept_layers,
-    output logic                    graph_job_valid,
-    input  logic                    graph_job_ready,
-    output graph_job_t              graph_job,
-    output logic                    weight_job_valid,
-    input  logic                    weight_job_ready,
-    output weight_job_t             weight_job
+    output logic                         accept,
+    output logic                         accept_slot,
+    output logic        [     LAYER_W:0] accept_layers,
+    output logic        [MAX_LAYERS-1:0] accept_conv,
+    output logic                         graph_job_valid,
+    input  logic                         graph_job_ready,
+    output graph_job_t                   graph_job,
+    output logic                         weight_job_valid,
+    input  logic                         weight_job_ready,
+    output weight_job_t                  weight_job
 );
 
   localparam int unsigned TableWords = JOB_WORDS - JOB_WORD_TABLE;
@@ -115,6 +116,7 @@ module pgn_cmd_fetch
   logic                                table_config_bad;
   logic                                node_width_bad;
   logic            [              7:0] node_width;
+  logic            [   MAX_LAYERS-1:0] conv_layers;
   logic            [             31:0] previous_generation;
   logic                                previous_valid;
 
@@ -434,7 +436,8 @@ module pgn_cmd_fetch
       .table_bus_bad(table_bus_bad),
       .table_config_bad(table_config_bad),
       .node_width_bad(node_width_bad),
-      .node_width(node_width)
+      .node_width(node_width),
+      .conv_layers(conv_layers)
   );
 
   // Broadcast every program and table word into the slot as it arrives. The slot holds no
@@ -511,11 +514,12 @@ module pgn_cmd_fetch
     end
   end
 
-  // Layer count of the accepted job, for the barrier
+  // Layer count and routing layers of the accepted job, for the barrier
   assign accept_slot = !next_slot;
   always_ff @(posedge clk) begin
     if (state == FETCH_HANDOFF && handoff_free) begin
       accept_layers <= header_q.num_layers[LAYER_W:0];
+      accept_conv   <= conv_layers;
     end
   end
 

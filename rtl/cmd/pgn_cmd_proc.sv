@@ -15,7 +15,11 @@ module pgn_cmd_proc
     pgn_wload_if.command    wload,
     pgn_job_if.command      job,
     pgn_dispatch_if.command dispatch[ENGINES],
-    pgn_barrier_if.command  barrier [ENGINES]
+    pgn_barrier_if.command  barrier [ENGINES],
+
+    // Engines in a layer, and in a layer that routes
+    output logic [ENGINES-1:0] layer_active,
+    output logic [ENGINES-1:0] conv_active
 );
 
   // Job fetch
@@ -33,6 +37,7 @@ module pgn_cmd_proc
   logic                                                            accept;
   logic                                                            accept_slot;
   logic          [          LAYER_W:0]                             accept_layers;
+  logic          [     MAX_LAYERS-1:0]                             accept_conv;
   logic                                                            graph_job_valid;
   logic                                                            graph_job_ready;
   graph_job_t                                                      graph_job;
@@ -171,6 +176,7 @@ module pgn_cmd_proc
       .accept(accept),
       .accept_slot(accept_slot),
       .accept_layers(accept_layers),
+      .accept_conv(accept_conv),
       .graph_job_valid(graph_job_valid),
       .graph_job_ready(graph_job_ready),
       .graph_job(graph_job),
@@ -247,7 +253,10 @@ module pgn_cmd_proc
       .failed(weight_failed),
       .accept(accept),
       .accept_slot(accept_slot),
-      .accept_layers(accept_layers)
+      .accept_layers(accept_layers),
+      .accept_conv(accept_conv),
+      .in_layer(layer_active),
+      .in_conv(conv_active)
   );
 
   // --------------------------------------------------------------------------

@@ -27,17 +27,18 @@ module pgn_cmd_program_check
     input logic                            commit,
 
     // Results
-    output logic [PASS_W-1:0] passes_received,
-    output logic [PASS_W-1:0] marks_seen,
-    output logic              marks_bad,
-    output logic              pass_width_bad,
-    output logic              pass_bus_bad,
-    output logic              table_last,
-    output logic              table_differs,
-    output logic              table_bus_bad,
-    output logic              table_config_bad,
-    output logic              node_width_bad,
-    output logic [       7:0] node_width
+    output logic [    PASS_W-1:0] passes_received,
+    output logic [    PASS_W-1:0] marks_seen,
+    output logic                  marks_bad,
+    output logic                  pass_width_bad,
+    output logic                  pass_bus_bad,
+    output logic                  table_last,
+    output logic                  table_differs,
+    output logic                  table_bus_bad,
+    output logic                  table_config_bad,
+    output logic                  node_width_bad,
+    output logic [           7:0] node_width,
+    output logic [MAX_LAYERS-1:0] conv_layers
 );
 
   localparam int unsigned TableWords = JOB_WORDS - JOB_WORD_TABLE;
@@ -58,6 +59,8 @@ module pgn_cmd_program_check
   pass_t                                        pass_word;
   logic       [MEM_REQ_BEATS_W-2:0]             pass_beat_a;
   logic                                         pass_error_a;
+  logic       [     MAX_PASSES-1:0]             routed_passes;
+  logic       [     MAX_PASSES-1:0]             marked_passes;
   logic                                         pass_valid_b;
   logic                                         pass_width_bad_b;
   logic                                         pass_mark_b;
@@ -176,6 +179,31 @@ module pgn_cmd_program_check
     total_tiles = '0;
     for (int unsigned layer = 0; layer < MAX_LAYERS; layer++) begin
       total_tiles = total_tiles + TOTAL_TILES_W'(layer_tiles[layer]);
+    end
+  end
+
+  // Routed passes and layer marks by pass index, then the layers that route
+  always_ff @(posedge clk) begin
+    if (!rst_n || pass_clear) begin
+      routed_passes <= '0;
+      marked_passes <= '0;
+    end else if (pass_valid && response_beat < (MEM_REQ_BEATS_W - 1)'(MAX_PASSES)) begin
+      routed_passes[response_beat[PASS_W-1:0]] <= pass_word.route_en;
+      marked_passes[response_beat[PASS_W-1:0]] <= pass_word.layer_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [LAYER_W:0] pass_layer;
+    conv_layers <= '0;
+    for (int unsigned pass = 0; pass < MAX_PASSES; pass++) begin
+      pass_layer = '0;
+      for (int unsigned earlier = 0; earlier < pass; earlier++) begin
+        pass_layer = pass_layer + (LAYER_W + 1)'(marked_passes[earlier]);
+      end
+      if (routed_passes[pass] && pass_layer < (LAYER_W + 1)'(MAX_LAYERS)) begin
+        conv_layers[pass_layer[LAYER_W-1:0]] <= 1'b1;
+      end
     end
   end
 
@@ -308,7 +336,7 @@ module pgn_cmd_program_check
                           pass_word.upd_ops, pass_word.msg_ops, pass_word.agg_shift,
                           pass_word.edge_chunk, pass_word.const_tile, pass_word.gemm_shift,
                           pass_word.weight_tile, pass_word.gemm_in_gvec,
-                          pass_word.route_en, pass_word.gemm_en, header.reserved,
+                          pass_word.gemm_en, header.reserved,
                           header.reserved_b, header.reserved_c};
 
 endmodule

@@ -424,7 +424,7 @@ package pgn_pkg;
   localparam logic [15:0] REG_ERRLOG_DETAIL = 16'h00BC;
   localparam logic [15:0] REG_PERF_CTRL = 16'h00FC;
   localparam logic [15:0] REG_PERF_BASE = 16'h0100;
-  localparam int unsigned PERF_COUNTERS = 12;
+  localparam int unsigned PERF_COUNTERS = 15;
 
   // Performance counter indices
   localparam int unsigned PERF_CYCLES = 0;
@@ -439,6 +439,9 @@ package pgn_pkg;
   localparam int unsigned PERF_JOBS = 9;
   localparam int unsigned PERF_READ_BEATS = 10;
   localparam int unsigned PERF_WRITE_BEATS = 11;
+  localparam int unsigned PERF_LAYER_BUSY = 12;
+  localparam int unsigned PERF_CONV_BUSY = 13;
+  localparam int unsigned PERF_CONV_MAC = 14;
 
   localparam int unsigned IRQ_COMPLETION = 0;
   localparam int unsigned IRQ_ERROR = 1;

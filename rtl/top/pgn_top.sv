@@ -77,6 +77,8 @@ module pgn_top
   logic                                     cache_hit;
   logic                                     cache_miss;
   logic                                     cache_merge;
+  logic [      ENGINES-1:0]                 layer_active;
+  logic [      ENGINES-1:0]                 conv_active;
 
   // Unit connections
   pgn_host_cmd_if host_cmd ();
@@ -138,7 +140,9 @@ module pgn_top
       .wload(wload),
       .job(job),
       .dispatch(dispatch),
-      .barrier(barrier)
+      .barrier(barrier),
+      .layer_active(layer_active),
+      .conv_active(conv_active)
   );
 
   // Memory engine
@@ -223,26 +227,68 @@ module pgn_top
     );
   end
 
-  // Performance events
-  logic [ENGINES-1:0][9:0] mac_count;
-  logic [ENGINES-1:0]      barrier_idle;
+  // Performance events, registered per engine and summed in the next stage
+  localparam int unsigned MacW = 10;
+  localparam int unsigned MacSumW = MacW + $clog2(ENGINES);
+
+  logic [ENGINES-1:0][MacW-1:0] mac_count;
+  logic [ENGINES-1:0][MacW-1:0] mac_q;
+  logic [ENGINES-1:0][MacW-1:0] conv_mac_q;
+  logic [ENGINES-1:0]           barrier_idle;
+  logic [ENGINES-1:0]           barrier_idle_q;
+  logic [ENGINES-1:0]           layer_active_q;
+  logic [ENGINES-1:0]           conv_active_q;
+
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_perf
     assign mac_count[engine]    = dispatch[engine].mac_count;
     assign barrier_idle[engine] = dispatch[engine].barrier_idle;
   end
 
-  always_comb begin
-    perf_add = '0;
-    for (int engine = 0; engine < ENGINES; engine++) begin
-      perf_add[PERF_MAC_ACTIVE] = perf_add[PERF_MAC_ACTIVE] + PERF_ADD_W'(mac_count[engine]);
-      perf_add[PERF_BARRIER_IDLE] = perf_add[PERF_BARRIER_IDLE] + PERF_ADD_W'(barrier_idle[engine]);
+  always_ff @(posedge clk) begin
+    if (!rst_n_sync) begin
+      mac_q          <= '0;
+      conv_mac_q     <= '0;
+      barrier_idle_q <= '0;
+      layer_active_q <= '0;
+      conv_active_q  <= '0;
+    end else begin
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        mac_q[engine]      <= mac_count[engine];
+        conv_mac_q[engine] <= conv_active[engine] ? mac_count[engine] : '0;
+      end
+      barrier_idle_q <= barrier_idle;
+      layer_active_q <= layer_active;
+      conv_active_q  <= conv_active;
     end
-    perf_add[PERF_CACHE_LOOKUPS] = PERF_ADD_W'(cache_lookup);
-    perf_add[PERF_CACHE_HITS] = PERF_ADD_W'(cache_hit);
-    perf_add[PERF_CACHE_MISSES] = PERF_ADD_W'(cache_miss);
-    perf_add[PERF_CACHE_MERGES] = PERF_ADD_W'(cache_merge);
-    perf_add[PERF_READ_BEATS] = PERF_ADD_W'(read_beat);
-    perf_add[PERF_WRITE_BEATS] = PERF_ADD_W'(write_beat);
+  end
+
+  // Add up the engines
+  function automatic logic [MacSumW-1:0] add_macs(input logic [ENGINES-1:0][MacW-1:0] values);
+    logic [MacSumW-1:0] sum;
+    sum = '0;
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      sum = sum + MacSumW'(values[engine]);
+    end
+    return sum;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n_sync) begin
+      perf_add <= '0;
+    end else begin
+      perf_add <= '0;
+      perf_add[PERF_MAC_ACTIVE] <= PERF_ADD_W'(add_macs(mac_q));
+      perf_add[PERF_CONV_MAC] <= PERF_ADD_W'(add_macs(conv_mac_q));
+      perf_add[PERF_BARRIER_IDLE] <= PERF_ADD_W'($countones(barrier_idle_q));
+      perf_add[PERF_LAYER_BUSY] <= PERF_ADD_W'($countones(layer_active_q));
+      perf_add[PERF_CONV_BUSY] <= PERF_ADD_W'($countones(conv_active_q));
+      perf_add[PERF_CACHE_LOOKUPS] <= PERF_ADD_W'(cache_lookup);
+      perf_add[PERF_CACHE_HITS] <= PERF_ADD_W'(cache_hit);
+      perf_add[PERF_CACHE_MISSES] <= PERF_ADD_W'(cache_miss);
+      perf_add[PERF_CACHE_MERGES] <= PERF_ADD_W'(cache_merge);
+      perf_add[PERF_READ_BEATS] <= PERF_ADD_W'(read_beat);
+      perf_add[PERF_WRITE_BEATS] <= PERF_ADD_W'(write_beat);
+    end
   end
 
 endmodule
