@@ -542,6 +542,7 @@ module tb_top;
     reg_check(REG_CQ_PROD, cq_cons, 32'hFFFF_FFFF, "CQ_PROD");
     reg_check(REG_ERRLOG_COUNT, 0, 32'hFFFF_FFFF, "ERRLOG_COUNT");
     foreach (finals[i]) reg_check(16'(finals[i].a), 32'(finals[i].b), 32'(finals[i].c), "final");
+    check_counters();
   endtask
 
   // Case files from the generator
@@ -580,6 +581,7 @@ module tb_top;
   endtask
 
   `include "tb_top_regs.svh"
+  `include "tb_top_perf.svh"
 
   initial begin
     string mode;
