@@ -716,7 +716,16 @@ Pass semantics
 
 A pass runs a GEMM stage, when ``gemm_en`` is set, and then a route stage. Every
 result depends only on the graph itself, never on the graph that shares its wave, on
-its engine, on its wave or on the order of dispatch.
+its engine, on its wave or on the order of dispatch. A pass sees every result of the
+passes before it. Inside a pass the route stage follows the GEMM stage column group by
+column group, so a pass whose route stage (``route_en``, or a bypass update) writes the
+region that its own GEMM stage reads is refused with ``PROGRAM_FORMAT``.
+
+Back-to-back GEMMs, such as the two linear layers of an MLP, are written as the feedback
+pass: a GEMM pass with ``route_en`` = 0 whose ``gemm_in_region`` is the region that the
+pass before it wrote. Its input stays in the engine's feature memory and is never
+written to or read from host memory, and the batch norm or activation between the two
+GEMMs runs as the first pass's bypass update or as a pass of its own.
 
 **GEMM stage.** The input is the region ``gemm_in_region``, features 0 to ``in_width`` -
 1, or with ``gemm_in_gvec`` each graph's graph vector. Weight tile *t* = *g* x
@@ -1127,8 +1136,10 @@ Error codes
      - Bad magic, version, pass, region or layer count, layer marks, an ``out_kind``
        above 1, a region field not below ``num_regions``, ``msg_len`` above 8,
        ``upd_len`` above 12, an aggregator above 4, pool mode 3, a GEMM pass whose
-       output region is its input region, or a routed pass whose ``out_region`` is its
-       ``src_region`` or ``dst_region``. Job-level.
+       output region is its input region, a routed pass whose ``out_region`` is its
+       ``src_region`` or ``dst_region``, or a pass without pooling or ``gemm_in_gvec``
+       whose GEMM stage reads the region that its route stage (``route_en``, or
+       ``upd_len`` not zero) writes as ``out_region``. Job-level.
    * - 0x43
      - ``FOOTPRINT``
      - command processor

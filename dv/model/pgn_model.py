@@ -632,6 +632,10 @@ def _check_program(header, passes, table):
             codes.add(lay.ERR_PROGRAM_FORMAT)
         if word["route_en"] and word["out_region"] in (word["src_region"], word["dst_region"]):
             codes.add(lay.ERR_PROGRAM_FORMAT)
+        if (word["gemm_en"] and not word["gemm_in_gvec"] and word["pool"] == lay.POOL_NONE
+                and (word["route_en"] or word["upd_len"] != 0)
+                and word["out_region"] == word["gemm_in_region"]):
+            codes.add(lay.ERR_PROGRAM_FORMAT)
         if word["gemm_en"] and word["gemm_out_region"] == word["gemm_in_region"]:
             # A GEMM pass that writes the graph vector store has no output region
             if word["gemm_in_gvec"] or word["pool"] != lay.POOL_NONE:

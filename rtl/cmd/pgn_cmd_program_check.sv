@@ -236,7 +236,10 @@ module pgn_cmd_program_check
         (pass_word.gemm_en && !pass_word.gemm_in_gvec && pass_word.pool == POOL_NONE &&
          pass_word.gemm_in_region == pass_word.gemm_out_region) ||
         (pass_word.route_en && (pass_word.out_region == pass_word.src_region ||
-                                pass_word.out_region == pass_word.dst_region));
+                                pass_word.out_region == pass_word.dst_region)) ||
+        (pass_word.gemm_en && !pass_word.gemm_in_gvec && pass_word.pool == POOL_NONE &&
+         (pass_word.route_en || pass_word.upd_len != '0) &&
+         pass_word.out_region == pass_word.gemm_in_region);
     pass_width_bad_b <= (pass_in_width_a == '0) || (pass_in_width_a > 8'(MAX_FEATURES)) ||
         (pass_in_width_a > width_limit) || (pass_out_width_a == '0) ||
         (pass_out_width_a > 8'(MAX_FEATURES)) || (pass_out_width_a > width_limit);
