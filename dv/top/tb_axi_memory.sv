@@ -159,7 +159,9 @@ module tb_axi_memory
       // A beat that fails leaves memory unchanged
       if (resp == RESP_OKAY) write_word(addr, data, strb);
       else burst.resp = resp;
-      if (burst.beats == burst.len + 1) begin
+      if (burst.beats == burst.len + 1 && write_held(burst.addr, addr + 64)) begin
+        void'(w_target.pop_front());
+      end else if (burst.beats == burst.len + 1) begin
         BResp b = new;
         b.id = burst.id;
         b.due = cycle + $urandom_range(setting("b_latency_max", 40), 1);

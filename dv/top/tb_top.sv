@@ -222,12 +222,13 @@ module tb_top;
   longint unsigned reset_cycle = 0;
   logic [31:0] irq_mask = 32'h3;
 
-  // Last activity on the memory port, for the idle watchdog
+  // Last progress, for the stall watchdog. Bus traffic and register polling do not count,
+  // so a block that keeps busy without writing records still fails on cycles.
+  longint unsigned progress_seen = 0;
   always @(posedge clk) begin
-    if ((m_axi_arvalid && m_axi_arready) || (m_axi_rvalid && m_axi_rready) ||
-        (m_axi_awvalid && m_axi_awready) || (m_axi_wvalid && m_axi_wready) ||
-        (m_axi_bvalid && m_axi_bready) || s_axil_arvalid || s_axil_awvalid) begin
+    if (progress != progress_seen || jobs_submitted == completions_written) begin
       last_activity <= cycle;
+      progress_seen <= progress;
     end
   end
 
@@ -438,7 +439,7 @@ module tb_top;
     end
     if (rst_n && cycle - last_activity > idle_limit && cycle - reset_cycle > idle_limit) begin
       error($sformatf(
-            "no bus activity for %0d cycles with %0d of %0d jobs complete",
+            "no status record or completion entry for %0d cycles with %0d of %0d jobs complete",
             idle_limit,
             consumed,
             jobs.size()
@@ -493,6 +494,7 @@ module tb_top;
         end
         "delay":  repeat (step.a) @(negedge clk);
         "poke":   memory[step.a>>6] = step.data;
+        "heal":   heal(step.a, step.b);
         "regw":   reg_write(16'(step.a), 32'(step.b));
         "regr":   reg_check(16'(step.a), 32'(step.b), 32'(step.c));
         default:  error($sformatf("unknown step %s", step.kind));

@@ -46,6 +46,7 @@ package tb_top_pkg;
   Range read_errors[$];
   Range write_errors[$];
   Range withheld[$];
+  Range withheld_writes[$];
 
   // Read bursts that returned SLVERR or DECERR on any beat
   Range failed_reads[$];
@@ -59,6 +60,14 @@ package tb_top_pkg;
       if (addr >= read_errors[i].low && addr < read_errors[i].high) return read_errors[i].resp;
     end
     return RESP_OKAY;
+  endfunction
+
+  // A write burst whose B response is never sent
+  function automatic bit write_held(input addr_t low, input addr_t high);
+    foreach (withheld_writes[i]) begin
+      if (low < withheld_writes[i].high && withheld_writes[i].low < high) return 1;
+    end
+    return 0;
   endfunction
 
   // Response of a write burst, consuming the skip count of a range it meets
@@ -91,10 +100,11 @@ package tb_top_pkg;
   endfunction
 
   // Expected results
+  // writes is 0 for no output, 1 for the whole output, 2 for part of it without responses
   class Outcome;
     int code;
     int flag;
-    bit writes;
+    int writes;
   endclass
 
   class LogExp;
@@ -151,6 +161,20 @@ package tb_top_pkg;
   int unsigned cq_size = 0;
   int unsigned completions_written = 0;
   int unsigned completions_acked = 0;
+  int unsigned jobs_submitted = 0;
+
+  // Status records and completion entries written, for the progress watchdog
+  longint unsigned progress = 0;
+
+  // Graph pairs whose outputs must be equal word for word, by job and graph index
+  class SamePair;
+    int job_a;
+    int graph_a;
+    int job_b;
+    int graph_b;
+  endclass
+
+  SamePair same_pairs[$];
 
   // Completion entries in the order they were written, and whether memory took them
   word_t completion_log[$];
@@ -230,18 +254,25 @@ package tb_top_pkg;
             cq_base,
             cq_size
         ));
-      end else if (kind == "errr" || kind == "errw" || kind == "hold") begin
+      end else if (kind == "errr" || kind == "errw" || kind == "hold" || kind == "holdw") begin
         Range range = new;
         range.skip = 0;
         range.resp = 0;
         if (kind == "hold") begin
           void'($fscanf(fd, "%h %h", range.low, range.high));
           withheld.push_back(range);
+        end else if (kind == "holdw") begin
+          void'($fscanf(fd, "%h %h", range.low, range.high));
+          withheld_writes.push_back(range);
         end else begin
           void'($fscanf(fd, "%h %h %d", range.low, range.high, range.resp));
           if (kind == "errr") read_errors.push_back(range);
           else write_errors.push_back(range);
         end
+      end else if (kind == "same") begin
+        SamePair pair = new;
+        void'($fscanf(fd, "%d %d %d %d", pair.job_a, pair.graph_a, pair.job_b, pair.graph_b));
+        same_pairs.push_back(pair);
       end else if (kind == "skip") begin
         int skip;
         void'($fscanf(fd, "%d", skip));
@@ -326,6 +357,8 @@ package tb_top_pkg;
           submits++;
         end else if (kind == "poke") begin
           void'($fscanf(fd, "%h %h", step.a, step.data));
+        end else if (kind == "heal") begin
+          void'($fscanf(fd, "%h %h", step.a, step.b));
         end else if (kind == "enable" || kind == "wait" || kind == "delay") begin
           void'($fscanf(fd, "%d", step.a));
         end else if (kind == "regw") begin
@@ -376,7 +409,7 @@ package tb_top_pkg;
   endfunction
 
   function automatic bit may_write(input GraphExp graph);
-    foreach (graph.outcomes[i]) if (graph.outcomes[i].writes) return 1;
+    foreach (graph.outcomes[i]) if (graph.outcomes[i].writes != 0) return 1;
     return 0;
   endfunction
 
@@ -398,6 +431,7 @@ package tb_top_pkg;
     string name = graph_name(graph);
 
     graph.records++;
+    progress++;
     burst.records.push_back(graph);
     if (graph.records > 1) begin
       error($sformatf("%s: status record written %0d times", name, graph.records));
@@ -424,11 +458,11 @@ package tb_top_pkg;
     if (chosen.flag != FlagAny && chosen.flag != (flags & 1)) begin
       error($sformatf("%s: overflow flag %0d, expected %0d", name, flags & 1, chosen.flag));
     end
-    if (!chosen.writes && graph.writes_seen > 0) begin
+    if (chosen.writes == 0 && graph.writes_seen > 0) begin
       error($sformatf(
             "%s: code %02h, but %0d output beats were written", name, code, graph.writes_seen));
     end
-    if (chosen.writes) begin
+    if (chosen.writes == 1) begin
       if (graph.writes_pending > 0) begin
         error($sformatf(
               "%s: status record written with %0d output bursts unanswered",
@@ -462,6 +496,7 @@ package tb_top_pkg;
     int counted = 0;
     JobExp job;
 
+    progress++;
     completion_log.push_back(word_t'(bytes));
     completion_ok.push_back(1'b0);
     burst.completion_index.push_back(completion_log.size() - 1);
@@ -595,9 +630,28 @@ package tb_top_pkg;
     end
   endfunction
 
+  // Host step that ends an error or withheld range, so later reads and writes succeed
+  function automatic void heal(input addr_t low, input addr_t high);
+    foreach (read_errors[i]) begin
+      if (read_errors[i].low == low && read_errors[i].high == high) read_errors[i].high = low;
+    end
+    foreach (write_errors[i]) begin
+      if (write_errors[i].low == low && write_errors[i].high == high) write_errors[i].high = low;
+    end
+    foreach (withheld[i]) begin
+      if (withheld[i].low == low && withheld[i].high == high) withheld[i].high = low;
+    end
+    foreach (withheld_writes[i]) begin
+      if (withheld_writes[i].low == low && withheld_writes[i].high == high) begin
+        withheld_writes[i].high = low;
+      end
+    end
+  endfunction
+
   // Host has placed a job on its ring
   function automatic void job_submitted(input int index);
     jobs[index].submitted = 1;
+    jobs_submitted++;
     ring_queue[jobs[index].ring].push_back(jobs[index]);
   endfunction
 
@@ -636,6 +690,12 @@ package tb_top_pkg;
     return null;
   endfunction
 
+  // An expected detail above 32 bits carries a mask of the bits to compare in its upper half
+  function automatic bit detail_matches(input int unsigned detail, input longint expected);
+    logic [31:0] mask = expected[63:32] == 0 ? 32'hFFFF_FFFF : expected[63:32];
+    return (detail & mask) == (expected[31:0] & mask);
+  endfunction
+
   function automatic void require_log(input JobExp job, input int unsigned job_id,
                                       input int unsigned graph, input int code, input LogExp entry,
                                       inout int missing);
@@ -654,9 +714,9 @@ package tb_top_pkg;
                   entry.sources
                   ));
           end
-          if (entry.detail >= 0 && popped[i].detail != entry.detail) begin
+          if (entry.detail >= 0 && !detail_matches(popped[i].detail, entry.detail)) begin
             error($sformatf(
-                  "error log: job %0h graph %0h code %02h has detail %0h, expected %0h",
+                  "error log: job %0h graph %0h code %02h has detail %0h, expected %0h (mask in the upper half)",
                   job_id,
                   graph,
                   popped[i].code,
@@ -758,6 +818,57 @@ package tb_top_pkg;
     end
   endfunction
 
+  function automatic bit has_outcome(input GraphExp graph, input int code);
+    foreach (graph.outcomes[i]) if (graph.outcomes[i].code == code) return 1;
+    return 0;
+  endfunction
+
+  // Count each job's graphs by what they did
+  function automatic void summarize_job(input JobExp job);
+    int exact = 0;
+    int faulted = 0;
+    int other = 0;
+    foreach (job.graphs[g]) begin
+      GraphExp graph = job.graphs[g];
+      if (graph.records == 0 || !has_outcome(graph, graph.code)) other++;
+      else if (graph.code == 0 && graph.words_wrong == 0 && output_complete(graph)) exact++;
+      else if (graph.code != 0) faulted++;
+      else other++;
+    end
+    $display("%s: job %0h, %0d graphs: %0d bit-exact, %0d faulted with an expected code, %0d other",
+             tb_name, job.job_id, job.graphs.size(), exact, faulted, other);
+  endfunction
+
+  // Outputs that must equal another run of the same graph, word for word
+  function automatic void check_same();
+    int equal = 0;
+    foreach (same_pairs[i]) begin
+      SamePair pair = same_pairs[i];
+      GraphExp first = jobs[pair.job_a].graphs[pair.graph_a];
+      GraphExp second = jobs[pair.job_b].graphs[pair.graph_b];
+      bit match = first.code == 0 && second.code == 0 && first.words.size() > 0 &&
+          first.words.size() == second.words.size();
+      if (match) begin
+        foreach (first.words[w]) begin
+          if (read_word(first.words[w]) !== read_word(second.words[w])) match = 0;
+        end
+      end
+      if (match) equal++;
+      else
+        error($sformatf(
+              "%s (code %02h) differs from %s (code %02h), which must be bit-identical",
+              graph_name(second),
+              second.code,
+              graph_name(first),
+              first.code
+              ));
+    end
+    if (same_pairs.size() > 0) begin
+      $display("%s: %0d of %0d graphs bit-identical to their other run", tb_name, equal,
+               same_pairs.size());
+    end
+  endfunction
+
   // Checks after the last job
   function automatic void check_final();
     foreach (jobs[j]) begin
@@ -796,6 +907,7 @@ package tb_top_pkg;
           error($sformatf("%s: output incomplete", graph_name(graph)));
         end
       end
+      if (job.records) summarize_job(job);
       if (job.max_optional >= 0 && optional_faults > job.max_optional) begin
         error($sformatf(
               "job %0h: %0d graphs took an alternative outcome, at most %0d allowed",
@@ -805,6 +917,7 @@ package tb_top_pkg;
               ));
       end
     end
+    check_same();
     check_log();
   endfunction
 
