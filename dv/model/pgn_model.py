@@ -41,19 +41,28 @@ class Memory:
         return other
 
     def write(self, addr, data):
-        for offset, value in enumerate(data):
-            byte_addr = addr + offset
-            word = self.words.setdefault(byte_addr & ~63, bytearray(64))
-            word[byte_addr & 63] = value
+        data = bytes(data)
+        offset = 0
+        while offset < len(data):
+            base = (addr + offset) & ~63
+            start = (addr + offset) & 63
+            take = min(64 - start, len(data) - offset)
+            word = self.words.setdefault(base, bytearray(64))
+            word[start:start + take] = data[offset:offset + take]
+            offset += take
 
     def read(self, addr, length):
-        out = bytearray(length)
-        for offset in range(length):
-            byte_addr = addr + offset
-            word = self.words.get(byte_addr & ~63)
+        out = bytearray()
+        offset = 0
+        while offset < length:
+            base = (addr + offset) & ~63
+            start = (addr + offset) & 63
+            take = min(64 - start, length - offset)
+            word = self.words.get(base)
             if word is None:
-                raise Ambiguous(f"read of unloaded memory at {byte_addr:#x}")
-            out[offset] = word[byte_addr & 63]
+                raise Ambiguous(f"read of unloaded memory at {addr + offset:#x}")
+            out += word[start:start + take]
+            offset += take
         return bytes(out)
 
     def read_u16(self, addr, count):
