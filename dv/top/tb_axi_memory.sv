@@ -182,6 +182,7 @@ module tb_axi_memory
       if (arvalid && arready) begin
         automatic ReadBurst burst = new;
         automatic bit failed = 0;
+        automatic int slow = 0;
         burst.id   = arid;
         burst.addr = araddr;
         burst.len  = arlen;
@@ -190,9 +191,11 @@ module tb_axi_memory
         burst.held = 0;
         for (int beat = 0; beat <= arlen; beat++) begin
           automatic int resp = read_resp(araddr + 64 * beat);
+          if (read_delay(araddr + 64 * beat) > slow) slow = read_delay(araddr + 64 * beat);
           if (resp < 0) burst.held = 1;
           if (resp > 0) failed = 1;
         end
+        burst.due = burst.due + slow;
         if (failed) begin
           automatic Range range = new;
           range.low  = araddr;

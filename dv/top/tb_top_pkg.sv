@@ -48,6 +48,9 @@ package tb_top_pkg;
   Range withheld[$];
   Range withheld_writes[$];
 
+  // Read ranges answered late, the extra cycles held in resp
+  Range slow_reads[$];
+
   // Read bursts that returned SLVERR or DECERR on any beat
   Range failed_reads[$];
 
@@ -60,6 +63,15 @@ package tb_top_pkg;
       if (addr >= read_errors[i].low && addr < read_errors[i].high) return read_errors[i].resp;
     end
     return RESP_OKAY;
+  endfunction
+
+  function automatic int read_delay(input addr_t addr);
+    int delay = 0;
+    foreach (slow_reads[i]) begin
+      if (addr >= slow_reads[i].low && addr < slow_reads[i].high && slow_reads[i].resp > delay)
+        delay = slow_reads[i].resp;
+    end
+    return delay;
   endfunction
 
   // A write burst whose B response is never sent
@@ -273,6 +285,10 @@ package tb_top_pkg;
         SamePair pair = new;
         void'($fscanf(fd, "%d %d %d %d", pair.job_a, pair.graph_a, pair.job_b, pair.graph_b));
         same_pairs.push_back(pair);
+      end else if (kind == "slow") begin
+        Range range = new;
+        void'($fscanf(fd, "%h %h %d", range.low, range.high, range.resp));
+        slow_reads.push_back(range);
       end else if (kind == "skip") begin
         int skip;
         void'($fscanf(fd, "%d", skip));
