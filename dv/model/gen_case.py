@@ -996,6 +996,9 @@ def regs(seed):
     return built
 
 
+import cases_fault  # noqa: E402,F401
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("case", choices=sorted(CASES))

@@ -24,6 +24,24 @@ TOP_CASES := \
   gcn_random1 \
   gcn_random2
 
+# Fault cases: checks, bus errors, the malformed run and the watchdog
+TOP_CASES += \
+  fault_graph_checks \
+  fault_job_checks \
+  fault_bus_load \
+  fault_bus_write \
+  fault_bus_fill \
+  fault_bus_desc \
+  fault_bus_weight \
+  fault_bus_job \
+  fault_malformed \
+  fault_wdog_load \
+  fault_wdog_compute \
+  fault_wdog_writeback
+
+# The malformed run models and simulates 600 graphs
+TB_TIMEOUT_fault_malformed ?= 3600
+
 TOP_TESTS += top_regs $(TOP_CASES) gcn_float model_check
 
 define top_case
