@@ -676,6 +676,7 @@ package tb_top_pkg;
     foreach (jobs[i]) begin
       if (!jobs[i].submitted || jobs[i].completed) continue;
       jobs[i].abandoned = 1;
+      jobs_submitted--;
       foreach (jobs[i].graphs[g]) begin
         GraphExp graph = jobs[i].graphs[g];
         if (status_owner.exists(graph.status_addr)) status_owner.delete(graph.status_addr);
