@@ -744,9 +744,10 @@ EXPIRED_IN_COMPUTE = (0xE0000000 << 32) | 0x40000000
 EXPIRED_IN_WRITEBACK = (0xE0000000 << 32) | 0x20000000
 
 
-def _watchdog_case(name, seed):
+def _watchdog_case(name, seed, max_cycles=400_000):
     built = gen.new_case(name, seed)
     built.settings["latency_max"] = 200
+    built.settings["max_cycles"] = max_cycles
     built.steps.append(f"regw {REG_WDOG_MEM_TERM:x} {SHORT_MEM_TERM:x}")
     return built
 
@@ -809,7 +810,7 @@ def fault_wdog_compute(seed):
     The first layer uses no edge vectors, so the held graph's wave can start computing
     before it needs the edge-table row that never returns.
     """
-    built = _watchdog_case("fault_wdog_compute", seed)
+    built = _watchdog_case("fault_wdog_compute", seed, max_cycles=800_000)
     built.settings["idle_limit"] = 600_000
     rng = gcn_setup.rng_for(seed, 111)
     cfg = gcn.GcnConfig(node_width=32, hidden=16, graph_output=False)
