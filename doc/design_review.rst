@@ -23,13 +23,16 @@ yet, and the known issues in the README list it.
      - Engine traffic is tagged by wave, each wave has its own watchdog over load,
        compute and write-back, and an expiry acts only on its own traffic.
      - engine sequencer testbench (expiry in load, compute and write-back beside
-       other waves); top-level ``gcn_watchdog`` is a known issue (run time)
+       other waves), top-level ``gcn_watchdog`` and ``fault_wdog_load``,
+       ``fault_wdog_compute`` and ``fault_wdog_writeback`` (see the known issues)
    * - DR-2
      - A graph that declared fewer slots than it used took its partner's slots.
      - high
      - Each graph owns a slot range of its declared size, and the first combination
        beyond it faults the graph without taking a slot.
-     - edge processor testbench, under-declared graph next to a valid partner
+     - edge processor testbench, under-declared graph next to a valid partner;
+       top-level ``fault_malformed`` (slot overflow paired before and after a valid
+       partner, which matches its clean run)
    * - DR-3
      - Degree scalars saturated on isolated nodes under GCN and PNA.
      - high
@@ -82,7 +85,9 @@ yet, and the known issues in the README list it.
      - A record-issued bit per graph, a sweep over graphs without one, and draining
        graphs finish normally.
      - command processor testbench (weight failure with rejected, faulted and
-       running graphs), top-level ``gcn_job_errors``
+       running graphs), top-level ``gcn_job_errors`` and ``fault_bus_weight``
+       (rejected, faulted and waiting graphs, one record each). No graph can be
+       draining when an image fails at the top, because every graph needs every image.
    * - DR-11
      - The encoding cache could not reach 95% hits on the stated workload.
      - high

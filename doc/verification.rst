@@ -163,14 +163,23 @@ Testbench
        cycles, responses reordered across IDs and, in the random tests, interleaved
        beat by beat. Random backpressure on AW, W and AR, random gaps on R and B.
        SLVERR and DECERR by address range, a write error range that first lets a set
-       number of bursts pass, and withheld reads that never return.
+       number of bursts pass, withheld reads that never return, withheld write
+       responses, and reads answered a set number of cycles late. A host step can end a
+       range between jobs.
    * - protocol checks (``tb_protocol_checker``)
      - Concurrent assertions on both ports, listed below.
    * - scoreboard (``tb_top_pkg``)
      - Checks every written byte and the invariants, listed below.
    * - watchdog
-     - Fails the run at a cycle limit per case, and after 300,000 cycles without a
-       transfer on either port.
+     - Fails the run at a cycle limit per case, and after 300,000 cycles (``idle_limit``)
+       in which a job is outstanding and no status record or completion entry is
+       written.
+
+Bus transfers and register polling do not count as progress for the watchdog, so a
+block that stays busy without finishing anything also fails on cycles. On an idle machine
+the simulator runs about 2,000 cycles a second, so a stall fails after about 150 s, well
+inside the 900 s limit of a run. On a machine loaded several times over the wall-clock
+limit can still come first, and the run then fails with ``timed out``.
 
 The protocol checks are these.
 
@@ -204,6 +213,10 @@ The scoreboard checks these.
   written-record error, with its source and, where the specification fixes it, its
   detail word. Records missing from the log are allowed only up to
   ``ERRLOG_OVERFLOW``.
+* Graphs that a case names as a pair (a graph of a clean run and the same graph in a
+  malformed run) have equal outputs in memory, word for word.
+* A detail word that the case gives with a mask in its upper half is compared under
+  that mask only, so a ``WATCHDOG`` record is checked for its phase bits.
 * After the last job, ``STATUS`` is idle, ``TAIL`` equals ``HEAD``, ``CQ_PROD`` equals
   ``CQ_CONS``, the error log is empty and ``GENERATION`` is the last job's.
 
@@ -332,6 +345,106 @@ test in one simulator, and every top-level case shares one Verilator build of
        the shared package, and four aggregators on a graph worked out by hand.
      - passes
 
+Each run also prints, for every job with records, how many of its graphs were
+bit-exact, how many faulted with an expected code, and how many did neither.
+
+Fault tests
+~~~~~~~~~~~
+
+The tests below cover the checks, bus errors and watchdog expiries beyond the
+``gcn_*`` error tests above. They run the GCN program (``fault_wdog_compute`` runs a
+two-layer program of its own).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - Test
+     - What it checks
+     - Status
+   * - ``fault_graph_checks``
+     - A misaligned row pointer, node-attribute and edge-attribute array, a column
+       index equal to the node count, a decreasing and a repeated column, node codes
+       out of range on the last attribute and on node 0, an edge code equal to its
+       vocabulary, no slot declared for a graph with edges, a row pointer that decreases
+       at node 1 or ends one short. Graphs that break two rules report the first in the
+       specified order (node and edge count, edge and slot count, slot count and
+       alignment, two misaligned arrays, alignment and output size, descriptor and
+       array, row pointer and column, column and node code, node and edge code, edge code
+       and slot overflow in both orders). Valid graphs beside them include an output
+       that fills its stride exactly, codes beyond the attribute counts, and addresses
+       with bits [63:48] set. Every detail word that the specification fixes is checked.
+     - passes (``run/sim``)
+   * - ``fault_job_checks``
+     - ``JOB_ALIGN`` for each of the six addresses. ``PROGRAM_FORMAT`` for the version,
+       pass counts 0 and 32, one region, layer counts 0 and 9, a missing layer mark, an
+       unmarked last pass, and each pass region field at or above the region count, also
+       in a pass that does not use it. ``WIDTH`` for header and pass widths of 0, 129 and
+       200 and a node width over 32 x ``region_wpn``. ``IMAGE_SIZE`` for three images of
+       400 tiles. ``TABLE_CONFIG`` for 17 node attributes, group counts 0 and 9, 21 edge
+       row words and groups of zero and five attributes. ``PROGRAM_BUS`` on the header
+       word, ``TABLE_BUS`` on the last table word, and a valid job whose addresses have
+       bits [63:48] set.
+     - passes (``run/sim``)
+   * - ``fault_bus_load``
+     - SLVERR and DECERR on each of the four graph arrays (the last word of the row
+       pointer and column indices, the first of the attribute arrays), between valid
+       graphs.
+     - passes (``run/sim``)
+   * - ``fault_bus_write``
+     - Write errors on the first, a middle and the last word of a node-level output
+       and on a graph-level output. The rest of the output is written and answered
+       before the record.
+     - passes (``run/sim``)
+   * - ``fault_bus_fill``
+     - Four table rows (two node attributes, one of them in a group of two, and two edge
+       attributes) fail with SLVERR or DECERR, each used by three graphs, which all fault.
+       The rows are then repaired and the same graphs run again in the same cache epoch,
+       where every graph must match the model, so no failed fill installed an entry.
+     - passes (``run/sim``)
+   * - ``fault_bus_desc``
+     - Descriptor read errors on the first and the last descriptor of a job, and on two
+       descriptors of one job of 40.
+     - passes (``run/sim``)
+   * - ``fault_bus_weight``
+     - Layer-image errors on the last and on the first image, beside graphs rejected by
+       their descriptor and graphs faulted by the edge processor, and a third error
+       answered 20,000 cycles late, so that the graphs wait for it at the barrier.
+       Exactly one record per graph, no output from a ``WEIGHT_BUS`` graph, and a clean
+       job on the same weights afterwards.
+     - passes (``run/sim``)
+   * - ``fault_bus_job``
+     - ``JOB_BUS`` on ring 0 (DECERR) and ring 1 (SLVERR), with job ID 0 and the ring
+       entry consumed, DECERR on status records 4 to 7 of a job, and SLVERR on the last
+       completion entry, each logged with source 0.
+     - passes (``run/sim``)
+   * - ``fault_malformed``
+     - 300 graphs run clean, then again on ring 1 with 30 of them malformed, each of the
+       15 kinds twice (node count 0 and 65, edge count, slot count, a misaligned array,
+       output size, row pointer start, order and end, column range, a decreasing and a
+       repeated column, node code, edge code, slot overflow). Valid graphs declare five
+       slots more than they use and a malformed graph declares 2 or 16, so that it is
+       paired before its partner in one wave and after it in another. Every valid graph
+       must equal its clean run word for word, and every malformed graph must carry its
+       code.
+     - passes (``run/sim``)
+   * - ``fault_wdog_load``
+     - ``WDOG_MEM_TERM`` at 1,024 and latency up to 200 cycles. The column indices of
+       one graph and the edge attributes of another are never answered. Both expire in
+       their load (detail bit 31), at most one partner each with them, every other
+       graph is bit-exact, and a second job runs normally.
+     - fails, known (no ``WDOG_MEM_TERM`` yet)
+   * - ``fault_wdog_compute``
+     - A two-layer program whose first layer uses no edge vectors, so the edge-table row
+       that only the held graph uses, which never answers, is needed during compute.
+       The graph expires in compute (detail bit 30), and the job completes.
+     - fails, known (see Results)
+   * - ``fault_wdog_writeback``
+     - The write response of one graph's first output burst never returns, for a
+       node-level and a graph-level output. The graph expires in its write-back (detail
+       bit 29) with part of its output written, and a third job runs normally.
+     - fails, known (no ``WDOG_MEM_TERM`` yet)
+
 Cover points
 ------------
 
@@ -346,8 +459,12 @@ Cover points
      - every GCN test
      - hit in the simulator
    * - every error code that GCN can reach
-     - ``gcn_graph_errors``, ``gcn_job_errors``, ``gcn_watchdog``, ``gcn_desc_bus``
+     - ``gcn_graph_errors``, ``gcn_job_errors``, ``gcn_watchdog``, ``gcn_desc_bus``,
+       the ``fault_*`` tests
      - hit in the simulator, every code seen
+   * - SLVERR and DECERR on every kind of traffic
+     - ``fault_bus_*``
+     - hit in the simulator
    * - read data reordered across IDs
      - every test, counted in the run's last lines
      - hit, over 400 reordered bursts in every run
@@ -445,6 +562,56 @@ when this was written, so no top-level test has a Verilator result yet.
    * - ``model_check``
      - 43 s
      - Passes.
+
+The fault tests below ran on a machine loaded about eight times over and short of
+memory, so their times are long by a large factor. Two runs killed for lack of memory
+were repeated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Test
+     - Time
+     - Outcome
+   * - ``fault_graph_checks``
+     - 124 s
+     - 19 valid graphs match, 24 faults carry their codes and detail words.
+   * - ``fault_job_checks``
+     - 213 s
+     - Every job-level code is right, and the three valid jobs match.
+   * - ``fault_bus_load``
+     - 122 s
+     - 8 load errors carry their codes, 12 valid graphs match.
+   * - ``fault_bus_write``
+     - 236 s
+     - 6 write errors carry their codes with the rest of the output written.
+   * - ``fault_bus_fill``
+     - 347 s
+     - 12 graphs fault on the failed rows, and all 20 match after the repair.
+   * - ``fault_bus_desc``
+     - 252 s
+     - Exactly the graphs of the failed bursts carry ``DESC_BUS``.
+   * - ``fault_bus_weight``
+     - 475 s
+     - Every graph of the three failed jobs has one record and writes no output, also
+       with the error 20,000 cycles late. The clean job afterwards matches.
+   * - ``fault_bus_job``
+     - 163 s
+     - Both ``JOB_BUS`` entries, four status-record and one completion-entry error are
+       logged with source 0.
+   * - ``fault_malformed``
+     - 852 s
+     - 334,471 cycles. All 300 graphs of the clean run match. In the malformed run 270
+       of 270 valid graphs are bit-identical to their clean run and 30 of 30 malformed
+       graphs carry their code.
+   * - ``fault_wdog_*``
+     - not run here
+     - The design has no ``WDOG_MEM_TERM`` yet. Against a design with the register and
+       the per-phase bound, ``fault_wdog_load`` passed in 717 s (both held graphs and
+       their partners expired in their load, every other graph matched), and
+       ``fault_wdog_compute`` stopped at about 104,700 cycles on the encoding-cache
+       checker's assertion that a lookup is answered within 100,000 cycles.
 
 Tests that take longer than about three minutes on an idle machine are ``gcn_watchdog``,
 whose watchdog bound is about 2.2 million cycles, and probably ``gcn_job_errors`` and

@@ -86,6 +86,7 @@ Measured results:
 | GEMM unit at 2.5 ns, slow corner, synthesis estimate | +175 ps worst slack | met | `make synth-unit U=pgn_gemm` |
 | One engine at 2.5 ns, slow corner, synthesis estimate | -2,698 ps, 3.62 M cells | met | `make synth-unit U=pgn_engine` |
 | Whole top at 2.5 ns, slow corner, synthesis estimate | -2,074 ps, 29.5 M cells, 730 macros | met | `make synth` |
+| Malformed run, 300 graphs with 30 malformed (15 kinds, twice each), seed 1 | 270 of 270 valid graphs bit-identical to the clean run, 30 of 30 malformed graphs with the right code | every valid graph identical, every malformed graph with its code | `make run/sim/fault_malformed` |
 
 ## Known issues
 
@@ -93,9 +94,29 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 reason.
 
 - The system-level targets are not measured yet: GEMM MAC utilization over five-layer
-  GIN at width 128 on 1,024 graphs, barrier idle time, the encoding-cache hit rate at
-  the top, and the run with 10% malformed graphs. No GIN, GAT or PNA program has been
-  written for the top level yet.
+  GIN at width 128 on 1,024 graphs, barrier idle time and the encoding-cache hit rate at
+  the top. No GIN, GAT or PNA program has been written for the top level yet.
+- `fault_wdog_load`, `fault_wdog_compute` and `fault_wdog_writeback` fail (see
+  `dv/known_failing.txt`), because they program `WDOG_MEM_TERM`, which the design does
+  not have yet. Run against a design that has the register and the per-phase bound,
+  `fault_wdog_load` passes, and `fault_wdog_compute` is stopped by the encoding-cache
+  checker's progress assertion after the held table read has waited 100,000 cycles,
+  before the wave's compute bound of about 160,000 cycles has passed.
+- The specification gives no outcome for a status-record or completion-entry write
+  response that never returns, for a read of a job descriptor, program, table
+  configuration, graph descriptor or layer image that never returns, and for the output
+  already written by a wave that expires in its write-back. No test checks these, apart
+  from `fault_wdog_writeback`, which accepts a `WATCHDOG` record with part of the output
+  written.
+- A layer-image error can never meet a graph that is already writing back, because
+  every graph needs every image of its job, so the rule that such graphs finish
+  normally is not exercised at the top level.
+- The testbench fails a stalled run after 300,000 cycles without a status record or
+  completion entry. On a machine loaded several times over the simulator can run below
+  400 cycles a second, and the wall-clock limit of a run (900 s) then comes first.
+- Which position of a pair a malformed graph takes in `fault_malformed` is arranged
+  through its declared slot count, following the pairing rule of the microarchitecture,
+  and cannot be seen at the ports.
 - One engine misses 2.5 ns in synthesis by about 2.7 ns. The worst paths run from a
   GEMM row register or the reset input through the feature memory's port arbiter, which
   grants six ports in series in the cycle of the requests, back to every client's
