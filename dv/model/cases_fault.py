@@ -1,8 +1,6 @@
-"""Fault cases: graph and job checks, bus errors, the malformed run and the watchdog."""
+"""Top-level fault cases."""
 
 import sys
-
-import numpy as np
 
 import gcn_setup
 import pgn_asm as asm
