@@ -437,7 +437,9 @@ two-layer program of its own).
    * - ``fault_wdog_compute``
      - A two-layer program whose first layer uses no edge vectors, so the edge-table row
        that only the held graph uses, which never answers, is needed during compute.
-       The graph expires in compute (detail bit 30), and the job completes.
+       The held graph has two nodes and declares all 32 slots, so it runs alone and its
+       compute bound is about 89,000 cycles. It expires in compute (detail bit 30), the
+       other 11 graphs are bit-exact, and the job completes.
      - fails, known (see Results)
    * - ``fault_wdog_writeback``
      - The write response of one graph's first output burst never returns, for a

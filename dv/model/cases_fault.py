@@ -829,9 +829,13 @@ def fault_wdog_compute(seed):
              for i in range(12)]
     code = gcn.EDGE_VOCABS[0] - 1
     gen._reserve_codes(batch, edge_code=(0, code))
+    # The held graph declares every slot, so it pairs with no graph and its compute bound,
+    # about 89,000 cycles, ends before a lookup has waited 100,000 cycles
     held = 4
+    batch[held] = gcn_setup.molecule(rng, 2, name="held")
+    gen._reserve_codes([batch[held]], edge_code=(0, code))
     batch[held].edge_codes[0, 0] = code
-    batch[held].num_slots = batch[held].slots_used(3)
+    batch[held].num_slots = 32
     fields = built.job(program_addr, table_addr, weight_base, batch, 64 * 64)
     built.enable()
     expect = built.submit(fields)
