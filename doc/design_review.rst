@@ -30,7 +30,7 @@ yet, and the known issues in the README list it.
      - high
      - Each graph owns a slot range of its declared size, and the first combination
        beyond it faults the graph without taking a slot.
-     - edge processor testbench, under-declared graph next to a valid partner;
+     - edge processor testbench, under-declared graph next to a valid partner, and
        top-level ``fault_malformed`` (slot overflow paired before and after a valid
        partner, which matches its clean run)
    * - DR-3
