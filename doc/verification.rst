@@ -440,6 +440,10 @@ two-layer program of its own).
        The held graph has two nodes and declares all 32 slots, so it runs alone and its
        compute bound is about 89,000 cycles. It expires in compute (detail bit 30), the
        other 11 graphs are bit-exact, and the job completes.
+     - fails, known (no ``WDOG_MEM_TERM`` yet)
+   * - ``fault_wdog_compute_pair``
+     - The same with the held graph paired, so that its compute bound is about 160,000
+       cycles.
      - fails, known (see Results)
    * - ``fault_wdog_writeback``
      - The write response of one graph's first output burst never returns, for a
@@ -611,8 +615,9 @@ were repeated.
      - not run here
      - The design has no ``WDOG_MEM_TERM`` yet. Against a design with the register and
        the per-phase bound, ``fault_wdog_load`` passed in 717 s (both held graphs and
-       their partners expired in their load, every other graph matched), and
-       ``fault_wdog_compute`` stopped at about 104,700 cycles on the encoding-cache
+       their partners expired in their load, every other graph matched),
+       ``fault_wdog_compute`` passed in 207 s (the job completed at 90,945 cycles), and
+       ``fault_wdog_compute_pair`` stopped at about 104,700 cycles on the encoding-cache
        checker's assertion that a lookup is answered within 100,000 cycles.
 
 Tests that take longer than about three minutes on an idle machine are ``gcn_watchdog``,

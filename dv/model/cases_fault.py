@@ -801,14 +801,13 @@ pass route in_width=16 out_width=16 src=1 dst=1 out=2 edge_chunk=0 agg=sum
 """
 
 
-@case
-def fault_wdog_compute(seed):
+def _wdog_compute(name, seed, alone):
     """A slot fetch for the second layer never answered, while the wave computes the first.
 
     The first layer uses no edge vectors, so the held graph's wave can start computing
     before it needs the edge-table row that never returns.
     """
-    built = _watchdog_case("fault_wdog_compute", seed, max_cycles=800_000)
+    built = _watchdog_case(name, seed, max_cycles=800_000)
     built.settings["idle_limit"] = 600_000
     rng = gcn_setup.rng_for(seed, 111)
     cfg = gcn.GcnConfig(node_width=32, hidden=16, graph_output=False)
@@ -829,13 +828,13 @@ def fault_wdog_compute(seed):
              for i in range(12)]
     code = gcn.EDGE_VOCABS[0] - 1
     gen._reserve_codes(batch, edge_code=(0, code))
-    # The held graph declares every slot, so it pairs with no graph and its compute bound,
-    # about 89,000 cycles, ends before a lookup has waited 100,000 cycles
     held = 4
-    batch[held] = gcn_setup.molecule(rng, 2, name="held")
-    gen._reserve_codes([batch[held]], edge_code=(0, code))
+    if alone:
+        # Declare every slot, so that the graph pairs with none and its bound stays short
+        batch[held] = gcn_setup.molecule(rng, 2, name="held")
+        gen._reserve_codes([batch[held]], edge_code=(0, code))
     batch[held].edge_codes[0, 0] = code
-    batch[held].num_slots = 32
+    batch[held].num_slots = 32 if alone else batch[held].slots_used(3)
     fields = built.job(program_addr, table_addr, weight_base, batch, 64 * 64)
     built.enable()
     expect = built.submit(fields)
@@ -844,6 +843,18 @@ def fault_wdog_compute(seed):
     _expect_watchdog(expect, {held}, EXPIRED_IN_COMPUTE)
     built.wait(1)
     return gen.finish(built, 1)
+
+
+@case
+def fault_wdog_compute(seed):
+    """The held graph of two nodes alone in its wave, a compute bound of about 89,000 cycles."""
+    return _wdog_compute("fault_wdog_compute", seed, alone=True)
+
+
+@case
+def fault_wdog_compute_pair(seed):
+    """The held graph paired, a compute bound of about 160,000 cycles."""
+    return _wdog_compute("fault_wdog_compute_pair", seed, alone=False)
 
 
 @case

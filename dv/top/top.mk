@@ -37,6 +37,7 @@ TOP_CASES += \
   fault_malformed \
   fault_wdog_load \
   fault_wdog_compute \
+  fault_wdog_compute_pair \
   fault_wdog_writeback
 
 # The malformed run models and simulates 600 graphs
