@@ -612,11 +612,13 @@ were repeated.
        of 270 valid graphs are bit-identical to their clean run and 30 of 30 malformed
        graphs carry their code.
    * - ``fault_wdog_*``
-     - not run here
+     - see text
      - The design has no ``WDOG_MEM_TERM`` yet. Against a design with the register and
        the per-phase bound, ``fault_wdog_load`` passed in 717 s (both held graphs and
        their partners expired in their load, every other graph matched),
-       ``fault_wdog_compute`` passed in 207 s (the job completed at 90,945 cycles), and
+       ``fault_wdog_compute`` passed in 207 s (the job completed at 90,945 cycles, the
+       held graph alone faulted), ``fault_wdog_writeback`` passed in 1,511 s (94,635
+       cycles, the held graph alone faulted in each job, the third job matched), and
        ``fault_wdog_compute_pair`` stopped at about 104,700 cycles on the encoding-cache
        checker's assertion that a lookup is answered within 100,000 cycles.
 

@@ -98,8 +98,8 @@ reason.
   the top. No GIN, GAT or PNA program has been written for the top level yet.
 - The four `fault_wdog_*` tests fail (see `dv/known_failing.txt`), because they
   program `WDOG_MEM_TERM`, which the design does not have yet. Run against a design that
-  has the register and the per-phase bound, `fault_wdog_load` and `fault_wdog_compute`
-  pass, and `fault_wdog_compute_pair` is stopped by the encoding-cache checker's
+  has the register and the per-phase bound, `fault_wdog_load`, `fault_wdog_compute` and
+  `fault_wdog_writeback` pass, and `fault_wdog_compute_pair` is stopped by the encoding-cache checker's
   progress assertion after the held table read has waited 100,000 cycles, before the
   wave's compute bound of about 160,000 cycles has passed.
 - The specification gives no outcome for a status-record or completion-entry write
