@@ -1001,7 +1001,8 @@ def regs(seed):
 
 
 # Cases of their own modules
-import cases_irq  # noqa: E402,F401  pylint: disable=wrong-import-position,unused-import
+import cases_irq  # noqa: E402,F401
+import cases_fault  # noqa: E402,F401
 
 
 def main():

@@ -159,7 +159,9 @@ module tb_axi_memory
       // A beat that fails leaves memory unchanged
       if (resp == RESP_OKAY) write_word(addr, data, strb);
       else burst.resp = resp;
-      if (burst.beats == burst.len + 1) begin
+      if (burst.beats == burst.len + 1 && write_held(burst.addr, addr + 64)) begin
+        void'(w_target.pop_front());
+      end else if (burst.beats == burst.len + 1) begin
         BResp b = new;
         b.id = burst.id;
         b.due = cycle + $urandom_range(setting("b_latency_max", 40), 1);
@@ -180,6 +182,7 @@ module tb_axi_memory
       if (arvalid && arready) begin
         automatic ReadBurst burst = new;
         automatic bit failed = 0;
+        automatic int slow = 0;
         burst.id   = arid;
         burst.addr = araddr;
         burst.len  = arlen;
@@ -188,9 +191,11 @@ module tb_axi_memory
         burst.held = 0;
         for (int beat = 0; beat <= arlen; beat++) begin
           automatic int resp = read_resp(araddr + 64 * beat);
+          if (read_delay(araddr + 64 * beat) > slow) slow = read_delay(araddr + 64 * beat);
           if (resp < 0) burst.held = 1;
           if (resp > 0) failed = 1;
         end
+        burst.due = burst.due + slow;
         if (failed) begin
           automatic Range range = new;
           range.low  = araddr;
