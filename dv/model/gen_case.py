@@ -996,6 +996,12 @@ def regs(seed):
     return built
 
 
+# Case modules of other models. They import this module by name, which must then be this
+# one even when it runs as a script, or their cases would register in a second copy.
+sys.modules.setdefault("gen_case", sys.modules[__name__])
+import cases_gat_pna  # noqa: E402,F401
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("case", choices=sorted(CASES))

@@ -22,9 +22,16 @@ TOP_CASES := \
   gcn_edge_saturate \
   gcn_wave_queue \
   gcn_random1 \
-  gcn_random2
+  gcn_random2 \
+  gat_molecules \
+  gat_hub \
+  gat_large_logits \
+  pna_molecules \
+  pna_empty \
+  pna_hub \
+  mixed_models
 
-TOP_TESTS += top_regs $(TOP_CASES) gcn_float model_check
+TOP_TESTS += top_regs $(TOP_CASES) gcn_float gat_pna_float model_check
 
 define top_case
 TB_F_$(1) := dv/top/tb.f
@@ -41,6 +48,10 @@ TB_F_gcn_float := dv/top/tb_model.f
 TB_TOP_gcn_float := tb_model
 TB_DUT_gcn_float := tb_model
 TB_ARGS_gcn_float := +script=dv/model/test_gcn_float.py
+TB_F_gat_pna_float := dv/top/tb_model.f
+TB_TOP_gat_pna_float := tb_model
+TB_DUT_gat_pna_float := tb_model
+TB_ARGS_gat_pna_float := +script=dv/model/test_gat_pna_float.py
 TB_F_model_check := dv/top/tb_model.f
 TB_TOP_model_check := tb_model
 TB_DUT_model_check := tb_model
