@@ -84,8 +84,10 @@ the GEMM stage counts only below ``out_width``. A GEMM stage reads its input as 
 from ``in_width`` upward.
 
 ``dv/model/pgn_asm.py`` assembles microcode from text (one statement a line, see the
-file's docstring), and ``dv/model/pgn_gcn.py`` holds the GCN program, its parameters and
-the float64 layer.
+file's docstring). ``dv/model/pgn_gcn.py``, ``pgn_gat.py`` and ``pgn_pna.py`` hold the
+GCN, GAT and PNA programs, their parameters and their float64 layers, and
+``pgn_bounded.py`` carries a float64 value together with the bound of the fixed-point
+result.
 
 GCN program
 -----------
@@ -124,6 +126,93 @@ so that all four pass kinds run.
 Features are Q7.8, weights and batch-norm scales Q3.12 and scalar values Q1.14. The
 node-level variant stops after pass 3 and writes every node.
 
+GAT program
+-----------
+
+The GAT program runs five layers of four heads of 16 features, which is a hidden width
+of 64. Each head is one chunk, so the scalar values of chunk *h* belong to head *h*. A
+layer takes five passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Pass
+     - Kind
+     - Work
+   * - 0
+     - GEMM, bypass
+     - Projects the layer input by W into z (region 1).
+   * - 1
+     - GEMM, bypass
+     - Projects z by the attention matrix into the score region, whose lane 0 of chunk
+       *h* is head *h*'s source score and lane 1 its destination score. The update
+       writes the source score to s0 with ``SCW``.
+   * - 2
+     - bypass, routed
+     - The logit is LeakyReLU of the destination score (``BCAST`` of lane 1 of
+       ``DST``) plus the source's s0. The maximum goes to s3.
+   * - 3
+     - bypass, routed
+     - The mean of exp(logit - s3) is taken, raised to at least s1 (1/d) so that a node
+       without incoming edges gets 1 instead of 0, and its reciprocal times s1 gives
+       1 / sum, written to s2.
+   * - 4
+     - bypass, routed
+     - The message is z of the source times exp(logit - s3) times s2, summed, and ReLU.
+
+The degree value s1 is never overwritten, so every layer finds 1/d there. Features are
+Q7.8, scores and logits Q4.11, exp and the weights alpha Q1.14, and 1 / sum Q1.14. The
+reciprocal is taken of the mean in Q1.14 read as Q7.8, which returns 1 / mean in Q7.8
+for a mean between 1/64 and 1. The weight and attention formats (Q.11 or Q.12 and Q.12
+or Q.13), the node width (24, 40 or 64) and the LeakyReLU slope (0.1, 0.2 or 0.25) are
+drawn per seed. The attention vectors are scaled on each batch so that the largest
+score is 2.5, or 7 for large logits, which keeps every logit and every logit minus its
+row maximum inside Q4.11.
+
+PNA program
+-----------
+
+The PNA program runs four layers at width 80 after one pass, in layer 0, that writes
+the degree scalers. That pass sets s0 to the amplification ln(d + 1) / delta (Q.12),
+s1 to the attenuation delta / ln(d' + 1) with d' = max(d, 1) (Q.13) and s2 to 1 (Q.14),
+each zero on a node without incoming edges. It clamps ln(d + 1) to ln 2 before the
+reciprocal, so no valid graph overflows there. A layer takes six passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Pass
+     - Kind
+     - Work
+   * - 0
+     - GEMM, bypass
+     - Projects the input by the destination matrix W_d and starts the running sum with
+       that projection times u + s2 k', where k' holds the three scaler coefficients of
+       the mean, maximum and minimum added together.
+   * - 1
+     - GEMM, routed
+     - Projects the input by the source matrix W_s. The message is that projection plus
+       the edge vector, whose part of the linear map the host has folded into the edge
+       rows. The mean is scaled by c0 + s0 c1 + s1 c2 and added to the running sum.
+   * - 2, 3, 4
+     - bypass, routed
+     - The same for the maximum, the minimum and the standard deviation.
+   * - 5
+     - GEMM, bypass
+     - Multiplies the running sum by U_mix, adds the bias and applies ReLU.
+
+The layer is the appendix's PNA layer with the update transformation drawn in the form
+U = U_mix [diag(u) W_d, diag(c_a,s), ...], one diagonal block for each pair of
+aggregator a and scaler s. A general U needs the results of several K-pieces added node
+by node, and no operand of the specification reads a second node-wise region, so the
+program cannot express it. The destination projection is added after aggregation, which
+gives the same layer because the mean, the maximum and the minimum commute with adding a
+vector of the destination and the standard deviation ignores it. Features are Q7.8,
+coefficients Q.12, the standard deviation Q.12 (variance shifted right by 6 before the
+square root), and the weights Q.11 to Q.13 and delta from 1.0 to 1.6, drawn per seed.
+
 Float64 check
 -------------
 
@@ -144,6 +233,43 @@ element must lie within its bound, and no graph may set its overflow flag. The t
 on three seeds of 24 graphs each, in the node-level and the graph-level variant, with
 one node, no edges, isolated nodes, a 64-node star and 64 nodes with 1,024 edges among
 them. The largest error seen is about 3 LSB at node level, at about 0.18 of the bound.
+
+``dv/model/test_gat_pna_float.py`` does the same for the GAT program against equations
+8 and 10 of that appendix and for the PNA program against equation 12, each written in
+float64 as the appendix writes the layer, with the parameters that the program uses.
+The bound is carried pass by pass along the program's own arithmetic, with the rules
+above and these.
+
+* A maximum or minimum over incoming edges takes the largest bound among its inputs.
+* The gather's inv(*d*) lies within 2^-15 of 1/*d*, so a mean takes the product rule
+  with that bound and then half an LSB of its own format.
+* LeakyReLU with a slope below 1 keeps its argument's bound, plus half an LSB for the
+  rounding of the negative branch.
+* A table function lies within one LSB of the correctly rounded result, which lies
+  within half an LSB of the exact one, so each adds 1.5 LSB of its output format
+  (Q1.14 for EXP, Q7.8 or Q4.11 as the program reads the RECIP and SQRT outputs) to
+  the bound carried through the function itself.
+* EXP is applied to the logit minus its row maximum, which is at most 0 in the program
+  and in float64, so it carries ``exp(min(0, t + e_t)) e_t``.
+* RECIP of x carries ``e_x / (x (x - e_x))``, which requires ``e_x < x``.
+* SQRT of a variance v carries the smaller of ``sqrt(e_v)`` and ``e_v / sqrt(v)``.
+* LOG enters through s2 only, which is RNE(2^11 ln(*d* + 1)) and so within half an
+  LSB of Q4.11. The constants delta (Q.12) and 1/delta (Q.14) add half an LSB of their
+  formats.
+
+Each layer is checked from its input as the bit-exact model holds it, which the test
+records as the model runs, so the input is exact. Carried through every layer, the
+bound exceeds the values after the second GAT layer, because an error in a score is
+multiplied by exp, so the output of the whole program is compared with the float64
+model for information only. The test also requires the float64 value computed pass by
+pass to equal the layer as the appendix writes it within 10^-9 (relative), which
+checks the mapping itself: the factored softmax, and the destination term added after
+the aggregators. It runs on three seeds of 16 graphs each, for GAT at a largest score
+of 2.5 and of 7 and for PNA, with one node, no edges, isolated nodes, a 64-node star,
+and 64 nodes with 1,024 edges of which node 17 receives one from every node. A node can
+receive at most 64 edges, one from each node, because the column indices of a row
+strictly increase. The largest error seen in a layer is about 28 LSB for GAT, at 0.78
+of the bound, and 8 LSB for PNA, at 0.14 of the bound.
 
 Testbench
 ---------
@@ -323,8 +449,39 @@ test in one simulator, and every top-level case shares one Verilator build of
        nodes) and random widths, on both rings, with random backpressure, latency,
        R-beat interleaving and B delay.
      - pass (``run/sim``)
+   * - ``gat_molecules``
+     - The GAT program on 15 graphs of 1 to 64 nodes (molecules, small ones that pair on
+       an engine, and a random graph of 40 nodes), with every layer within its float64
+       bound and no overflow.
+     - see Results
+   * - ``gat_hub``
+     - GAT on stars of 64 nodes into node 0 and into node 63, on 64 nodes with 1,024
+       edges of which node 17 receives one from every node, and on a small star.
+     - see Results
+   * - ``gat_large_logits``
+     - GAT with the scores scaled to 7, so that logits reach about 10 while exp in
+       Q1.14 saturates above 0.69, against the float64 layer.
+     - see Results
+   * - ``pna_molecules``
+     - The PNA program on the graphs of ``gat_molecules``' kind, within the float64
+       bound.
+     - see Results
+   * - ``pna_empty``
+     - Graphs without edges (one node, 20 and 64 nodes) and with isolated nodes beside
+       normal partners under PNA, where ln(*d* + 1) is 0, with the overflow flag
+       required clear and every layer within its bound.
+     - see Results
+   * - ``pna_hub``
+     - The graphs of ``gat_hub`` under PNA.
+     - see Results
+   * - ``mixed_models``
+     - One job each of GCN, GAT and PNA on the same six molecules, the GAT job on ring 1.
+     - see Results
    * - ``gcn_float``
      - The float64 check above.
+     - passes
+   * - ``gat_pna_float``
+     - The GAT and PNA float64 check above.
      - passes
    * - ``model_check``
      - The table functions against the function specification's accuracy table, the
