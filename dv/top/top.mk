@@ -56,3 +56,9 @@ TB_F_model_check := dv/top/tb_model.f
 TB_TOP_model_check := tb_model
 TB_DUT_model_check := tb_model
 TB_ARGS_model_check := +script=dv/model/test_model.py
+
+# Five GAT layers and four PNA layers run several times as long as a GCN case, so their
+# cases get a longer limit on a loaded machine
+GAT_PNA_CASES := gat_molecules gat_hub gat_large_logits pna_molecules pna_empty pna_hub \
+  mixed_models gat_pna_float
+$(foreach case,$(GAT_PNA_CASES),$(eval TB_TIMEOUT_$(case) ?= 2400))
