@@ -189,8 +189,10 @@ reciprocal, so no valid graph overflows there. A layer takes six passes.
    * - 0
      - GEMM, bypass
      - Projects the input by the destination matrix W_d and starts the running sum with
-       that projection times u + s2 k', where k' holds the three scaler coefficients of
-       the mean, maximum and minimum added together.
+       that projection times u + s2 c0' + s0 c1' + s1 c2'. The coefficients c0', c1'
+       and c2' are the identity, amplification and attenuation coefficients of the
+       mean, maximum and minimum added together, so only u remains on a node without
+       incoming edges.
    * - 1
      - GEMM, routed
      - Projects the input by the source matrix W_s. The message is that projection plus
