@@ -35,14 +35,15 @@ yet, and the known issues in the README list it.
      - high
      - The degree is clamped to at least 1 where it divides, and aggregators give zero
        on an empty neighbourhood.
-     - top-level ``gcn_empty`` (GCN); PNA at the top is planned
+     - top-level ``gcn_empty`` (GCN) and ``pna_empty`` (PNA, which fails, see the
+       README)
    * - DR-4
      - PNA at width 80 on 64 nodes needed three live matrices in two banks.
      - high
      - One 1,024-word feature memory with regions per program, and a footprint check
        that rejects a program that does not fit.
      - ``FOOTPRINT`` rejection in the command processor testbench and top-level
-       ``gcn_job_errors``; 64-node PNA end to end is planned
+       ``gcn_job_errors``; 64-node PNA end to end in ``pna_molecules`` and ``pna_hub``
    * - DR-5
      - GAT's source score and GCN's source normalization had no operand path.
      - high
@@ -129,8 +130,8 @@ yet, and the known issues in the README list it.
        heads.
      - medium
      - Four scalar values per node and chunk.
-     - routed testbench (the three GAT passes with per-chunk scalar values); GAT at
-       the top is planned
+     - routed testbench (the three GAT passes with per-chunk scalar values), top-level
+       ``gat_molecules``, ``gat_hub`` and ``gat_large_logits``
    * - SR-5
      - A bus error on one graph-descriptor read failed the whole job and left graphs
        without records.

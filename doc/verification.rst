@@ -261,9 +261,9 @@ above and these.
 
 Each layer is checked from its input as the bit-exact model holds it, which the test
 records as the model runs, so the input is exact. Carried through every layer, the
-bound exceeds the values after the second GAT layer, because an error in a score is
-multiplied by exp, so the output of the whole program is compared with the float64
-model for information only. The test also requires the float64 value computed pass by
+bound exceeds the values after the second layer (an error in a GAT score is multiplied
+by exp, and a PNA layer sums twelve scaled aggregates before U_mix), so the output of
+the whole program is compared with the float64 model for information only. The test also requires the float64 value computed pass by
 pass to equal the layer as the appendix writes it within 10^-9 (relative), which
 checks the mapping itself: the factored softmax, and the destination term added after
 the aggregators. It runs on three seeds of 16 graphs each, for GAT at a largest score
@@ -598,13 +598,44 @@ when this was written, so no top-level test has a Verilator result yet.
    * - ``gcn_random1``, ``gcn_random2``
      - 188 s, 231 s
      - Match.
+   * - ``gat_molecules``
+     - 345 s
+     - Matches, 101,619 cycles. Largest error in a layer 3.4 LSB, at 0.65 of the bound.
+   * - ``gat_hub``
+     - 1,306 s
+     - Matches, 191,706 cycles.
+   * - ``gat_large_logits``
+     - 145 s
+     - Matches, 63,546 cycles, with logits up to 9.8.
+   * - ``pna_molecules``
+     - 345 s
+     - Matches, 90,678 cycles. Largest error in a layer 7.5 LSB, at 0.12 of the bound.
+   * - ``pna_empty``
+     - 278 s
+     - Fails. The edgeless graphs match and no graph overflows, but every word of the
+       molecules of 30 and 12 nodes differs from the model, and so do the four nodes
+       with incoming edges of the graph with isolated nodes. The molecule of 40 nodes
+       matches. Listed in ``dv/known_failing.txt``.
+   * - ``pna_hub``
+     - 386 s
+     - Fails. In both 64-node stars the hub's output row differs from the model (for
+       example 0x0027 against 0x00db, where the float64 layer gives 217.7 LSB). The
+       1,024-edge graph and the small star match. Listed in ``dv/known_failing.txt``.
+   * - ``mixed_models``
+     - MIXED_TIME
+     - MIXED_OUTCOME
    * - ``gcn_float``
      - 61 s
      - Passes.
+   * - ``gat_pna_float``
+     - 479 s
+     - Passes, 144 graphs. About 60 s on a lighter load.
    * - ``model_check``
      - 43 s
      - Passes.
 
+The GAT and PNA runs shared the machine at a load average of about 50 on eight cores,
+so their times are long by more than that, and their cases have a limit of 2,400 s.
 Tests that take longer than about three minutes on an idle machine are ``gcn_watchdog``,
 whose watchdog bound is about 2.2 million cycles, and probably ``gcn_job_errors`` and
 ``gcn_malformed``.

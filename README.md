@@ -70,10 +70,15 @@ Every unit is built and connected in `pgn_top`, and the whole top passes `make l
 and `make elab`. GCN programs run end to end through the host rings, the memory
 engine, the encoding cache, the weight buffer and all eight engines, using all four
 pass kinds and a mean-pooling readout, and the results are bit-identical to the
-reference model in `dv/model/`. The unit testbenches pass in the simulator and in
-Verilator on fixed seeds. The top-level tests run in the simulator in `make test`;
-their Verilator runs (`make test-top-vl`) need a build of the whole top that takes
-longer than a CI run should, so they are not part of it.
+reference model in `dv/model/`. GAT (five layers of four heads of 16 features, with a
+three-pass softmax) and PNA (four layers at width 80 with four aggregators and three
+degree scalers) run end to end the same way. GAT is bit-identical to the model in every
+case, and PNA on molecules, but two PNA cases with nodes without incoming edges fail (see
+the known issues). Every layer of the model lies within its float64 bound. The unit
+testbenches pass in the simulator and in Verilator on fixed seeds. The top-level tests
+run in the simulator in `make test`; their Verilator runs (`make test-top-vl`) need a
+build of the whole top that takes longer than a CI run should, so they are not part of
+it.
 
 Measured results:
 
@@ -94,8 +99,8 @@ reason.
 
 - The system-level targets are not measured yet: GEMM MAC utilization over five-layer
   GIN at width 128 on 1,024 graphs, barrier idle time, the encoding-cache hit rate at
-  the top, and the run with 10% malformed graphs. No GIN, GAT or PNA program has been
-  written for the top level yet.
+  the top, and the run with 10% malformed graphs. No GIN program has been written for
+  the top level yet.
 - One engine misses 2.5 ns in synthesis by about 2.7 ns. The worst paths run from a
   GEMM row register or the reset input through the feature memory's port arbiter, which
   grants six ports in series in the cycle of the requests, back to every client's
@@ -109,6 +114,19 @@ reason.
   where the architecture budgets about 60, because destination pieces share the
   feature-memory read port with the multicast. No staging buffer for GEMM outputs is
   built, so a GEMM and routed pass shares the feature memory between both stages.
+- `pna_hub` and `pna_empty` fail. Under PNA, nodes with incoming edges differ from the
+  model in some graphs that have, or share a job with, nodes without incoming edges:
+  the hub of each 64-node star, two molecules placed next to edgeless graphs, and the
+  connected nodes of a graph with isolated nodes. Edgeless graphs and nodes match, and
+  the model agrees with the float64 layers. The same program matches on molecules of 1
+  to 64 nodes and on a 64-node graph of 1,024 edges (see `dv/known_failing.txt`).
+- The PNA program draws its update transformation in a restricted form, U_mix times
+  one diagonal block per aggregator and scaler, because the specification has no
+  operand that adds K-piece results of two node-wise regions. A general PNA update
+  cannot be written as a program yet.
+- The GAT program's layers lie within their float64 bound, but the largest error in a
+  layer is about 28 LSB of Q7.8 (under 2% of the values). The bound carried through all
+  five layers exceeds the values, so the whole program is not held to one.
 - `gcn_watchdog` is cut off after 240 s (see `dv/known_failing.txt`). The watchdog
   bound is generous, about two million cycles for its graph, so the expiry comes too
   late for a test run.
