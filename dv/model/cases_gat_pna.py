@@ -157,3 +157,18 @@ def mixed_models(seed):
     # A GIN job joins here once its program is placed like the others
     built.wait(3)
     return finish(built, 1)
+
+
+
+@case
+def pna_star_layer(seed):
+    """One PNA layer on a 64-node star, the smallest case of the star hub failure."""
+    built = new_case("pna_star_layer", seed)
+    rng = gcn_setup.rng_for(seed, 205)
+    batch = [gcn_setup.star(rng, 64, 0, name="star into node 0")]
+    setup = _place(built, rng, pna, batch, layers=1)
+    built.enable()
+    expect, _, _ = setup_tools.submit_checked(built, setup, pna, batch, "pna_star_layer")
+    _no_overflow(expect, batch)
+    built.wait(1)
+    return finish(built, 1)

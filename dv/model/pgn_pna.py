@@ -46,6 +46,7 @@ REGION_B = 2
 
 @dataclass
 class PnaConfig:
+    layers: int = LAYERS
     weight_bits: int = 12
     delta: float = 1.25
     weight_gain: float = 1.0
@@ -116,7 +117,7 @@ def destination_coefficients(params, layer):
 def images(rng, cfg, params):
     layers = []
     ones = np.ones(WIDTH, dtype=np.int64)
-    for layer in range(LAYERS):
+    for layer in range(cfg.layers):
         data = bytearray()
         entry = {}
         if layer == 0:
@@ -303,7 +304,7 @@ def layer_value(graph, params, cfg, layer, h):
 
 def forward(graph, params, cfg):
     h = encodings(graph, params, cfg)
-    for layer in range(LAYERS):
+    for layer in range(cfg.layers):
         h = layer_value(graph, params, cfg, layer, h)
     return h
 

@@ -29,6 +29,7 @@ TOP_CASES := \
   pna_molecules \
   pna_empty \
   pna_hub \
+  pna_star_layer \
   mixed_models
 
 TOP_TESTS += top_regs $(TOP_CASES) gcn_float gat_pna_float model_check
@@ -60,5 +61,5 @@ TB_ARGS_model_check := +script=dv/model/test_model.py
 # Five GAT layers and four PNA layers run several times as long as a GCN case, so their
 # cases get a longer limit on a loaded machine
 GAT_PNA_CASES := gat_molecules gat_hub gat_large_logits pna_molecules pna_empty pna_hub \
-  mixed_models gat_pna_float
+  pna_star_layer mixed_models gat_pna_float
 $(foreach case,$(GAT_PNA_CASES),$(eval TB_TIMEOUT_$(case) ?= 2400))
