@@ -476,6 +476,9 @@ test in one simulator, and every top-level case shares one Verilator build of
    * - ``pna_hub``
      - The graphs of ``gat_hub`` under PNA.
      - see Results
+   * - ``pna_star_layer``
+     - One PNA layer on a 64-node star, the smallest case of the failure of ``pna_hub``.
+     - see Results
    * - ``mixed_models``
      - One job each of GCN, GAT and PNA on the same six molecules, the GAT job on ring 1.
      - see Results
@@ -621,6 +624,9 @@ when this was written, so no top-level test has a Verilator result yet.
      - Fails. In both 64-node stars the hub's output row differs from the model (for
        example 0x0027 against 0x00db, where the float64 layer gives 217.7 LSB). The
        1,024-edge graph and the small star match. Listed in ``dv/known_failing.txt``.
+   * - ``pna_star_layer``
+     - PSL_TIME
+     - PSL_OUTCOME
    * - ``mixed_models``
      - MIXED_TIME
      - MIXED_OUTCOME
@@ -636,6 +642,13 @@ when this was written, so no top-level test has a Verilator result yet.
 
 The GAT and PNA runs shared the machine at a load average of about 50 on eight cores,
 so their times are long by more than that, and their cases have a limit of 2,400 s.
+The three PNA failures have one cause. The routed stage of the pass that projects the
+source features writes region 0, the GEMM stage's input, and it writes chunk 0 before
+the GEMM's last column group (features 64 to 79) has read it. A one-layer program cut
+after that pass returns exactly the GEMM of an input whose chunk 0 holds the routed
+result. The routed stage only gets that far ahead when most nodes have no incoming
+edges, so PNA on molecules matches.
+
 Tests that take longer than about three minutes on an idle machine are ``gcn_watchdog``,
 whose watchdog bound is about 2.2 million cycles, and probably ``gcn_job_errors`` and
 ``gcn_malformed``.

@@ -73,8 +73,8 @@ pass kinds and a mean-pooling readout, and the results are bit-identical to the
 reference model in `dv/model/`. GAT (five layers of four heads of 16 features, with a
 three-pass softmax) and PNA (four layers at width 80 with four aggregators and three
 degree scalers) run end to end the same way. GAT is bit-identical to the model in every
-case, and PNA on molecules, but two PNA cases with nodes without incoming edges fail (see
-the known issues). Every layer of the model lies within its float64 bound. The unit
+case, and PNA on molecules, but three PNA cases on graphs with many nodes without
+incoming edges fail (see the known issues). Every layer of the model lies within its float64 bound. The unit
 testbenches pass in the simulator and in Verilator on fixed seeds. The top-level tests
 run in the simulator in `make test`; their Verilator runs (`make test-top-vl`) need a
 build of the whole top that takes longer than a CI run should, so they are not part of
@@ -114,12 +114,13 @@ reason.
   where the architecture budgets about 60, because destination pieces share the
   feature-memory read port with the multicast. No staging buffer for GEMM outputs is
   built, so a GEMM and routed pass shares the feature memory between both stages.
-- `pna_hub` and `pna_empty` fail. Under PNA, nodes with incoming edges differ from the
-  model in some graphs that have, or share a job with, nodes without incoming edges:
-  the hub of each 64-node star, two molecules placed next to edgeless graphs, and the
-  connected nodes of a graph with isolated nodes. Edgeless graphs and nodes match, and
-  the model agrees with the float64 layers. The same program matches on molecules of 1
-  to 64 nodes and on a 64-node graph of 1,024 edges (see `dv/known_failing.txt`).
+- `pna_hub`, `pna_empty` and `pna_star_layer` fail. In a pass with a GEMM and a routed
+  stage whose routed output region is the GEMM's input region, which the specification
+  allows, the routed stage writes chunk 0 of that region before the GEMM's last column
+  group has read it. PNA's source-projection pass is such a pass, and the GEMM's
+  features 64 to 79 come out wrong whenever the routed stage runs ahead, as it does on
+  stars and next to edgeless graphs, where most nodes have no incoming edges. PNA on
+  molecules matches (see `dv/known_failing.txt`).
 - The PNA program draws its update transformation in a restricted form, U_mix times
   one diagonal block per aggregator and scaler, because the specification has no
   operand that adds K-piece results of two node-wise regions. A general PNA update
