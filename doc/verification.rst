@@ -271,7 +271,9 @@ of 2.5 and of 7 and for PNA, with one node, no edges, isolated nodes, a 64-node 
 and 64 nodes with 1,024 edges of which node 17 receives one from every node. A node can
 receive at most 64 edges, one from each node, because the column indices of a row
 strictly increase. The largest error seen in a layer is about 28 LSB for GAT, at 0.78
-of the bound, and 8 LSB for PNA, at 0.14 of the bound.
+of the bound, and 8 LSB for PNA, at 0.14 of the bound. The top-level cases run the same
+check on their own graphs when they are generated, and the closest any layer came to
+its bound there was 0.91 (GAT in ``mixed_models``).
 
 Testbench
 ---------
@@ -625,8 +627,10 @@ when this was written, so no top-level test has a Verilator result yet.
        example 0x0027 against 0x00db, where the float64 layer gives 217.7 LSB). The
        1,024-edge graph and the small star match. Listed in ``dv/known_failing.txt``.
    * - ``pna_star_layer``
-     - PSL_TIME
-     - PSL_OUTCOME
+     - 267 s
+     - Fails as expected. The hub's three output words differ (0x0311 against 0x031d
+       in feature 0), and the other 63 nodes match. Listed in
+       ``dv/known_failing.txt``.
    * - ``mixed_models``
      - MIXED_TIME
      - MIXED_OUTCOME
