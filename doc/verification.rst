@@ -483,6 +483,7 @@ test in one simulator, and every top-level case shares one Verilator build of
      - see Results
    * - ``mixed_models``
      - One job each of GCN, GAT and PNA on the same six molecules, the GAT job on ring 1.
+       A GIN job is to be added beside them.
      - see Results
    * - ``gcn_float``
      - The float64 check above.
@@ -526,6 +527,19 @@ Cover points
      - hit, 4 records dropped
    * - reset during traffic, reset of one cycle
      - ``top_regs``
+     - hit
+   * - scalar values written by ``SCW`` in a GEMM pass's bypass update and in a routed
+       update, read by later passes and layers
+     - ``gat_molecules``, ``pna_molecules``
+     - hit
+   * - logits above the EXP range, softmax by its row maximum
+     - ``gat_large_logits``
+     - hit, logits up to 9.8
+   * - every aggregator with every degree scaler, node without incoming edges under PNA
+     - ``pna_molecules``, ``pna_empty``
+     - hit, ``pna_empty`` fails
+   * - three models in one batch
+     - ``mixed_models``
      - hit
 
 Results
@@ -632,8 +646,9 @@ when this was written, so no top-level test has a Verilator result yet.
        in feature 0), and the other 63 nodes match. Listed in
        ``dv/known_failing.txt``.
    * - ``mixed_models``
-     - MIXED_TIME
-     - MIXED_OUTCOME
+     - 585 s
+     - Matches, 118,409 cycles. An earlier run was stopped when the machine ran out of
+       memory.
    * - ``gcn_float``
      - 61 s
      - Passes.
