@@ -1003,6 +1003,7 @@ def regs(seed):
 # Cases of their own modules
 import cases_irq  # noqa: E402,F401
 import cases_fault  # noqa: E402,F401
+import cases_gat_pna  # noqa: E402,F401
 
 
 def main():

@@ -27,7 +27,15 @@ TOP_CASES := \
   irq_coal_timer \
   irq_coal_both \
   irq_coal_mask \
-  irq_coal_service
+  irq_coal_service \
+  gat_molecules \
+  gat_hub \
+  gat_large_logits \
+  pna_molecules \
+  pna_empty \
+  pna_hub \
+  pna_star_layer \
+  mixed_models
 
 # Fault cases: checks, bus errors, the malformed run and the watchdog
 TOP_CASES += \
@@ -48,7 +56,7 @@ TOP_CASES += \
 # The malformed run models and simulates 600 graphs
 TB_TIMEOUT_fault_malformed ?= 3600
 
-TOP_TESTS += top_regs $(TOP_CASES) gcn_float model_check
+TOP_TESTS += top_regs $(TOP_CASES) gcn_float gat_pna_float model_check
 
 define top_case
 TB_F_$(1) := dv/top/tb.f
@@ -65,7 +73,17 @@ TB_F_gcn_float := dv/top/tb_model.f
 TB_TOP_gcn_float := tb_model
 TB_DUT_gcn_float := tb_model
 TB_ARGS_gcn_float := +script=dv/model/test_gcn_float.py
+TB_F_gat_pna_float := dv/top/tb_model.f
+TB_TOP_gat_pna_float := tb_model
+TB_DUT_gat_pna_float := tb_model
+TB_ARGS_gat_pna_float := +script=dv/model/test_gat_pna_float.py
 TB_F_model_check := dv/top/tb_model.f
 TB_TOP_model_check := tb_model
 TB_DUT_model_check := tb_model
 TB_ARGS_model_check := +script=dv/model/test_model.py
+
+# Five GAT layers and four PNA layers run several times as long as a GCN case, so their
+# cases get a longer limit on a loaded machine
+GAT_PNA_CASES := gat_molecules gat_hub gat_large_logits pna_molecules pna_empty pna_hub \
+  pna_star_layer mixed_models gat_pna_float
+$(foreach case,$(GAT_PNA_CASES),$(eval TB_TIMEOUT_$(case) ?= 2400))

@@ -70,10 +70,15 @@ Every unit is built and connected in `pgn_top`, and the whole top passes `make l
 and `make elab`. GCN programs run end to end through the host rings, the memory
 engine, the encoding cache, the weight buffer and all eight engines, using all four
 pass kinds and a mean-pooling readout, and the results are bit-identical to the
-reference model in `dv/model/`. The unit testbenches pass in the simulator and in
-Verilator on fixed seeds. The top-level tests run in the simulator in `make test`;
-their Verilator runs (`make test-top-vl`) need a build of the whole top that takes
-longer than a CI run should, so they are not part of it.
+reference model in `dv/model/`. GAT (five layers of four heads of 16 features, with a
+three-pass softmax) and PNA (four layers at width 80 with four aggregators and three
+degree scalers) run end to end the same way. GAT is bit-identical to the model in every
+case, and PNA on molecules, but three PNA cases on graphs with many nodes without
+incoming edges fail (see the known issues). Every layer of the model lies within its float64 bound. The unit
+testbenches pass in the simulator and in Verilator on fixed seeds. The top-level tests
+run in the simulator in `make test`; their Verilator runs (`make test-top-vl`) need a
+build of the whole top that takes longer than a CI run should, so they are not part of
+it.
 
 Measured results:
 
@@ -95,7 +100,7 @@ reason.
 
 - The system-level targets are not measured yet: GEMM MAC utilization over five-layer
   GIN at width 128 on 1,024 graphs, barrier idle time and the encoding-cache hit rate at
-  the top. No GIN, GAT or PNA program has been written for the top level yet.
+  the top. No GIN program has been written for the top level yet.
 - The four `fault_wdog_*` tests fail (see `dv/known_failing.txt`), because they
   program `WDOG_MEM_TERM`, which the design does not have yet. Run against a design that
   has the register and the per-phase bound, `fault_wdog_load`, `fault_wdog_compute` and
@@ -130,6 +135,20 @@ reason.
   where the architecture budgets about 60, because destination pieces share the
   feature-memory read port with the multicast. No staging buffer for GEMM outputs is
   built, so a GEMM and routed pass shares the feature memory between both stages.
+- `pna_hub`, `pna_empty` and `pna_star_layer` fail. In a pass with a GEMM and a routed
+  stage whose routed output region is the GEMM's input region, which the specification
+  allows, the routed stage writes chunk 0 of that region before the GEMM's last column
+  group has read it. PNA's source-projection pass is such a pass, and the GEMM's
+  features 64 to 79 come out wrong whenever the routed stage runs ahead, as it does on
+  stars and next to edgeless graphs, where most nodes have no incoming edges. PNA on
+  molecules matches (see `dv/known_failing.txt`).
+- The PNA program draws its update transformation in a restricted form, U_mix times
+  one diagonal block per aggregator and scaler, because the specification has no
+  operand that adds K-piece results of two node-wise regions. A general PNA update
+  cannot be written as a program yet.
+- The GAT program's layers lie within their float64 bound, but the largest error in a
+  layer is about 28 LSB of Q7.8 (under 2% of the values). The bound carried through all
+  five layers exceeds the values, so the whole program is not held to one.
 - `gcn_watchdog` is cut off after 240 s (see `dv/known_failing.txt`). The watchdog
   bound is generous, about two million cycles for its graph, so the expiry comes too
   late for a test run.
