@@ -177,7 +177,7 @@ The PNA program runs four layers at width 80 after one pass, in layer 0, that wr
 the degree scalers. That pass sets s0 to the amplification ln(d + 1) / delta (Q.12),
 s1 to the attenuation delta / ln(d' + 1) with d' = max(d, 1) (Q.13) and s2 to 1 (Q.14),
 each zero on a node without incoming edges. It clamps ln(d + 1) to ln 2 before the
-reciprocal, so no valid graph overflows there. A layer takes six passes.
+reciprocal, so no valid graph overflows there. A layer takes seven passes.
 
 .. list-table::
    :header-rows: 1
@@ -194,14 +194,19 @@ reciprocal, so no valid graph overflows there. A layer takes six passes.
        mean, maximum and minimum added together, so only u remains on a node without
        incoming edges.
    * - 1
-     - GEMM, routed
-     - Projects the input by the source matrix W_s. The message is that projection plus
-       the edge vector, whose part of the linear map the host has folded into the edge
-       rows. The mean is scaled by c0 + s0 c1 + s1 c2 and added to the running sum.
-   * - 2, 3, 4
-     - bypass, routed
+     - GEMM
+     - Projects the input by the source matrix W_s. The projection has a pass of its
+       own, because the next pass writes the layer input and a pass may not write the
+       region that its own GEMM stage reads.
+   * - 2
+     - routed
+     - The message is the source projection plus the edge vector, whose part of the
+       linear map the host has folded into the edge rows. The mean is scaled by
+       c0 + s0 c1 + s1 c2 and added to the running sum.
+   * - 3, 4, 5
+     - routed
      - The same for the maximum, the minimum and the standard deviation.
-   * - 5
+   * - 6
      - GEMM, bypass
      - Multiplies the running sum by U_mix, adds the bias and applies ReLU.
 

@@ -184,7 +184,7 @@ AGGREGATE_UPDATE = """\
 
 
 def program_text(cfg, layer_images, offsets):
-    """Four PNA layers of six passes, after one pass that writes the degree scalers."""
+    """Four PNA layers of seven passes, after one pass that writes the degree scalers."""
     text = f"program regions=3 wpn=3 out_kind=node out_region={REGION_INPUT} " \
         f"out_width={WIDTH}\n"
     shift = cfg.weight_bits
@@ -203,16 +203,18 @@ def program_text(cfg, layer_images, offsets):
             f"out={REGION_B}\n"
         text += DESTINATION_UPDATE
 
-        # Source projection, then one routed pass per aggregator
+        # Source projection in a pass of its own, because the first routed pass writes the
+        # layer input and a pass may not write the region that its own GEMM stage reads
+        text += f"pass gemm gemm_in={REGION_INPUT} gemm_out={REGION_A} tile={image['w_src']} " \
+            f"shift={shift} {common}\n"
+
+        # One routed pass per aggregator
         regions = [(REGION_B, REGION_INPUT), (REGION_INPUT, REGION_B), (REGION_B, REGION_INPUT),
                    (REGION_INPUT, REGION_B)]
         for index, aggregator in enumerate(AGGREGATORS):
             dst, out = regions[index]
-            head = "pass gemm route" if index == 0 else "pass route"
-            gemm = f" gemm_in={REGION_INPUT} gemm_out={REGION_A} tile={image['w_src']} " \
-                f"shift={shift}" if index == 0 else ""
             extra = f" agg_shift={STD_SHIFT}" if aggregator == "std" else ""
-            text += f"{head}{gemm} const={image[aggregator]} {common} src={REGION_A} " \
+            text += f"pass route const={image[aggregator]} {common} src={REGION_A} " \
                 f"dst={dst} out={out} edge_chunk=0 agg={aggregator}{extra}\n"
             update_shift = COEFF_BITS + (STD_SHIFT - 2 if aggregator == "std" else 0)
             text += AGGREGATE_UPDATE.format(shift=update_shift)
