@@ -15,6 +15,7 @@ rtl/engine/routed/pgn_mpu_checker.sv
 rtl/engine/routed/pgn_mpu_func_checker.sv
 rtl/engine/routed/pgn_routed_checker.sv
 rtl/engine/routed/pgn_scatter_checker.sv
+rtl/engine/routed/pgn_scatter_stage_checker.sv
 rtl/engine/seq/pgn_engine_seq_checker.sv
 rtl/engine/seq/pgn_feature_buf_checker.sv
 rtl/engine/seq/pgn_program_store_checker.sv

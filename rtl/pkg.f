@@ -12,4 +12,5 @@ rtl/if/pgn_fbuf_if.sv
 rtl/if/pgn_route_if.sv
 rtl/if/pgn_pass_if.sv
 rtl/if/pgn_mcast_if.sv
+rtl/if/pgn_stage_if.sv
 rtl/if/pgn_agg_if.sv

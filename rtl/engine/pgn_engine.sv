@@ -28,7 +28,8 @@ module pgn_engine
   localparam int unsigned FeaturePiece = 3;
   localparam int unsigned FeatureRoutedOut = 4;
   localparam int unsigned FeatureWriteback = 5;
-  localparam int unsigned FeaturePorts = 6;
+  localparam int unsigned FeatureDest = 6;
+  localparam int unsigned FeaturePorts = 7;
 
   // Graph vector store ports
   localparam int unsigned GvecGemmRead = 0;
@@ -45,6 +46,7 @@ module pgn_engine
   pgn_wtile_if gemm_tile ();
   pgn_wtile_if routed_tile ();
   pgn_route_if route ();
+  pgn_stage_if stage ();
 
   // Edge processor control
   logic load_start;
@@ -205,6 +207,7 @@ module pgn_engine
       .out_wr(feature_port[FeatureGemmOut]),
       .gvec_rd(gvec_port[GvecGemmRead]),
       .gvec_wr(gvec_port[GvecGemmWrite]),
+      .stage(stage),
       .wtile(gemm_tile),
       .mac_count(mac_count)
   );
@@ -216,6 +219,8 @@ module pgn_engine
       .ctrl(route_ctrl),
       .route(route),
       .piece_rd(feature_port[FeaturePiece]),
+      .dst_rd(feature_port[FeatureDest]),
+      .stage(stage),
       .out_wr(feature_port[FeatureRoutedOut]),
       .gvec_rd(gvec_port[GvecRoutedRead]),
       .gvec_wr(gvec_port[GvecRoutedWrite]),

@@ -529,6 +529,19 @@ package pgn_pkg;
     logic                       gvec_buf;
   } pass_ctx_t;
 
+  // A GEMM-and-route pass whose route stage reads the GEMM's output region takes its
+  // pieces from the scatter's staging buffer. The context is passed whole.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic pass_staged(input pass_ctx_t ctx);
+    logic any_live;
+    any_live = (ctx.graph_live[0] && (ctx.split != '0)) ||
+        (ctx.graph_live[1] && (ctx.num_nodes > ctx.split));
+    return ctx.pass.gemm_en && (ctx.pass.route_en || (ctx.pass.upd_len != '0)) &&
+        (ctx.pass.pool == POOL_NONE) && !ctx.pass.gemm_in_gvec && (ctx.pass.out_width != '0) &&
+        any_live && ((ctx.gemm_out_base == ctx.src_base) || (ctx.gemm_out_base == ctx.dst_base));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Round half to even of value >> shift, then saturate to INT16
   function automatic logic signed [DATA_W-1:0] round_sat16(input logic signed [63:0] value,
                                                            input logic [5:0] shift);

@@ -5,6 +5,7 @@ rtl/if/pgn_route_if.sv
 rtl/if/pgn_fbuf_if.sv
 rtl/if/pgn_wtile_if.sv
 rtl/if/pgn_mcast_if.sv
+rtl/if/pgn_stage_if.sv
 rtl/if/pgn_agg_if.sv
 -f rtl/common.f
 -f rtl/common_sva.f
@@ -18,6 +19,8 @@ rtl/engine/routed/pgn_gather_checker.sv
 rtl/engine/routed/pgn_gather_finish_checker.sv
 rtl/engine/routed/pgn_scatter_checker.sv
 rtl/engine/routed/pgn_scatter_loader_checker.sv
+rtl/engine/routed/pgn_scatter_stage_checker.sv
 rtl/engine/routed/pgn_routed_checker.sv
 dv/unit/routed/tb_routed_model_pkg.sv
+dv/unit/scatter/tb_fbuf_read_model.sv
 dv/unit/routed/tb_routed.sv

@@ -18,6 +18,8 @@ module tb_routed;
   pgn_pass_if ctrl ();
   pgn_route_if route ();
   pgn_fbuf_if piece_rd ();
+  pgn_fbuf_if dst_rd ();
+  pgn_stage_if stage ();
   pgn_fbuf_if out_wr ();
   pgn_fbuf_if gvec_rd ();
   pgn_fbuf_if gvec_wr ();
@@ -29,6 +31,8 @@ module tb_routed;
       .ctrl(ctrl),
       .route(route),
       .piece_rd(piece_rd),
+      .dst_rd(dst_rd),
+      .stage(stage),
       .out_wr(out_wr),
       .gvec_rd(gvec_rd),
       .gvec_wr(gvec_wr),
@@ -65,6 +69,7 @@ module tb_routed;
   bit model_overflow[GRAPHS_PER_WAVE];
   int pass_count = 0;
   int last_pass_cycles;
+  bit last_pass_staged;
   longint cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -99,48 +104,45 @@ module tb_routed;
     return data;
   endfunction
 
-  // Feature memory read port with random stalls and a fixed latency
-  logic [Latency-1:0] piece_pipe_valid;
-  logic [WORD_W-1:0] piece_pipe_data[Latency];
-  logic [Latency-1:0] gvec_pipe_valid;
-  logic [WORD_W-1:0] gvec_pipe_data[Latency];
+  // Feature memory read ports with random stalls and latencies
+  int extra_percent;
+
+  tb_fbuf_read_model u_piece_model (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ready_percent(ready_percent),
+      .extra_percent(extra_percent),
+      .lookup(fmem[piece_rd.req_addr]),
+      .port(piece_rd)
+  );
+
+  tb_fbuf_read_model u_dst_model (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ready_percent(ready_percent),
+      .extra_percent(extra_percent),
+      .lookup(fmem[dst_rd.req_addr]),
+      .port(dst_rd)
+  );
+
+  tb_fbuf_read_model u_gvec_model (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ready_percent(ready_percent),
+      .extra_percent(extra_percent),
+      .lookup(gmem[gvec_rd.req_addr[3:0]]),
+      .port(gvec_rd)
+  );
 
   always @(negedge clk) begin
-    piece_rd.req_ready <= rst_n && ($urandom_range(99) < ready_percent);
-    out_wr.req_ready   <= rst_n && ($urandom_range(99) < ready_percent);
-    gvec_rd.req_ready  <= rst_n && ($urandom_range(99) < ready_percent);
-    gvec_wr.req_ready  <= rst_n && ($urandom_range(99) < ready_percent);
+    out_wr.req_ready  <= rst_n && ($urandom_range(99) < ready_percent);
+    gvec_wr.req_ready <= rst_n && ($urandom_range(99) < ready_percent);
   end
 
-  always @(posedge clk) begin
-    piece_pipe_valid[0] <= piece_rd.req_valid && piece_rd.req_ready && !piece_rd.req_write;
-    piece_pipe_data[0]  <= fmem[piece_rd.req_addr];
-    gvec_pipe_valid[0]  <= gvec_rd.req_valid && gvec_rd.req_ready && !gvec_rd.req_write;
-    gvec_pipe_data[0]   <= gmem[gvec_rd.req_addr[3:0]];
-    for (int stage = 1; stage < Latency; stage++) begin
-      piece_pipe_valid[stage] <= piece_pipe_valid[stage-1];
-      piece_pipe_data[stage]  <= piece_pipe_data[stage-1];
-      gvec_pipe_valid[stage]  <= gvec_pipe_valid[stage-1];
-      gvec_pipe_data[stage]   <= gvec_pipe_data[stage-1];
-    end
-    if (piece_rd.req_valid && piece_rd.req_write) begin
-      $display("ERROR: write on the piece read port");
-      errors++;
-    end
-    if (gvec_rd.req_valid && gvec_rd.req_write) begin
-      $display("ERROR: write on the graph vector read port");
-      errors++;
-    end
-  end
-
-  assign piece_rd.rsp_valid = piece_pipe_valid[Latency-1];
-  assign piece_rd.rsp_data  = piece_pipe_data[Latency-1];
-  assign gvec_rd.rsp_valid  = gvec_pipe_valid[Latency-1];
-  assign gvec_rd.rsp_data   = gvec_pipe_data[Latency-1];
-  assign out_wr.rsp_valid   = 1'b0;
-  assign out_wr.rsp_data    = '0;
-  assign gvec_wr.rsp_valid  = 1'b0;
-  assign gvec_wr.rsp_data   = '0;
+  assign out_wr.rsp_valid  = 1'b0;
+  assign out_wr.rsp_data   = '0;
+  assign gvec_wr.rsp_valid = 1'b0;
+  assign gvec_wr.rsp_data  = '0;
 
   // Check every write against the model, then apply it
   task automatic check_write(input string port, input logic [FEAT_ADDR_W-1:0] addr,
@@ -192,30 +194,6 @@ module tb_routed;
   end
 
   // The memories expect a waiting request to hold still
-  logic piece_rd_waiting = 1'b0;
-  logic [FEAT_ADDR_W+1:0] piece_rd_held;
-
-  always @(posedge clk) begin
-    if (rst_n && piece_rd_waiting &&
-        (!piece_rd.req_valid || {piece_rd.req_addr, piece_rd.req_half} != piece_rd_held)) begin
-      $display("ERROR: piece_rd request changed while waiting");
-      errors++;
-    end
-    piece_rd_waiting <= rst_n && piece_rd.req_valid && !piece_rd.req_ready;
-    piece_rd_held <= {piece_rd.req_addr, piece_rd.req_half};
-  end
-  logic gvec_rd_waiting = 1'b0;
-  logic [FEAT_ADDR_W+1:0] gvec_rd_held;
-
-  always @(posedge clk) begin
-    if (rst_n && gvec_rd_waiting &&
-        (!gvec_rd.req_valid || {gvec_rd.req_addr, gvec_rd.req_half} != gvec_rd_held)) begin
-      $display("ERROR: gvec_rd request changed while waiting");
-      errors++;
-    end
-    gvec_rd_waiting <= rst_n && gvec_rd.req_valid && !gvec_rd.req_ready;
-    gvec_rd_held <= {gvec_rd.req_addr, gvec_rd.req_half};
-  end
   logic out_wr_waiting = 1'b0;
   logic [FEAT_ADDR_W+1:0] out_wr_held;
 
@@ -447,6 +425,7 @@ module tb_routed;
     bit slot_buf;
     bit gvec_buf;
     logic [TILE_W-1:0] image_tile;
+    int stage_mode;
   } pass_plan_t;
 
   function automatic op_t make_op(input opcode_e opcode, input int dst, input operand_e a,
@@ -506,6 +485,7 @@ module tb_routed;
 
   function automatic void random_plan(output pass_plan_t plan, input int style);
     plan.pass = '0;
+    plan.stage_mode = StageRandom;
     random_regions(plan);
     plan.slot_buf = table_buf;
     plan.gvec_buf = 1'($urandom_range(1));
@@ -779,6 +759,50 @@ module tb_routed;
     end
   endtask
 
+  // GEMM stand-in for staged passes: it writes the output region's chunks, which the
+  // feature memory model already holds, into the staging buffer one column group at a time
+  localparam int StageRandom = 0;
+  localparam int StageSource = 1;
+  localparam int StageNone = 2;
+  int stage_stall_percent = 0;
+  bit writer_stop = 0;
+  bit writer_busy = 0;
+
+  initial begin
+    stage.wr_valid = 1'b0;
+    stage.wr_node = '0;
+    stage.wr_chunk = '0;
+    stage.wr_last = 1'b0;
+    stage.wr_data = '0;
+  end
+
+  task automatic gemm_writer(input int chunks, input logic [FEAT_ADDR_W-1:0] base, input int wpn);
+    int first;
+    int last;
+    bit live0;
+    bit live1;
+    live0 = live[0] && (split != 0);
+    live1 = live[1] && (num_nodes > split);
+    first = live0 ? 0 : split;
+    last  = live1 ? num_nodes - 1 : split - 1;
+    writer_busy = 1;
+    for (int group = 0; group < chunks && !writer_stop; group++) begin
+      for (int node = first; node <= last && !writer_stop; node++) begin
+        while ($urandom_range(99) < stage_stall_percent) @(negedge clk);
+        stage.wr_valid = 1'b1;
+        stage.wr_node = NODE_W'(node);
+        stage.wr_chunk = CHUNK_IDX_W'(group);
+        stage.wr_last = (node == last);
+        stage.wr_data = word_chunk(fmem[int'(base)+node*wpn+group/2], group % 2);
+        @(posedge clk);
+        while (!stage.wr_ready && !writer_stop) @(posedge clk);
+        @(negedge clk);
+        stage.wr_valid = 1'b0;
+      end
+    end
+    writer_busy = 0;
+  endtask
+
   // Run one pass and compare everything it wrote
   // With abort_after, the block is reset that many cycles into the pass and the task
   // returns with the reset still applied. With now, the pass starts without waiting for
@@ -803,14 +827,21 @@ module tb_routed;
     ctx.table_buf = table_buf;
     ctx.slot_buf = plan.slot_buf;
     ctx.gvec_buf = plan.gvec_buf;
+    ctx.gemm_out_base = plan.out_base;
+    if (plan.pass.gemm_en && (plan.stage_mode == StageSource ||
+                              (plan.stage_mode == StageRandom && $urandom_range(1) == 0))) begin
+      ctx.gemm_out_base = (plan.stage_mode == StageSource || $urandom_range(1) == 0) ?
+          plan.src_base : plan.dst_base;
+    end
     model_pass(plan);
     chunks   = (int'(plan.pass.out_width) + 15) / 16;
-    staged   = plan.pass.gemm_en && ($urandom_range(1) == 0);
+    staged   = plan.pass.gemm_en && !pass_staged(ctx) && ($urandom_range(1) == 0);
     upstream = staged ? 0 : MAX_CHUNKS;
+    last_pass_staged = pass_staged(ctx);
     $display(
-        "pass %0d (%s): route_en %0d pool %0d aggregator %s msg_len %0d upd_len %0d width %0d, %0d results expected",
+        "pass %0d (%s): route_en %0d pool %0d aggregator %s msg_len %0d upd_len %0d width %0d, staged %0d, %0d results expected",
         pass_count, label, plan.pass.route_en, plan.pass.pool, plan.pass.aggregator.name(),
-        plan.pass.msg_len, plan.pass.upd_len, plan.pass.out_width,
+        plan.pass.msg_len, plan.pass.upd_len, plan.pass.out_width, last_pass_staged,
         expected_out.size() + expected_gvec.size());
     if (!now) @(negedge clk);
     ctrl.ctx = ctx;
@@ -819,6 +850,12 @@ module tb_routed;
     start_cycle = cycle;
     @(negedge clk);
     ctrl.start = 1'b0;
+    writer_stop = 0;
+    if (last_pass_staged) begin
+      fork
+        gemm_writer(chunks, ctx.gemm_out_base, int'(plan.wpn));
+      join_none
+    end
     check_uniform(plan);
     while (!ctrl.done) begin
       if (staged && upstream < chunks && $urandom_range(40) == 0) begin
@@ -828,7 +865,9 @@ module tb_routed;
       if (abort_after != 0 && cycle - start_cycle >= abort_after) begin
         $display("  reset %0d cycles into pass %0d", abort_after, pass_count);
         rst_n = 1'b0;
+        writer_stop = 1;
         repeat (4) @(negedge clk);
+        while (writer_busy) @(negedge clk);
         expected_out.delete();
         expected_gvec.delete();
         pass_count++;
@@ -841,6 +880,8 @@ module tb_routed;
       end
       @(negedge clk);
     end
+    writer_stop = 1;
+    while (writer_busy) @(negedge clk);
     last_pass_cycles = int'(cycle - start_cycle);
     if (expected_out.size() != 0 || expected_gvec.size() != 0) begin
       $display("ERROR: pass %0d: %0d results never written", pass_count,
@@ -885,6 +926,7 @@ module tb_routed;
     ctrl.upstream_chunks = '0;
     route.scalar_init_valid = 1'b0;
     ready_percent = 100;
+    extra_percent = 0;
     init_percent = 0;
     table_buf = 1'b1;
     clear_tables(0);
@@ -958,6 +1000,8 @@ module tb_routed;
     // Random waves with stalls, every pass kind
     for (int wave = 0; wave < Waves; wave++) begin
       ready_percent = ($urandom_range(2) == 0) ? 100 : $urandom_range(90, 40);
+      extra_percent = ($urandom_range(2) == 0) ? 0 : $urandom_range(100);
+      stage_stall_percent = ($urandom_range(1) == 0) ? 0 : $urandom_range(60);
       init_percent  = $urandom_range(20);
       random_wave(!table_buf, (wave < 3) ? 12 : 64,
                   (wave < 3) ? 40 : ((wave % 4 == 0) ? 1024 : 300));
@@ -970,6 +1014,7 @@ module tb_routed;
       if (errors > 20) break;
     end
 
+    errors += u_piece_model.errors + u_dst_model.errors + u_gvec_model.errors;
     $display("tb_routed: %0d passes, %0d writes checked", pass_count, writes_checked);
     if (errors == 0) begin
       $display("RESULT: PASS");

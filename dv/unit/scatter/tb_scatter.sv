@@ -44,7 +44,12 @@ module tb_scatter;
 
   pgn_route_if route ();
   pgn_fbuf_if piece_rd ();
+  pgn_fbuf_if dst_rd ();
   pgn_fbuf_if gvec_rd ();
+  pgn_fbuf_if stage_src_rd ();
+  pgn_fbuf_if stage_dst_rd ();
+  logic [CHUNK_IDX_W:0] stage_complete;
+  logic stage_release;
   pgn_mcast_if mcast[NUM_MPUS] ();
 
   pgn_scatter dut (
@@ -58,7 +63,12 @@ module tb_scatter;
       .done(done),
       .route(route),
       .piece_rd(piece_rd),
+      .dst_rd(dst_rd),
       .gvec_rd(gvec_rd),
+      .stage_src_rd(stage_src_rd),
+      .stage_dst_rd(stage_dst_rd),
+      .stage_complete(stage_complete),
+      .stage_release(stage_release),
       .scalar_busy(scalar_busy),
       .src_scalar_read(src_scalar_read),
       .src_scalar_chunk(src_scalar_chunk),
@@ -136,41 +146,86 @@ module tb_scatter;
     };
   endfunction
 
-  // Memory ports with random stalls and a fixed latency
-  logic [Latency-1:0] piece_valid_pipe;
-  logic [WORD_W-1:0] piece_data_pipe[Latency];
-  logic [Latency-1:0] gvec_valid_pipe;
-  logic [WORD_W-1:0] gvec_data_pipe[Latency];
+  // Memory ports with random stalls and latencies
+  int extra_percent;
+  int staged_chunk[2];
+  logic [3:0] gaddr;
+  logic [WORD_W-1:0] gvec_lookup;
+  logic [WORD_W-1:0] stage_src_lookup;
+  logic [WORD_W-1:0] stage_dst_lookup;
   logic [Latency-1:0] src_scalar_pipe_valid;
   logic [SCALAR_WORD_W-1:0] src_scalar_pipe[Latency];
   logic [Latency-1:0] dst_scalar_pipe_valid;
   logic [SCALAR_WORD_W-1:0] dst_scalar_pipe[Latency];
 
+  assign gaddr = gvec_rd.req_addr[3:0];
+
+  always_comb begin
+    gvec_lookup = {
+      tag_chunk(GvecTag | 16'(gaddr[3]), int'(gaddr[2]), 2 * int'(gaddr[1:0]) + 1),
+      tag_chunk(GvecTag | 16'(gaddr[3]), int'(gaddr[2]), 2 * int'(gaddr[1:0]))
+    };
+    stage_src_lookup = {2{tag_chunk(SrcTag, int'(stage_src_rd.req_addr[NODE_W-1:0]),
+                                    staged_chunk[stage_src_rd.req_addr[NODE_W]])}};
+    stage_dst_lookup = {2{tag_chunk(DstTag, int'(stage_dst_rd.req_addr[NODE_W-1:0]),
+                                    staged_chunk[stage_dst_rd.req_addr[NODE_W]])}};
+  end
+
+  tb_fbuf_read_model u_piece_model (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ready_percent(ready_percent),
+      .extra_percent(extra_percent),
+      .lookup(feature_word(int'(piece_rd.req_addr))),
+      .port(piece_rd)
+  );
+
+  tb_fbuf_read_model u_dst_model (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ready_percent(ready_percent),
+      .extra_percent(extra_percent),
+      .lookup(feature_word(int'(dst_rd.req_addr))),
+      .port(dst_rd)
+  );
+
+  tb_fbuf_read_model u_gvec_model (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ready_percent(ready_percent),
+      .extra_percent(extra_percent),
+      .lookup(gvec_lookup),
+      .port(gvec_rd)
+  );
+
+  tb_fbuf_read_model u_stage_src_model (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ready_percent(100),
+      .extra_percent(0),
+      .lookup(stage_src_lookup),
+      .port(stage_src_rd)
+  );
+
+  tb_fbuf_read_model u_stage_dst_model (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ready_percent(100),
+      .extra_percent(0),
+      .lookup(stage_dst_lookup),
+      .port(stage_dst_rd)
+  );
+
   always @(negedge clk) begin
-    piece_rd.req_ready <= rst_n && ($urandom_range(99) < ready_percent);
-    gvec_rd.req_ready <= rst_n && ($urandom_range(99) < ready_percent);
     scalar_busy <= ($urandom_range(99) < busy_percent);
   end
 
   always @(posedge clk) begin
-    logic [3:0] gaddr;
-    gaddr = gvec_rd.req_addr[3:0];
-    piece_valid_pipe[0] <= piece_rd.req_valid && piece_rd.req_ready;
-    piece_data_pipe[0] <= feature_word(int'(piece_rd.req_addr));
-    gvec_valid_pipe[0] <= gvec_rd.req_valid && gvec_rd.req_ready;
-    gvec_data_pipe[0] <= {
-      tag_chunk(GvecTag | 16'(gaddr[3]), int'(gaddr[2]), 2 * int'(gaddr[1:0]) + 1),
-      tag_chunk(GvecTag | 16'(gaddr[3]), int'(gaddr[2]), 2 * int'(gaddr[1:0]))
-    };
     src_scalar_pipe_valid[0] <= src_scalar_read;
     src_scalar_pipe[0] <= scalar_word(int'(src_scalar_node), int'(src_scalar_chunk));
     dst_scalar_pipe_valid[0] <= dst_scalar_read;
     dst_scalar_pipe[0] <= scalar_word(int'(dst_scalar_node), int'(dst_scalar_chunk));
     for (int stage = 1; stage < Latency; stage++) begin
-      piece_valid_pipe[stage] <= piece_valid_pipe[stage-1];
-      piece_data_pipe[stage] <= piece_data_pipe[stage-1];
-      gvec_valid_pipe[stage] <= gvec_valid_pipe[stage-1];
-      gvec_data_pipe[stage] <= gvec_data_pipe[stage-1];
       src_scalar_pipe_valid[stage] <= src_scalar_pipe_valid[stage-1];
       src_scalar_pipe[stage] <= src_scalar_pipe[stage-1];
       dst_scalar_pipe_valid[stage] <= dst_scalar_pipe_valid[stage-1];
@@ -184,46 +239,15 @@ module tb_scatter;
       $display("ERROR: both scalar reads in chunk RAM %0d", src_scalar_chunk);
       errors++;
     end
-    if (rst_n && (piece_rd.req_valid && piece_rd.req_write || gvec_rd.req_valid && gvec_rd.req_write))
-    begin
-      $display("ERROR: write on a read port");
+    if (rst_n && (piece_rd.req_valid && cfg.stage_src || dst_rd.req_valid && cfg.stage_dst)) begin
+      $display("ERROR: feature memory read of a staged piece");
       errors++;
     end
   end
 
-  assign piece_rd.rsp_valid = piece_valid_pipe[Latency-1];
-  assign piece_rd.rsp_data = piece_data_pipe[Latency-1];
-  assign gvec_rd.rsp_valid = gvec_valid_pipe[Latency-1];
-  assign gvec_rd.rsp_data = gvec_data_pipe[Latency-1];
   assign src_scalar_word = src_scalar_pipe[Latency-1];
   assign dst_scalar_word = dst_scalar_pipe[Latency-1];
   assign dst_scalar_inv = dst_scalar_pipe[Latency-1][15:0] ^ 16'h1234;
-
-  // The memories expect a waiting request to hold still
-  logic piece_rd_waiting = 1'b0;
-  logic [FEAT_ADDR_W+1:0] piece_rd_held;
-
-  always @(posedge clk) begin
-    if (rst_n && piece_rd_waiting &&
-        (!piece_rd.req_valid || {piece_rd.req_addr, piece_rd.req_half} != piece_rd_held)) begin
-      $display("ERROR: piece_rd request changed while waiting");
-      errors++;
-    end
-    piece_rd_waiting <= rst_n && piece_rd.req_valid && !piece_rd.req_ready;
-    piece_rd_held <= {piece_rd.req_addr, piece_rd.req_half};
-  end
-  logic gvec_rd_waiting = 1'b0;
-  logic [FEAT_ADDR_W+1:0] gvec_rd_held;
-
-  always @(posedge clk) begin
-    if (rst_n && gvec_rd_waiting &&
-        (!gvec_rd.req_valid || {gvec_rd.req_addr, gvec_rd.req_half} != gvec_rd_held)) begin
-      $display("ERROR: gvec_rd request changed while waiting");
-      errors++;
-    end
-    gvec_rd_waiting <= rst_n && gvec_rd.req_valid && !gvec_rd.req_ready;
-    gvec_rd_held <= {gvec_rd.req_addr, gvec_rd.req_half};
-  end
 
   // Routing tables, answering two cycles after a request
   logic [1:0] row_valid_pipe;
@@ -586,6 +610,23 @@ module tb_scatter;
   endfunction
 
   // Run one pass and compare the messages with the graph's edges
+  // Staging slots released by the scatter
+  int released;
+
+  always @(posedge clk) begin
+    if (rst_n && stage_release) begin
+      if (!cfg.staged || released >= upstream_staged()) begin
+        $display("ERROR: staging slot released before its chunk was complete");
+        errors++;
+      end
+      released++;
+    end
+  end
+
+  function automatic int upstream_staged();
+    return int'(stage_complete);
+  endfunction
+
   task automatic run_pass(input string label, input route_mode_e mode,
                           input logic [GRAPHS_PER_WAVE-1:0] live, input int chunks);
     int count;
@@ -620,12 +661,20 @@ module tb_scatter;
     end
     staged   = ($urandom_range(1) == 0);
     upstream = staged ? 0 : MAX_CHUNKS;
+    // Half of the upstream passes take their pieces from the staging buffer
+    if (staged && mode != MODE_POOL && $urandom_range(1) == 0) begin
+      cfg.staged = 1'b1;
+      cfg.stage_src = ($urandom_range(2) != 0);
+      cfg.stage_dst = !cfg.stage_src || ($urandom_range(1) == 0);
+    end
+    released = 0;
     $display(
-        "pass %s: mode %s, %0d nodes, %0d edges, %0d chunks, live %b, src %0d ssc %0d dst %0d dsc %0d gvec %0d",
+        "pass %s: mode %s, %0d nodes, %0d edges, %0d chunks, live %b, src %0d ssc %0d dst %0d dsc %0d gvec %0d, staged src %0d dst %0d",
         label, mode.name(), num_nodes, edges, chunks, live, cfg.need_src, cfg.need_ssc,
-        cfg.need_dst, cfg.need_dsc, cfg.need_gvec);
+        cfg.need_dst, cfg.need_dsc, cfg.need_gvec, cfg.stage_src, cfg.stage_dst);
     @(negedge clk);
     upstream_chunks = (CHUNK_IDX_W + 1)'(upstream);
+    stage_complete = '0;
     consts_ready = 1'b0;
     start = 1'b1;
     @(negedge clk);
@@ -633,9 +682,15 @@ module tb_scatter;
     count = 0;
     while (!done) begin
       if (count == 5) consts_ready = 1'b1;
-      if (staged && upstream < chunks && $urandom_range(30) == 0) begin
+      if (staged && upstream < chunks && $urandom_range(30) == 0 &&
+          (!cfg.staged || upstream < released + 2)) begin
+        staged_chunk[upstream%2] = upstream;
         upstream++;
-        upstream_chunks = (CHUNK_IDX_W + 1)'(upstream);
+        if (cfg.staged) begin
+          stage_complete = (CHUNK_IDX_W + 1)'(upstream);
+        end else begin
+          upstream_chunks = (CHUNK_IDX_W + 1)'(upstream);
+        end
       end
       if (const_load_valid && (int'(const_load_chunk) >= upstream || !consts_ready)) begin
         $display("ERROR: chunk %0d started before its GEMM chunk or the constants",
@@ -648,6 +703,11 @@ module tb_scatter;
         break;
       end
       @(negedge clk);
+    end
+    if (released != (cfg.staged ? chunks : 0)) begin
+      $display("ERROR: %0d staging slots released, expected %0d", released,
+               cfg.staged ? chunks : 0);
+      errors++;
     end
     if (int'(chunks_released) != chunks) begin
       $display("ERROR: %0d chunks released, expected %0d", chunks_released, chunks);
@@ -694,7 +754,9 @@ module tb_scatter;
     cfg = '0;
     consts_ready = 1'b0;
     upstream_chunks = '0;
+    stage_complete = '0;
     ready_percent = 100;
+    extra_percent = 0;
     busy_percent = 0;
     table_buf = 1'b0;
     slot_buf = 1'b0;
@@ -724,6 +786,7 @@ module tb_scatter;
       slot_buf  = 1'($urandom_range(1));
       foreach (speed[unit]) speed[unit] = ($urandom_range(2) == 0) ? 100 : $urandom_range(90, 5);
       ready_percent = ($urandom_range(2) == 0) ? 100 : $urandom_range(90, 30);
+      extra_percent = ($urandom_range(2) == 0) ? 0 : $urandom_range(100);
       busy_percent  = $urandom_range(30);
       random_graph((index % 5 == 4) ? 1100 : 200);
       run_pass($sformatf("random %0d", index),
@@ -732,6 +795,8 @@ module tb_scatter;
       if (errors > 20) break;
     end
 
+    errors += u_piece_model.errors + u_dst_model.errors + u_gvec_model.errors +
+        u_stage_src_model.errors + u_stage_dst_model.errors;
     $display("tb_scatter: %0d multicasts, %0d messages checked", multicasts_seen, messages_seen);
     if (errors == 0) begin
       $display("RESULT: PASS");

@@ -16,6 +16,7 @@ module pgn_gemm
            pgn_fbuf_if.client        out_wr,
            pgn_fbuf_if.client        gvec_rd,
            pgn_fbuf_if.client        gvec_wr,
+           pgn_stage_if.writer       stage,
            pgn_wtile_if.engine       wtile,
     output logic               [9:0] mac_count
 );
@@ -64,12 +65,13 @@ module pgn_gemm
     logic                   emit;
     logic                   first_of_tile;
     logic                   group_last;
-    logic [FEAT_ADDR_W-1:0] out_addr;
   } item_t;
 
+  // The entry holds the node rather than the address, so the queue stays in flops
   typedef struct packed {
-    logic [FEAT_ADDR_W-1:0] addr;
-    logic                   half;
+    logic [NODE_W-1:0]      node;
+    logic                   graph;
+    logic [CHUNK_IDX_W-1:0] group;
     logic                   group_last;
     logic [CHUNK_W-1:0]     chunk;
   } out_entry_t;
@@ -97,6 +99,7 @@ module pgn_gemm
   pool_e pass_pool;
   logic pass_gvec;
   logic pass_gvec_buf;
+  logic pass_stage;
 
   // Pass, derived in the setup cycle
   logic [GroupCountW-1:0] groups;
@@ -180,6 +183,10 @@ module pgn_gemm
   out_entry_t head;
   logic head_valid;
   logic head_ready;
+  logic head_written;
+  logic head_staged;
+  logic write_taken;
+  logic stage_taken;
   logic pop;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -245,6 +252,7 @@ module pgn_gemm
       pass_pool      <= POOL_NONE;
       pass_gvec      <= 1'b0;
       pass_gvec_buf  <= 1'b0;
+      pass_stage     <= 1'b0;
     end else if (state == STATE_IDLE && start) begin
       pass_in_base   <= ctrl.ctx.gemm_in_base;
       pass_out_base  <= ctrl.ctx.gemm_out_base;
@@ -259,6 +267,7 @@ module pgn_gemm
       pass_pool      <= ctrl.ctx.pass.pool;
       pass_gvec      <= ctrl.ctx.pass.gemm_in_gvec;
       pass_gvec_buf  <= ctrl.ctx.gvec_buf;
+      pass_stage     <= pass_staged(ctrl.ctx);
     end
   end
 
@@ -444,11 +453,6 @@ module pgn_gemm
     issue_item.emit          = kstep_is_last && (!pooling || last_of_graph);
     issue_item.first_of_tile = row == row_first;
     issue_item.group_last    = kstep_is_last && row_is_last;
-    if (to_gvec) begin
-      issue_item.out_addr = FEAT_ADDR_W'({pass_gvec_buf, row_graph, group[CHUNK_IDX_W-1:1]});
-    end else begin
-      issue_item.out_addr = pass_out_base + row_offset + FEAT_ADDR_W'(group[CHUNK_IDX_W-1:1]);
-    end
   end
 
   // Issue one row a cycle once its tile is in and its output has room
@@ -624,8 +628,9 @@ module pgn_gemm
   // Queue the chunks. The rounding lanes end in logic, and the queue
   // registers their chunk.
   assign push                  = stage_valid[StageOut] && stage_item[StageOut].emit;
-  assign push_entry.addr       = stage_item[StageOut].out_addr;
-  assign push_entry.half       = stage_item[StageOut].group[0];
+  assign push_entry.node       = stage_item[StageOut].row;
+  assign push_entry.graph      = stage_item[StageOut].graph;
+  assign push_entry.group      = stage_item[StageOut].group;
   assign push_entry.group_last = stage_item[StageOut].group_last;
   assign push_entry.chunk      = out_chunk;
 
@@ -656,14 +661,37 @@ module pgn_gemm
       .count    (credit_count)
   );
 
-  // Write the chunks
-  assign out_req_valid      = head_valid && !to_gvec;
+  // Write the chunks. In a staged pass each chunk also goes to the scatter's staging
+  // buffer, and the two writes complete in either order. The output region is still
+  // written, because a later pass may read it.
+  assign out_req_valid      = head_valid && !to_gvec && !head_written;
   assign gvec_out_req_valid = head_valid && to_gvec;
-  assign out_req_addr       = head.addr;
-  assign out_req_half       = head.half ? 2'b10 : 2'b01;
+  assign out_req_addr       = to_gvec ?
+      FEAT_ADDR_W'({pass_gvec_buf, head.graph, head.group[CHUNK_IDX_W-1:1]}) :
+      pass_out_base + FEAT_ADDR_W'(head.node) * FEAT_ADDR_W'(pass_wpn) +
+      FEAT_ADDR_W'(head.group[CHUNK_IDX_W-1:1]);
+  assign out_req_half       = head.group[0] ? 2'b10 : 2'b01;
   assign out_req_wdata      = {head.chunk, head.chunk};
-  assign head_ready         = to_gvec ? gvec_out_req_ready : out_req_ready;
+  assign write_taken        = to_gvec ? gvec_out_req_ready : (head_written || out_req_ready);
+  assign stage_taken        = !pass_stage || head_staged || stage.wr_ready;
+  assign head_ready         = write_taken && stage_taken;
   assign pop                = head_valid && head_ready;
+
+  assign stage.wr_valid     = head_valid && pass_stage && !head_staged;
+  assign stage.wr_node      = head.node;
+  assign stage.wr_chunk     = head.group;
+  assign stage.wr_last      = head.group_last;
+  assign stage.wr_data      = head.chunk;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pop) begin
+      head_written <= 1'b0;
+      head_staged  <= 1'b0;
+    end else begin
+      if (out_req_valid && out_req_ready) head_written <= 1'b1;
+      if (stage.wr_valid && stage.wr_ready) head_staged <= 1'b1;
+    end
+  end
   assign last_write         = pop && head.group_last && (groups_written + 1'b1 == groups);
 
   // Count the column groups written and finish the pass

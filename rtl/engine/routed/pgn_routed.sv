@@ -9,6 +9,8 @@ module pgn_routed
           pgn_pass_if.unit    ctrl,
           pgn_route_if.reader route,
           pgn_fbuf_if.client  piece_rd,
+          pgn_fbuf_if.client  dst_rd,
+          pgn_stage_if.buffer stage,
           pgn_fbuf_if.client  out_wr,
           pgn_fbuf_if.client  gvec_rd,
           pgn_fbuf_if.client  gvec_wr,
@@ -66,7 +68,13 @@ module pgn_routed
   logic         [GRAPHS_PER_WAVE-1:0]                                   overflow;
   logic         [GRAPHS_PER_WAVE-1:0]                                   overflow_now;
 
+  // Staging buffer
+  logic         [      CHUNK_IDX_W:0]                                   stage_complete;
+  logic                                                                 stage_release;
+
   pgn_mcast_if mcast[NUM_MPUS] ();
+  pgn_fbuf_if stage_src_rd ();
+  pgn_fbuf_if stage_dst_rd ();
   pgn_agg_if agg[NUM_MPUS] ();
 
   // Decode the pass, then fetch constants and start the scatter
@@ -172,6 +180,18 @@ module pgn_routed
       .idle(scalar_idle)
   );
 
+  // GEMM output chunks of a staged pass, two column groups at a time
+  pgn_scatter_stage u_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(ctrl.start),
+      .wr(stage),
+      .release_slot(stage_release),
+      .complete(stage_complete),
+      .src_rd(stage_src_rd),
+      .dst_rd(stage_dst_rd)
+  );
+
   pgn_scatter u_scatter (
       .clk(clk),
       .rst_n(rst_n),
@@ -183,7 +203,12 @@ module pgn_routed
       .done(scatter_done),
       .route(route),
       .piece_rd(piece_rd),
+      .dst_rd(dst_rd),
       .gvec_rd(gvec_rd),
+      .stage_src_rd(stage_src_rd),
+      .stage_dst_rd(stage_dst_rd),
+      .stage_complete(stage_complete),
+      .stage_release(stage_release),
       .scalar_busy(scalar_busy),
       .src_scalar_read(src_scalar_read),
       .src_scalar_chunk(src_scalar_chunk),

@@ -19,7 +19,7 @@ module pgn_routed_config
 
   localparam int unsigned StepWidth = $clog2(UPD_OPS + 1);
 
-  // Latched context, of which the GEMM fields are not read
+  // Latched context, of which most GEMM fields are not read
   /* verilator lint_off UNUSEDSIGNAL */
   pass_ctx_t                         held;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -207,6 +207,9 @@ module pgn_routed_config
         upd_scw || ((mode == MODE_ROUTED) &&
         ((held.pass.aggregator == AGG_MEAN) || (held.pass.aggregator == AGG_STD)));
     scatter_cfg.need_gvec = message_uses[UseGvec] || update_uses[UseGvec];
+    scatter_cfg.staged = pass_staged(held);
+    scatter_cfg.stage_src = scatter_cfg.staged && (held.src_base == held.gemm_out_base);
+    scatter_cfg.stage_dst = scatter_cfg.staged && (held.dst_base == held.gemm_out_base);
   end
 
   // MPU view

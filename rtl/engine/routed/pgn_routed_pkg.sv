@@ -47,6 +47,9 @@ package pgn_routed_pkg;
     logic                       need_dst;
     logic                       need_dsc;
     logic                       need_gvec;
+    logic                       staged;
+    logic                       stage_src;
+    logic                       stage_dst;
   } scatter_cfg_t;
 
   // Decoded pass as the MPUs see it

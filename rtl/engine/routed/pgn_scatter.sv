@@ -14,7 +14,12 @@ module pgn_scatter
     output logic                                    done,
            pgn_route_if.reader                      route,
            pgn_fbuf_if.client                       piece_rd,
+           pgn_fbuf_if.client                       dst_rd,
            pgn_fbuf_if.client                       gvec_rd,
+           pgn_fbuf_if.client                       stage_src_rd,
+           pgn_fbuf_if.client                       stage_dst_rd,
+    input  logic                [    CHUNK_IDX_W:0] stage_complete,
+    output logic                                    stage_release,
     input  logic                                    scalar_busy,
     output logic                                    src_scalar_read,
     output logic                [  CHUNK_IDX_W-1:0] src_scalar_chunk,
@@ -35,9 +40,9 @@ module pgn_scatter
            pgn_mcast_if.scatter                     mcast            [NUM_MPUS]
 );
 
-  localparam int unsigned Latency = FBUF_LATENCY;
-  localparam int unsigned BufferDepth = 8;
-  localparam int unsigned CountWidth = $clog2(BufferDepth + Latency + 1);
+  localparam int unsigned Latency = ROUTE_LATENCY;
+  localparam int unsigned Depth = 12;
+  localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned PendingWidth = CountWidth;
 
   typedef enum logic [2:0] {
@@ -48,11 +53,10 @@ module pgn_scatter
     WALK_MARKER
   } walk_state_e;
 
-  // Walker request in flight
+  // Pair or chunk marker on its way to the routing tables and the scalar table
   typedef struct packed {
-    logic valid;
-
-
+    logic                   valid;
+    logic                   marker;
     logic                   piece;
     logic                   scalar;
     logic [SLOT_W-1:0]      slot;
@@ -61,102 +65,106 @@ module pgn_scatter
     logic [CHUNK_IDX_W-1:0] chunk;
   } walk_flight_t;
 
-  // Multicast waiting for credits
+  // Multicast waiting for its source piece and its credits
   typedef struct packed {
+    logic                     marker;
+    logic                     piece;
     logic [MAX_NODES-1:0]     targets;
     logic                     round;
     logic                     parity;
     logic [CHUNK_IDX_W-1:0]   chunk;
-    logic [CHUNK_W-1:0]       src;
     logic [SCALAR_WORD_W-1:0] ssc;
   } pending_t;
 
   // Pass state
-  logic                                                                          active;
-  logic         [              1:0]                                              set_busy;
-  logic         [              1:0][            NUM_MPUS-1:0]                    set_done;
-  logic         [              1:0]                                              release_set;
-  logic                                                                          pool;
+  logic                                                                     active;
+  logic         [              1:0]                                         set_busy;
+  logic         [              1:0][       NUM_MPUS-1:0]                    set_done;
+  logic         [              1:0]                                         release_set;
+  logic                                                                     pool;
+  logic         [    CHUNK_IDX_W:0]                                         load_upstream;
 
   // Loader
-  logic                                                                          load_start;
-  logic                                                                          load_parity;
-  logic         [    CHUNK_IDX_W:0]                                              loaded_chunks;
-  logic                                                                          load_want_piece;
-  logic         [  FEAT_ADDR_W-1:0]                                              load_addr;
-  logic         [              1:0]                                              load_half;
-  logic                                                                          load_accept;
-  logic                                                                          dst_valid;
-  logic                                                                          dst_parity;
-  logic         [       NODE_W-1:0]                                              dst_node;
-  logic         [      CHUNK_W-1:0]                                              dst_data;
-  logic         [SCALAR_WORD_W-1:0]                                              dst_scalar;
-  logic         [       DATA_W-1:0]                                              dst_inv;
+  logic                                                                     load_start;
+  logic                                                                     load_parity;
+  logic         [    CHUNK_IDX_W:0]                                         loaded_chunks;
+  logic                                                                     load_want_piece;
+  logic         [  FEAT_ADDR_W-1:0]                                         load_addr;
+  logic         [              1:0]                                         load_half;
+  logic                                                                     load_accept;
+  logic                                                                     load_rsp_valid;
+  logic         [       WORD_W-1:0]                                         load_rsp_data;
+  logic                                                                     dst_valid;
+  logic                                                                     dst_parity;
+  logic         [       NODE_W-1:0]                                         dst_node;
+  logic         [      CHUNK_W-1:0]                                         dst_data;
+  logic         [SCALAR_WORD_W-1:0]                                         dst_scalar;
+  logic         [       DATA_W-1:0]                                         dst_inv;
 
   // Walker
-  walk_state_e                                                                   walk_state;
-  logic         [    CHUNK_IDX_W:0]                                              walk_chunk;
-  logic         [    MAX_SLOTS-1:0]                                              slot_mask;
-  logic         [       SLOT_W-1:0]                                              slot;
-  logic         [       SLOT_W-1:0]                                              walk_slot;
-  logic         [    MAX_NODES-1:0]                                              source_mask;
-  logic         [       NODE_W-1:0]                                              source;
-  logic                                                                          round;
-  logic                                                                          round_clear;
-  logic                                                                          slot_start;
-  logic                                                                          walk_take;
-  logic                                                                          walk_held;
-  logic         [       NODE_W-1:0]                                              walk_source;
-  logic                                                                          walk_round;
-  logic         [       SLOT_W-1:0]                                              walk_pair_slot;
-  logic                                                                          walk_want_piece;
-  logic                                                                          walk_accept;
-  logic         [      Latency-1:0]                                              ssc_line;
-  logic         [SCALAR_WORD_W-1:0]                                              ssc_head;
-  logic                                                                          ssc_pop;
-  // Read by the checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                                          ssc_ready;
-  logic                                                                          ssc_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                                          edge_in_range;
-  logic         [      Latency-1:0][$bits(walk_flight_t)-1:0]                    walk_line;
-  walk_flight_t                                                                  walk_next;
-  walk_flight_t                                                                  walk_arrive;
-  logic         [      Latency-1:0][                     2:0]                    edge_line;
-  logic         [              1:0][        PendingWidth-1:0]                    pending;
-  logic         [   CountWidth-1:0]                                              reserved;
+  walk_state_e                                                              walk_state;
+  logic         [    CHUNK_IDX_W:0]                                         walk_chunk;
+  logic         [    MAX_SLOTS-1:0]                                         slot_mask;
+  logic         [       SLOT_W-1:0]                                         slot;
+  logic         [       SLOT_W-1:0]                                         walk_slot;
+  logic         [    MAX_NODES-1:0]                                         source_mask;
+  logic         [    MAX_NODES-1:0]                                         source_rest;
+  logic         [       NODE_W-1:0]                                         source;
+  logic                                                                     round;
+  logic                                                                     walk_round;
+  logic                                                                     round_clear;
+  logic                                                                     slot_start;
+  logic                                                                     room;
+  logic                                                                     walk_take;
+  logic                                                                     last_take;
+  logic                                                                     marker_take;
+  logic                                                                     edge_in_range;
+  logic         [      Latency-1:0][$bits(walk_flight_t)-1:0]               walk_line;
+  walk_flight_t                                                             walk_next;
+  walk_flight_t                                                             walk_arrive;
+  logic         [      Latency-1:0][                     2:0]               edge_line;
+  logic         [              1:0][        PendingWidth-1:0]               pending;
+  logic         [   CountWidth-1:0]                                         reserved;
 
-  // Feature memory port shared by the loader and the walker
-  logic                                                                          prefer_walker;
-  logic                                                                          walker_turn;
-  logic                                                                          port_waiting;
-  logic                                                                          port_walker;
-
-  // Multicasts waiting for credits
-  logic                                                                          buffer_push;
+  // Source piece reads, from the feature memory or the staging slot
+  logic                                                                     piece_held;
+  logic         [       NODE_W-1:0]                                         piece_node;
+  logic         [  CHUNK_IDX_W-1:0]                                         piece_chunk;
+  logic                                                                     piece_accept;
+  logic                                                                     piece_ready;
+  logic                                                                     piece_rsp_valid;
+  logic         [       WORD_W-1:0]                                         piece_rsp_data;
+  logic                                                                     half_head;
+  logic                                                                     source_valid;
+  logic         [      CHUNK_W-1:0]                                         source_head;
   // Read by the checker only, since places are reserved before each request
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                                          buffer_ready;
+  logic                                                                     half_valid;
+  logic                                                                     half_ready;
+  logic                                                                     source_ready;
+  logic                                                                     buffer_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  pending_t                                                                      buffer_in;
-  logic                                                                          buffer_valid;
-  pending_t                                                                      buffer_head;
-  logic                                                                          buffer_pop;
-  logic         [   CountWidth-1:0]                                              buffer_count;
-  logic         [     NUM_MPUS-1:0][         LOCAL_NODES-1:0]                    mpu_targets;
-  logic         [     NUM_MPUS-1:0]                                              needed;
-  logic         [     NUM_MPUS-1:0]                                              credit_ok;
-  logic         [     NUM_MPUS-1:0]                                              credit_take;
-  logic         [     NUM_MPUS-1:0]                                              credit_give;
-  logic                                                                          multicast;
-  logic                                                                          marker;
-  logic         [     NUM_MPUS-1:0][         LOCAL_NODES-1:0]                    marker_nodes;
-  logic         [     NUM_MPUS-1:0]                                              retire;
-  logic         [     NUM_MPUS-1:0]                                              retire_round;
-  logic         [     NUM_MPUS-1:0]                                              chunk_done;
-  logic         [     NUM_MPUS-1:0]                                              chunk_done_parity;
-  logic         [     NUM_MPUS-1:0][                     1:0][OUTSTANDING_W-1:0] outstanding;
+
+  // Multicasts waiting for their piece and credits
+  logic                                                                     buffer_push;
+  pending_t                                                                 buffer_in;
+  logic                                                                     buffer_valid;
+  pending_t                                                                 buffer_head;
+  logic                                                                     head_ready;
+  logic                                                                     buffer_pop;
+  logic         [     NUM_MPUS-1:0][         LOCAL_NODES-1:0]               mpu_targets;
+  logic         [     NUM_MPUS-1:0]                                         needed;
+  logic         [     NUM_MPUS-1:0]                                         credit_ok;
+  logic         [     NUM_MPUS-1:0]                                         credit_take;
+  logic         [     NUM_MPUS-1:0]                                         credit_give;
+  logic                                                                     multicast;
+  logic                                                                     marker;
+  logic         [     NUM_MPUS-1:0][         LOCAL_NODES-1:0]               marker_nodes;
+  logic         [     NUM_MPUS-1:0]                                         retire;
+  logic         [     NUM_MPUS-1:0]                                         retire_round;
+  logic         [     NUM_MPUS-1:0]                                         chunk_done;
+  logic         [     NUM_MPUS-1:0]                                         chunk_done_parity;
+  logic         [     NUM_MPUS-1:0][              1:0][OUTSTANDING_W-1:0] outstanding;
 
   function automatic logic [NODE_W-1:0] lowest_node(input logic [MAX_NODES-1:0] mask);
     logic [NODE_W-1:0] index;
@@ -235,13 +243,16 @@ module pgn_scatter
     end
   end
 
-  // Loader: destination pieces, scalar words and graph vectors of each chunk
+  // Loader: destination pieces, scalar words and graph vectors of each chunk. In a staged
+  // pass a chunk is loaded once its column group is complete in the staging buffer.
+  assign load_upstream = cfg.staged ? stage_complete : upstream_chunks;
+
   pgn_scatter_loader u_loader (
       .clk(clk),
       .rst_n(rst_n),
       .start(start),
       .cfg(cfg),
-      .upstream_chunks(upstream_chunks),
+      .upstream_chunks(load_upstream),
       .consts_ready(consts_ready),
       .set_busy(set_busy),
       .load_start(load_start),
@@ -251,7 +262,8 @@ module pgn_scatter
       .piece_addr(load_addr),
       .piece_half(load_half),
       .piece_accept(load_accept),
-      .piece_data(piece_rd.rsp_data),
+      .piece_rsp_valid(load_rsp_valid),
+      .piece_data(load_rsp_data),
       .gvec_rd(gvec_rd),
       .scalar_busy(scalar_busy),
       .scalar_read(dst_scalar_read),
@@ -274,13 +286,32 @@ module pgn_scatter
       .const_load_chunk(const_load_chunk)
   );
 
-  // Walker: one round per slot present, one multicast per source of the slot
+  // Destination pieces have a port of their own, so they never wait behind source pieces
+  assign dst_rd.req_valid = load_want_piece && !cfg.stage_dst;
+  assign dst_rd.req_write = 1'b0;
+  assign dst_rd.req_addr = load_addr;
+  assign dst_rd.req_half = load_half;
+  assign dst_rd.req_wdata = '0;
+
+  assign stage_dst_rd.req_valid = load_want_piece && cfg.stage_dst;
+  assign stage_dst_rd.req_write = 1'b0;
+  assign stage_dst_rd.req_addr = load_addr;
+  assign stage_dst_rd.req_half = load_half;
+  assign stage_dst_rd.req_wdata = '0;
+
+  assign load_accept = cfg.stage_dst ? stage_dst_rd.req_ready : dst_rd.req_ready;
+  assign load_rsp_valid = cfg.stage_dst ? stage_dst_rd.rsp_valid : dst_rd.rsp_valid;
+  assign load_rsp_data = cfg.stage_dst ? stage_dst_rd.rsp_data : dst_rd.rsp_data;
+
+  // Walker: one round per slot present, one multicast per source of the slot, and a marker
+  // at the end of each chunk. Pairs and markers enter one queue, so the walker goes on to
+  // the next round and chunk without waiting for the queue to drain.
   assign edge_in_range = ({1'b0, cfg.edge_chunk} + 7'(walk_chunk)) < 7'(SLOT_PIECE_CHUNKS);
-  assign slot_start = (walk_state == WALK_SLOT) && (slot_mask != '0) && round_clear;
   assign slot = lowest_slot(slot_mask);
   assign source = lowest_node(source_mask);
+  assign room = reserved < CountWidth'(Depth);
 
-  // Round r + 2 starts only when round r has left the buffer and every MPU retired it
+  // Round r + 2 starts only when round r has left the queue and every MPU retired it
   always_comb begin
     round_clear = (pending[round] == '0);
     for (int unit = 0; unit < NUM_MPUS; unit++) begin
@@ -288,32 +319,18 @@ module pgn_scatter
     end
   end
 
-  // Take the next source into the held request, reading its scalar word as it is taken
-  assign walk_take = (walk_state == WALK_SOURCES) && (source_mask != '0) &&
-      (reserved < CountWidth'(BufferDepth)) && (!walk_held || walk_accept) &&
-      (!cfg.need_ssc || !scalar_busy);
-  assign walk_want_piece = walk_held && cfg.need_src;
-  assign walk_accept = walk_held && (!cfg.need_src || (walker_turn && piece_rd.req_ready));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      walk_held <= 1'b0;
-    end else if (start) begin
-      walk_held <= 1'b0;
-    end else if (walk_take) begin
-      walk_held <= 1'b1;
-    end else if (walk_accept) begin
-      walk_held <= 1'b0;
-    end
+  // Take the next source, reading its code row and scalar word as it is taken
+  always_comb begin
+    source_rest = source_mask;
+    source_rest[source] = 1'b0;
   end
 
-  always_ff @(posedge clk) begin
-    if (walk_take) begin
-      walk_source <= source;
-      walk_round <= round;
-      walk_pair_slot <= walk_slot;
-    end
-  end
+  assign walk_take = (walk_state == WALK_SOURCES) && (source_mask != '0) && room &&
+      (!cfg.need_src || !piece_held || piece_accept) && (!cfg.need_ssc || !scalar_busy);
+  assign last_take = walk_take && (source_rest == '0);
+  assign slot_start = ((walk_state == WALK_SLOT) || last_take) && (slot_mask != '0) &&
+      round_clear;
+  assign marker_take = (walk_state == WALK_MARKER) && room;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -322,11 +339,16 @@ module pgn_scatter
       slot_mask   <= '0;
       source_mask <= '0;
       round       <= 1'b0;
+      walk_round  <= 1'b0;
     end else if (start) begin
       walk_state <= WALK_WAIT;
       walk_chunk <= '0;
       round      <= 1'b0;
     end else begin
+      if (slot_start) begin
+        round      <= !round;
+        walk_round <= round;
+      end
       case (walk_state)
         WALK_WAIT: begin
           if (walk_chunk == cfg.num_chunks) begin
@@ -350,15 +372,18 @@ module pgn_scatter
           end
         end
         WALK_SOURCES: begin
-          if (source_mask == '0) begin
-            walk_state <= WALK_SLOT;
-            round      <= !round;
+          if (slot_start) begin
+            slot_mask[slot] <= 1'b0;
+            source_mask     <= route.slot_sources[cfg.table_buf][slot] & cfg.node_live;
+          end else if ((source_mask == '0) || last_take) begin
+            walk_state  <= (slot_mask == '0) ? WALK_MARKER : WALK_SLOT;
+            source_mask <= '0;
           end else if (walk_take) begin
-            source_mask[source] <= 1'b0;
+            source_mask <= source_rest;
           end
         end
         WALK_MARKER: begin
-          if (marker) begin
+          if (marker_take) begin
             walk_state <= WALK_WAIT;
             walk_chunk <= walk_chunk + 1'b1;
           end
@@ -374,14 +399,14 @@ module pgn_scatter
     end
   end
 
-  // Edge piece of the round, and the code row, source piece and scalar word of each source
+  // Edge piece of the round, and the code row and scalar word of each source
   assign route.piece_req_valid = slot_start && edge_in_range;
   assign route.piece_req_buf   = cfg.slot_buf;
   assign route.piece_req_slot  = slot;
   assign route.piece_req_chunk = CHUNK_IDX_W'(cfg.edge_chunk + 6'(walk_chunk));
-  assign route.row_req_valid   = walk_accept;
+  assign route.row_req_valid   = walk_take;
   assign route.row_req_buf     = cfg.table_buf;
-  assign route.row_req_node    = walk_source;
+  assign route.row_req_node    = source;
 
   assign src_scalar_read       = walk_take && cfg.need_ssc;
   assign src_scalar_chunk      = walk_chunk[CHUNK_IDX_W-1:0];
@@ -389,12 +414,11 @@ module pgn_scatter
 
   always_comb begin
     walk_next        = '0;
-    walk_next.valid  = walk_accept;
-
-
-    walk_next.piece  = walk_accept && cfg.need_src;
-    walk_next.scalar = walk_accept && cfg.need_ssc;
-    walk_next.slot   = walk_pair_slot;
+    walk_next.valid  = walk_take || marker_take;
+    walk_next.marker = marker_take;
+    walk_next.piece  = walk_take && cfg.need_src;
+    walk_next.scalar = walk_take && cfg.need_ssc;
+    walk_next.slot   = walk_slot;
     walk_next.round  = walk_round;
     walk_next.parity = walk_chunk[0];
     walk_next.chunk  = walk_chunk[CHUNK_IDX_W-1:0];
@@ -404,117 +428,126 @@ module pgn_scatter
     if (!rst_n) begin
       walk_line <= '0;
       edge_line <= '0;
-      ssc_line  <= '0;
     end else begin
       walk_line[0] <= walk_next;
       edge_line[0] <= {slot_start, slot_start && !edge_in_range, round};
-      ssc_line[0]  <= src_scalar_read;
       for (int stage = 1; stage < Latency; stage++) begin
         walk_line[stage] <= walk_line[stage-1];
         edge_line[stage] <= edge_line[stage-1];
-        ssc_line[stage]  <= ssc_line[stage-1];
       end
     end
   end
 
-  // A source is taken before its piece is requested, so its scalar word arrives first
+  assign walk_arrive = walk_line[Latency-1];
+
+  // Source piece request, held until the memory takes it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      piece_held <= 1'b0;
+    end else if (walk_take && cfg.need_src) begin
+      piece_held <= 1'b1;
+    end else if (piece_accept) begin
+      piece_held <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_take && cfg.need_src) begin
+      piece_node  <= source;
+      piece_chunk <= walk_chunk[CHUNK_IDX_W-1:0];
+    end
+  end
+
+  assign piece_ready = cfg.stage_src ? stage_src_rd.req_ready : piece_rd.req_ready;
+  assign piece_accept = piece_held && piece_ready;
+  assign piece_rsp_valid = cfg.stage_src ? stage_src_rd.rsp_valid : piece_rd.rsp_valid;
+  assign piece_rsp_data = cfg.stage_src ? stage_src_rd.rsp_data : piece_rd.rsp_data;
+
+  assign piece_rd.req_valid = piece_held && !cfg.stage_src;
+  assign piece_rd.req_write = 1'b0;
+  assign piece_rd.req_addr = node_word(
+      cfg.src_base, piece_node, cfg.wpn, piece_chunk[CHUNK_IDX_W-1:1]
+  );
+  assign piece_rd.req_half = piece_chunk[0] ? 2'b10 : 2'b01;
+  assign piece_rd.req_wdata = '0;
+
+  assign stage_src_rd.req_valid = piece_held && cfg.stage_src;
+  assign stage_src_rd.req_write = 1'b0;
+  assign stage_src_rd.req_addr = FEAT_ADDR_W'({piece_chunk[0], piece_node});
+  assign stage_src_rd.req_half = piece_chunk[0] ? 2'b10 : 2'b01;
+  assign stage_src_rd.req_wdata = '0;
+
+  // Source pieces in request order, with the half each one wants
   /* verilator lint_off PINCONNECTEMPTY */
   pgn_fifo #(
-      .WIDTH(SCALAR_WORD_W),
-      .DEPTH(BufferDepth)
-  ) u_source_scalars (
+      .WIDTH(1),
+      .DEPTH(Depth)
+  ) u_halves (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(ssc_line[Latency-1]),
-      .in_ready(ssc_ready),
-      .in_data(src_scalar_word),
-      .out_valid(ssc_valid),
-      .out_ready(ssc_pop),
-      .out_data(ssc_head),
+      .in_valid(piece_accept),
+      .in_ready(half_ready),
+      .in_data(piece_chunk[0]),
+      .out_valid(half_valid),
+      .out_ready(piece_rsp_valid),
+      .out_data(half_head),
+      .count()
+  );
+
+  pgn_fifo #(
+      .WIDTH(CHUNK_W),
+      .DEPTH(Depth)
+  ) u_sources (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(piece_rsp_valid),
+      .in_ready(source_ready),
+      .in_data(half_head ? piece_rsp_data[WORD_W-1:CHUNK_W] : piece_rsp_data[CHUNK_W-1:0]),
+      .out_valid(source_valid),
+      .out_ready(buffer_pop && buffer_head.piece),
+      .out_data(source_head),
       .count()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign ssc_pop = walk_arrive.valid && walk_arrive.scalar;
-
-  assign walk_arrive = walk_line[Latency-1];
-
-  // Pairs not yet multicast, by round parity, and buffer places taken
+  // Places taken in the queues, by pairs and markers not yet multicast
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending <= '0;
+      reserved <= '0;
+      pending  <= '0;
     end else begin
+      reserved <= reserved + CountWidth'(walk_take || marker_take) - CountWidth'(buffer_pop);
       for (int parity = 0; parity < 2; parity++) begin
         pending[parity] <= pending[parity] +
-            PendingWidth'(walk_take && (round == parity[0])) -
-            PendingWidth'(buffer_pop && (buffer_head.round == parity[0]));
+            PendingWidth'(walk_take && (walk_round == parity[0])) -
+            PendingWidth'(buffer_pop && !buffer_head.marker && (buffer_head.round == parity[0]));
       end
     end
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  always_comb begin
-    reserved = buffer_count + CountWidth'(walk_held);
-    for (int stage = 0; stage < Latency; stage++) begin
-      walk_flight_t flight;
-      flight = walk_line[stage];
-      reserved += CountWidth'(flight.valid);
-    end
-  end
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Alternate the feature memory port when both want it. A request that waits keeps the
-  // port, since the memory expects it to hold still until taken.
-  assign walker_turn = port_waiting ? port_walker :
-      (walk_want_piece && (prefer_walker || !load_want_piece));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      prefer_walker <= 1'b0;
-      port_waiting  <= 1'b0;
-      port_walker   <= 1'b0;
-    end else begin
-      if (walk_want_piece && load_want_piece && !port_waiting) begin
-        prefer_walker <= !walker_turn;
-      end
-      port_waiting <= piece_rd.req_valid && !piece_rd.req_ready;
-      port_walker  <= walker_turn;
-    end
-  end
-
-  assign load_accept = !walker_turn && load_want_piece && piece_rd.req_ready;
-
-  assign piece_rd.req_valid = walker_turn ? walk_want_piece : load_want_piece;
-  assign piece_rd.req_write = 1'b0;
-  assign piece_rd.req_addr = walker_turn ? node_word(
-      cfg.src_base, walk_source, cfg.wpn, walk_chunk[CHUNK_IDX_W-1:1]
-  ) : load_addr;
-  assign piece_rd.req_half = walker_turn ? (walk_chunk[0] ? 2'b10 : 2'b01) : load_half;
-  assign piece_rd.req_wdata = '0;
-
-  // Targets of each returning source: destinations whose code names this slot
+  // Targets of each source: destinations whose code names this slot
   always_comb begin
     buffer_in.targets = '0;
-    for (int node = 0; node < MAX_NODES; node++) begin
-      buffer_in.targets[node] = route.row_rsp_codes[node][CODE_ENTRY_W-1] &&
-          (route.row_rsp_codes[node][SLOT_W-1:0] == walk_arrive.slot) && cfg.node_live[node];
+    if (!walk_arrive.marker) begin
+      for (int node = 0; node < MAX_NODES; node++) begin
+        buffer_in.targets[node] = route.row_rsp_codes[node][CODE_ENTRY_W-1] &&
+            (route.row_rsp_codes[node][SLOT_W-1:0] == walk_arrive.slot) && cfg.node_live[node];
+      end
     end
+    buffer_in.marker = walk_arrive.marker;
+    buffer_in.piece = walk_arrive.piece;
     buffer_in.round = walk_arrive.round;
     buffer_in.parity = walk_arrive.parity;
     buffer_in.chunk = walk_arrive.chunk;
-    buffer_in.src = '0;
-    if (walk_arrive.piece) begin
-      buffer_in.src = walk_arrive.chunk[0] ? piece_rd.rsp_data[WORD_W-1:CHUNK_W] :
-          piece_rd.rsp_data[CHUNK_W-1:0];
-    end
-    buffer_in.ssc = walk_arrive.scalar ? ssc_head : '0;
+    buffer_in.ssc = walk_arrive.scalar ? src_scalar_word : '0;
   end
 
   assign buffer_push = walk_arrive.valid;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   pgn_fifo #(
       .WIDTH($bits(pending_t)),
-      .DEPTH(BufferDepth)
+      .DEPTH(Depth)
   ) u_buffer (
       .clk(clk),
       .rst_n(rst_n),
@@ -524,10 +557,12 @@ module pgn_scatter
       .out_valid(buffer_valid),
       .out_ready(buffer_pop),
       .out_data(buffer_head),
-      .count(buffer_count)
+      .count()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  // Multicast when every targeted MPU holds a credit
+  // Multicast when the piece is in and every targeted MPU holds a credit. A marker needs
+  // a credit of every MPU.
   always_comb begin
     for (int unit = 0; unit < NUM_MPUS; unit++) begin
       for (int local_node = 0; local_node < LOCAL_NODES; local_node++) begin
@@ -541,10 +576,15 @@ module pgn_scatter
     end
   end
 
-  assign multicast = buffer_valid && ((needed & ~credit_ok) == '0);
-  assign buffer_pop = multicast;
-  assign marker = (walk_state == WALK_MARKER) && (reserved == '0) && (credit_ok == '1);
+  assign head_ready = buffer_valid && (!buffer_head.piece || source_valid);
+  assign marker = head_ready && buffer_head.marker && (credit_ok == '1);
+  assign multicast = head_ready && !buffer_head.marker && ((needed & ~credit_ok) == '0);
+  assign buffer_pop = marker || multicast;
   assign credit_take = marker ? '1 : (multicast ? needed : '0);
+
+  // The staging slot of a chunk is free once its marker is out, since every source piece
+  // of the chunk has then been read
+  assign stage_release = marker && cfg.staged;
 
   for (genvar unit = 0; unit < NUM_MPUS; unit++) begin : g_mpu
     /* verilator lint_off PINCONNECTEMPTY */
@@ -567,12 +607,12 @@ module pgn_scatter
     assign chunk_done_parity[unit] = mcast[unit].chunk_done_parity;
 
     assign mcast[unit].item_valid = credit_take[unit];
-    assign mcast[unit].item_marker = marker;
-    assign mcast[unit].item_targets = marker ? marker_nodes[unit] : mpu_targets[unit];
+    assign mcast[unit].item_marker = buffer_head.marker;
+    assign mcast[unit].item_targets = buffer_head.marker ? marker_nodes[unit] : mpu_targets[unit];
     assign mcast[unit].item_round = buffer_head.round;
-    assign mcast[unit].item_parity = marker ? walk_chunk[0] : buffer_head.parity;
-    assign mcast[unit].item_chunk = marker ? walk_chunk[CHUNK_IDX_W-1:0] : buffer_head.chunk;
-    assign mcast[unit].item_src = buffer_head.src;
+    assign mcast[unit].item_parity = buffer_head.parity;
+    assign mcast[unit].item_chunk = buffer_head.chunk;
+    assign mcast[unit].item_src = buffer_head.piece ? source_head : '0;
     assign mcast[unit].item_ssc = buffer_head.ssc;
 
     assign mcast[unit].edge_valid = edge_line[Latency-1][2];

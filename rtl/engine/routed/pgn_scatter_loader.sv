@@ -21,6 +21,7 @@ module pgn_scatter_loader
     output logic              [  FEAT_ADDR_W-1:0] piece_addr,
     output logic              [              1:0] piece_half,
     input  logic                                  piece_accept,
+    input  logic                                  piece_rsp_valid,
     input  logic              [       WORD_W-1:0] piece_data,
            pgn_fbuf_if.client                     gvec_rd,
     input  logic                                  scalar_busy,
@@ -44,8 +45,9 @@ module pgn_scatter_loader
     output logic              [  CHUNK_IDX_W-1:0] const_load_chunk
 );
 
-  localparam int unsigned Latency = FBUF_LATENCY;
-  localparam int unsigned ScalarDepth = 4;
+  localparam int unsigned ScalarLatency = 2;
+  localparam int unsigned Depth = 8;
+  localparam int unsigned CountWidth = $clog2(Depth + 1);
 
   typedef enum logic [2:0] {
     LOAD_IDLE,
@@ -67,14 +69,12 @@ module pgn_scatter_loader
 
   // Read accepted and on its way back
   typedef struct packed {
-    logic              valid;
     logic              gvec;
     logic              pooled;
     logic              piece;
     logic              scalar;
     logic              parity;
     logic [NODE_W-1:0] node;
-    logic              half;
   } flight_t;
 
   typedef struct packed {
@@ -82,31 +82,42 @@ module pgn_scatter_loader
     logic [DATA_W-1:0]        inv;
   } scalar_t;
 
-  load_state_e                                            state;
-  logic        [      CHUNK_IDX_W:0]                      chunk;
-  logic        [      MAX_NODES-1:0]                      nodes;
-  logic        [GRAPHS_PER_WAVE-1:0]                      graphs;
-  logic                                                   pool;
-  logic        [         NODE_W-1:0]                      next_node;
-  logic                                                   next_graph;
-  request_t                                               request;
-  request_t                                               request_next;
-  logic                                                   take;
-  logic                                                   accept;
-  logic                                                   gvec_wanted;
-  logic        [        Latency-1:0][$bits(flight_t)-1:0] line;
-  flight_t                                                line_next;
-  flight_t                                                arrive;
-  logic                                                   idle;
+  load_state_e                         state;
+  logic        [      CHUNK_IDX_W:0]   chunk;
+  logic        [      MAX_NODES-1:0]   nodes;
+  logic        [GRAPHS_PER_WAVE-1:0]   graphs;
+  logic                                pool;
+  logic        [         NODE_W-1:0]   next_node;
+  logic                                next_graph;
+  request_t                            request;
+  request_t                            request_next;
+  logic                                take;
+  logic                                accept;
+  logic                                gvec_wanted;
+  logic        [     CountWidth-1:0]   in_flight;
+  flight_t                             flight_in;
+  flight_t                             arrive;
+  logic                                arrive_valid;
+  logic                                deliver;
+  logic                                idle;
+
+  // Read data of each port, in request order
+  logic                                piece_valid;
+  logic        [        CHUNK_W-1:0]   piece_head;
+  logic                                gvec_valid;
+  logic        [        CHUNK_W-1:0]   gvec_head;
 
   // Scalar words read when a node is taken, waiting for its piece
-  logic        [        Latency-1:0]                      scalar_line;
-  logic                                                   scalar_valid;
-  scalar_t                                                scalar_head;
-  logic                                                   scalar_pop;
+  logic        [  ScalarLatency-1:0]   scalar_line;
+  logic                                scalar_valid;
+  scalar_t                             scalar_head;
+  logic                                scalar_pop;
   // Read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                   scalar_ready;
+  logic                                scalar_ready;
+  logic                                flight_ready;
+  logic                                piece_ready;
+  logic                                gvec_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [NODE_W-1:0] lowest_node(input logic [MAX_NODES-1:0] mask);
@@ -145,9 +156,10 @@ module pgn_scatter_loader
     end
   end
 
+  // Every node taken holds a place in each queue until it is delivered
   assign take = (((state == LOAD_GVEC) && (graphs != '0)) ||
                  ((state == LOAD_NODES) && (nodes != '0))) && (!request.valid || accept) &&
-      (!request_next.scalar || !scalar_busy);
+      (!request_next.scalar || !scalar_busy) && (in_flight < CountWidth'(Depth));
 
   assign gvec_wanted = request.valid && (request.gvec || request.pooled);
   assign accept = request.valid && (gvec_wanted ? gvec_rd.req_ready :
@@ -217,11 +229,10 @@ module pgn_scatter_loader
   assign const_load_parity = load_parity;
   assign const_load_chunk = chunk[CHUNK_IDX_W-1:0];
 
-  // Held reads: destination pieces share the feature memory port with the walker, graph
-  // vector chunks have a port of their own
+  // Held reads of destination pieces, from the feature memory or the staging slot
   assign piece_want = request.valid && request.piece;
-  assign piece_addr = cfg.dst_base + FEAT_ADDR_W'(request.node * cfg.wpn) +
-      FEAT_ADDR_W'(chunk[CHUNK_IDX_W-1:1]);
+  assign piece_addr = cfg.stage_dst ? FEAT_ADDR_W'({chunk[0], request.node}) :
+      cfg.dst_base + FEAT_ADDR_W'(request.node * cfg.wpn) + FEAT_ADDR_W'(chunk[CHUNK_IDX_W-1:1]);
   assign piece_half = chunk[0] ? 2'b10 : 2'b01;
 
   assign gvec_rd.req_valid = gvec_wanted;
@@ -236,54 +247,87 @@ module pgn_scatter_loader
 
   // Follow each accepted read until its data returns
   always_comb begin
-    line_next        = '0;
-    line_next.valid  = accept;
-    line_next.gvec   = request.gvec;
-    line_next.pooled = request.pooled;
-    line_next.piece  = request.piece;
-    line_next.scalar = request.scalar;
-    line_next.parity = load_parity;
-    line_next.node   = request.node;
-    line_next.half   = chunk[0];
+    flight_in        = '0;
+    flight_in.gvec   = request.gvec;
+    flight_in.pooled = request.pooled;
+    flight_in.piece  = request.piece;
+    flight_in.scalar = request.scalar;
+    flight_in.parity = load_parity;
+    flight_in.node   = request.node;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      in_flight <= '0;
+    end else begin
+      in_flight <= in_flight + CountWidth'(take) - CountWidth'(deliver);
+    end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      line        <= '0;
       scalar_line <= '0;
     end else begin
-      line[0] <= line_next;
-      scalar_line[0] <= scalar_read;
-      for (int stage = 1; stage < Latency; stage++) begin
-        line[stage] <= line[stage-1];
-        scalar_line[stage] <= scalar_line[stage-1];
-      end
+      scalar_line <= {scalar_line[ScalarLatency-2:0], scalar_read};
     end
   end
 
-  assign arrive = line[Latency-1];
+  assign idle = (in_flight == '0);
 
-  // Only the valid bit of each read in flight is counted
-  /* verilator lint_off UNUSEDSIGNAL */
-  always_comb begin
-    idle = !request.valid && !scalar_valid && (scalar_line == '0);
-    for (int stage = 0; stage < Latency; stage++) begin
-      flight_t flight;
-      flight = line[stage];
-      if (flight.valid) idle = 1'b0;
-    end
-  end
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // A node is taken before its piece is requested, so its scalar word arrives first
   /* verilator lint_off PINCONNECTEMPTY */
   pgn_fifo #(
+      .WIDTH($bits(flight_t)),
+      .DEPTH(Depth)
+  ) u_flights (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(accept),
+      .in_ready(flight_ready),
+      .in_data(flight_in),
+      .out_valid(arrive_valid),
+      .out_ready(deliver),
+      .out_data(arrive),
+      .count()
+  );
+
+  pgn_fifo #(
+      .WIDTH(CHUNK_W),
+      .DEPTH(Depth)
+  ) u_pieces (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(piece_rsp_valid),
+      .in_ready(piece_ready),
+      .in_data(half_of(piece_data, chunk[0])),
+      .out_valid(piece_valid),
+      .out_ready(deliver && arrive.piece),
+      .out_data(piece_head),
+      .count()
+  );
+
+  pgn_fifo #(
+      .WIDTH(CHUNK_W),
+      .DEPTH(GRAPHS_PER_WAVE)
+  ) u_gvecs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(gvec_rd.rsp_valid),
+      .in_ready(gvec_ready),
+      .in_data(half_of(gvec_rd.rsp_data, chunk[0])),
+      .out_valid(gvec_valid),
+      .out_ready(deliver && (arrive.gvec || arrive.pooled)),
+      .out_data(gvec_head),
+      .count()
+  );
+
+  // A node is taken before its piece is requested, so its scalar word arrives first
+  pgn_fifo #(
       .WIDTH($bits(scalar_t)),
-      .DEPTH(ScalarDepth)
+      .DEPTH(Depth)
   ) u_scalars (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(scalar_line[Latency-1]),
+      .in_valid(scalar_line[ScalarLatency-1]),
       .in_ready(scalar_ready),
       .in_data({scalar_word, scalar_inv}),
       .out_valid(scalar_valid),
@@ -293,23 +337,21 @@ module pgn_scatter_loader
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign scalar_pop = arrive.valid && arrive.scalar;
+  // Deliver the oldest read once all of its data is in
+  assign deliver = arrive_valid && (!arrive.piece || piece_valid) &&
+      (!(arrive.gvec || arrive.pooled) || gvec_valid) && (!arrive.scalar || scalar_valid);
+  assign scalar_pop = deliver && arrive.scalar;
 
-  // Deliver destination pieces and graph vector chunks
-  assign dst_valid = arrive.valid && !arrive.gvec;
+  assign dst_valid = deliver && !arrive.gvec;
   assign dst_parity = arrive.parity;
   assign dst_node = arrive.node;
   assign dst_scalar = arrive.scalar ? scalar_head.word : '0;
   assign dst_inv = arrive.scalar ? scalar_head.inv : '0;
-  assign dst_data = arrive.pooled ? half_of(
-      gvec_rd.rsp_data, arrive.half
-  ) : (arrive.piece ? half_of(
-      piece_data, arrive.half
-  ) : '0);
+  assign dst_data = arrive.pooled ? gvec_head : (arrive.piece ? piece_head : '0);
 
-  assign gvec_load_valid = arrive.valid && arrive.gvec;
+  assign gvec_load_valid = deliver && arrive.gvec;
   assign gvec_load_parity = arrive.parity;
   assign gvec_load_graph = arrive.node[0];
-  assign gvec_load_data = half_of(gvec_rd.rsp_data, arrive.half);
+  assign gvec_load_data = gvec_head;
 
 endmodule
