@@ -1,3 +1,4 @@
++incdir+dv/unit/routed
 rtl/pkg/pgn_pkg.sv
 rtl/engine/pgn_func_table_pkg.sv
 rtl/if/pgn_pass_if.sv

@@ -957,6 +957,9 @@ module tb_routed;
     run_pass(plan, "molecule, no destination reads");
     $display("molecule without destination reads: %0d cycles per chunk", last_pass_cycles / 8);
 
+    // Cycles per chunk against the cost terms
+    cost_graphs();
+
     // The star: one node receives every edge
     star_wave(!table_buf);
     start_wave("star");
@@ -1024,6 +1027,8 @@ module tb_routed;
     end
     $finish;
   end
+
+  `include "tb_routed_cost.svh"
 
   function automatic int count_pairs();
     int pairs;

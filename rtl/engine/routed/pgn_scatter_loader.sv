@@ -54,21 +54,25 @@ module pgn_scatter_loader
     LOAD_WAIT,
     LOAD_GVEC,
     LOAD_NODES,
-    LOAD_DRAIN
+    LOAD_END
   } load_state_e;
 
-  // Read presented to a memory, or passed on when it needs none
+  // Read presented to a memory, or passed on when it needs none. The end of a chunk
+  // follows its reads as a request of its own.
   typedef struct packed {
-    logic              valid;
-    logic              gvec;
-    logic              pooled;
-    logic              piece;
-    logic              scalar;
-    logic [NODE_W-1:0] node;
+    logic                   valid;
+    logic                   last;
+    logic                   gvec;
+    logic                   pooled;
+    logic                   piece;
+    logic                   scalar;
+    logic [CHUNK_IDX_W-1:0] chunk;
+    logic [NODE_W-1:0]      node;
   } request_t;
 
   // Read accepted and on its way back
   typedef struct packed {
+    logic              last;
     logic              gvec;
     logic              pooled;
     logic              piece;
@@ -99,13 +103,14 @@ module pgn_scatter_loader
   flight_t                             arrive;
   logic                                arrive_valid;
   logic                                deliver;
-  logic                                idle;
 
   // Read data of each port, in request order
   logic                                piece_valid;
   logic        [        CHUNK_W-1:0]   piece_head;
+  logic                                piece_half_head;
   logic                                gvec_valid;
   logic        [        CHUNK_W-1:0]   gvec_head;
+  logic                                gvec_half_head;
 
   // Scalar words read when a node is taken, waiting for its piece
   logic        [  ScalarLatency-1:0]   scalar_line;
@@ -118,6 +123,10 @@ module pgn_scatter_loader
   logic                                flight_ready;
   logic                                piece_ready;
   logic                                gvec_ready;
+  logic                                piece_half_valid;
+  logic                                piece_half_ready;
+  logic                                gvec_half_valid;
+  logic                                gvec_half_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [NODE_W-1:0] lowest_node(input logic [MAX_NODES-1:0] mask);
@@ -145,7 +154,10 @@ module pgn_scatter_loader
   always_comb begin
     request_next = '0;
     request_next.valid = 1'b1;
-    if (state == LOAD_GVEC) begin
+    request_next.chunk = chunk[CHUNK_IDX_W-1:0];
+    if (state == LOAD_END) begin
+      request_next.last = 1'b1;
+    end else if (state == LOAD_GVEC) begin
       request_next.gvec = 1'b1;
       request_next.node = NODE_W'(next_graph);
     end else begin
@@ -158,7 +170,8 @@ module pgn_scatter_loader
 
   // Every node taken holds a place in each queue until it is delivered
   assign take = (((state == LOAD_GVEC) && (graphs != '0)) ||
-                 ((state == LOAD_NODES) && (nodes != '0))) && (!request.valid || accept) &&
+                 ((state == LOAD_NODES) && (nodes != '0)) || (state == LOAD_END)) &&
+      (!request.valid || accept) &&
       (!request_next.scalar || !scalar_busy) && (in_flight < CountWidth'(Depth));
 
   assign gvec_wanted = request.valid && (request.gvec || request.pooled);
@@ -179,6 +192,9 @@ module pgn_scatter_loader
       loaded_chunks <= '0;
       request       <= '0;
     end else begin
+      if (deliver && arrive.last) begin
+        loaded_chunks <= loaded_chunks + 1'b1;
+      end
       if (take) begin
         request <= request_next;
       end else if (accept) begin
@@ -189,7 +205,7 @@ module pgn_scatter_loader
           if (chunk == cfg.num_chunks) begin
             state <= LOAD_IDLE;
           end else if (load_start) begin
-            state <= LOAD_GVEC;
+            state <= (!pool && cfg.need_gvec) ? LOAD_GVEC : LOAD_NODES;
             if (pool) begin
               nodes  <= MAX_NODES'(cfg.graph_live);
               graphs <= '0;
@@ -207,17 +223,19 @@ module pgn_scatter_loader
           end
         end
         LOAD_NODES: begin
-          if (nodes == '0) begin
-            state <= LOAD_DRAIN;
+          if (take && (nodes == (MAX_NODES'(1) << next_node))) begin
+            state <= LOAD_END;
+            nodes <= '0;
+          end else if (nodes == '0) begin
+            state <= LOAD_END;
           end else if (take) begin
             nodes[next_node] <= 1'b0;
           end
         end
-        LOAD_DRAIN: begin
-          if (idle) begin
-            state         <= LOAD_WAIT;
-            chunk         <= chunk + 1'b1;
-            loaded_chunks <= loaded_chunks + 1'b1;
+        LOAD_END: begin
+          if (take) begin
+            state <= LOAD_WAIT;
+            chunk <= chunk + 1'b1;
           end
         end
         default: ;
@@ -231,14 +249,17 @@ module pgn_scatter_loader
 
   // Held reads of destination pieces, from the feature memory or the staging slot
   assign piece_want = request.valid && request.piece;
-  assign piece_addr = cfg.stage_dst ? FEAT_ADDR_W'({chunk[0], request.node}) :
-      cfg.dst_base + FEAT_ADDR_W'(request.node * cfg.wpn) + FEAT_ADDR_W'(chunk[CHUNK_IDX_W-1:1]);
-  assign piece_half = chunk[0] ? 2'b10 : 2'b01;
+  assign piece_addr = cfg.stage_dst ? FEAT_ADDR_W'({request.chunk[0], request.node}) :
+      cfg.dst_base + FEAT_ADDR_W'(request.node * cfg.wpn) +
+      FEAT_ADDR_W'(request.chunk[CHUNK_IDX_W-1:1]);
+  assign piece_half = request.chunk[0] ? 2'b10 : 2'b01;
 
   assign gvec_rd.req_valid = gvec_wanted;
   assign gvec_rd.req_write = 1'b0;
-  assign gvec_rd.req_addr = FEAT_ADDR_W'({cfg.gvec_buf, request.node[0], chunk[CHUNK_IDX_W-1:1]});
-  assign gvec_rd.req_half = chunk[0] ? 2'b10 : 2'b01;
+  assign gvec_rd.req_addr = FEAT_ADDR_W'({
+    cfg.gvec_buf, request.node[0], request.chunk[CHUNK_IDX_W-1:1]
+  });
+  assign gvec_rd.req_half = request.chunk[0] ? 2'b10 : 2'b01;
   assign gvec_rd.req_wdata = '0;
 
   assign scalar_read = take && request_next.scalar;
@@ -248,11 +269,12 @@ module pgn_scatter_loader
   // Follow each accepted read until its data returns
   always_comb begin
     flight_in        = '0;
+    flight_in.last   = request.last;
     flight_in.gvec   = request.gvec;
     flight_in.pooled = request.pooled;
     flight_in.piece  = request.piece;
     flight_in.scalar = request.scalar;
-    flight_in.parity = load_parity;
+    flight_in.parity = request.chunk[0];
     flight_in.node   = request.node;
   end
 
@@ -271,8 +293,6 @@ module pgn_scatter_loader
       scalar_line <= {scalar_line[ScalarLatency-2:0], scalar_read};
     end
   end
-
-  assign idle = (in_flight == '0);
 
   /* verilator lint_off PINCONNECTEMPTY */
   pgn_fifo #(
@@ -298,7 +318,7 @@ module pgn_scatter_loader
       .rst_n(rst_n),
       .in_valid(piece_rsp_valid),
       .in_ready(piece_ready),
-      .in_data(half_of(piece_data, chunk[0])),
+      .in_data(half_of(piece_data, piece_half_head)),
       .out_valid(piece_valid),
       .out_ready(deliver && arrive.piece),
       .out_data(piece_head),
@@ -307,16 +327,47 @@ module pgn_scatter_loader
 
   pgn_fifo #(
       .WIDTH(CHUNK_W),
-      .DEPTH(GRAPHS_PER_WAVE)
+      .DEPTH(Depth)
   ) u_gvecs (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(gvec_rd.rsp_valid),
       .in_ready(gvec_ready),
-      .in_data(half_of(gvec_rd.rsp_data, chunk[0])),
+      .in_data(half_of(gvec_rd.rsp_data, gvec_half_head)),
       .out_valid(gvec_valid),
       .out_ready(deliver && (arrive.gvec || arrive.pooled)),
       .out_data(gvec_head),
+      .count()
+  );
+
+  // Half of each read in flight on either port
+  pgn_fifo #(
+      .WIDTH(1),
+      .DEPTH(Depth)
+  ) u_piece_halves (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(accept && request.piece),
+      .in_ready(piece_half_ready),
+      .in_data(request.chunk[0]),
+      .out_valid(piece_half_valid),
+      .out_ready(piece_rsp_valid),
+      .out_data(piece_half_head),
+      .count()
+  );
+
+  pgn_fifo #(
+      .WIDTH(1),
+      .DEPTH(Depth)
+  ) u_gvec_halves (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(accept && gvec_wanted),
+      .in_ready(gvec_half_ready),
+      .in_data(request.chunk[0]),
+      .out_valid(gvec_half_valid),
+      .out_ready(gvec_rd.rsp_valid),
+      .out_data(gvec_half_head),
       .count()
   );
 
@@ -342,7 +393,7 @@ module pgn_scatter_loader
       (!(arrive.gvec || arrive.pooled) || gvec_valid) && (!arrive.scalar || scalar_valid);
   assign scalar_pop = deliver && arrive.scalar;
 
-  assign dst_valid = deliver && !arrive.gvec;
+  assign dst_valid = deliver && !arrive.gvec && !arrive.last;
   assign dst_parity = arrive.parity;
   assign dst_node = arrive.node;
   assign dst_scalar = arrive.scalar ? scalar_head.word : '0;
