@@ -51,6 +51,7 @@ module tb_gemm;
   int unsigned                  seed = 1;
   int unsigned                  errors = 0;
   int unsigned                  passes_run = 0;
+  int unsigned                  staged_passes = 0;
   port_cfg_t                    ports;
 
   // Expected results of the pass under test
@@ -82,6 +83,8 @@ module tb_gemm;
   pgn_fbuf_if gvec_rd ();
   pgn_fbuf_if gvec_wr ();
   pgn_wtile_if wtile ();
+  pgn_stage_if stage ();
+  pass_ctx_t pass_context;
 
   pgn_gemm dut (
       .clk      (clk),
@@ -91,6 +94,7 @@ module tb_gemm;
       .out_wr   (out_wr),
       .gvec_rd  (gvec_rd),
       .gvec_wr  (gvec_wr),
+      .stage    (stage),
       .wtile    (wtile),
       .mac_count(mac_count)
   );
@@ -117,6 +121,14 @@ module tb_gemm;
       .wr              (gvec_wr),
       .rd_ready_percent(ports.gvec_rd_ready),
       .wr_ready_percent(ports.gvec_wr_ready)
+  );
+
+  tb_gemm_stage_model staging (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (ctrl.start),
+      .stage        (stage),
+      .ready_percent(ports.out_ready)
   );
 
   tb_gemm_wtile_model wbuf (
@@ -593,6 +605,7 @@ module tb_gemm;
     if (writes != expected_writes) begin
       error($sformatf("%s: %0d chunk writes, expected %0d", cfg.name, writes, expected_writes));
     end
+    check_staging(cfg);
     if (ctrl.overflow !== expected_overflow) begin
       error($sformatf("%s: overflow %b, expected %b", cfg.name, ctrl.overflow, expected_overflow));
     end
@@ -608,6 +621,27 @@ module tb_gemm;
     end
     if (ctrl.busy) begin
       error($sformatf("%s: busy after done", cfg.name));
+    end
+  endtask
+
+  // A staged pass writes every output chunk to the staging buffer as well
+  task automatic check_staging(input pass_cfg_t cfg);
+    int unsigned expected;
+    expected = pass_staged(pass_context) ? expected_writes : 0;
+    if (pass_staged(pass_context)) staged_passes++;
+    if (staging.writes != expected) begin
+      error($sformatf("%s: %0d staging writes, expected %0d", cfg.name, staging.writes, expected));
+    end
+    foreach (staging.staged[name]) begin
+      int node;
+      int group;
+      int address;
+      void'($sscanf(name, "%d.%d", node, group));
+      address = (cfg.out_base + node * cfg.wpn + group / 2) % FEAT_WORDS;
+      if (staging.staged[name] !== expected_feat[address][CHUNK_W*(group%2)+:CHUNK_W]) begin
+        error($sformatf("%s: staged node %0d group %0d differs from its output", cfg.name, node,
+                        group));
+      end
     end
   endtask
 
@@ -632,7 +666,8 @@ module tb_gemm;
     ctx.layer                = LAYER_W'($urandom());
     ctx.gemm_in_base         = FEAT_ADDR_W'(cfg.in_base);
     ctx.gemm_out_base        = FEAT_ADDR_W'(cfg.out_base);
-    ctx.src_base             = FEAT_ADDR_W'($urandom());
+    ctx.src_base             = ($urandom_range(2) == 0) ? FEAT_ADDR_W'(cfg.out_base) :
+        FEAT_ADDR_W'($urandom());
     ctx.dst_base             = FEAT_ADDR_W'($urandom());
     ctx.out_base             = FEAT_ADDR_W'($urandom());
     ctx.wpn                  = 3'(cfg.wpn);
@@ -653,7 +688,8 @@ module tb_gemm;
     done_pulses = 0;
     last_chunks = 0;
     monitoring  = 1'b1;
-    ctrl.ctx    = make_ctx(cfg);
+    pass_context = make_ctx(cfg);
+    ctrl.ctx    = pass_context;
     ctrl.start  = 1'b1;
     @(negedge clk);
     ctrl.start = 1'b0;
@@ -961,8 +997,8 @@ module tb_gemm;
 
     // Verdict
     report_cover();
-    errors += feat.errors + gstore.errors;
-    $display("tb_gemm: %0d passes run", passes_run);
+    errors += feat.errors + gstore.errors + staging.errors;
+    $display("tb_gemm: %0d passes run, %0d of them staged", passes_run, staged_passes);
     if (errors == 0) begin
       $display("RESULT: PASS");
     end else begin
