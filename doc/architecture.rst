@@ -95,11 +95,12 @@ the routed block share the engine's weight port through ``pgn_wtile_mux``.
    +----------+|        |                |      | pgn_routed               |
    | pgn_gemm |+--------|----------------|----->|  config, const, scalars, |
    | 16 trees |         v                |      |  pgn_scatter + loader,   |
-   | x 32 MAC |  +---------------+       |      |  8 x pgn_mpu, 8 x        |
-   +----+-----+  | pgn_writeback |--> wr |      |  pgn_gather, output      |
-        |        +-------+-------+       |      +------------+-------------+
+   | x 32 MAC |  +---------------+       |      |  staging buffer,         |
+   +----+-----+  | pgn_writeback |--> wr |      |  8 x pgn_mpu, 8 x        |
+        |        +-------+-------+       |      |  pgn_gather, output      |
+        |                |               |      +------------+-------------+
         |                |               |                   |
-   =====+================+===============+===================+====== feature_port[6]
+   =====+================+===============+===================+====== feature_port[7]
         pgn_feature_buf: 1,024 words of 512 bits, 4 banks x 2 halves
    =====+================+===================================+====== gvec_port[5]
         pgn_gvec_store: 2 buffers x 2 graphs x 4 words
@@ -112,16 +113,19 @@ The sequencer drives the edge processor and the write-back unit over flat ports
 ===================  ===================  ==================================================
 Instance             Interface            Carries
 ===================  ===================  ==================================================
-``feature_port[6]``  ``pgn_fbuf_if``      Feature memory ports 0 (edge processor
+``feature_port[7]``  ``pgn_fbuf_if``      Feature memory ports 0 (edge processor
                                           ``enc_wr``), 1 and 2 (GEMM ``in_rd``,
                                           ``out_wr``), 3 and 4 (routed ``piece_rd``,
-                                          ``out_wr``) and 5 (write-back ``fbuf_rd``).
+                                          ``out_wr``), 5 (write-back ``fbuf_rd``) and 6
+                                          (routed ``dst_rd``).
 ``gvec_port[5]``     ``pgn_fbuf_if``      Graph vector store ports 0 and 1 (GEMM), 2 and 3
                                           (routed block) and 4 (write-back).
 ``gemm_ctrl``,       ``pgn_pass_if``      Pass start, context and progress, between the
 ``route_ctrl``                            sequencer and the GEMM unit or routed block.
 ``route``            ``pgn_route_if``     Code rows, slot masks, edge pieces and scalar
                                           initialisation, from the edge processor.
+``stage``            ``pgn_stage_if``     Output chunks of a staged pass, from the GEMM
+                                          unit to the scatter's staging buffer.
 ``gemm_tile``,       ``pgn_wtile_if``     Tile requests of the GEMM unit and the routed
 ``routed_tile``                           constants, to ``pgn_wtile_mux``.
 ``mcast[8]``         ``pgn_mcast_if``     Multicasts and pieces from the scatter to each
@@ -376,7 +380,7 @@ GEMM unit
 ~~~~~~~~~
 
 ``pgn_gemm`` connects ``ctrl``, ``in_rd``, ``out_wr``, ``gvec_rd``, ``gvec_wr``,
-``wtile`` and ``mac_count``. It has 16 reduction trees (``pgn_gemm_tree``) of 32
+``stage``, ``wtile`` and ``mac_count``. It has 16 reduction trees (``pgn_gemm_tree``) of 32
 multipliers, the tile holder ``pgn_gemm_tiles``, the accumulators ``pgn_gemm_acc`` and 16
 rounding lanes (``pgn_gemm_round``).
 
@@ -389,7 +393,10 @@ indexed by node, or by graph in a pooling pass. The first contribution to an ent
 writes it without reading, and the last sends the sum to rounding instead of the
 register file. Each emitted row gives one 16-lane chunk, queued (15 entries, reserved
 by credit at issue) for the feature memory or the graph vector store, and
-``chunks_done`` counts finished column groups. In a pass with ``gemm_in_gvec`` the graph vectors are first copied into flops,
+``chunks_done`` counts finished column groups. A queue entry holds the node and group
+rather than the address, which is formed at the head. In a staged pass (see the routed
+block) the head is also written to the scatter's staging buffer, and it leaves the queue
+when both writes are taken. In a pass with ``gemm_in_gvec`` the graph vectors are first copied into flops,
 because the outputs may overwrite them.
 
 ``pgn_gemm_tiles`` holds the tile in use and two prefetched tiles. With fewer rows in the
@@ -399,9 +406,9 @@ useful MACs of each accepted row.
 Routed block
 ~~~~~~~~~~~~
 
-``pgn_routed`` connects ``ctrl``, ``route``, ``piece_rd``, ``out_wr``, ``gvec_rd``,
-``gvec_wr`` and ``wconst``. Destination node *v* belongs to MPU *v* mod 8 as local node
-*v* / 8. The block contains the following modules.
+``pgn_routed`` connects ``ctrl``, ``route``, ``piece_rd``, ``dst_rd``, ``stage``,
+``out_wr``, ``gvec_rd``, ``gvec_wr`` and ``wconst``. Destination node *v* belongs to MPU
+*v* mod 8 as local node *v* / 8. The block contains the following modules.
 
 - ``pgn_routed_config`` decodes the pass and scans both op sequences in 12 cycles to
   find the operands in use and the table ops whose operand is the same in all lanes.
@@ -418,17 +425,86 @@ Routed block
   the destinations whose code names the slot. A multicast is sent only when each
   targeted MPU holds a credit (8-entry queues), and round *r* + 2 starts only after
   all MPUs have retired round *r*.
+- ``pgn_scatter_stage`` is the staging buffer, two chunk slots of source and
+  destination pieces for 64 nodes.
 - Eight ``pgn_mpu`` units, each with four ``pgn_mpu_alu`` slots and ``pgn_mpu_func``
   around one ``pgn_func_unit``, and eight ``pgn_gather`` units with
   ``pgn_gather_finish``.
 - ``pgn_routed_output`` writes one result chunk a cycle to the feature memory or the
   graph vector store and queues scalar writes.
 
-The scatter has no staging buffer. Source and destination pieces are always read from
-the feature memory through ``piece_rd``, which the loader and the walker take in turns,
-and the loader starts chunk *g* only when ``upstream_chunks`` shows that the GEMM has
-written column group *g*. Destination pieces, gather entries and constants are held in
-two sets by chunk parity, so chunk *g* + 1 loads while chunk *g* runs.
+The walker reads source pieces through ``piece_rd`` and the loader reads destination
+pieces through ``dst_rd``, so neither waits for the other. Every read is followed by its
+response (``rsp_valid``) and never by a fixed latency, because a feature memory port
+may answer a cycle or two later under load. The walker takes one (slot, source) pair a
+cycle into a 12-entry queue. The code row and scalar word of the pair return after two
+cycles, its piece when the memory answers, and the pair is multicast once both are in.
+The end of each chunk enters the same queue as a marker, so the walker starts the next
+round and the next chunk without waiting for the queue to drain. The loader reads one
+node a cycle, with up to eight reads in flight, and the end of its chunk follows the
+reads in the same way. Destination pieces, gather entries and constants are held in two
+sets by chunk parity, so chunk *g* + 1 loads while chunk *g* runs.
+
+Staged passes
+~~~~~~~~~~~~~
+
+A pass with a GEMM stage and a route stage (routed, or bypass with an update sequence)
+is staged when its ``src_region`` or ``dst_region`` is the GEMM's output region and no
+pooling or graph-vector input is involved. In a staged pass the GEMM unit writes each
+output chunk to the staging buffer through ``stage`` as well as to the feature memory,
+and the scatter reads the pieces of that region from the staging buffer only. The GEMM
+unit still writes its output region because a later pass may read it, but the route
+stage never waits for that write.
+
+Column group *g* goes to slot *g* mod 2. Each slot has one RAM for source pieces and one
+for destination pieces (``pgn_ram_sp``, 64 x 256 bits), both written with the same chunk,
+so the walker, the loader and the GEMM unit each use their own RAM. The buffer counts
+the groups whose last node is written (``complete``) and the chunks whose marker the
+scatter has sent (``released``), and both counts restart with the pass. The following
+rules keep the slots consistent.
+
+- The loader starts chunk *g* only when ``complete`` > *g*, and the walker follows the
+  loader.
+- The GEMM unit writes group *g* only when *g* < ``released`` + 2, so group *g* + 2 waits
+  until the scatter has read every source piece of chunk *g*. The output queue of the
+  GEMM unit then fills and its issue stalls.
+- A chunk's marker leaves the scatter only after every pair of the chunk has been
+  multicast, so all of its source pieces have been read.
+
+The GEMM unit therefore fills column group *g* + 1 while the scatter routes chunk *g*.
+In a pass that is not staged the loader starts chunk *g* when ``upstream_chunks`` shows
+that the GEMM unit has written column group *g* to the feature memory.
+
+Route stage cost
+~~~~~~~~~~~~~~~~
+
+The cycles per chunk of a routed pass are at most the largest of three terms plus 20:
+
+- the number of targets of the busiest MPU,
+- the number of (slot, source) pairs, plus one pipeline round trip for every two rounds,
+- the number of live nodes *N*, whose destination pieces the loader reads for the next
+  chunk.
+
+The round trip is the time from a pair's take to its retirement by an idle MPU, which
+limits a round *r* + 2 that waits for round *r*. The routed testbench reports each term
+and the measured cycles per chunk (the interval between chunk releases over a pass of
+eight chunks). These are the results at seed 1 (``make test-unit T=routed``), with a
+round trip of 25 cycles.
+
+=======================  ========  =====  ======  =====  =====  ========
+Graph                    Targets   Pairs  Rounds  Loads  Bound  Measured
+=======================  ========  =====  ======  =====  =====  ========
+Molecule, 40 nodes       12        65     3       40     135    103.4
+Star, 63 sources         63        63     3       64     133    112.7
+No edges, 64 nodes       0         0      0       64     84     81.9
+32 single-source slots   8         32     32      64     452    442.6
+=======================  ========  =====  ======  =====  =====  ========
+
+The molecule took 133 cycles per chunk when the loader and the walker shared one port.
+A staged pass with the GEMM stand-in writing one chunk a cycle gives the same figures,
+because the GEMM fills a group of 40 or 64 nodes faster than the scatter routes a chunk.
+Note that the update sequences of the current MPUs limit the graph without edges, which
+releases a chunk every 82 cycles while its loader needs about 66.
 
 An MPU expands each multicast into one message a cycle. Its ring has 19 registers, which
 are the entry register, two stages in each ALU slot, the function stage's entry register
@@ -533,13 +609,13 @@ F6     Round and saturate by ``agg_shift``        Variable shift and increment
 =====  =========================================  ================================================
 Stage  Work                                       Limiting element
 =====  =========================================  ================================================
-W0     Take the lowest source into the held       64-bit priority encoder
-       request, read its scalar word
-W1     Piece and code row requests                Piece address, then the feature memory grant
+W0     Take the lowest source, request its code   64-bit priority encoder
+       row and scalar word
+W1     Held piece request, code matrix read       Piece address, then the feature memory port
                                                   (*unverified*)
-W2     Code matrix and feature memory reads       RAM access, then register
-W3     Targets of the source, push to the buffer  64 compares of 5 bits against the slot
-W4     Multicast against credits                  8-way credit check
+W2     Targets of the source, push to the queue   64 compares of 5 bits against the slot
+W3     Multicast once the piece is in, against    8-way credit check
+       credits
 =====  =========================================  ================================================
 
 **Edge processor**: slot map (``pgn_edge_slot_map``) and node encoder
@@ -660,13 +736,14 @@ Endpoint buffer              128 x 96        fakeram7_128x64      2      1,061
 Landing ring                 64 x 512        fakeregfile_64x64    8      3,164
 Node encoder sums            128 x 560       fakeregfile_128x64   9      4,183
 Slot store                   256 x 512       fakeregfile_128x64   16     7,436
+Staging buffer               4 x 64x256      fakeram7_64x256      4      7,569
 Code matrix                  128 x 384       fakeregfile_128x64   6      2,788
 GEMM accumulators            64 x 752        fakeregfile_64x64    12     4,746
-**Per engine, total**                                             71     57,630
-**Block, total**                                                  730    923,029
+**Per engine, total**                                             75     65,199
+**Block, total**                                                  762    983,583
 ===========================  ==============  ===================  =====  =========
 
-The macros hold 1,123 KiB in the shared units and 119 KiB in each engine. The
+The macros hold 1,123 KiB in the shared units and 127 KiB in each engine. The
 arrays below are built from flops. Their sizes are counted from the declarations, and
 synthesis may trim bits that are never read.
 
