@@ -3,7 +3,8 @@ Design review
 
 The plan of Perugia-GNN was reviewed before design work by reviewers who had no part in
 it and worked concrete cases through it. A second reading of the plan and the
-requirements added the cases marked SR. Each row gives the failing case, its severity,
+requirements added the cases marked SR. The first synthesis of the landed design gave
+the findings marked FS, and a review of the revised plan the cases marked RR. Each row gives the failing case, its severity,
 the fix, and the test or run that covers it. A cover marked *planned* has not been run
 yet, and the known issues in the README list it.
 
@@ -143,3 +144,32 @@ yet, and the known issues in the README list it.
      - Each edge entry keeps an overflow bit per word, returned with every hit, fill
        and merge.
      - encoding cache testbench, top-level ``gcn_edge_saturate``
+   * - FS-4
+     - The routed stage took about 133 cycles per chunk on a 40-node molecular graph,
+       because destination pieces for the next chunk shared the walker's feature memory
+       port.
+     - high
+     - The loader reads destination pieces through a feature memory port of its own,
+       and the walker and the loader follow every read by its response rather than a
+       fixed latency.
+     - routed testbench (cost on the 40-node molecule, 103.4 cycles per chunk, and
+       random read latencies on every port), scatter testbench
+   * - FS-5
+     - In a pass with a GEMM and a routed stage, routing of chunk *g* waited until
+       column group *g* was written to the feature memory and read back through it.
+     - medium
+     - A staging buffer of two chunk slots of source and destination pieces for 64
+       nodes, which the GEMM fills with group *g* + 1 while the scatter routes chunk *g*.
+       A bound checker asserts that no slot is overwritten before its release and no
+       group is read before it is complete.
+     - routed testbench (staged passes on random graphs and the cost graphs), GEMM
+       testbench (staged chunks against their outputs), engine testbench, top-level
+       GCN cases (layer 0 is staged, ``gcn_full`` on 64 nodes in four groups)
+   * - RR-5
+     - A routed cost of the pairs plus 20 cycles cannot be met on a star-like graph,
+       a graph without edges or 32 single-source rounds.
+     - medium
+     - The cost is the largest of the busiest MPU's targets, the pairs plus one round
+       trip per two rounds, and *N* destination loads, plus at most 20 cycles.
+     - routed testbench (each term and the measured cycles per chunk on the molecule,
+       a star, a graph without edges and 32 single-source slots)

@@ -83,6 +83,7 @@ Measured results:
 | Memory engine read and write rate at 200 cycles of latency | 1.000 beat per cycle each | one beat per cycle | `make test-unit T=mem_engine` |
 | GEMM MAC utilization of one 64-node pass, width 128 | 98.8% | (unit figure) | `make test-unit T=gemm` |
 | Encoding-cache hit rate on the specified workload, unit testbench | 97.8% (seed 1) | 95% | `make test-unit T=enc_cache` |
+| Routed stage on a 40-node molecular graph | 103.4 cycles per chunk | at most 135 (the review's cost bound) | `make test-unit T=routed` |
 | GEMM unit at 2.5 ns, slow corner, synthesis estimate | +175 ps worst slack | met | `make synth-unit U=pgn_gemm` |
 | One engine at 2.5 ns, slow corner, synthesis estimate | -2,698 ps, 3.62 M cells | met | `make synth-unit U=pgn_engine` |
 | Whole top at 2.5 ns, slow corner, synthesis estimate | -2,074 ps, 29.5 M cells, 730 macros | met | `make synth` |
@@ -105,10 +106,12 @@ reason.
   gate-level test have not been run.
 - The design is far larger than its budget: one engine is 3.6 M cells and 715 k
   flops, mostly the MPU rings, which carry 1,400-bit items through 19 stages.
-- The routed block takes about 133 cycles per chunk on a 40-node molecular graph,
-  where the architecture budgets about 60, because destination pieces share the
-  feature-memory read port with the multicast. No staging buffer for GEMM outputs is
-  built, so a GEMM and routed pass shares the feature memory between both stages.
+- The routed block takes 103.4 cycles per chunk on a 40-node molecular graph. This
+  meets the cost bound of the design review (135) but not the architecture's estimate
+  of about 1.5N plus a small overhead (about 80), because the current MPUs take 20
+  cycles from a multicast to its retirement, which round *r* + 2 waits for, and release
+  a chunk late enough that the loader of chunk *g* + 2 waits. The graph without edges
+  meets its bound (84) by two cycles only, for the same reason.
 - `gcn_watchdog` is cut off after 240 s (see `dv/known_failing.txt`). The watchdog
   bound is generous, about two million cycles for its graph, so the expiry comes too
   late for a test run.
