@@ -7,6 +7,9 @@ module pgn_scatter_stage_checker
     input logic                   rst_n,
     input logic                   start,
     input logic                   write,
+    input logic                   write_valid,
+    input logic                   write_ready,
+    input logic [     NODE_W-1:0] write_node,
     input logic [CHUNK_IDX_W-1:0] write_chunk,
     input logic                   write_last,
     input logic                   release_slot,
@@ -61,6 +64,13 @@ module pgn_scatter_stage_checker
     write |-> (state[write_slot] == SLOT_FREE) ||
       ((state[write_slot] == SLOT_FILLING) && (group[write_slot] == write_chunk)));
 
+  // A waiting write holds still
+  a_write_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid && !write_ready |=> write_valid && $stable(
+      {write_node, write_chunk, write_last}
+  ));
+
   // Groups arrive in order, one slot each
   a_group_order :
   assert property (@(posedge clk) disable iff (!rst_n || start)
@@ -96,6 +106,9 @@ bind pgn_scatter_stage pgn_scatter_stage_checker u_checker (
     .rst_n(rst_n),
     .start(start),
     .write(write),
+    .write_valid(wr.wr_valid),
+    .write_ready(wr.wr_ready),
+    .write_node(wr.wr_node),
     .write_chunk(wr.wr_chunk),
     .write_last(wr.wr_last),
     .release_slot(release_slot),
