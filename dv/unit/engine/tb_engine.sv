@@ -280,6 +280,13 @@ module tb_engine;
     $display("tb_engine: %0d output features compared", compared);
   endtask
 
+  // Staging writes of the GEMM-and-route layer
+  int staged_chunks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_routed.u_stage.write) staged_chunks++;
+  end
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -346,6 +353,11 @@ module tb_engine;
       $display("ERROR: engine not idle at the end");
     end
     check_results();
+    $display("tb_engine: %0d chunks went through the staging buffer", staged_chunks);
+    if (staged_chunks == 0) begin
+      errors++;
+      $display("ERROR: the GEMM-and-route pass never used the staging buffer");
+    end
     if (errors == 0) begin
       $display("RESULT: PASS");
     end else begin
