@@ -639,8 +639,8 @@ module tb_gemm;
       void'($sscanf(name, "%d.%d", node, group));
       address = (cfg.out_base + node * cfg.wpn + group / 2) % FEAT_WORDS;
       if (staging.staged[name] !== expected_feat[address][CHUNK_W*(group%2)+:CHUNK_W]) begin
-        error($sformatf("%s: staged node %0d group %0d differs from its output", cfg.name, node,
-                        group));
+        error($sformatf(
+              "%s: staged node %0d group %0d differs from its output", cfg.name, node, group));
       end
     end
   endtask
@@ -650,32 +650,31 @@ module tb_gemm;
     // Keep one copy of the body, which shortens the C++ build
     /* verilator no_inline_task */
     pass_ctx_t ctx;
-    ctx                      = '0;
-    ctx.pass.reserved        = '1;
-    ctx.pass.gemm_en         = 1'b1;
-    ctx.pass.route_en        = 1'($urandom());
-    ctx.pass.pool            = cfg.pool;
-    ctx.pass.gemm_in_gvec    = cfg.gvec;
-    ctx.pass.gemm_in_region  = REGION_W'($urandom());
+    ctx = '0;
+    ctx.pass.reserved = '1;
+    ctx.pass.gemm_en = 1'b1;
+    ctx.pass.route_en = 1'($urandom());
+    ctx.pass.pool = cfg.pool;
+    ctx.pass.gemm_in_gvec = cfg.gvec;
+    ctx.pass.gemm_in_region = REGION_W'($urandom());
     ctx.pass.gemm_out_region = REGION_W'($urandom());
-    ctx.pass.in_width        = 8'(cfg.in_width);
-    ctx.pass.weight_tile     = TILE_W'(cfg.weight_tile);
-    ctx.pass.gemm_shift      = 6'(cfg.shift);
-    ctx.pass.const_tile      = TILE_W'($urandom());
-    ctx.pass.out_width       = 8'(cfg.out_width);
-    ctx.layer                = LAYER_W'($urandom());
-    ctx.gemm_in_base         = FEAT_ADDR_W'(cfg.in_base);
-    ctx.gemm_out_base        = FEAT_ADDR_W'(cfg.out_base);
-    ctx.src_base             = ($urandom_range(2) == 0) ? FEAT_ADDR_W'(cfg.out_base) :
-        FEAT_ADDR_W'($urandom());
-    ctx.dst_base             = FEAT_ADDR_W'($urandom());
-    ctx.out_base             = FEAT_ADDR_W'($urandom());
-    ctx.wpn                  = 3'(cfg.wpn);
-    ctx.num_nodes            = NODE_COUNT_W'(cfg.nodes);
-    ctx.split                = NODE_COUNT_W'(cfg.split);
-    ctx.graph_live           = cfg.live;
-    ctx.image_tile           = TILE_W'(cfg.image_tile);
-    ctx.gvec_buf             = cfg.gvec_buf;
+    ctx.pass.in_width = 8'(cfg.in_width);
+    ctx.pass.weight_tile = TILE_W'(cfg.weight_tile);
+    ctx.pass.gemm_shift = 6'(cfg.shift);
+    ctx.pass.const_tile = TILE_W'($urandom());
+    ctx.pass.out_width = 8'(cfg.out_width);
+    ctx.layer = LAYER_W'($urandom());
+    ctx.gemm_in_base = FEAT_ADDR_W'(cfg.in_base);
+    ctx.gemm_out_base = FEAT_ADDR_W'(cfg.out_base);
+    ctx.src_base = ($urandom_range(2) == 0) ? FEAT_ADDR_W'(cfg.out_base) : FEAT_ADDR_W'($urandom());
+    ctx.dst_base = FEAT_ADDR_W'($urandom());
+    ctx.out_base = FEAT_ADDR_W'($urandom());
+    ctx.wpn = 3'(cfg.wpn);
+    ctx.num_nodes = NODE_COUNT_W'(cfg.nodes);
+    ctx.split = NODE_COUNT_W'(cfg.split);
+    ctx.graph_live = cfg.live;
+    ctx.image_tile = TILE_W'(cfg.image_tile);
+    ctx.gvec_buf = cfg.gvec_buf;
     return ctx;
   endfunction
 

@@ -43,8 +43,8 @@ module tb_gemm_stage_model
       if (stage.wr_valid && stage.wr_ready) begin
         if (staged.exists(key(int'(stage.wr_node), int'(stage.wr_chunk)))) begin
           errors++;
-          $display("ERROR %0t: staging: node %0d group %0d written twice", $time,
-                   stage.wr_node, stage.wr_chunk);
+          $display("ERROR %0t: staging: node %0d group %0d written twice", $time, stage.wr_node,
+                   stage.wr_chunk);
         end
         if (int'(stage.wr_chunk) != complete) begin
           errors++;

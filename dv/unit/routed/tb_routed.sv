@@ -770,10 +770,10 @@ module tb_routed;
 
   initial begin
     stage.wr_valid = 1'b0;
-    stage.wr_node = '0;
+    stage.wr_node  = '0;
     stage.wr_chunk = '0;
-    stage.wr_last = 1'b0;
-    stage.wr_data = '0;
+    stage.wr_last  = 1'b0;
+    stage.wr_data  = '0;
   end
 
   task automatic gemm_writer(input int chunks, input logic [FEAT_ADDR_W-1:0] base, input int wpn);
@@ -784,16 +784,16 @@ module tb_routed;
     live0 = live[0] && (split != 0);
     live1 = live[1] && (num_nodes > split);
     first = live0 ? 0 : split;
-    last  = live1 ? num_nodes - 1 : split - 1;
+    last = live1 ? num_nodes - 1 : split - 1;
     writer_busy = 1;
     for (int group = 0; group < chunks && !writer_stop; group++) begin
       for (int node = first; node <= last && !writer_stop; node++) begin
         while ($urandom_range(99) < stage_stall_percent) @(negedge clk);
         stage.wr_valid = 1'b1;
-        stage.wr_node = NODE_W'(node);
+        stage.wr_node  = NODE_W'(node);
         stage.wr_chunk = CHUNK_IDX_W'(group);
-        stage.wr_last = (node == last);
-        stage.wr_data = word_chunk(fmem[int'(base)+node*wpn+group/2], group % 2);
+        stage.wr_last  = (node == last);
+        stage.wr_data  = word_chunk(fmem[int'(base)+node*wpn+group/2], group % 2);
         @(posedge clk);
         while (!stage.wr_ready && !writer_stop) @(posedge clk);
         @(negedge clk);
@@ -829,13 +829,15 @@ module tb_routed;
     ctx.gvec_buf = plan.gvec_buf;
     ctx.gemm_out_base = plan.out_base;
     if (plan.pass.gemm_en && (plan.stage_mode == StageSource ||
-                              (plan.stage_mode == StageRandom && $urandom_range(1) == 0))) begin
+                              (plan.stage_mode == StageRandom && $urandom_range(
+            1
+        ) == 0))) begin
       ctx.gemm_out_base = (plan.stage_mode == StageSource || $urandom_range(1) == 0) ?
           plan.src_base : plan.dst_base;
     end
     model_pass(plan);
-    chunks   = (int'(plan.pass.out_width) + 15) / 16;
-    staged   = plan.pass.gemm_en && !pass_staged(ctx) && ($urandom_range(1) == 0);
+    chunks = (int'(plan.pass.out_width) + 15) / 16;
+    staged = plan.pass.gemm_en && !pass_staged(ctx) && ($urandom_range(1) == 0);
     upstream = staged ? 0 : MAX_CHUNKS;
     last_pass_staged = pass_staged(ctx);
     $display(
@@ -849,7 +851,7 @@ module tb_routed;
     ctrl.upstream_chunks = (CHUNK_IDX_W + 1)'(upstream);
     start_cycle = cycle;
     @(negedge clk);
-    ctrl.start = 1'b0;
+    ctrl.start  = 1'b0;
     writer_stop = 0;
     if (last_pass_staged) begin
       fork
@@ -1005,7 +1007,7 @@ module tb_routed;
       ready_percent = ($urandom_range(2) == 0) ? 100 : $urandom_range(90, 40);
       extra_percent = ($urandom_range(2) == 0) ? 0 : $urandom_range(100);
       stage_stall_percent = ($urandom_range(1) == 0) ? 0 : $urandom_range(60);
-      init_percent  = $urandom_range(20);
+      init_percent = $urandom_range(20);
       random_wave(!table_buf, (wave < 3) ? 12 : 64,
                   (wave < 3) ? 40 : ((wave % 4 == 0) ? 1024 : 300));
       start_wave($sformatf("random %0d", wave));

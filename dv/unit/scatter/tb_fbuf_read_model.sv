@@ -5,12 +5,12 @@ module tb_fbuf_read_model
 #(
     parameter int MAX_EXTRA = 3
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input int                     ready_percent,
-    input int                     extra_percent,
-    input logic      [WORD_W-1:0] lookup,
-          pgn_fbuf_if.memory      port
+    input logic                           clk,
+    input logic                           rst_n,
+    input int                             ready_percent,
+    input int                             extra_percent,
+    input logic              [WORD_W-1:0] lookup,
+          pgn_fbuf_if.memory              port
 );
 
   typedef struct {
@@ -49,8 +49,8 @@ module tb_fbuf_read_model
         void'(queue.pop_front());
       end
       if (port.req_valid && port.req_ready) begin
-        response.due = now + 1 + (($urandom_range(99) < extra_percent) ?
-            $urandom_range(MAX_EXTRA) : 0);
+        response.due = now + 1 +
+            (($urandom_range(99) < extra_percent) ? $urandom_range(MAX_EXTRA) : 0);
         if (response.due <= last_due) response.due = last_due + 1;
         last_due = response.due;
         response.data = lookup;

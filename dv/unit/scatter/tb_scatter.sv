@@ -247,7 +247,7 @@ module tb_scatter;
 
   assign src_scalar_word = src_scalar_pipe[Latency-1];
   assign dst_scalar_word = dst_scalar_pipe[Latency-1];
-  assign dst_scalar_inv = dst_scalar_pipe[Latency-1][15:0] ^ 16'h1234;
+  assign dst_scalar_inv  = dst_scalar_pipe[Latency-1][15:0] ^ 16'h1234;
 
   // Routing tables, answering two cycles after a request
   logic [1:0] row_valid_pipe;
@@ -682,8 +682,9 @@ module tb_scatter;
     count = 0;
     while (!done) begin
       if (count == 5) consts_ready = 1'b1;
-      if (staged && upstream < chunks && $urandom_range(30) == 0 &&
-          (!cfg.staged || upstream < released + 2)) begin
+      if (staged && upstream < chunks && $urandom_range(
+              30
+          ) == 0 && (!cfg.staged || upstream < released + 2)) begin
         staged_chunk[upstream%2] = upstream;
         upstream++;
         if (cfg.staged) begin

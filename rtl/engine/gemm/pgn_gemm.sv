@@ -664,24 +664,24 @@ module pgn_gemm
   // Write the chunks. In a staged pass each chunk also goes to the scatter's staging
   // buffer, and the two writes complete in either order. The output region is still
   // written, because a later pass may read it.
-  assign out_req_valid      = head_valid && !to_gvec && !head_written;
+  assign out_req_valid = head_valid && !to_gvec && !head_written;
   assign gvec_out_req_valid = head_valid && to_gvec;
   assign out_req_addr       = to_gvec ?
       FEAT_ADDR_W'({pass_gvec_buf, head.graph, head.group[CHUNK_IDX_W-1:1]}) :
       pass_out_base + FEAT_ADDR_W'(head.node) * FEAT_ADDR_W'(pass_wpn) +
       FEAT_ADDR_W'(head.group[CHUNK_IDX_W-1:1]);
-  assign out_req_half       = head.group[0] ? 2'b10 : 2'b01;
-  assign out_req_wdata      = {head.chunk, head.chunk};
-  assign write_taken        = to_gvec ? gvec_out_req_ready : (head_written || out_req_ready);
-  assign stage_taken        = !pass_stage || head_staged || stage.wr_ready;
-  assign head_ready         = write_taken && stage_taken;
-  assign pop                = head_valid && head_ready;
+  assign out_req_half = head.group[0] ? 2'b10 : 2'b01;
+  assign out_req_wdata = {head.chunk, head.chunk};
+  assign write_taken = to_gvec ? gvec_out_req_ready : (head_written || out_req_ready);
+  assign stage_taken = !pass_stage || head_staged || stage.wr_ready;
+  assign head_ready = write_taken && stage_taken;
+  assign pop = head_valid && head_ready;
 
-  assign stage.wr_valid     = head_valid && pass_stage && !head_staged;
-  assign stage.wr_node      = head.node;
-  assign stage.wr_chunk     = head.group;
-  assign stage.wr_last      = head.group_last;
-  assign stage.wr_data      = head.chunk;
+  assign stage.wr_valid = head_valid && pass_stage && !head_staged;
+  assign stage.wr_node = head.node;
+  assign stage.wr_chunk = head.group;
+  assign stage.wr_last = head.group_last;
+  assign stage.wr_data = head.chunk;
 
   always_ff @(posedge clk) begin
     if (!rst_n || pop) begin
@@ -692,7 +692,7 @@ module pgn_gemm
       if (stage.wr_valid && stage.wr_ready) head_staged <= 1'b1;
     end
   end
-  assign last_write         = pop && head.group_last && (groups_written + 1'b1 == groups);
+  assign last_write = pop && head.group_last && (groups_written + 1'b1 == groups);
 
   // Count the column groups written and finish the pass
   always_ff @(posedge clk) begin

@@ -77,94 +77,94 @@ module pgn_scatter
   } pending_t;
 
   // Pass state
-  logic                                                                     active;
-  logic         [              1:0]                                         set_busy;
-  logic         [              1:0][       NUM_MPUS-1:0]                    set_done;
-  logic         [              1:0]                                         release_set;
-  logic                                                                     pool;
-  logic         [    CHUNK_IDX_W:0]                                         load_upstream;
+  logic                                                                          active;
+  logic         [              1:0]                                              set_busy;
+  logic         [              1:0][            NUM_MPUS-1:0]                    set_done;
+  logic         [              1:0]                                              release_set;
+  logic                                                                          pool;
+  logic         [    CHUNK_IDX_W:0]                                              load_upstream;
 
   // Loader
-  logic                                                                     load_start;
-  logic                                                                     load_parity;
-  logic         [    CHUNK_IDX_W:0]                                         loaded_chunks;
-  logic                                                                     load_want_piece;
-  logic         [  FEAT_ADDR_W-1:0]                                         load_addr;
-  logic         [              1:0]                                         load_half;
-  logic                                                                     load_accept;
-  logic                                                                     load_rsp_valid;
-  logic         [       WORD_W-1:0]                                         load_rsp_data;
-  logic                                                                     dst_valid;
-  logic                                                                     dst_parity;
-  logic         [       NODE_W-1:0]                                         dst_node;
-  logic         [      CHUNK_W-1:0]                                         dst_data;
-  logic         [SCALAR_WORD_W-1:0]                                         dst_scalar;
-  logic         [       DATA_W-1:0]                                         dst_inv;
+  logic                                                                          load_start;
+  logic                                                                          load_parity;
+  logic         [    CHUNK_IDX_W:0]                                              loaded_chunks;
+  logic                                                                          load_want_piece;
+  logic         [  FEAT_ADDR_W-1:0]                                              load_addr;
+  logic         [              1:0]                                              load_half;
+  logic                                                                          load_accept;
+  logic                                                                          load_rsp_valid;
+  logic         [       WORD_W-1:0]                                              load_rsp_data;
+  logic                                                                          dst_valid;
+  logic                                                                          dst_parity;
+  logic         [       NODE_W-1:0]                                              dst_node;
+  logic         [      CHUNK_W-1:0]                                              dst_data;
+  logic         [SCALAR_WORD_W-1:0]                                              dst_scalar;
+  logic         [       DATA_W-1:0]                                              dst_inv;
 
   // Walker
-  walk_state_e                                                              walk_state;
-  logic         [    CHUNK_IDX_W:0]                                         walk_chunk;
-  logic         [    MAX_SLOTS-1:0]                                         slot_mask;
-  logic         [       SLOT_W-1:0]                                         slot;
-  logic         [       SLOT_W-1:0]                                         walk_slot;
-  logic         [    MAX_NODES-1:0]                                         source_mask;
-  logic         [    MAX_NODES-1:0]                                         source_rest;
-  logic         [       NODE_W-1:0]                                         source;
-  logic                                                                     round;
-  logic                                                                     walk_round;
-  logic                                                                     round_clear;
-  logic                                                                     slot_start;
-  logic                                                                     room;
-  logic                                                                     walk_take;
-  logic                                                                     last_take;
-  logic                                                                     marker_take;
-  logic                                                                     edge_in_range;
-  logic         [      Latency-1:0][$bits(walk_flight_t)-1:0]               walk_line;
-  walk_flight_t                                                             walk_next;
-  walk_flight_t                                                             walk_arrive;
-  logic         [      Latency-1:0][                     2:0]               edge_line;
-  logic         [              1:0][        PendingWidth-1:0]               pending;
-  logic         [   CountWidth-1:0]                                         reserved;
+  walk_state_e                                                                   walk_state;
+  logic         [    CHUNK_IDX_W:0]                                              walk_chunk;
+  logic         [    MAX_SLOTS-1:0]                                              slot_mask;
+  logic         [       SLOT_W-1:0]                                              slot;
+  logic         [       SLOT_W-1:0]                                              walk_slot;
+  logic         [    MAX_NODES-1:0]                                              source_mask;
+  logic         [    MAX_NODES-1:0]                                              source_rest;
+  logic         [       NODE_W-1:0]                                              source;
+  logic                                                                          round;
+  logic                                                                          walk_round;
+  logic                                                                          round_clear;
+  logic                                                                          slot_start;
+  logic                                                                          room;
+  logic                                                                          walk_take;
+  logic                                                                          last_take;
+  logic                                                                          marker_take;
+  logic                                                                          edge_in_range;
+  logic         [      Latency-1:0][$bits(walk_flight_t)-1:0]                    walk_line;
+  walk_flight_t                                                                  walk_next;
+  walk_flight_t                                                                  walk_arrive;
+  logic         [      Latency-1:0][                     2:0]                    edge_line;
+  logic         [              1:0][        PendingWidth-1:0]                    pending;
+  logic         [   CountWidth-1:0]                                              reserved;
 
   // Source piece reads, from the feature memory or the staging slot
-  logic                                                                     piece_held;
-  logic         [       NODE_W-1:0]                                         piece_node;
-  logic         [  CHUNK_IDX_W-1:0]                                         piece_chunk;
-  logic                                                                     piece_accept;
-  logic                                                                     piece_ready;
-  logic                                                                     piece_rsp_valid;
-  logic         [       WORD_W-1:0]                                         piece_rsp_data;
-  logic                                                                     half_head;
-  logic                                                                     source_valid;
-  logic         [      CHUNK_W-1:0]                                         source_head;
+  logic                                                                          piece_held;
+  logic         [       NODE_W-1:0]                                              piece_node;
+  logic         [  CHUNK_IDX_W-1:0]                                              piece_chunk;
+  logic                                                                          piece_accept;
+  logic                                                                          piece_ready;
+  logic                                                                          piece_rsp_valid;
+  logic         [       WORD_W-1:0]                                              piece_rsp_data;
+  logic                                                                          half_head;
+  logic                                                                          source_valid;
+  logic         [      CHUNK_W-1:0]                                              source_head;
   // Read by the checker only, since places are reserved before each request
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                                     half_valid;
-  logic                                                                     half_ready;
-  logic                                                                     source_ready;
-  logic                                                                     buffer_ready;
+  logic                                                                          half_valid;
+  logic                                                                          half_ready;
+  logic                                                                          source_ready;
+  logic                                                                          buffer_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Multicasts waiting for their piece and credits
-  logic                                                                     buffer_push;
-  pending_t                                                                 buffer_in;
-  logic                                                                     buffer_valid;
-  pending_t                                                                 buffer_head;
-  logic                                                                     head_ready;
-  logic                                                                     buffer_pop;
-  logic         [     NUM_MPUS-1:0][         LOCAL_NODES-1:0]               mpu_targets;
-  logic         [     NUM_MPUS-1:0]                                         needed;
-  logic         [     NUM_MPUS-1:0]                                         credit_ok;
-  logic         [     NUM_MPUS-1:0]                                         credit_take;
-  logic         [     NUM_MPUS-1:0]                                         credit_give;
-  logic                                                                     multicast;
-  logic                                                                     marker;
-  logic         [     NUM_MPUS-1:0][         LOCAL_NODES-1:0]               marker_nodes;
-  logic         [     NUM_MPUS-1:0]                                         retire;
-  logic         [     NUM_MPUS-1:0]                                         retire_round;
-  logic         [     NUM_MPUS-1:0]                                         chunk_done;
-  logic         [     NUM_MPUS-1:0]                                         chunk_done_parity;
-  logic         [     NUM_MPUS-1:0][              1:0][OUTSTANDING_W-1:0] outstanding;
+  logic                                                                          buffer_push;
+  pending_t                                                                      buffer_in;
+  logic                                                                          buffer_valid;
+  pending_t                                                                      buffer_head;
+  logic                                                                          head_ready;
+  logic                                                                          buffer_pop;
+  logic         [     NUM_MPUS-1:0][         LOCAL_NODES-1:0]                    mpu_targets;
+  logic         [     NUM_MPUS-1:0]                                              needed;
+  logic         [     NUM_MPUS-1:0]                                              credit_ok;
+  logic         [     NUM_MPUS-1:0]                                              credit_take;
+  logic         [     NUM_MPUS-1:0]                                              credit_give;
+  logic                                                                          multicast;
+  logic                                                                          marker;
+  logic         [     NUM_MPUS-1:0][         LOCAL_NODES-1:0]                    marker_nodes;
+  logic         [     NUM_MPUS-1:0]                                              retire;
+  logic         [     NUM_MPUS-1:0]                                              retire_round;
+  logic         [     NUM_MPUS-1:0]                                              chunk_done;
+  logic         [     NUM_MPUS-1:0]                                              chunk_done_parity;
+  logic         [     NUM_MPUS-1:0][                     1:0][OUTSTANDING_W-1:0] outstanding;
 
   function automatic logic [NODE_W-1:0] lowest_node(input logic [MAX_NODES-1:0] mask);
     logic [NODE_W-1:0] index;
@@ -328,8 +328,7 @@ module pgn_scatter
   assign walk_take = (walk_state == WALK_SOURCES) && (source_mask != '0) && room &&
       (!cfg.need_src || !piece_held || piece_accept) && (!cfg.need_ssc || !scalar_busy);
   assign last_take = walk_take && (source_rest == '0);
-  assign slot_start = ((walk_state == WALK_SLOT) || last_take) && (slot_mask != '0) &&
-      round_clear;
+  assign slot_start = ((walk_state == WALK_SLOT) || last_take) && (slot_mask != '0) && round_clear;
   assign marker_take = (walk_state == WALK_MARKER) && room;
 
   always_ff @(posedge clk) begin

@@ -86,47 +86,47 @@ module pgn_scatter_loader
     logic [DATA_W-1:0]        inv;
   } scalar_t;
 
-  load_state_e                         state;
-  logic        [      CHUNK_IDX_W:0]   chunk;
-  logic        [      MAX_NODES-1:0]   nodes;
-  logic        [GRAPHS_PER_WAVE-1:0]   graphs;
-  logic                                pool;
-  logic        [         NODE_W-1:0]   next_node;
-  logic                                next_graph;
-  request_t                            request;
-  request_t                            request_next;
-  logic                                take;
-  logic                                accept;
-  logic                                gvec_wanted;
-  logic        [     CountWidth-1:0]   in_flight;
-  flight_t                             flight_in;
-  flight_t                             arrive;
-  logic                                arrive_valid;
-  logic                                deliver;
+  load_state_e                       state;
+  logic        [      CHUNK_IDX_W:0] chunk;
+  logic        [      MAX_NODES-1:0] nodes;
+  logic        [GRAPHS_PER_WAVE-1:0] graphs;
+  logic                              pool;
+  logic        [         NODE_W-1:0] next_node;
+  logic                              next_graph;
+  request_t                          request;
+  request_t                          request_next;
+  logic                              take;
+  logic                              accept;
+  logic                              gvec_wanted;
+  logic        [     CountWidth-1:0] in_flight;
+  flight_t                           flight_in;
+  flight_t                           arrive;
+  logic                              arrive_valid;
+  logic                              deliver;
 
   // Read data of each port, in request order
-  logic                                piece_valid;
-  logic        [        CHUNK_W-1:0]   piece_head;
-  logic                                piece_half_head;
-  logic                                gvec_valid;
-  logic        [        CHUNK_W-1:0]   gvec_head;
-  logic                                gvec_half_head;
+  logic                              piece_valid;
+  logic        [        CHUNK_W-1:0] piece_head;
+  logic                              piece_half_head;
+  logic                              gvec_valid;
+  logic        [        CHUNK_W-1:0] gvec_head;
+  logic                              gvec_half_head;
 
   // Scalar words read when a node is taken, waiting for its piece
-  logic        [  ScalarLatency-1:0]   scalar_line;
-  logic                                scalar_valid;
-  scalar_t                             scalar_head;
-  logic                                scalar_pop;
+  logic        [  ScalarLatency-1:0] scalar_line;
+  logic                              scalar_valid;
+  scalar_t                           scalar_head;
+  logic                              scalar_pop;
   // Read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                scalar_ready;
-  logic                                flight_ready;
-  logic                                piece_ready;
-  logic                                gvec_ready;
-  logic                                piece_half_valid;
-  logic                                piece_half_ready;
-  logic                                gvec_half_valid;
-  logic                                gvec_half_ready;
+  logic                              scalar_ready;
+  logic                              flight_ready;
+  logic                              piece_ready;
+  logic                              gvec_ready;
+  logic                              piece_half_valid;
+  logic                              piece_half_ready;
+  logic                              gvec_half_valid;
+  logic                              gvec_half_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [NODE_W-1:0] lowest_node(input logic [MAX_NODES-1:0] mask);

@@ -3,36 +3,36 @@
 module pgn_scatter_stage
   import pgn_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     start,
-           pgn_stage_if.buffer       wr,
-    input  logic                     release_slot,
-    output logic [CHUNK_IDX_W:0]     complete,
-           pgn_fbuf_if.memory        src_rd,
-           pgn_fbuf_if.memory        dst_rd
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               start,
+           pgn_stage_if.buffer                 wr,
+    input  logic                               release_slot,
+    output logic               [CHUNK_IDX_W:0] complete,
+           pgn_fbuf_if.memory                  src_rd,
+           pgn_fbuf_if.memory                  dst_rd
 );
 
   localparam int unsigned Slots = 2;
   localparam int unsigned Latency = 2;
 
   // Groups released by the scatter in this pass
-  logic [CHUNK_IDX_W:0] released;
-  logic                 write;
-  logic                 write_slot;
-  logic                 slot_free;
+  logic [CHUNK_IDX_W:0]              released;
+  logic                              write;
+  logic                              write_slot;
+  logic                              slot_free;
 
   // One RAM per slot and piece kind, so the walker, the loader and the GEMM never meet
-  logic [Slots-1:0]                    src_en;
-  logic [Slots-1:0]                    dst_en;
-  logic [Slots-1:0][CHUNK_W-1:0]       src_rdata;
-  logic [Slots-1:0][CHUNK_W-1:0]       dst_rdata;
-  logic [Latency-1:0]                  src_line;
-  logic [Latency-1:0]                  dst_line;
-  logic                                src_slot_read;
-  logic                                dst_slot_read;
-  logic [CHUNK_W-1:0]                  src_data;
-  logic [CHUNK_W-1:0]                  dst_data;
+  logic [    Slots-1:0]              src_en;
+  logic [    Slots-1:0]              dst_en;
+  logic [    Slots-1:0][CHUNK_W-1:0] src_rdata;
+  logic [    Slots-1:0][CHUNK_W-1:0] dst_rdata;
+  logic [  Latency-1:0]              src_line;
+  logic [  Latency-1:0]              dst_line;
+  logic                              src_slot_read;
+  logic                              dst_slot_read;
+  logic [  CHUNK_W-1:0]              src_data;
+  logic [  CHUNK_W-1:0]              dst_data;
 
   // Count complete and released groups
   always_ff @(posedge clk) begin
@@ -59,10 +59,8 @@ module pgn_scatter_stage
     logic write_here;
 
     assign write_here = write && (write_slot == 1'(slot));
-    assign src_en[slot] = write_here ||
-        (src_rd.req_valid && (src_rd.req_addr[NODE_W] == 1'(slot)));
-    assign dst_en[slot] = write_here ||
-        (dst_rd.req_valid && (dst_rd.req_addr[NODE_W] == 1'(slot)));
+    assign src_en[slot] = write_here || (src_rd.req_valid && (src_rd.req_addr[NODE_W] == 1'(slot)));
+    assign dst_en[slot] = write_here || (dst_rd.req_valid && (dst_rd.req_addr[NODE_W] == 1'(slot)));
 
     pgn_ram_sp #(
         .WORDS(MAX_NODES),

@@ -26,13 +26,13 @@ module pgn_scatter_stage_checker
   } slot_state_e;
 
   // Slot states kept apart from the design's counters
-  slot_state_e                      state          [2];
-  logic        [CHUNK_IDX_W-1:0]    group          [2];
-  logic        [  CHUNK_IDX_W:0]    next_release;
-  logic                             release_parity;
-  logic                             write_slot;
-  logic                             src_slot;
-  logic                             dst_slot;
+  slot_state_e                   state          [2];
+  logic        [CHUNK_IDX_W-1:0] group          [2];
+  logic        [  CHUNK_IDX_W:0] next_release;
+  logic                          release_parity;
+  logic                          write_slot;
+  logic                          src_slot;
+  logic                          dst_slot;
 
   assign write_slot = write_chunk[0];
   assign src_slot = src_addr[NODE_W];
