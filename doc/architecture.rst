@@ -339,8 +339,8 @@ Feature memory and graph vector store
 output buffer. Each bank is two halves of 256 words of 256 bits with their own address,
 so chunk *g* of one node and chunk *g* + 1 of another can be accessed in the same cycle.
 A chunk write enables one half and a word access both. In each cycle a rotating priority
-over the six ports grants each request whose halves are still free. The port at the
-head of the rotation always wins, so a request waits at most five cycles. Reads return
+over the seven ports grants each request whose halves are still free. The port at the
+head of the rotation always wins, so a request waits at most six cycles. Reads return
 ``FBUF_LATENCY`` (2) cycles after acceptance, in order. ``pgn_gvec_store`` is the same
 module with one bank of 16 words, addressed {buffer, graph, word}, and five ports.
 
