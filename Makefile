@@ -52,7 +52,8 @@ COMMON_SHAPES := \
   pgn_credit \
   pgn_credit+CREDITS=1 \
   pgn_reset_sync \
-  pgn_reset_sync+OUTPUTS=4
+  pgn_reset_sync+OUTPUTS=4 \
+  pgn_reset_stage
 
 # Shipped builds, each a file list with its own top modules. Other lists under
 # rtl/ are fragments that only these include.

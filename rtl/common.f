@@ -8,3 +8,4 @@ rtl/common/pgn_skid.sv
 rtl/common/pgn_rr_arb.sv
 rtl/common/pgn_credit.sv
 rtl/common/pgn_reset_sync.sv
+rtl/common/pgn_reset_stage.sv

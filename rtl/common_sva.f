@@ -5,3 +5,4 @@ rtl/common/pgn_ram_sp_checker.sv
 rtl/common/pgn_reset_sync_checker.sv
 rtl/common/pgn_rr_arb_checker.sv
 rtl/common/pgn_skid_checker.sv
+rtl/common/pgn_reset_stage_checker.sv

@@ -54,30 +54,30 @@ module tb_protocol_checker
   localparam logic [2:0] Size64 = 3'd6;
   localparam logic [3:0] CacheBits = 4'b0011;
 
-  // Cycles since rst_n rose and since it fell, saturating
-  logic [1:0] since_reset = '0;
-  logic [1:0] held_low = '0;
+  // rst_n as sampled at the last six edges, newest first
+  logic [5:0] history = '0;
+  logic [2:0] started = '0;
+  logic ready_quiet;
+  logic valid_quiet;
   logic in_reset;
-  logic quiet;
   int axil_reads = 0;
   int axil_aws = 0;
   int axil_ws = 0;
 
   always @(posedge clk) begin
-    if (!rst_n) since_reset <= '0;
-    else if (since_reset != 2'd3) since_reset <= since_reset + 2'd1;
-    if (rst_n) held_low <= '0;
-    else if (held_low != 2'd3) held_low <= held_low + 2'd1;
+    history <= {history[4:0], rst_n};
+    if (started != 3'd7) started <= started + 3'd1;
   end
 
-  // The block enters reset at the first edge that samples rst_n low, and its release is
-  // registered twice, so it stays in reset for two edges after rst_n rises
-  assign in_reset = !rst_n || since_reset < 2'd2;
-  assign quiet = rst_n ? since_reset < 2'd2 : held_low != 2'd0;
+  // The pad passes two synchronizer flops and one tree stage before the port logic, so the
+  // readies follow rst_n three edges late and the valid outputs and irq four edges late
+  assign ready_quiet = !history[2];
+  assign valid_quiet = !history[3];
+  assign in_reset = !rst_n || (history != '1);
 
   // One AXI4-Lite read and one write outstanding at a time
   always @(posedge clk) begin
-    if (in_reset) begin
+    if (ready_quiet) begin
       axil_reads <= 0;
       axil_aws   <= 0;
       axil_ws    <= 0;
@@ -91,18 +91,21 @@ module tb_protocol_checker
     end
   end
 
-  // Quiet ports in reset
-  reset_quiet :
-  assert property (@(posedge clk) quiet |-> !(s_axil_awready || s_axil_wready ||
-      s_axil_bvalid || s_axil_arready || s_axil_rvalid || m_axi_awvalid || m_axi_wvalid ||
-      m_axi_bready || m_axi_arvalid || m_axi_rready || irq))
-  else $error("a ready, valid or irq output is high in reset");
+  // Quiet ports in reset, once the first reset has reached them
+  reset_quiet_ready :
+  assert property (@(posedge clk) disable iff (started < 3'd4) ready_quiet |-> !(
+      s_axil_awready || s_axil_wready || s_axil_arready || m_axi_bready || m_axi_rready))
+  else $error("a ready output is high in reset");
 
-  // R and B never backpressured, from the second cycle out of reset so that a registered
-  // ready is not caught by the edge at which reset ends
+  reset_quiet_valid :
+  assert property (@(posedge clk) disable iff (started < 3'd4) valid_quiet |-> !(
+      s_axil_bvalid || s_axil_rvalid || m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || irq))
+  else $error("a valid output or irq is high in reset");
+
+  // R and B never backpressured once the reset has settled
   ready_held :
   assert property (@(posedge clk) disable iff ($sampled(
-      !rst_n || since_reset != 2'd3
+      in_reset
   )) m_axi_rready && m_axi_bready)
   else $error("m_axi_rready or m_axi_bready is low after reset");
 

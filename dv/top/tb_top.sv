@@ -475,9 +475,9 @@ module tb_top;
     reset_cycle = cycle;
   endtask
 
-  // Wait until the block has left reset, two cycles after rst_n rose
+  // Wait for the first cycle in which the ports accept, three edges after rst_n rose
   task automatic wait_out_of_reset();
-    repeat (2) @(negedge clk);
+    repeat (3) @(negedge clk);
   endtask
 
   // Case steps
@@ -560,6 +560,14 @@ module tb_top;
   endtask
 
   `include "tb_top_regs.svh"
+
+  // Hold the checkers off until the first reset has passed the reset tree, whose flops
+  // start unknown
+  initial begin
+    $assertoff(0, dut);
+    repeat (6) @(posedge clk);
+    $asserton(0, dut);
+  end
 
   initial begin
     string mode;

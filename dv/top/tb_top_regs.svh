@@ -165,13 +165,93 @@ task automatic axil_together(input logic [15:0] read_addr, input logic [15:0] wr
   end
 endtask
 
-// Read and write presented in the first cycle after the block leaves reset
-task automatic first_cycle_access(input int low_cycles);
+// Hold a read and a write from the cycle before the ports accept again, and check that
+// they are taken in the third cycle after rst_n rises and not earlier
+task automatic first_cycle_access_after_release(input int low_cycles);
   logic [31:0] data;
   logic [1:0] read_resp;
   logic [1:0] write_resp;
   longint unsigned ar_cycle;
   longint unsigned aw_cycle;
+
+  // Count the edges after release
+  @(negedge clk);
+  @(negedge clk);
+
+  // Present both accesses one cycle early
+  s_axil_araddr  = REG_ID;
+  s_axil_arvalid = 1'b1;
+  s_axil_rready  = 1'b1;
+  s_axil_awaddr  = REG_IRQ_COAL_COUNT;
+  s_axil_awvalid = 1'b1;
+  s_axil_wdata   = 32'h600D_CAFE;
+  s_axil_wstrb   = 4'hF;
+  s_axil_wvalid  = 1'b1;
+  s_axil_bready  = 1'b1;
+  #1;
+  if (s_axil_arready || s_axil_awready || s_axil_wready) begin
+    error($sformatf("second cycle after release: arready %b awready %b wready %b",
+                    s_axil_arready, s_axil_awready, s_axil_wready));
+  end
+  @(negedge clk);
+
+  // Require acceptance in the first accepting cycle
+  axil_together(REG_ID, REG_IRQ_COAL_COUNT, 32'h600D_CAFE, 1, data, read_resp, write_resp, ar_cycle,
+                aw_cycle);
+  if (data !== BLOCK_ID || read_resp !== RESP_OKAY) begin
+    error($sformatf("first-cycle read of ID returned %h response %0d", data, read_resp));
+  end
+  if (write_resp !== RESP_OKAY) error("first-cycle write answered with an error");
+  reg_check_locked(REG_IRQ_COAL_COUNT, 32'h600D_CAFE, "IRQ_COAL_COUNT");
+  $display("%s: access in the first accepting cycle after a reset of %0d cycles checked",
+           tb_name, low_cycles);
+endtask
+
+task automatic reg_check_locked(input logic [15:0] addr, input logic [31:0] want,
+                                input string name);
+  logic [31:0] data;
+  logic [1:0] resp;
+  axil_read_raw(addr, data, resp);
+  if (resp !== RESP_OKAY || data !== want) begin
+    error($sformatf("register %h %s reads %h response %0d, expected %h", addr, name, data, resp,
+                    want));
+  end
+endtask
+
+// Pull rst_n low for low_cycles edges (at least eight) with a read offered from edge 2 on,
+// and check that only the read at edge 2 is taken
+task automatic reset_with_edges(input int low_cycles);
+  bit taken[8];
+
+  // Wait for an idle read channel
+  while (s_axil_rvalid) @(negedge clk);
+  @(negedge clk);
+  rst_n = 1'b0;
+  s_axil_arvalid = 1'b0;
+  s_axil_rready = 1'b1;
+
+  // Offer a read at edges 2 and 3 after rst_n falls, edge 0 being the first that samples it
+  for (int edge_index = 0; edge_index < 8; edge_index++) begin
+    s_axil_araddr  = REG_ID;
+    s_axil_arvalid = (edge_index >= 2) && (edge_index < low_cycles);
+    #1;
+    taken[edge_index] = s_axil_arvalid && s_axil_arready;
+    @(negedge clk);
+    if (edge_index + 1 == low_cycles) rst_n = 1'b1;
+  end
+  s_axil_arvalid = 1'b0;
+  s_axil_rready  = 1'b0;
+  if (!taken[2]) error("no read accepted at the second edge after rst_n fell");
+  for (int edge_index = 3; edge_index < 8; edge_index++) begin
+    if (taken[edge_index]) begin
+      error($sformatf("read accepted at edge %0d after rst_n fell", edge_index));
+    end
+  end
+  $display("%s: ports stop accepting at the third edge after rst_n falls", tb_name);
+endtask
+
+// Read and write presented in the first cycle after the block leaves reset
+task automatic first_cycle_access(input int low_cycles);
 
   // Leave state behind that the reset must clear
   reg_write(REG_IRQ_COAL_TIMER, 32'h0BAD_0BAD);
@@ -183,24 +263,12 @@ task automatic first_cycle_access(input int low_cycles);
   repeat (low_cycles) @(negedge clk);
   rst_n = 1'b1;
   reset_cycle = cycle;
-
-  // rst_n is sampled high at the next edge, and the block leaves reset two edges later
-  @(negedge clk);
-  @(negedge clk);
-  axil_together(REG_ID, REG_IRQ_COAL_COUNT, 32'h600D_CAFE, 1, data, read_resp, write_resp, ar_cycle,
-                aw_cycle);
+  first_cycle_access_after_release(low_cycles);
   unlock_bus();
-  if (data !== BLOCK_ID || read_resp !== RESP_OKAY) begin
-    error($sformatf("first-cycle read of ID returned %h response %0d", data, read_resp));
-  end
-  if (write_resp !== RESP_OKAY) error("first-cycle write answered with an error");
-  reg_check(REG_IRQ_COAL_COUNT, 32'h600D_CAFE, 32'hFFFF_FFFF, "IRQ_COAL_COUNT");
   reg_write(REG_IRQ_COAL_COUNT, 0);
   reg_check(REG_IRQ_COAL_TIMER, 0, 32'hFFFF_FFFF, "IRQ_COAL_TIMER after the reset");
   reg_check(REG_RING1_SIZE, 0, 32'hFFFF_FFFF, "RING1_SIZE after the reset");
   reg_check(REG_IRQ_MASK, 0, 32'hFFFF_FFFF, "IRQ_MASK after the reset");
-  $display("%s: access in the first cycle after a reset of %0d cycles checked", tb_name,
-           low_cycles);
 endtask
 
 task automatic access_types();
@@ -433,11 +501,13 @@ task automatic reset_in_traffic();
   end
   $display("%s: reset with %0d status records of the long job written", tb_name, written);
   lock_bus();
-  unlock_bus();
-  apply_reset(8);
+  reset_with_edges(8);
+  reset_cycle = cycle;
   abandon_jobs();
   consumed = completion_log.size();
-  wait_out_of_reset();
+  first_cycle_access_after_release(8);
+  unlock_bus();
+  reg_write(REG_IRQ_COAL_COUNT, 0);
   check_reset_values("after a reset in traffic");
   irq_mask = 32'h3;
   configure_rings();

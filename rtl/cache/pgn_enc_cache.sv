@@ -98,7 +98,7 @@ module pgn_enc_cache
   // Flatten the engine ports
   for (genvar index = 0; index < PORTS; index++) begin : g_port
     assign port_req_valid[index] = port[index].req_valid;
-    assign port[index].req_ready = port_req_ready[index];
+    assign port[index].req_ready = rst_n && port_req_ready[index];
     assign port_request[index] = '{
             kind: port[index].req_kind,
             prog_slot: port[index].req_prog_slot,

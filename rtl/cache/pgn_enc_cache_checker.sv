@@ -74,32 +74,32 @@ module pgn_enc_cache_checker
     assert property (@(posedge clk) !rst_n |-> !req_ready[port]);
 
     a_ready_with_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) req_ready[port] |-> req_valid[port]);
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) req_ready[port] |-> req_valid[port]);
 
     a_request_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
         rst_n && req_valid[port] && !req_ready[port] |=> req_valid[port] &&
         $stable(
         request[port]
     ));
 
     a_valid_known :
-    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rsp_valid[port]));
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) !$isunknown(rsp_valid[port]));
 
     a_response_known :
-    assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[port] |-> !$isunknown(
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) rsp_valid[port] |-> !$isunknown(
         rsp_meta[port]
     ));
 
     // A beat without data ends its response
     a_single_beat_last :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
         rsp_valid[port] && rsp_meta[port].status != CACHE_OK |-> rsp_meta[port].last &&
         !rsp_meta[port].hit);
 
     // Words of one response follow each other in order
     a_words_contiguous :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
         rst_n && rsp_valid[port] && rsp_meta[port].status == CACHE_OK && !rsp_meta[port].last |=>
         rsp_valid[port] && rsp_meta[port].status == CACHE_OK &&
         rsp_meta[port].tag == $past(
@@ -116,30 +116,30 @@ module pgn_enc_cache_checker
   assert property (@(posedge clk) !rst_n |-> !mem_req_valid);
 
   a_mem_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       rst_n && mem_req_valid && !mem_req_ready |=> mem_req_valid &&
       $stable(
       {mem_req_addr, mem_req_beats, mem_req_tag}
   ));
 
   a_mem_request_size :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       mem_req_valid |-> mem_req_beats != '0 && 32'(mem_req_beats) <= CACHE_ENTRY_WORDS);
 
   // MSHR allocation and merge
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !mshr_busy[alloc_mshr]);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) alloc_valid |-> !mshr_busy[alloc_mshr]);
 
   a_merge_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       merge_valid |-> mshr_busy[merge_mshr] && mshr_mergeable[merge_mshr]);
 
   a_one_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n) !(alloc_valid && merge_valid) &&
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) !(alloc_valid && merge_valid) &&
       !(alloc_valid && hit_push) && !(merge_valid && hit_push));
 
   a_beat_for_fill :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       beat_valid |-> mshr_phase[beat_mshr] == MSHR_FILL);
 
   // Busy MSHRs differ in key and in way
@@ -179,25 +179,25 @@ module pgn_enc_cache_checker
 
   // The lookup reserves hit queue room before it grants a request
   a_hit_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       hit_push |-> 32'(hit_count) < HIT_QUEUE_DEPTH || hit_pop);
 
   // The data RAM port serves one read or one install write a cycle
   a_data_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(read_issue && install_write));
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) !(read_issue && install_write));
 
   // Cases the tests must reach
   c_merge :
-  cover property (@(posedge clk) disable iff (!rst_n) merge_valid);
+  cover property (@(posedge clk) disable iff ($sampled(!rst_n)) merge_valid);
 
   c_refuse_all_busy :
-  cover property (@(posedge clk) disable iff (!rst_n) refuse_valid && mshr_busy == '1);
+  cover property (@(posedge clk) disable iff ($sampled(!rst_n)) refuse_valid && mshr_busy == '1);
 
   c_epoch_with_fills :
-  cover property (@(posedge clk) disable iff (!rst_n) epoch_start && mshr_busy != '0);
+  cover property (@(posedge clk) disable iff ($sampled(!rst_n)) epoch_start && mshr_busy != '0);
 
   c_install_read_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) install_read && !install_read_grant);
+  cover property (@(posedge clk) disable iff ($sampled(!rst_n)) install_read && !install_read_grant);
 
   // The bookkeeping below models the expected state for the assertions, so it
   // updates its variables in order within the cycle.
@@ -233,7 +233,7 @@ module pgn_enc_cache_checker
 
   // Perf pulses
   a_perf_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       lookup_event == (hit_event || miss_event) && !(hit_event && miss_event) &&
       (merge_event -> miss_event));
 

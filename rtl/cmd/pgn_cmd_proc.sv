@@ -377,7 +377,7 @@ module pgn_cmd_proc
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
     assign dispatch[engine].wave_valid = wave_valid[engine];
     assign dispatch[engine].wave = wave;
-    assign dispatch[engine].done_ready = done_ready[engine];
+    assign dispatch[engine].done_ready = rst_n && done_ready[engine];
     assign wave_ready[engine] = dispatch[engine].wave_ready;
     assign done_valid[engine] = dispatch[engine].done_valid;
     assign done[engine] = dispatch[engine].done;

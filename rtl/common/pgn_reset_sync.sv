@@ -8,23 +8,18 @@ module pgn_reset_sync #(
     output logic [OUTPUTS-1:0] rst_n_sync
 );
 
-  // Synchronous reset keeps flops free of async pins; two stages settle an async pad reset
+  // Sample the pad in one flop, so it reaches no logic
   logic first_stage;
 
   always_ff @(posedge clk) begin
     first_stage <= rst_n;
   end
 
-  // Assert with the pad at once, release two cycles after it rises. The pad term keeps the
-  // block in reset from the first edge, even while the stages still hold their start state.
+  // Drive each branch from its own second flop
   for (genvar branch = 0; branch < OUTPUTS; branch++) begin : g_branch
-    logic second_stage;
-
     always_ff @(posedge clk) begin
-      second_stage <= first_stage && rst_n;
+      rst_n_sync[branch] <= first_stage;
     end
-
-    assign rst_n_sync[branch] = second_stage && rst_n;
   end
 
 endmodule

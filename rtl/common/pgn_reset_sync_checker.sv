@@ -8,16 +8,9 @@ module pgn_reset_sync_checker #(
     input logic [OUTPUTS-1:0] rst_n_sync
 );
 
-  // Every branch is low with the input and rises two cycles after it
-  a_assert_at_once :
-  assert property (@(posedge clk) !rst_n |-> rst_n_sync == '0);
-
-  a_two_cycle_release :
-  assert property (@(posedge clk) 1 |-> ##2 rst_n_sync == {OUTPUTS{rst_n && $past(
-      rst_n, 1
-  ) && $past(
-      rst_n, 2
-  )}});
+  // Check every branch follows the pad two cycles late, in both directions
+  a_two_cycle_delay :
+  assert property (@(posedge clk) 1 |-> ##2 rst_n_sync == {OUTPUTS{$past(rst_n, 2)}});
 
 endmodule
 

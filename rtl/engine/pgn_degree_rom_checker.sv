@@ -21,23 +21,23 @@ module pgn_degree_rom_checker
 
   // Degrees stay within the table
   a_degree_range :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_degree <= MaxDegree);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) in_valid |-> in_degree <= MaxDegree);
 
   a_control_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({in_valid, out_valid}));
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) !$isunknown({in_valid, out_valid}));
 
   a_degree_known :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !$isunknown(in_degree));
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) in_valid |-> !$isunknown(in_degree));
 
   // One result a cycle after each read
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> out_valid);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) in_valid |=> out_valid);
 
   a_no_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n) !in_valid |=> !out_valid);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) !in_valid |=> !out_valid);
 
   a_output_known :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(scalars));
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) out_valid |-> !$isunknown(scalars));
 
 endmodule
 

@@ -91,6 +91,65 @@ module pgn_engine
 
   logic [9:0] mac_count;
 
+  // Local resets
+  logic seq_rst_n;
+  logic fbuf_rst_n;
+  logic gvec_rst_n;
+  logic edge_rst_n;
+  logic gemm_rst_n;
+  logic routed_rst_n;
+  logic wb_rst_n;
+  logic wtile_rst_n;
+
+  // Reset tree, one stage for each unit
+  pgn_reset_stage u_seq_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_n_out(seq_rst_n)
+  );
+
+  pgn_reset_stage u_feature_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_n_out(fbuf_rst_n)
+  );
+
+  pgn_reset_stage u_gvec_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_n_out(gvec_rst_n)
+  );
+
+  pgn_reset_stage u_edge_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_n_out(edge_rst_n)
+  );
+
+  pgn_reset_stage u_gemm_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_n_out(gemm_rst_n)
+  );
+
+  pgn_reset_stage u_routed_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_n_out(routed_rst_n)
+  );
+
+  pgn_reset_stage u_writeback_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_n_out(wb_rst_n)
+  );
+
+  pgn_reset_stage u_wtile_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_n_out(wtile_rst_n)
+  );
+
   // Sequencer
   pgn_engine_seq #(
       .WATCHDOG_CHUNK_ITEM_CYCLES(WATCHDOG_CHUNK_ITEM_CYCLES),
@@ -98,7 +157,7 @@ module pgn_engine
       .WATCHDOG_MEMORY_CYCLES(WATCHDOG_MEMORY_CYCLES)
   ) u_seq (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(seq_rst_n),
       .dispatch(dispatch),
       .barrier(barrier),
       .job(job),
@@ -151,7 +210,7 @@ module pgn_engine
       .PORTS(FeaturePorts)
   ) u_feature_buf (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(fbuf_rst_n),
       .port (feature_port)
   );
 
@@ -159,14 +218,14 @@ module pgn_engine
       .PORTS(GvecPorts)
   ) u_gvec_store (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(gvec_rst_n),
       .port (gvec_port)
   );
 
   // Edge processor
   pgn_edge_proc u_edge (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(edge_rst_n),
       .load_start(load_start),
       .load_wave(load_wave),
       .load_buf(load_buf),
@@ -199,7 +258,7 @@ module pgn_engine
   // GEMM unit
   pgn_gemm u_gemm (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(gemm_rst_n),
       .ctrl(gemm_ctrl),
       .in_rd(feature_port[FeatureGemmIn]),
       .out_wr(feature_port[FeatureGemmOut]),
@@ -212,7 +271,7 @@ module pgn_engine
   // Routed block
   pgn_routed u_routed (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(routed_rst_n),
       .ctrl(route_ctrl),
       .route(route),
       .piece_rd(feature_port[FeaturePiece]),
@@ -225,7 +284,7 @@ module pgn_engine
   // Write-back
   pgn_writeback u_writeback (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(wb_rst_n),
       .start(wb_start),
       .start_wave(wb_wave),
       .start_graph_out(wb_graph_out),
@@ -251,7 +310,7 @@ module pgn_engine
   // One weight port for the GEMM and the routed block's constants
   pgn_wtile_mux u_wtile_mux (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(wtile_rst_n),
       .gemm(gemm_tile),
       .routed(routed_tile),
       .tile(wtile)

@@ -55,32 +55,32 @@ module pgn_func_unit_checker
 
   // Known controls and payloads
   a_control_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({advance, in_valid, out_valid}));
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) !$isunknown({advance, in_valid, out_valid}));
 
   a_input_known :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> !$isunknown(input_payload));
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) take |-> !$isunknown(input_payload));
 
   a_output_known :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(output_payload));
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) out_valid |-> !$isunknown(output_payload));
 
   // One result per input, FUNC_LATENCY advances later and in order
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid == accepted[FUNC_LATENCY-1]);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) out_valid == accepted[FUNC_LATENCY-1]);
 
   a_tag_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
     out_valid |-> out_tag == accepted_tag[FUNC_LATENCY-1]);
 
   // Outputs hold while advance is low
   a_hold_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) !advance |=> $stable(out_valid));
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) !advance |=> $stable(out_valid));
 
   a_hold_result :
-  assert property (@(posedge clk) disable iff (!rst_n) hold |=> $stable(output_payload));
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) hold |=> $stable(output_payload));
 
   // An overflow always carries a saturated or zero result
   a_overflow_value :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
     out_valid && out_overflow |-> out_y inside {16'sh7fff, 16'sh8000, 16'sh0000});
 
 endmodule

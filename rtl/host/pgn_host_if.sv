@@ -254,7 +254,7 @@ module pgn_host_if
   // Error log
   assign errlog_push = cmd.errlog_valid && errlog_in_ready;
   assign errlog_drop = cmd.errlog_valid && !errlog_in_ready;
-  assign cmd.errlog_ready = 1'b1;
+  assign cmd.errlog_ready = rst_n;
   assign errlog_pop = write_fire && write_hit && write_addr == REG_ERRLOG_POP && errlog_out_valid;
 
   pgn_fifo #(

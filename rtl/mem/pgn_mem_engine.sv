@@ -92,7 +92,7 @@ module pgn_mem_engine
     assign rd_req_beats[client] = rd[client].req_beats;
     assign rd_req_tag[client]   = rd[client].req_tag;
     assign rd_req_wave[client]  = rd[client].req_wave;
-    assign rd[client].req_ready = rd_req_ready[client];
+    assign rd[client].req_ready = rst_n && rd_req_ready[client];
     assign rd[client].rsp_valid = rd_rsp_valid[client];
     assign rd[client].rsp_data  = rd_rsp_data;
     assign rd[client].rsp_tag   = rd_rsp_tag;
@@ -113,8 +113,8 @@ module pgn_mem_engine
     assign wr_data[client]       = wr[client].data;
     assign wr_data_strb[client]  = wr[client].data_strb;
     assign wr_data_last[client]  = wr[client].data_last;
-    assign wr[client].req_ready  = wr_req_ready[client];
-    assign wr[client].data_ready = wr_data_ready[client];
+    assign wr[client].req_ready  = rst_n && wr_req_ready[client];
+    assign wr[client].data_ready = rst_n && wr_data_ready[client];
     assign wr[client].done_valid = wr_done_valid[client];
     assign wr[client].done_tag   = wr_done_tag;
     assign wr[client].done_wave  = wr_done_wave;

@@ -70,13 +70,13 @@ module pgn_mem_read_checker
 
   // Handshakes hold until accepted
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready |=>
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) m_axi_arvalid && !m_axi_arready |=>
       m_axi_arvalid && $stable(
       ar_payload
   ));
 
   a_r_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && !m_axi_rready |=>
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) m_axi_rvalid && !m_axi_rready |=>
       m_axi_rvalid && $stable(
       {m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}
   ));
@@ -99,51 +99,51 @@ module pgn_mem_read_checker
     end
 
     a_req_stable :
-    assert property (@(posedge clk) disable iff (!rst_n) request_held_q |->
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) request_held_q |->
         req_valid[client] && request_word == request_word_q);
 
     a_req_beats :
-    assert property (@(posedge clk) disable iff (!rst_n) req_valid[client] |->
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) req_valid[client] |->
         req_beats[client] != '0 && req_beats[client] <= BeatsLimit);
 
     // Never deliver more beats than the client asked for
     a_client_beats :
-    assert property (@(posedge clk) disable iff (!rst_n) client_beats[client] >= 0);
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) client_beats[client] >= 0);
   end
 
   // Burst shape
   a_ar_len :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arlen <= LenLimit);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) m_axi_arvalid |-> m_axi_arlen <= LenLimit);
 
   a_ar_page :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> ar_page_end < PageLimit);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) m_axi_arvalid |-> ar_page_end < PageLimit);
 
   a_ar_fixed :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> ar_fixed);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) m_axi_arvalid |-> ar_fixed);
 
   // ID ownership
   a_ar_id_free :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_take |-> !outstanding[m_axi_arid]);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) ar_take |-> !outstanding[m_axi_arid]);
 
   a_r_id_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) r_take |-> outstanding[m_axi_rid]);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) r_take |-> outstanding[m_axi_rid]);
 
   a_r_last :
-  assert property (@(posedge clk) disable iff (!rst_n) r_take |->
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) r_take |->
       m_axi_rlast == (burst_count[m_axi_rid] == (AXI_LEN_W + 1)'(burst_len[m_axi_rid])));
 
   a_wbuf_count :
-  assert property (@(posedge clk) disable iff (!rst_n) wbuf_held == held_by_wbuf);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) wbuf_held == held_by_wbuf);
 
   a_wbuf_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) held_by_wbuf <= HeldLimit);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) held_by_wbuf <= HeldLimit);
 
   // Response side
   a_rsp_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rsp_valid));
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) $onehot0(rsp_valid));
 
   a_rready_high :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_rready);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) $past(rst_n) |-> m_axi_rready);
 
   // Quiet in reset
   a_reset_quiet :

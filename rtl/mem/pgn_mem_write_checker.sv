@@ -78,19 +78,19 @@ module pgn_mem_write_checker
 
   // Handshakes hold until accepted
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=>
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) m_axi_awvalid && !m_axi_awready |=>
       m_axi_awvalid && $stable(
       aw_payload
   ));
 
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=>
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) m_axi_wvalid && !m_axi_wready |=>
       m_axi_wvalid && $stable(
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
   ));
 
   a_b_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid && !m_axi_bready |=>
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) m_axi_bvalid && !m_axi_bready |=>
       m_axi_bvalid && $stable(
       {m_axi_bid, m_axi_bresp}
   ));
@@ -120,51 +120,51 @@ module pgn_mem_write_checker
     end
 
     a_req_stable :
-    assert property (@(posedge clk) disable iff (!rst_n) request_held_q |->
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) request_held_q |->
         req_valid[client] && request_word == request_word_q);
 
     a_data_stable :
-    assert property (@(posedge clk) disable iff (!rst_n) data_held_q |->
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) data_held_q |->
         data_valid[client] && data_word == data_word_q);
 
     a_req_beats :
-    assert property (@(posedge clk) disable iff (!rst_n) req_valid[client] |->
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) req_valid[client] |->
         req_beats[client] != '0 && req_beats[client] <= BeatsLimit);
 
     // Never complete more requests than were taken
     a_done_count :
-    assert property (@(posedge clk) disable iff (!rst_n) requests_open[client] >= 0);
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) requests_open[client] >= 0);
   end
 
   // Burst shape
   a_aw_len :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awlen <= LenLimit);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) m_axi_awvalid |-> m_axi_awlen <= LenLimit);
 
   a_aw_page :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> aw_page_end < PageLimit);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) m_axi_awvalid |-> aw_page_end < PageLimit);
 
   a_aw_fixed :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> aw_fixed);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) m_axi_awvalid |-> aw_fixed);
 
   // ID ownership
   a_aw_id_free :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_take |-> !outstanding[m_axi_awid]);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) aw_take |-> !outstanding[m_axi_awid]);
 
   a_b_id_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) b_take |->
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) b_take |->
       outstanding[m_axi_bid] && data_done[m_axi_bid]);
 
   // A response always finds its request record open
   a_record_live :
-  assert property (@(posedge clk) disable iff (!rst_n) answer_valid |->
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) answer_valid |->
       record_pending[answer_record] != '0);
 
   // Response side
   a_done_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(done_valid));
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) $onehot0(done_valid));
 
   a_bready_high :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_bready);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) $past(rst_n) |-> m_axi_bready);
 
   // Quiet in reset
   a_reset_quiet :

@@ -70,6 +70,12 @@ module pgn_top
   localparam int unsigned PERF_ADD_W = 16;
 
   logic                                     rst_n_sync;
+  logic                                     host_rst_n;
+  logic                                     cmd_rst_n;
+  logic                                     mem_rst_n;
+  logic                                     wbuf_rst_n;
+  logic                                     cache_rst_n;
+  logic [                      ENGINES-1:0] engine_rst_n;
   logic [PERF_COUNTERS-1:0][PERF_ADD_W-1:0] perf_add;
   logic                                     read_beat;
   logic                                     write_beat;
@@ -96,12 +102,51 @@ module pgn_top
       .rst_n_sync(rst_n_sync)
   );
 
+  // Reset tree, one stage for each unit and each engine
+  pgn_reset_stage u_host_reset (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .rst_n_out(host_rst_n)
+  );
+
+  pgn_reset_stage u_cmd_reset (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .rst_n_out(cmd_rst_n)
+  );
+
+  pgn_reset_stage u_mem_reset (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .rst_n_out(mem_rst_n)
+  );
+
+  pgn_reset_stage u_wbuf_reset (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .rst_n_out(wbuf_rst_n)
+  );
+
+  pgn_reset_stage u_cache_reset (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .rst_n_out(cache_rst_n)
+  );
+
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine_reset
+    pgn_reset_stage u_engine_reset (
+        .clk(clk),
+        .rst_n(rst_n_sync),
+        .rst_n_out(engine_rst_n[engine])
+    );
+  end
+
   // Host interface
   pgn_host_if #(
       .PERF_ADD_W(PERF_ADD_W)
   ) u_host_if (
       .clk(clk),
-      .rst_n(rst_n_sync),
+      .rst_n(host_rst_n),
       .s_axil_awaddr(s_axil_awaddr),
       .s_axil_awprot(s_axil_awprot),
       .s_axil_awvalid(s_axil_awvalid),
@@ -131,7 +176,7 @@ module pgn_top
       .ENGINES(ENGINES)
   ) u_cmd_proc (
       .clk(clk),
-      .rst_n(rst_n_sync),
+      .rst_n(cmd_rst_n),
       .host(host_cmd),
       .rd(mem_rd[RD_CLIENT_CMD]),
       .wr(mem_wr[WR_CLIENT_CMD]),
@@ -144,7 +189,7 @@ module pgn_top
   // Memory engine
   pgn_mem_engine u_mem_engine (
       .clk(clk),
-      .rst_n(rst_n_sync),
+      .rst_n(mem_rst_n),
       .rd(mem_rd),
       .wr(mem_wr),
       .m_axi_awid(m_axi_awid),
@@ -189,7 +234,7 @@ module pgn_top
       .ENGINES(ENGINES)
   ) u_weight_buf (
       .clk  (clk),
-      .rst_n(rst_n_sync),
+      .rst_n(wbuf_rst_n),
       .load (wload),
       .mem  (mem_rd[RD_CLIENT_WBUF]),
       .tile (wtile)
@@ -198,7 +243,7 @@ module pgn_top
   // Encoding cache
   pgn_enc_cache u_enc_cache (
       .clk(clk),
-      .rst_n(rst_n_sync),
+      .rst_n(cache_rst_n),
       .port(enc),
       .mem(mem_rd[RD_CLIENT_CACHE]),
       .job(job),
@@ -212,7 +257,7 @@ module pgn_top
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
     pgn_engine u_engine (
         .clk(clk),
-        .rst_n(rst_n_sync),
+        .rst_n(engine_rst_n[engine]),
         .dispatch(dispatch[engine]),
         .barrier(barrier[engine]),
         .job(job),

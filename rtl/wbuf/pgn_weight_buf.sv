@@ -60,7 +60,7 @@ module pgn_weight_buf
   logic      [         BANKS-1:0][ WORD_W-1:0] slice_data      [2];
 
   // Accept one image load at a time
-  assign load.req_ready = !loading;
+  assign load.req_ready = rst_n && !loading;
   assign remaining_beats = load_beats - issued_beats;
   assign issue_fire = mem.req_valid && mem.req_ready;
 
@@ -158,7 +158,7 @@ module pgn_weight_buf
   assign read_fire = grant_valid && !write_valid;
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_served
     assign served[engine] = read_fire && request[engine] && requested_tile[engine] == read_tile;
-    assign tile[engine].req_ready = served[engine];
+    assign tile[engine].req_ready = rst_n && served[engine];
   end
 
   // Banks

@@ -280,6 +280,14 @@ module tb_engine;
     $display("tb_engine: %0d output features compared", compared);
   endtask
 
+  // Hold the checkers off until the first reset has passed the reset tree, whose flops
+  // start unknown
+  initial begin
+    $assertoff(0, dut);
+    repeat (6) @(posedge clk);
+    $asserton(0, dut);
+  end
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));

@@ -4,11 +4,12 @@ module tb_rstsync;
 
   localparam int unsigned Cycles = 20000;
   localparam int unsigned Outputs = 3;
-  localparam int unsigned Delay = 2;
+  localparam int unsigned Delay = 3;
 
   logic                      clk = 1'b0;
   logic                      rst_n = 1'b0;
   logic        [Outputs-1:0] rst_n_sync;
+  logic        [Outputs-1:0] rst_n_stage;
   logic        [  Delay-1:0] history = '0;
 
   int unsigned               seed = 1;
@@ -27,14 +28,23 @@ module tb_rstsync;
       .rst_n_sync(rst_n_sync)
   );
 
-  // Check against the input and a two-cycle delay line, once the start state has passed
+  // One tree stage behind each branch
+  for (genvar branch = 0; branch < Outputs; branch++) begin : g_stage
+    pgn_reset_stage u_stage (
+        .clk(clk),
+        .rst_n(rst_n_sync[branch]),
+        .rst_n_out(rst_n_stage[branch])
+    );
+  end
+
+  // Check the branches two cycles and the stages three cycles behind the pad
   always @(posedge clk) begin
     if ($time > 10 * (Delay + 1)) begin
-      if (rst_n_sync !== {Outputs{rst_n && (&history)}}) begin
+      if (rst_n_sync !== {Outputs{history[1]}} || rst_n_stage !== {Outputs{history[2]}}) begin
         errors++;
         if (errors <= 10) begin
-          $display("ERROR %0t: rst_n_sync %b, expected %b", $time, rst_n_sync,
-                   {Outputs{rst_n && (&history)}});
+          $display("ERROR %0t: rst_n_sync %b rst_n_stage %b, expected %b and %b", $time,
+                   rst_n_sync, rst_n_stage, {Outputs{history[1]}}, {Outputs{history[2]}});
         end
       end else begin
         checked++;

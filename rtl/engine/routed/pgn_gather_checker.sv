@@ -15,14 +15,14 @@ module pgn_gather_checker
 
   // One message or one request a cycle
   a_one_input :
-  assert property (@(posedge clk) disable iff (!rst_n) !(msg_valid && fin_valid));
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) !(msg_valid && fin_valid));
 
   // Aggregates of both kinds never meet, since a pass uses one aggregator
   a_one_response :
-  assert property (@(posedge clk) disable iff (!rst_n) !(serial_valid && direct_valid));
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) !(serial_valid && direct_valid));
 
   a_response_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rsp_valid));
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) !$isunknown(rsp_valid));
 
 endmodule
 

@@ -16,12 +16,12 @@ module pgn_gather_finish_checker
 
   // The MPU's request limit keeps room for every aggregate
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> queue_ready);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) in_valid |-> queue_ready);
 
   // With inv(d) of the node's own degree the mean stays near the INT16 range, which the
   // narrow square of the mean relies on
   a_mean_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
     mean_valid |-> mean < MeanLimit && mean > -MeanLimit);
 
 endmodule

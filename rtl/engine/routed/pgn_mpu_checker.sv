@@ -77,39 +77,39 @@ module pgn_mpu_checker
 
   // No register that a queued item needs changes before the item retires
   a_edge_piece_free :
-  assert property (@(posedge clk) disable iff (!rst_n) edge_valid |-> round_live[edge_round] == '0);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) edge_valid |-> round_live[edge_round] == '0);
 
   a_destination_set_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
     dst_valid |-> parity_live[dst_parity] == '0 && !marker_live[dst_parity]);
 
   // Credits bound the queue
   a_queue_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
     item_valid |-> queued < QueueWidth'(MPU_QUEUE_DEPTH) || credit);
 
   a_multicast_targets :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
     item_valid && !item_marker |-> item_targets != '0);
 
   // A chunk ends only after its messages, and never twice
   a_chunk_done_after_messages :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
     chunk_done |-> marker_live[chunk_done_parity] && parity_live[chunk_done_parity] == '0);
 
   // The gather takes one message or one request a cycle, and aggregates find room
   a_gather_one_a_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) !(msg_valid && fin_valid));
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) !(msg_valid && fin_valid));
 
   a_update_room :
-  assert property (@(posedge clk) disable iff (!rst_n) update_push |-> update_ready);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) update_push |-> update_ready);
 
   // The ring holds still only for the function unit or a full result queue
   a_ring_moves :
-  assert property (@(posedge clk) disable iff (!rst_n) func_hold |-> !advance);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) func_hold |-> !advance);
 
   a_result_held :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) out_valid && !out_ready |=> out_valid);
 
 endmodule
 

@@ -19,16 +19,16 @@ module pgn_mpu_func_checker
 
   // Every lane result has returned before its item leaves the stage
   a_results_back :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
     leaving && executed && advance |-> received == (uniform ? (LANE_W + 1)'(1) :
                                                     (LANE_W + 1)'(NUM_LANES)));
 
   // The ring waits while lanes remain to be fed
   a_hold_until_fed :
-  assert property (@(posedge clk) disable iff (!rst_n) hold |-> feed && fed + 1'b1 < needed);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) hold |-> feed && fed + 1'b1 < needed);
 
   a_no_extra_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n) feed |-> fed < needed);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) feed |-> fed < needed);
 
 endmodule
 

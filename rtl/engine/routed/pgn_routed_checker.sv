@@ -24,21 +24,21 @@ module pgn_routed_checker
 
   // A pass starts only while the block is idle, and ends with nothing left to write
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) start |-> !busy);
 
   a_done_drained :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
     done |-> scalar_idle && mpu_out_valid == '0 && !out_valid && !gvec_valid);
 
   // Writes hold while the memory waits
   a_out_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
     out_valid && !out_ready |=> out_valid && $stable(
       {out_addr, out_half, out_wdata}
   ));
 
   a_gvec_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
     gvec_valid && !gvec_ready |=> gvec_valid && $stable(
       {gvec_addr, gvec_wdata}
   ));

@@ -51,39 +51,39 @@ module pgn_scatter_checker
 
   // Round r + 2 reuses round r's edge piece register only after every MPU retired round r
   a_round_retired :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_start |-> round_idle);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) slot_start |-> round_idle);
 
   // Every request's data returns when the scatter expects it
   a_row_returns :
-  assert property (@(posedge clk) disable iff (!rst_n) pair_arrives |-> row_rsp_valid);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) pair_arrives |-> row_rsp_valid);
 
   a_source_returns :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
     piece_arrives || load_piece_arrives |-> piece_rsp_valid);
 
   a_one_piece :
-  assert property (@(posedge clk) disable iff (!rst_n) !(piece_arrives && load_piece_arrives));
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) !(piece_arrives && load_piece_arrives));
 
   a_edge_returns :
-  assert property (@(posedge clk) disable iff (!rst_n) edge_arrives |-> edge_rsp_valid);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) edge_arrives |-> edge_rsp_valid);
 
   a_scalar_first :
-  assert property (@(posedge clk) disable iff (!rst_n) scalar_arrives |-> scalar_valid);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) scalar_arrives |-> scalar_valid);
 
   a_scalar_room :
-  assert property (@(posedge clk) disable iff (!rst_n) scalar_push |-> scalar_ready);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) scalar_push |-> scalar_ready);
 
   a_buffer_room :
-  assert property (@(posedge clk) disable iff (!rst_n) buffer_push |-> buffer_ready);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) buffer_push |-> buffer_ready);
 
   // The two scalar reads never meet in one chunk RAM
   a_scalar_rams :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
     src_read && dst_read |-> src_chunk != dst_chunk);
 
   // A waiting feature memory read holds still
   a_piece_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
     piece_valid && !piece_ready |=> piece_valid && $stable(
       {piece_addr, piece_half}
   ));

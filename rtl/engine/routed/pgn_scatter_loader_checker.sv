@@ -26,28 +26,28 @@ module pgn_scatter_loader_checker
 
   // A chunk starts only when the GEMM has written it
   a_upstream :
-  assert property (@(posedge clk) disable iff (!rst_n) load_start |-> upstream_chunks > chunk);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) load_start |-> upstream_chunks > chunk);
 
   // Every read's data returns when the loader expects it, the scalar word first, while the
   // scatter checks the feature memory reads
   a_gvec_returns :
-  assert property (@(posedge clk) disable iff (!rst_n) gvec_arrives |-> gvec_rsp_valid);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) gvec_arrives |-> gvec_rsp_valid);
 
   a_scalar_first :
-  assert property (@(posedge clk) disable iff (!rst_n) scalar_arrives |-> scalar_valid);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) scalar_arrives |-> scalar_valid);
 
   a_scalar_room :
-  assert property (@(posedge clk) disable iff (!rst_n) scalar_push |-> scalar_ready);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) scalar_push |-> scalar_ready);
 
   // Waiting reads hold still
   a_piece_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
     piece_want && !piece_accept |=> piece_want && $stable(
       piece_addr
   ));
 
   a_gvec_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
     gvec_valid && !gvec_ready |=> gvec_valid && $stable(
       {gvec_addr, gvec_half}
   ));

@@ -65,45 +65,45 @@ module pgn_engine_seq_checker
 
   // Completions hold while they wait
   a_done_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       done_valid && !done_ready |=> done_valid && $stable(
       done
   ));
 
   // The engine takes waves of one or two graphs
   a_wave_graphs :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       wave_valid && wave_ready |-> graph_valid != '0);
 
   // A completion is queued only for a graph that has its code
   for (genvar c = 0; c < WAVES; c++) begin : g_context
     a_pending_reported :
-    assert property (@(posedge clk) disable iff (!rst_n) (done_pending[c] & ~reported[c]) == '0);
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) (done_pending[c] & ~reported[c]) == '0);
 
     a_expire_in_use :
-    assert property (@(posedge clk) disable iff (!rst_n) expire[c] |-> state[c] != Free);
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) expire[c] |-> state[c] != Free);
   end
 
   // One wave loads, one computes and one drains
   a_one_load :
-  assert property (@(posedge clk) disable iff (!rst_n) loading <= 1);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) loading <= 1);
 
   a_one_compute :
-  assert property (@(posedge clk) disable iff (!rst_n) computing <= 1);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) computing <= 1);
 
   a_one_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) draining <= 1);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) draining <= 1);
 
   // The allocator's units are exactly the regions the waves hold, and the shared buffers
   // are held by as many waves as are marked busy
   a_regions_match :
-  assert property (@(posedge clk) disable iff (!rst_n) busy_units == held_units);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) busy_units == held_units);
 
   a_tables_match :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(table_busy) == tables);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) $countones(table_busy) == tables);
 
   a_vectors_match :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(gvec_busy) == vectors);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) $countones(gvec_busy) == vectors);
 
 endmodule
 

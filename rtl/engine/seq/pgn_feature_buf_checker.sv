@@ -22,11 +22,11 @@ module pgn_feature_buf_checker
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     // Requests name at least one half
     a_half_named :
-    assert property (@(posedge clk) disable iff (!rst_n) req_valid[p] |-> (req_need[p] != '0));
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) req_valid[p] |-> (req_need[p] != '0));
 
     // A waiting request holds still
     a_request_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
         req_valid[p] && !accept[p] |=> req_valid[p] && $stable(
         req_write[p]
     ) && $stable(
@@ -37,33 +37,33 @@ module pgn_feature_buf_checker
 
     // Write data too, a read's data lanes are free
     a_write_data_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
         req_valid[p] && req_write[p] && !accept[p] |=> $stable(
         req_wdata[p]
     ));
 
     // Every request is served within one rotation
     a_no_starvation :
-    assert property (@(posedge clk) disable iff (!rst_n) req_valid[p] |-> ##[0:PORTS-1] accept[p]);
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) req_valid[p] |-> ##[0:PORTS-1] accept[p]);
 
     // Read data returns exactly FBUF_LATENCY cycles after acceptance
     a_read_latency :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
         accept[p] && !req_write[p] |-> ##FBUF_LATENCY read_second[p]);
 
     a_no_spurious_response :
-    assert property (@(posedge clk) disable iff (!rst_n) read_second[p] |-> $past(
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) read_second[p] |-> $past(
         accept[p] && !req_write[p], FBUF_LATENCY
     ));
 
     a_accept_only_requests :
-    assert property (@(posedge clk) disable iff (!rst_n) accept[p] |-> req_valid[p]);
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) accept[p] |-> req_valid[p]);
   end
 
   // A bank half serves one port a cycle
   for (genvar h = 0; h < HALVES; h++) begin : g_half
     a_half_exclusive :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(owner[h]));
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) $onehot0(owner[h]));
   end
 
 endmodule

@@ -11,10 +11,10 @@ module pgn_program_store_checker (
 
   // The broadcast always wins the RAM, and a read is answered two cycles after it is taken
   a_ready_needs_read :
-  assert property (@(posedge clk) disable iff (!rst_n) read_ready |-> read_valid && !program_write);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) read_ready |-> read_valid && !program_write);
 
   a_read_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) read_ready |-> ##2 answered);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) read_ready |-> ##2 answered);
 
 endmodule
 

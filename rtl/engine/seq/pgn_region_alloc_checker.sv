@@ -17,18 +17,18 @@ module pgn_region_alloc_checker
 
   // Allocate only a size that fits somewhere
   a_alloc_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       alloc |-> (alloc_wpn >= 3'd1) && (alloc_wpn <= 3'(MAX_WPN)) && available[alloc_wpn]);
 
   // Never hand out a busy unit, never release a free one
   a_claim_free :
-  assert property (@(posedge clk) disable iff (!rst_n) (claim & busy_units) == '0);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) (claim & busy_units) == '0);
 
   a_release_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) (release_units & ~busy_units) == '0);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) (release_units & ~busy_units) == '0);
 
   a_claim_not_released :
-  assert property (@(posedge clk) disable iff (!rst_n) (claim & release_units) == '0);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) (claim & release_units) == '0);
 
 endmodule
 

@@ -29,43 +29,43 @@ module pgn_seq_compute_checker
 
   // A barrier request stays up, unchanged, until its grant
   a_barrier_held :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !grant |=> req_valid && $stable(
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) req_valid && !grant |=> req_valid && $stable(
       req_layer
   ) && $stable(
       req_prog_slot
   ));
 
   a_waiting_is_request :
-  assert property (@(posedge clk) disable iff (!rst_n) waiting |-> req_valid && !grant);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) waiting |-> req_valid && !grant);
 
   a_layer_done_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) layer_done |-> layer_granted);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) layer_done |-> layer_granted);
 
   a_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) grant |-> req_valid);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) grant |-> req_valid);
 
   // A unit starts only when idle and reports done only for the pass it runs
   a_gemm_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) gemm_start |-> !gemm_busy);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) gemm_start |-> !gemm_busy);
 
   a_route_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) route_start |-> !route_busy);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) route_start |-> !route_busy);
 
   a_gemm_done_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) gemm_done |-> gemm_run && !gemm_finished);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) gemm_done |-> gemm_run && !gemm_finished);
 
   a_route_done_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) route_done |-> route_run && !route_finished);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) route_done |-> route_run && !route_finished);
 
   // One slot fetch at a time, each completed once
   a_one_fetch :
-  assert property (@(posedge clk) disable iff (!rst_n) fetching != 2'b11);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) fetching != 2'b11);
 
   a_fetch_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_fetch_start |-> fetching == 2'b00);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) slot_fetch_start |-> fetching == 2'b00);
 
   a_fetch_done_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_fetch_done |-> fetching != 2'b00);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) slot_fetch_done |-> fetching != 2'b00);
 
 endmodule
 

@@ -13,14 +13,14 @@ module pgn_watchdog_checker #(
 
   // Only an armed wave expires, and once
   a_expire_armed :
-  assert property (@(posedge clk) disable iff (!rst_n) (expire & ~$past(armed)) == '0);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) (expire & ~$past(armed)) == '0);
 
   a_expire_once :
-  assert property (@(posedge clk) disable iff (!rst_n) (expire & armed) == '0);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) (expire & armed) == '0);
 
   // A bound of zero would fault a healthy wave at once
   a_bound_positive :
-  assert property (@(posedge clk) disable iff (!rst_n) loading |-> bound != '0);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) loading |-> bound != '0);
 
 endmodule
 

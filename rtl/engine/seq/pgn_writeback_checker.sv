@@ -34,7 +34,7 @@ module pgn_writeback_checker
 
   // Requests and data hold while they wait
   a_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       req_valid && !req_ready |=> req_valid && $stable(
       req_addr
   ) && $stable(
@@ -44,7 +44,7 @@ module pgn_writeback_checker
   ));
 
   a_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       data_valid && !data_ready |=> data_valid && $stable(
       data
   ) && $stable(
@@ -52,31 +52,31 @@ module pgn_writeback_checker
   ));
 
   a_request_size :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       req_valid |-> (req_beats != '0) && (32'(req_beats) <= MEM_MAX_REQ_BEATS));
 
   // Addresses come from the graph's own slot, so the bounds check never refuses one
   a_never_refused :
-  assert property (@(posedge clk) disable iff (!rst_n) !refuse);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) !refuse);
 
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) start |-> !busy);
 
   // Read data arrives exactly when expected and always has room
   a_fbuf_response :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       fbuf_rsp_valid == (flight_response && !flight_gvec));
 
   a_gvec_response :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       gvec_rsp_valid == (flight_response && flight_gvec));
 
   a_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_in_ready);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) fifo_push |-> fifo_in_ready);
 
   // A completion answers a request of its wave and graph
   a_completion_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       done_valid |-> outstanding[done_wave][done_graph] != '0);
 
 endmodule

@@ -55,8 +55,8 @@ module pgn_wtile_mux
   // Forward the granted request
   assign tile.req_valid = grant_valid;
   assign tile.req_tile = grant[Routed] ? routed.req_tile : gemm.req_tile;
-  assign gemm.req_ready = grant[Gemm] && tile.req_ready;
-  assign routed.req_ready = grant[Routed] && tile.req_ready;
+  assign gemm.req_ready = rst_n && grant[Gemm] && tile.req_ready;
+  assign routed.req_ready = rst_n && grant[Routed] && tile.req_ready;
   assign owner_push = grant_valid && tile.req_ready;
 
   // Requester of each outstanding request, in order

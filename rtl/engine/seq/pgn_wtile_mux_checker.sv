@@ -19,16 +19,16 @@ module pgn_wtile_mux_checker
 
   // Every response answers an outstanding request
   a_response_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) tile_rsp_valid |-> owner_valid);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) tile_rsp_valid |-> owner_valid);
 
   // The owner list never overflows
   a_owner_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       owner_push |-> (owner_count < COUNT_WIDTH'(OUTSTANDING)) || tile_rsp_valid);
 
   // A request not taken stays on the port unchanged
   a_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       tile_req_valid && !tile_req_ready |=> tile_req_valid && $stable(
       tile_req_tile
   ));
