@@ -304,13 +304,18 @@ module tb_engine;
     #1;
     rst_n = 1;
 
+    // The engine's units leave reset one cycle after rst_n rises, behind their reset stage
+    @(posedge clk);
+    #1;
+
     // Reset in mid traffic, with the engine loading, computing and writing back
     run_dispatch(3);
     repeat (1200) @(posedge clk);
     $display("tb_engine: reset at cycle %0d with %0d graphs done", cycle, dones);
     #1;
     rst_n = 0;
-    // Registers clear at the first edge in reset, so check from the second
+    // Registers clear at the first edge after the units' reset stage, so check from the third
+    @(posedge clk);
     @(posedge clk);
     repeat (3) begin
       @(posedge clk);
@@ -330,8 +335,10 @@ module tb_engine;
     u_mem.written.delete();
     #1;
     rst_n = 1;
+    @(posedge clk);
+    #1;
 
-    // The program arrives in the first cycle after reset, then every wave runs
+    // The program arrives in the first cycle the units are out of reset, then every wave runs
     fork
       run_dispatch(waves.size());
       begin
