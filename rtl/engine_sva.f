@@ -17,6 +17,7 @@ rtl/engine/routed/pgn_routed_checker.sv
 rtl/engine/routed/pgn_scatter_checker.sv
 rtl/engine/seq/pgn_engine_seq_checker.sv
 rtl/engine/seq/pgn_feature_buf_checker.sv
+rtl/engine/seq/pgn_gvec_store_checker.sv
 rtl/engine/seq/pgn_program_store_checker.sv
 rtl/engine/seq/pgn_region_alloc_checker.sv
 rtl/engine/seq/pgn_seq_compute_checker.sv

@@ -6,6 +6,8 @@ module tb_feature_buf;
   localparam int unsigned Ports = 6;
   localparam int unsigned GvecPorts = 5;
   localparam int unsigned Cycles = 40000;
+  localparam int unsigned ContendCycle = 12000;
+  localparam int unsigned SameHalfCycle = 18000;
   localparam int unsigned ResetCycle = 25000;
   localparam int unsigned HalfWidth = WORD_W / 2;
 
@@ -38,20 +40,31 @@ module tb_feature_buf;
   // One harness drives and checks each memory
   tb_feature_buf_harness #(
       .PORTS(Ports),
-      .WORDS_USED(FEAT_WORDS)
+      .WORDS_USED(FEAT_WORDS),
+      .BANKS(FEAT_BANKS),
+      .WAIT_LIMIT(2 * Ports)
   ) u_feature (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .port (feature_port)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .served(dut.grant),
+      .port  (feature_port)
   );
+
+  // The store answers in the cycle it accepts, so acceptance is service
+  logic [GvecPorts-1:0] gvec_served;
+  for (genvar p = 0; p < GvecPorts; p++) begin : g_gvec_served
+    assign gvec_served[p] = gvec_port[p].req_valid && gvec_port[p].req_ready;
+  end
 
   tb_feature_buf_harness #(
       .PORTS(GvecPorts),
-      .WORDS_USED(16)
+      .WORDS_USED(16),
+      .READY_FROM_STATE(1'b0)
   ) u_gvec (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .port (gvec_port)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .served(gvec_served),
+      .port  (gvec_port)
   );
 
   initial begin
@@ -62,7 +75,19 @@ module tb_feature_buf;
     rst_n = 1'b1;
     for (int unsigned cycle = 1; cycle <= Cycles; cycle++) begin
       @(negedge clk);
+      if (cycle == ContendCycle) begin
+        $display("tb_feature_buf: every port requesting at cycle %0d", cycle);
+        u_feature.contend();
+        u_gvec.contend();
+      end
+      if (cycle == SameHalfCycle) begin
+        $display("tb_feature_buf: every port on one bank half at cycle %0d", cycle);
+        u_feature.same_half();
+        u_gvec.same_half();
+      end
       if (cycle == ResetCycle) begin
+        u_feature.random_traffic();
+        u_gvec.random_traffic();
         $display("tb_feature_buf: reset in mid traffic at cycle %0d", cycle);
         rst_n = 1'b0;
         @(negedge clk);
@@ -77,6 +102,12 @@ module tb_feature_buf;
     errors = u_feature.errors + u_gvec.errors;
     $display("tb_feature_buf: worst wait %0d and %0d cycles, conflicts %0d and %0d",
              u_feature.worst_wait, u_gvec.worst_wait, u_feature.conflicts, u_gvec.conflicts);
+    $display("tb_feature_buf: worst time from acceptance to service %0d, %0d contended cycles",
+             u_feature.worst_service, u_feature.contended_cycles);
+    if (u_feature.contended_cycles < 5000) begin
+      $display("ERROR: too few cycles with several queue heads waiting");
+      errors++;
+    end
     if (u_feature.reads < 1000 || u_gvec.reads < 1000) begin
       $display("ERROR: too little traffic");
       errors++;

@@ -4,21 +4,35 @@ module tb_feature_buf_harness
   import pgn_pkg::*;
 #(
     parameter int unsigned PORTS = 6,
-    parameter int unsigned WORDS_USED = 1024
+    parameter int unsigned WORDS_USED = 1024,
+    parameter int unsigned BANKS = 1,
+    parameter int unsigned WAIT_LIMIT = PORTS,
+    parameter bit READY_FROM_STATE = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [PORTS-1:0] served,
     pgn_fbuf_if.client port[PORTS]
 );
 
+  typedef enum int unsigned {
+    TRAFFIC_RANDOM,
+    TRAFFIC_CONTEND,
+    TRAFFIC_SAME_HALF
+  } traffic_e;
+
   localparam int unsigned HalfWidth = WORD_W / 2;
-  localparam int unsigned Latency = FBUF_LATENCY;
+  localparam int unsigned Latency = 2;
+  localparam int unsigned BankWords = WORDS_USED / BANKS;
 
   int unsigned                              errors = 0;
   int unsigned                              reads = 0;
   int unsigned                              writes = 0;
   int unsigned                              conflicts = 0;
   int unsigned                              worst_wait = 0;
+  int unsigned                              worst_service = 0;
+  int unsigned                              contended_cycles = 0;
+  traffic_e                                 traffic = TRAFFIC_RANDOM;
 
   // Flat copies of the port signals
   logic        [PORTS-1:0]                  req_valid;
@@ -51,21 +65,46 @@ module tb_feature_buf_harness
     bit [WORD_W-1:0] check;
   } expect_t;
   expect_t expected[PORTS][$];
+  typedef struct {
+    int unsigned accepted;
+    logic write;
+    int unsigned word;
+    logic [1:0] half;
+    logic [WORD_W-1:0] wdata;
+  } request_t;
+  request_t queued[PORTS][$];
+  logic [PORTS-1:0] ready_early;
+  logic rst_n_early = 1'b0;
   int unsigned cycle = 0;
   int unsigned wait_cycles[PORTS];
   int unsigned hot_base = 0;
+
+  // Traffic phases
+  function automatic void random_traffic();
+    traffic = TRAFFIC_RANDOM;
+  endfunction
+
+  function automatic void contend();
+    traffic = TRAFFIC_CONTEND;
+  endfunction
+
+  function automatic void same_half();
+    traffic = TRAFFIC_SAME_HALF;
+  endfunction
 
   // Random requests, held until accepted
   task automatic new_request(input int unsigned p);
     int unsigned kind;
     logic [FEAT_ADDR_W-1:0] address;
     kind = $urandom_range(99);
-    if (kind < 40) begin
+    if (traffic == TRAFFIC_RANDOM && kind < 40) begin
       req_valid[p] = 1'b0;
       return;
     end
     // Cluster most addresses so that ports meet on banks and words
-    if ($urandom_range(99) < 60) begin
+    if (traffic == TRAFFIC_SAME_HALF) begin
+      address = FEAT_ADDR_W'((hot_base / BankWords) * BankWords + $urandom_range(BankWords - 1));
+    end else if ($urandom_range(99) < 60) begin
       address = FEAT_ADDR_W'((hot_base + $urandom_range(7)) % WORDS_USED);
     end else begin
       address = FEAT_ADDR_W'($urandom_range(WORDS_USED - 1));
@@ -80,6 +119,9 @@ module tb_feature_buf_harness
       1: req_half[p] = 2'b10;
       default: req_half[p] = 2'b11;
     endcase
+    if (traffic == TRAFFIC_SAME_HALF) begin
+      req_half[p] = 2'b01;
+    end
     for (int unsigned w = 0; w < WORD_W / 32; w++) begin
       req_wdata[p][w*32+:32] = $urandom();
     end
@@ -100,18 +142,28 @@ module tb_feature_buf_harness
     end
   end
 
-  // Model the accepted requests and check the responses
+  // Model the requests in the order the memory serves them and check the responses
   always @(posedge clk) begin
-    int unsigned accepted;
     logic [PORTS-1:0] taken;
+    int unsigned waiting_heads;
     cycle++;
     taken = req_valid & req_ready;
     if (!rst_n) begin
       for (int unsigned p = 0; p < PORTS; p++) begin
         expected[p].delete();
+        queued[p].delete();
+        wait_cycles[p] = 0;
       end
     end else begin
-      // Responses due now
+      // Check ready came from state alone
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        if (READY_FROM_STATE && rst_n_early && req_ready[p] !== ready_early[p]) begin
+          errors++;
+          $display("ERROR %0t: port %0d ready changed with this cycle's requests", $time, p);
+        end
+      end
+
+      // Check responses due now
       for (int unsigned p = 0; p < PORTS; p++) begin
         if (expected[p].size() != 0 && expected[p][0].due == cycle) begin
           expect_t item;
@@ -132,25 +184,20 @@ module tb_feature_buf_harness
         end
       end
 
-      // Reads see the memory before this cycle's writes, which never touch their halves
-      accepted = 0;
+      // Queue the accepted requests
+      waiting_heads = 0;
       for (int unsigned p = 0; p < PORTS; p++) begin
-        int unsigned word;
-        word = int'(req_addr[p]) % WORDS_USED;
-        if (req_valid[p] && req_ready[p] && !req_write[p]) begin
-          expect_t item;
-          item.due = cycle + Latency;
-          item.half = req_half[p];
-          item.data = {model[word][1], model[word][0]};
-          item.check = {
-            (req_half[p][1] ? known[word][1] : {HalfWidth{1'b0}}),
-            (req_half[p][0] ? known[word][0] : {HalfWidth{1'b0}})
-          };
-          expected[p].push_back(item);
-          reads++;
-        end
-        if (req_valid[p] && req_ready[p]) begin
-          accepted++;
+        if (queued[p].size() != 0) waiting_heads++;
+      end
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        if (taken[p]) begin
+          request_t request;
+          request.accepted = cycle;
+          request.write = req_write[p];
+          request.word = int'(req_addr[p]) % WORDS_USED;
+          request.half = req_half[p];
+          request.wdata = req_wdata[p];
+          queued[p].push_back(request);
           if (wait_cycles[p] > worst_wait) begin
             worst_wait = wait_cycles[p];
           end
@@ -160,27 +207,58 @@ module tb_feature_buf_harness
           conflicts++;
         end
       end
+      if (waiting_heads > 1) contended_cycles++;
+
+      // Serve the granted heads, reads seeing the memory before this cycle's writes
       for (int unsigned p = 0; p < PORTS; p++) begin
-        int unsigned word;
-        word = int'(req_addr[p]) % WORDS_USED;
-        if (req_valid[p] && req_ready[p] && req_write[p]) begin
-          for (int unsigned h = 0; h < 2; h++) begin
-            if (req_half[p][h]) begin
-              model[word][h] = req_wdata[p][h*HalfWidth+:HalfWidth];
-              known[word][h] = '1;
-            end
+        if (served[p]) begin
+          request_t request;
+          if (queued[p].size() == 0) begin
+            errors++;
+            $display("ERROR %0t: port %0d served with nothing queued", $time, p);
+            continue;
           end
-          writes++;
+          request = queued[p][0];
+          if (cycle - request.accepted > worst_service) worst_service = cycle - request.accepted;
+          if (!request.write) begin
+            expect_t item;
+            item.due = cycle + Latency;
+            item.half = request.half;
+            item.data = {model[request.word][1], model[request.word][0]};
+            item.check = {
+              (request.half[1] ? known[request.word][1] : {HalfWidth{1'b0}}),
+              (request.half[0] ? known[request.word][0] : {HalfWidth{1'b0}})
+            };
+            expected[p].push_back(item);
+            reads++;
+          end
         end
       end
-      if (accepted == 0 && req_valid != '0) begin
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        if (served[p] && queued[p].size() != 0) begin
+          request_t request;
+          request = queued[p].pop_front();
+          if (request.write) begin
+            for (int unsigned h = 0; h < 2; h++) begin
+              if (request.half[h]) begin
+                model[request.word][h] = request.wdata[h*HalfWidth+:HalfWidth];
+                known[request.word][h] = '1;
+              end
+            end
+            writes++;
+          end
+        end
+      end
+      if (waiting_heads != 0 && served == '0) begin
         errors++;
-        $display("ERROR %0t: requests waiting and none accepted", $time);
+        $display("ERROR %0t: requests queued and none served", $time);
       end
     end
 
-    // Next requests, after the edge
+    // Next requests, after the edge and after ready has settled from state
     #1;
+    ready_early = req_ready;
+    rst_n_early = rst_n;
     if (cycle % 64 == 0) begin
       hot_base = $urandom_range(WORDS_USED - 1);
     end
@@ -196,7 +274,7 @@ module tb_feature_buf_harness
   // Wait bound of the rotation
   always @(posedge clk) begin
     for (int unsigned p = 0; p < PORTS; p++) begin
-      if (wait_cycles[p] > PORTS) begin
+      if (wait_cycles[p] > WAIT_LIMIT) begin
         errors++;
         $display("ERROR %0t: port %0d waited %0d cycles", $time, p, wait_cycles[p]);
       end

@@ -35,12 +35,16 @@ module pgn_gemm
   localparam int unsigned MacCountW = 10;
   localparam logic [ScaleWidth-1:0] UnitScale = ScaleWidth'(1) << InvFracBits;
 
-  // Pipeline stages, counted in cycles after the feature read is accepted
+  // Pipeline stages, counted in cycles after the feature read is accepted, and for feature
+  // memory reads from the data stage on after the word returns
   localparam int unsigned StageData = FBUF_LATENCY;
   localparam int unsigned StageMultiply = StageData + 1;
   localparam int unsigned StageRead = StageMultiply + 2;
   localparam int unsigned StageResult = StageMultiply + 5;
   localparam int unsigned StageOut = StageResult + 5;
+
+  // Feature reads the memory can hold between acceptance and response
+  localparam int unsigned ReadsInFlight = 4;
 
   // Output queue, deep enough to cover the credit loop at one chunk a cycle
   localparam int unsigned OutCredits = 15;
@@ -154,6 +158,13 @@ module pgn_gemm
   item_t [StageOut:1] stage_item;
   logic [MACS_PER_TREE-1:0] issue_mask;
   logic [StageData:1][MACS_PER_TREE-1:0] stage_mask;
+  logic read_push;
+  logic read_waiting;
+  item_t read_item;
+  logic [MACS_PER_TREE-1:0] read_mask;
+  logic data_valid;
+  item_t data_item;
+  logic [MACS_PER_TREE-1:0] data_mask;
   logic [RowWidth-1:0] feature_word;
   logic signed [DATA_W-1:0] features[MACS_PER_TREE];
   logic [NUM_TREES-1:0][RowWidth-1:0] weight_rows;
@@ -506,12 +517,14 @@ module pgn_gemm
     if (!rst_n) begin
       stage_valid <= '0;
     end else begin
-      stage_valid <= {stage_valid[StageOut-1:1], accept};
+      stage_valid <= {
+        stage_valid[StageOut-1:StageData+1], data_valid, stage_valid[StageData-1:1], accept && pass_gvec
+      };
     end
   end
 
   always_ff @(posedge clk) begin
-    stage_item <= {stage_item[StageOut-1:1], issue_item};
+    stage_item <= {stage_item[StageOut-1:StageData+1], data_item, stage_item[StageData-1:1], issue_item};
   end
 
   // Features at and beyond in_width read as zero, since a region may hold stale chunks there
@@ -525,21 +538,46 @@ module pgn_gemm
     stage_mask <= {stage_mask[StageData-1:1], issue_mask};
   end
 
+  // Hold each row read from the feature memory until its word returns, which takes a
+  // varying number of cycles when other ports contend
+  assign read_push = accept && !pass_gvec;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  pgn_fifo #(
+      .WIDTH($bits(item_t) + MACS_PER_TREE),
+      .DEPTH(ReadsInFlight)
+  ) u_reads (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(read_push),
+      .in_ready(),
+      .in_data({issue_item, issue_mask}),
+      .out_valid(read_waiting),
+      .out_ready(in_rsp_valid),
+      .out_data({read_item, read_mask}),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Start the data stage from the returning word, or on time from the graph vectors
+  assign data_valid = pass_gvec ? stage_valid[StageData] : in_rsp_valid;
+  assign data_item = pass_gvec ? stage_item[StageData] : read_item;
+  assign data_mask = pass_gvec ? stage_mask[StageData] : read_mask;
+
   // Select the feature word, which each tree registers
-  assign in_rsp_expected = stage_valid[StageData] && !pass_gvec;
+  assign in_rsp_expected = read_waiting;
   assign preloading = state == STATE_PRELOAD;
-  assign feature_word = pass_gvec ?
-      gvec_words[stage_item[StageData].graph][stage_item[StageData].kstep] :
+  assign feature_word = pass_gvec ? gvec_words[data_item.graph][data_item.kstep] :
       in_rd.rsp_data[RowWidth-1:0];
 
   for (genvar lane = 0; lane < MACS_PER_TREE; lane++) begin : g_feature
-    assign features[lane] = stage_mask[StageData][lane] ? feature_word[lane*DATA_W+:DATA_W] : '0;
+    assign features[lane] = data_mask[lane] ? feature_word[lane*DATA_W+:DATA_W] : '0;
   end
 
   // Weight tiles
   assign tiles_clear  = (state == STATE_IDLE) && start;
   assign tiles_enable = (state == STATE_PRELOAD) || (state == STATE_RUN);
-  assign tile_advance = stage_valid[StageData] && stage_item[StageData].first_of_tile;
+  assign tile_advance = data_valid && data_item.first_of_tile;
 
   pgn_gemm_tiles #(
       .NUM_TREES    (NUM_TREES),

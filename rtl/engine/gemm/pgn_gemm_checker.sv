@@ -85,7 +85,7 @@ module pgn_gemm_checker
   ));
 
   a_in_response_expected :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) in_rsp_valid == in_rsp_expected);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) in_rsp_valid |-> in_rsp_expected);
 
   // Graph vector reads
   a_gvec_known :

@@ -39,6 +39,7 @@ module pgn_scatter
   localparam int unsigned BufferDepth = 8;
   localparam int unsigned CountWidth = $clog2(BufferDepth + Latency + 1);
   localparam int unsigned PendingWidth = CountWidth;
+  localparam int unsigned PieceReads = 4;
 
   typedef enum logic [2:0] {
     WALK_IDLE,
@@ -60,6 +61,16 @@ module pgn_scatter
     logic                   parity;
     logic [CHUNK_IDX_W-1:0] chunk;
   } walk_flight_t;
+
+  // Pair whose codes have returned, waiting for its source piece
+  typedef struct packed {
+    logic                   piece;
+    logic                   scalar;
+    logic [MAX_NODES-1:0]   targets;
+    logic                   round;
+    logic                   parity;
+    logic [CHUNK_IDX_W-1:0] chunk;
+  } walk_join_t;
 
   // Multicast waiting for credits
   typedef struct packed {
@@ -126,6 +137,24 @@ module pgn_scatter
   logic         [      Latency-1:0][                     2:0]                    edge_line;
   logic         [              1:0][        PendingWidth-1:0]                    pending;
   logic         [   CountWidth-1:0]                                              reserved;
+  walk_join_t                                                                    join_in;
+  walk_join_t                                                                    join_head;
+  walk_join_t                                                                    join_current;
+  logic                                                                          join_valid;
+  logic                                                                          join_current_valid;
+  logic                                                                          join_pop;
+  logic                                                                          join_bypass;
+  logic         [   CountWidth-1:0]                                              join_count;
+  logic                                                                          piece_push;
+  logic                                                                          piece_owner;
+  logic                                                                          walk_piece_arrive;
+  logic                                                                          load_piece_arrive;
+  // Read by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                                          join_ready;
+  logic                                                                          owner_ready;
+  logic                                                                          owner_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Feature memory port shared by the loader and the walker
   logic                                                                          prefer_walker;
@@ -251,6 +280,7 @@ module pgn_scatter
       .piece_addr(load_addr),
       .piece_half(load_half),
       .piece_accept(load_accept),
+      .piece_arrive(load_piece_arrive),
       .piece_data(piece_rd.rsp_data),
       .gvec_rd(gvec_rd),
       .scalar_busy(scalar_busy),
@@ -435,7 +465,7 @@ module pgn_scatter
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign ssc_pop = walk_arrive.valid && walk_arrive.scalar;
+  assign ssc_pop = join_pop && join_current.scalar;
 
   assign walk_arrive = walk_line[Latency-1];
 
@@ -454,7 +484,7 @@ module pgn_scatter
 
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
-    reserved = buffer_count + CountWidth'(walk_held);
+    reserved = buffer_count + join_count + CountWidth'(walk_held);
     for (int stage = 0; stage < Latency; stage++) begin
       walk_flight_t flight;
       flight = walk_line[stage];
@@ -492,25 +522,77 @@ module pgn_scatter
   assign piece_rd.req_half = walker_turn ? (walk_chunk[0] ? 2'b10 : 2'b01) : load_half;
   assign piece_rd.req_wdata = '0;
 
+  // Record the owner of each piece read, since the memory answers the port in order
+  assign piece_push = piece_rd.req_valid && piece_rd.req_ready;
+
+  pgn_fifo #(
+      .WIDTH(1),
+      .DEPTH(PieceReads)
+  ) u_piece_owner (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(piece_push),
+      .in_ready(owner_ready),
+      .in_data(walker_turn),
+      .out_valid(owner_valid),
+      .out_ready(piece_rd.rsp_valid),
+      .out_data(piece_owner),
+      .count()
+  );
+
+  assign walk_piece_arrive = piece_rd.rsp_valid && piece_owner;
+  assign load_piece_arrive = piece_rd.rsp_valid && !piece_owner;
+
   // Targets of each returning source: destinations whose code names this slot
   always_comb begin
-    buffer_in.targets = '0;
+    join_in = '0;
     for (int node = 0; node < MAX_NODES; node++) begin
-      buffer_in.targets[node] = route.row_rsp_codes[node][CODE_ENTRY_W-1] &&
+      join_in.targets[node] = route.row_rsp_codes[node][CODE_ENTRY_W-1] &&
           (route.row_rsp_codes[node][SLOT_W-1:0] == walk_arrive.slot) && cfg.node_live[node];
     end
-    buffer_in.round = walk_arrive.round;
-    buffer_in.parity = walk_arrive.parity;
-    buffer_in.chunk = walk_arrive.chunk;
-    buffer_in.src = '0;
-    if (walk_arrive.piece) begin
-      buffer_in.src = walk_arrive.chunk[0] ? piece_rd.rsp_data[WORD_W-1:CHUNK_W] :
-          piece_rd.rsp_data[CHUNK_W-1:0];
-    end
-    buffer_in.ssc = walk_arrive.scalar ? ssc_head : '0;
+    join_in.piece = walk_arrive.piece;
+    join_in.scalar = walk_arrive.scalar;
+    join_in.round = walk_arrive.round;
+    join_in.parity = walk_arrive.parity;
+    join_in.chunk = walk_arrive.chunk;
   end
 
-  assign buffer_push = walk_arrive.valid;
+  // Hold the codes until the source piece returns. A piece that returns with its codes
+  // passes the queue when the queue is empty.
+  pgn_fifo #(
+      .WIDTH($bits(walk_join_t)),
+      .DEPTH(BufferDepth)
+  ) u_join (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(walk_arrive.valid && !join_bypass),
+      .in_ready(join_ready),
+      .in_data(join_in),
+      .out_valid(join_valid),
+      .out_ready(join_pop && join_valid),
+      .out_data(join_head),
+      .count(join_count)
+  );
+
+  assign join_current = join_valid ? join_head : join_in;
+  assign join_current_valid = join_valid || walk_arrive.valid;
+  assign join_pop = join_current_valid && (!join_current.piece || walk_piece_arrive);
+  assign join_bypass = !join_valid && join_pop;
+
+  always_comb begin
+    buffer_in.targets = join_current.targets;
+    buffer_in.round = join_current.round;
+    buffer_in.parity = join_current.parity;
+    buffer_in.chunk = join_current.chunk;
+    buffer_in.src = '0;
+    if (join_current.piece) begin
+      buffer_in.src = join_current.chunk[0] ? piece_rd.rsp_data[WORD_W-1:CHUNK_W] :
+          piece_rd.rsp_data[CHUNK_W-1:0];
+    end
+    buffer_in.ssc = join_current.scalar ? ssc_head : '0;
+  end
+
+  assign buffer_push = join_pop;
 
   pgn_fifo #(
       .WIDTH($bits(pending_t)),

@@ -25,6 +25,10 @@ module pgn_scatter_checker
     input logic                                                     scalar_ready,
     input logic                                                     buffer_push,
     input logic                                                     buffer_ready,
+    input logic                                                     join_valid,
+    input logic                                                     join_piece,
+    input logic                                                     join_ready,
+    input logic                                                     owner_ready,
     input logic                                                     src_read,
     input logic                                                     dst_read,
     input logic [CHUNK_IDX_W-1:0]                                   src_chunk,
@@ -53,13 +57,23 @@ module pgn_scatter_checker
   a_round_retired :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) slot_start |-> round_idle);
 
-  // Every request's data returns when the scatter expects it
+  // Every request's data returns when the scatter expects it, and each piece finds its pair
   a_row_returns :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) pair_arrives |-> row_rsp_valid);
 
   a_source_returns :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n))
     piece_arrives || load_piece_arrives |-> piece_rsp_valid);
+
+  a_piece_has_pair :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+    piece_arrives |-> join_valid && join_piece);
+
+  a_join_room :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) pair_arrives |-> join_ready);
+
+  a_owner_room :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) piece_valid && piece_ready |-> owner_ready);
 
   a_one_piece :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) !(piece_arrives && load_piece_arrives));
@@ -100,9 +114,9 @@ bind pgn_scatter pgn_scatter_checker #(
     .pending(pending),
     .outstanding(outstanding),
     .pair_arrives(walk_arrive.valid),
-    .piece_arrives(walk_arrive.valid && walk_arrive.piece),
-    .load_piece_arrives(u_loader.arrive.valid && u_loader.arrive.piece),
-    .scalar_arrives(walk_arrive.valid && walk_arrive.scalar),
+    .piece_arrives(walk_piece_arrive),
+    .load_piece_arrives(load_piece_arrive),
+    .scalar_arrives(ssc_pop),
     .edge_arrives(edge_line[FBUF_LATENCY-1][2] && !edge_line[FBUF_LATENCY-1][1]),
     .row_rsp_valid(route.row_rsp_valid),
     .piece_rsp_valid(piece_rd.rsp_valid),
@@ -111,6 +125,10 @@ bind pgn_scatter pgn_scatter_checker #(
     .scalar_push(ssc_line[FBUF_LATENCY-1]),
     .scalar_ready(ssc_ready),
     .buffer_push(buffer_push),
+    .join_valid(join_current_valid),
+    .join_piece(join_current.piece),
+    .join_ready(join_ready),
+    .owner_ready(owner_ready),
     .buffer_ready(buffer_ready),
     .src_read(src_scalar_read),
     .dst_read(dst_scalar_read),

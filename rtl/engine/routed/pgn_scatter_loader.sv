@@ -21,6 +21,7 @@ module pgn_scatter_loader
     output logic              [  FEAT_ADDR_W-1:0] piece_addr,
     output logic              [              1:0] piece_half,
     input  logic                                  piece_accept,
+    input  logic                                  piece_arrive,
     input  logic              [       WORD_W-1:0] piece_data,
            pgn_fbuf_if.client                     gvec_rd,
     input  logic                                  scalar_busy,
@@ -46,6 +47,7 @@ module pgn_scatter_loader
 
   localparam int unsigned Latency = FBUF_LATENCY;
   localparam int unsigned ScalarDepth = 4;
+  localparam int unsigned PieceReads = 4;
 
   typedef enum logic [2:0] {
     LOAD_IDLE,
@@ -97,6 +99,18 @@ module pgn_scatter_loader
   logic        [        Latency-1:0][$bits(flight_t)-1:0] line;
   flight_t                                                line_next;
   flight_t                                                arrive;
+  flight_t                                                piece_head;
+  flight_t                                                deliver;
+  flight_t                                                piece_current;
+  logic                                                   piece_current_valid;
+  logic                                                   piece_bypass;
+  logic                                                   piece_waiting;
+  logic                                                   piece_pop;
+  logic                                                   deliver_valid;
+  // Read by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                   piece_room;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                   idle;
 
   // Scalar words read when a node is taken, waiting for its piece
@@ -266,7 +280,7 @@ module pgn_scatter_loader
   // Only the valid bit of each read in flight is counted
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
-    idle = !request.valid && !scalar_valid && (scalar_line == '0);
+    idle = !request.valid && !scalar_valid && (scalar_line == '0) && !piece_waiting;
     for (int stage = 0; stage < Latency; stage++) begin
       flight_t flight;
       flight = line[stage];
@@ -293,18 +307,43 @@ module pgn_scatter_loader
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign scalar_pop = arrive.valid && arrive.scalar;
+  // Hold piece reads until the feature memory answers, in order. A piece that returns as
+  // its read leaves the line passes the queue when the queue is empty.
+  pgn_fifo #(
+      .WIDTH($bits(flight_t)),
+      .DEPTH(PieceReads)
+  ) u_pieces (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(arrive.valid && arrive.piece && !piece_bypass),
+      .in_ready(piece_room),
+      .in_data(arrive),
+      .out_valid(piece_waiting),
+      .out_ready(piece_pop && piece_waiting),
+      .out_data(piece_head),
+      .count()
+  );
+
+  assign piece_current = piece_waiting ? piece_head : arrive;
+  assign piece_current_valid = piece_waiting || (arrive.valid && arrive.piece);
+  assign piece_pop = piece_current_valid && piece_arrive;
+  assign piece_bypass = !piece_waiting && piece_pop;
+
+  // Deliver a returned piece, or a read that took no piece as it leaves the line
+  assign deliver_valid = piece_pop || (arrive.valid && !arrive.piece);
+  assign deliver = piece_pop ? piece_current : arrive;
+  assign scalar_pop = deliver_valid && deliver.scalar;
 
   // Deliver destination pieces and graph vector chunks
-  assign dst_valid = arrive.valid && !arrive.gvec;
-  assign dst_parity = arrive.parity;
-  assign dst_node = arrive.node;
-  assign dst_scalar = arrive.scalar ? scalar_head.word : '0;
-  assign dst_inv = arrive.scalar ? scalar_head.inv : '0;
-  assign dst_data = arrive.pooled ? half_of(
-      gvec_rd.rsp_data, arrive.half
-  ) : (arrive.piece ? half_of(
-      piece_data, arrive.half
+  assign dst_valid = deliver_valid && !deliver.gvec;
+  assign dst_parity = deliver.parity;
+  assign dst_node = deliver.node;
+  assign dst_scalar = deliver.scalar ? scalar_head.word : '0;
+  assign dst_inv = deliver.scalar ? scalar_head.inv : '0;
+  assign dst_data = deliver.pooled ? half_of(
+      gvec_rd.rsp_data, deliver.half
+  ) : (deliver.piece ? half_of(
+      piece_data, deliver.half
   ) : '0);
 
   assign gvec_load_valid = arrive.valid && arrive.gvec;

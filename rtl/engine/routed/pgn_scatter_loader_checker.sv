@@ -61,7 +61,7 @@ bind pgn_scatter_loader pgn_scatter_loader_checker u_checker (
     .chunk(chunk),
     .upstream_chunks(upstream_chunks),
     .gvec_arrives(arrive.valid && (arrive.gvec || arrive.pooled)),
-    .scalar_arrives(arrive.valid && arrive.scalar),
+    .scalar_arrives(scalar_pop),
     .gvec_rsp_valid(gvec_rd.rsp_valid),
     .scalar_valid(scalar_valid),
     .scalar_push(scalar_line[FBUF_LATENCY-1]),

@@ -19,53 +19,91 @@ module pgn_feature_buf
   localparam int unsigned BankWidth = (BANKS > 1) ? $clog2(BANKS) : 1;
   localparam int unsigned PortWidth = (PORTS > 1) ? $clog2(PORTS) : 1;
   localparam logic [PortWidth-1:0] LastPort = PortWidth'(PORTS - 1);
+  localparam int unsigned QueueDepth = 2;
 
-  // Flattened port requests
-  logic [    PORTS-1:0]                    req_valid;
-  logic [    PORTS-1:0]                    req_write;
-  logic [    PORTS-1:0][BankAddrWidth-1:0] req_word;
-  logic [    PORTS-1:0][    BankWidth-1:0] req_bank;
-  logic [    PORTS-1:0][       WORD_W-1:0] req_wdata;
-  logic [    PORTS-1:0][       Halves-1:0] req_need;
-  logic [    PORTS-1:0]                    accept;
+  typedef struct packed {
+    logic                     write;
+    logic [BankAddrWidth-1:0] word;
+    logic [BankWidth-1:0]     bank;
+    logic [Halves-1:0]        need;
+    logic [WORD_W-1:0]        wdata;
+  } request_t;
+
+  // Port requests as they arrive
+  logic     [    PORTS-1:0]                    req_valid;
+  logic     [    PORTS-1:0]                    req_write;
+  logic     [    PORTS-1:0][BankAddrWidth-1:0] req_word;
+  logic     [    PORTS-1:0][       Halves-1:0] req_need;
+  logic     [    PORTS-1:0][       WORD_W-1:0] req_wdata;
+  logic     [    PORTS-1:0]                    req_ready;
+  request_t [    PORTS-1:0]                    req_entry;
+
+  // Queue heads
+  logic     [    PORTS-1:0]                    head_valid;
+  request_t [    PORTS-1:0]                    head;
+  logic     [    PORTS-1:0]                    head_write;
+  logic     [    PORTS-1:0]                    grant;
 
   // Arbitration state
-  logic [PortWidth-1:0]                    rotation;
-  logic [   Halves-1:0]                    taken;
+  logic     [PortWidth-1:0]                    rotation;
+  logic     [   Halves-1:0]                    taken;
 
   // Bank halves
-  logic [   Halves-1:0][        PORTS-1:0] owner;
-  logic [   Halves-1:0]                    half_en;
-  logic [   Halves-1:0]                    half_we;
-  logic [   Halves-1:0][BankAddrWidth-1:0] half_addr;
-  logic [   Halves-1:0][    HalfWidth-1:0] half_wdata;
-  logic [   Halves-1:0][    HalfWidth-1:0] half_rdata;
-  logic [   Halves-1:0][    HalfWidth-1:0] half_data;
-  logic [   Halves-1:0]                    half_read;
+  logic     [   Halves-1:0][        PORTS-1:0] owner;
+  logic     [   Halves-1:0]                    half_en;
+  logic     [   Halves-1:0]                    half_we;
+  logic     [   Halves-1:0][BankAddrWidth-1:0] half_addr;
+  logic     [   Halves-1:0][    HalfWidth-1:0] half_wdata;
+  logic     [   Halves-1:0][    HalfWidth-1:0] half_rdata;
+  logic     [   Halves-1:0][    HalfWidth-1:0] half_data;
+  logic     [   Halves-1:0]                    half_read;
 
   // Read pipeline per port
-  logic [    PORTS-1:0]                    read_first;
-  logic [    PORTS-1:0]                    read_second;
-  logic [    PORTS-1:0][    BankWidth-1:0] bank_first;
-  logic [    PORTS-1:0][    BankWidth-1:0] bank_second;
+  logic     [    PORTS-1:0]                    read_first;
+  logic     [    PORTS-1:0]                    read_second;
+  logic     [    PORTS-1:0][    BankWidth-1:0] bank_first;
+  logic     [    PORTS-1:0][    BankWidth-1:0] bank_second;
 
-  // Flatten the ports
+  // Queue each port's requests
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     assign req_valid[p] = port[p].req_valid;
     assign req_write[p] = port[p].req_write;
     assign req_word[p]  = port[p].req_addr[BankAddrWidth-1:0];
     assign req_wdata[p] = port[p].req_wdata;
-    if (BANKS > 1) begin : g_bank
-      assign req_bank[p] = port[p].req_addr[BankAddrWidth+:BankWidth];
-    end else begin : g_single_bank
-      assign req_bank[p] = '0;
-    end
+
     always_comb begin
-      req_need[p] = '0;
-      req_need[p][1:0] = port[p].req_half;
-      req_need[p] = req_need[p] << (2 * req_bank[p]);
+      req_entry[p]       = '0;
+      req_entry[p].write = req_write[p];
+      req_entry[p].word  = req_word[p];
+      req_entry[p].wdata = req_wdata[p];
+      if (BANKS > 1) begin
+        req_entry[p].bank = port[p].req_addr[BankAddrWidth+:BankWidth];
+      end
+      req_entry[p].need[1:0] = port[p].req_half;
+      req_entry[p].need = req_entry[p].need << (2 * req_entry[p].bank);
+      req_need[p] = req_entry[p].need;
     end
-    assign port[p].req_ready = accept[p];
+
+    // The queue's ready comes from its count alone, so no client waits on another's request
+    /* verilator lint_off PINCONNECTEMPTY */
+    pgn_fifo #(
+        .WIDTH($bits(request_t)),
+        .DEPTH(QueueDepth)
+    ) u_queue (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(req_valid[p]),
+        .in_ready(req_ready[p]),
+        .in_data(req_entry[p]),
+        .out_valid(head_valid[p]),
+        .out_ready(grant[p]),
+        .out_data(head[p]),
+        .count()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign head_write[p] = head[p].write;
+    assign port[p].req_ready = req_ready[p];
     assign port[p].rsp_valid = read_second[p];
     always_comb begin
       port[p].rsp_data = '0;
@@ -77,22 +115,21 @@ module pgn_feature_buf
     end
   end
 
-  // Grant in rotating order a request whose halves are all still free. The port at the
-  // head of the rotation always wins, so every request waits at most PORTS - 1 cycles.
+  // Grant in rotating order a queue head whose halves are all still free. The port at the
+  // head of the rotation always wins, so every head waits at most PORTS - 1 cycles.
   always_comb begin
     logic [PortWidth:0] index;
-    accept = '0;
-    taken  = '0;
+    grant = '0;
+    taken = '0;
     for (int unsigned step = 0; step < PORTS; step++) begin
       index = {1'b0, rotation} + (PortWidth + 1)'(step);
       if (index >= (PortWidth + 1)'(PORTS)) begin
         index = index - (PortWidth + 1)'(PORTS);
       end
       for (int unsigned p = 0; p < PORTS; p++) begin
-        if ((index == (PortWidth + 1)'(p)) && rst_n && req_valid[p] &&
-            ((req_need[p] & taken) == '0)) begin
-          accept[p] = 1'b1;
-          taken = taken | req_need[p];
+        if ((index == (PortWidth + 1)'(p)) && head_valid[p] && ((head[p].need & taken) == '0)) begin
+          grant[p] = 1'b1;
+          taken = taken | head[p].need;
         end
       end
     end
@@ -106,21 +143,24 @@ module pgn_feature_buf
     end
   end
 
-  // Route each granted request to its halves
+  // Route each granted head to its halves. Heads are flops, so the grant, the address and
+  // the data select reach the macro pins in the same cycle. Heads queued before a reset
+  // are still granted in its first cycle, so the reset gates the enables instead, which
+  // keeps it off the priority chain.
   always_comb begin
     for (int unsigned h = 0; h < Halves; h++) begin
       half_we[h]    = 1'b0;
       half_addr[h]  = '0;
       half_wdata[h] = '0;
       for (int unsigned p = 0; p < PORTS; p++) begin
-        owner[h][p] = accept[p] && req_need[p][h];
+        owner[h][p] = grant[p] && head[p].need[h];
         if (owner[h][p]) begin
-          half_we[h]    = half_we[h] | req_write[p];
-          half_addr[h]  = half_addr[h] | req_word[p];
-          half_wdata[h] = half_wdata[h] | req_wdata[p][(h%2)*HalfWidth+:HalfWidth];
+          half_we[h]    = half_we[h] | head_write[p];
+          half_addr[h]  = half_addr[h] | head[p].word;
+          half_wdata[h] = half_wdata[h] | head[p].wdata[(h%2)*HalfWidth+:HalfWidth];
         end
       end
-      half_en[h] = (owner[h] != '0);
+      half_en[h] = rst_n && (owner[h] != '0);
     end
   end
 
@@ -147,7 +187,7 @@ module pgn_feature_buf
     end
   end
 
-  // Track reads to their response cycle
+  // Track granted reads to their response cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       half_read   <= '0;
@@ -155,15 +195,19 @@ module pgn_feature_buf
       read_second <= '0;
     end else begin
       half_read   <= half_en & ~half_we;
-      read_first  <= accept & ~req_write;
       read_second <= read_first;
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        read_first[p] <= grant[p] && !head_write[p];
+      end
     end
   end
 
   // Bank of each read, to pick its data
   always_ff @(posedge clk) begin
-    bank_first  <= req_bank;
     bank_second <= bank_first;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      bank_first[p] <= head[p].bank;
+    end
   end
 
 endmodule

@@ -10,16 +10,34 @@ module pgn_feature_buf_checker
     input logic                              clk,
     input logic                              rst_n,
     input logic [ PORTS-1:0]                 req_valid,
+    input logic [ PORTS-1:0]                 req_ready,
     input logic [ PORTS-1:0]                 req_write,
     input logic [ PORTS-1:0][ADDR_WIDTH-1:0] req_word,
     input logic [ PORTS-1:0][    HALVES-1:0] req_need,
     input logic [ PORTS-1:0][    WORD_W-1:0] req_wdata,
-    input logic [ PORTS-1:0]                 accept,
+    input logic [ PORTS-1:0]                 head_valid,
+    input logic [ PORTS-1:0]                 head_write,
+    input logic [ PORTS-1:0]                 grant,
     input logic [ PORTS-1:0]                 read_second,
     input logic [HALVES-1:0][     PORTS-1:0] owner
 );
 
+  // Reads taken from a client and not yet answered: two queued, one in the RAM, one answering
+  localparam int unsigned MaxOutstanding = 4;
+
   for (genvar p = 0; p < PORTS; p++) begin : g_port
+    int unsigned outstanding;
+
+    // Count reads between acceptance and response
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        outstanding <= 0;
+      end else begin
+        outstanding <= outstanding + 32'(req_valid[p] && req_ready[p] && !req_write[p]) -
+            32'(read_second[p]);
+      end
+    end
+
     // Requests name at least one half
     a_half_named :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n)) req_valid[p] |-> (req_need[p] != '0));
@@ -27,7 +45,7 @@ module pgn_feature_buf_checker
     // A waiting request holds still
     a_request_held :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n))
-        req_valid[p] && !accept[p] |=> req_valid[p] && $stable(
+        req_valid[p] && !req_ready[p] |=> req_valid[p] && $stable(
         req_write[p]
     ) && $stable(
         req_word[p]
@@ -38,26 +56,33 @@ module pgn_feature_buf_checker
     // Write data too, a read's data lanes are free
     a_write_data_held :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n))
-        req_valid[p] && req_write[p] && !accept[p] |=> $stable(
+        req_valid[p] && req_write[p] && !req_ready[p] |=> $stable(
         req_wdata[p]
     ));
 
-    // Every request is served within one rotation
+    // Every queue head is granted within one rotation
     a_no_starvation :
-    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) req_valid[p] |-> ##[0:PORTS-1] accept[p]);
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) head_valid[p] |-> ##[0:PORTS-1] grant[p]);
 
-    // Read data returns exactly FBUF_LATENCY cycles after acceptance
+    // Read data returns two cycles after the grant
     a_read_latency :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n))
-        accept[p] && !req_write[p] |-> ##FBUF_LATENCY read_second[p]);
+        grant[p] && !head_write[p] |-> ##2 read_second[p]);
 
     a_no_spurious_response :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n)) read_second[p] |-> $past(
-        accept[p] && !req_write[p], FBUF_LATENCY
+        grant[p] && !head_write[p], 2
     ));
 
-    a_accept_only_requests :
-    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) accept[p] |-> req_valid[p]);
+    a_grant_only_heads :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) grant[p] |-> head_valid[p]);
+
+    // Keep the reads in flight within what a client must track
+    a_outstanding_bound :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) outstanding <= MaxOutstanding);
+
+    a_ready_in_reset :
+    assert property (@(posedge clk) !rst_n |-> !req_ready[p]);
   end
 
   // A bank half serves one port a cycle
@@ -76,11 +101,14 @@ bind pgn_feature_buf pgn_feature_buf_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .req_valid(req_valid),
+    .req_ready(req_ready),
     .req_write(req_write),
     .req_word(req_word),
     .req_need(req_need),
     .req_wdata(req_wdata),
-    .accept(accept),
+    .head_valid(head_valid),
+    .head_write(head_write),
+    .grant(grant),
     .read_second(read_second),
     .owner(owner)
 );

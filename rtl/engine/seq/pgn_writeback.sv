@@ -37,6 +37,7 @@ module pgn_writeback
   localparam int unsigned OutstandingWidth = 4;
   localparam int unsigned FifoDepth = 4;
   localparam int unsigned FifoCountWidth = $clog2(FifoDepth + 1);
+  localparam int unsigned ReadsInFlight = 4;
   localparam int unsigned LaneWidth = $clog2(WORD_FEATURES + 1);
   localparam logic [TotalWidth-1:0] MaxRequest = TotalWidth'(MEM_MAX_REQ_BEATS);
 
@@ -96,11 +97,13 @@ module pgn_writeback
   logic                                                                            read_last;
   logic           [      LaneWidth-1:0]                                            read_lanes;
   logic           [                8:0]                                            lanes_left;
-  logic           [                1:0]                                            flight_valid;
-  logic           [                1:0]                                            flight_last;
-  logic           [                1:0][      LaneWidth-1:0]                       flight_lanes;
-  logic           [                1:0]                                            flight_gvec;
-  logic           [                1:0]                                            flight_count;
+  logic                                                                            flight_push;
+  logic                                                                            flight_valid;
+  logic                                                                            flight_response;
+  logic                                                                            flight_last;
+  logic           [      LaneWidth-1:0]                                            flight_lanes;
+  logic                                                                            flight_gvec;
+  logic           [ FifoCountWidth-1:0]                                            flight_count;
   logic           [         WORD_W-1:0]                                            response;
   logic           [         WORD_W-1:0]                                            lane_mask;
   logic                                                                            fifo_in_ready;
@@ -291,31 +294,36 @@ module pgn_writeback
     end
   end
 
-  // Reads in flight to their response
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      flight_valid <= '0;
-    end else begin
-      flight_valid <= {flight_valid[0], read_valid && read_accept};
-    end
-  end
+  // Follow reads in flight to their response, which the feature memory returns in order
+  // after a varying number of cycles
+  assign flight_push = read_valid && read_accept;
+  assign flight_response = fbuf_rd.rsp_valid || gvec_rd.rsp_valid;
 
-  always_ff @(posedge clk) begin
-    flight_last  <= {flight_last[0], read_last};
-    flight_lanes <= {flight_lanes[0], read_lanes};
-    flight_gvec  <= {flight_gvec[0], graph_out};
-  end
-
-  assign flight_count = 2'(flight_valid[0]) + 2'(flight_valid[1]);
+  /* verilator lint_off PINCONNECTEMPTY */
+  pgn_fifo #(
+      .WIDTH(LaneWidth + 2),
+      .DEPTH(ReadsInFlight)
+  ) u_flight (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(flight_push),
+      .in_ready(),
+      .in_data({read_last, read_lanes, graph_out}),
+      .out_valid(flight_valid),
+      .out_ready(flight_response),
+      .out_data({flight_last, flight_lanes, flight_gvec}),
+      .count(flight_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Zero the lanes at and beyond the output width
   always_comb begin
     for (int unsigned lane = 0; lane < WORD_FEATURES; lane++) begin
-      lane_mask[lane*DATA_W+:DATA_W] = (LaneWidth'(lane) < flight_lanes[1]) ? '1 : '0;
+      lane_mask[lane*DATA_W+:DATA_W] = (LaneWidth'(lane) < flight_lanes) ? '1 : '0;
     end
   end
 
-  assign response = (flight_gvec[1] ? gvec_rd.rsp_data : fbuf_rd.rsp_data) & lane_mask;
+  assign response = (flight_gvec ? gvec_rd.rsp_data : fbuf_rd.rsp_data) & lane_mask;
 
   pgn_fifo #(
       .WIDTH(WORD_W + 1),
@@ -323,9 +331,9 @@ module pgn_writeback
   ) u_data (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(flight_valid[1]),
+      .in_valid(flight_response),
       .in_ready(fifo_in_ready),
-      .in_data({flight_last[1], response}),
+      .in_data({flight_last, response}),
       .out_valid(wr.data_valid),
       .out_ready(wr.data_ready),
       .out_data(fifo_out),
@@ -338,7 +346,7 @@ module pgn_writeback
 
   // The wave is finished once every requested beat has left
   assign data_done = active && (request_state == REQ_DONE) && data_finished &&
-      (flight_valid == '0) && !wr.data_valid;
+      !flight_valid && !wr.data_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
