@@ -1,3 +1,4 @@
+rtl/engine/seq/pgn_feature_buf_queue.sv
 rtl/engine/seq/pgn_feature_buf.sv
 rtl/engine/seq/pgn_gvec_store.sv
 rtl/engine/seq/pgn_program_store.sv

@@ -42,7 +42,7 @@ module tb_feature_buf;
       .PORTS(Ports),
       .WORDS_USED(FEAT_WORDS),
       .BANKS(FEAT_BANKS),
-      .WAIT_LIMIT(2 * Ports)
+      .WAIT_LIMIT(2 * Ports * Ports)
   ) u_feature (
       .clk   (clk),
       .rst_n (rst_n),

@@ -32,6 +32,8 @@ module tb_feature_buf_harness
   int unsigned                              worst_wait = 0;
   int unsigned                              worst_service = 0;
   int unsigned                              contended_cycles = 0;
+  int unsigned                              ordering_errors = 0;
+  int unsigned                              ordered_pairs = 0;
   traffic_e                                 traffic = TRAFFIC_RANDOM;
 
   // Flat copies of the port signals
@@ -220,6 +222,22 @@ module tb_feature_buf_harness
           end
           request = queued[p][0];
           if (cycle - request.accepted > worst_service) worst_service = cycle - request.accepted;
+
+          // Check no older access to the same word and half waits on another port
+          for (int unsigned q = 0; q < PORTS; q++) begin
+            foreach (queued[q][i]) begin
+              if (q != p && queued[q][i].accepted < request.accepted &&
+                  queued[q][i].word == request.word && (queued[q][i].half & request.half) != 0 &&
+                  (queued[q][i].write || request.write)) begin
+                ordering_errors++;
+                errors++;
+                if (ordering_errors <= 5) begin
+                  $display("ERROR %0t: port %0d word %0d served before an older access of port %0d",
+                           $time, p, request.word, q);
+                end
+              end
+            end
+          end
           if (!request.write) begin
             expect_t item;
             item.due = cycle + Latency;

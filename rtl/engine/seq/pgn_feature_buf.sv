@@ -19,9 +19,29 @@ module pgn_feature_buf
   localparam int unsigned BankWidth = (BANKS > 1) ? $clog2(BANKS) : 1;
   localparam int unsigned PortWidth = (PORTS > 1) ? $clog2(PORTS) : 1;
   localparam logic [PortWidth-1:0] LastPort = PortWidth'(PORTS - 1);
-  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned StampWidth = $clog2(4 * PORTS * PORTS);
+
+  // First stamp taken before the second
+  function automatic logic older(input logic [StampWidth-1:0] first,
+                                 input logic [StampWidth-1:0] second);
+    logic [StampWidth-1:0] distance;
+    distance = second - first;
+    return (distance != '0) && !distance[StampWidth-1];
+  endfunction
+
+  // Port at position k of the rotation
+  function automatic logic [PortWidth-1:0] port_at(input logic [PortWidth-1:0] start,
+                                                   input int unsigned position);
+    logic [PortWidth:0] index;
+    index = {1'b0, start} + (PortWidth + 1)'(position);
+    if (index >= (PortWidth + 1)'(PORTS)) begin
+      index = index - (PortWidth + 1)'(PORTS);
+    end
+    return index[PortWidth-1:0];
+  endfunction
 
   typedef struct packed {
+    logic [StampWidth-1:0]    stamp;
     logic                     write;
     logic [BankAddrWidth-1:0] word;
     logic [BankWidth-1:0]     bank;
@@ -38,15 +58,24 @@ module pgn_feature_buf
   logic     [    PORTS-1:0]                    req_ready;
   request_t [    PORTS-1:0]                    req_entry;
 
-  // Queue heads
+  // Queue entries, the head in place 0
+  logic     [    PORTS-1:0][              1:0] queued;
+  request_t [    PORTS-1:0][              1:0] entry;
   logic     [    PORTS-1:0]                    head_valid;
   request_t [    PORTS-1:0]                    head;
+  logic     [    PORTS-1:0]                    older_ahead;
+  logic     [    PORTS-1:0]                    eligible;
+  logic     [StampWidth-1:0]                   stamp;
   logic     [    PORTS-1:0]                    head_write;
+  logic     [    PORTS-1:0][       Halves-1:0] head_need;
   logic     [    PORTS-1:0]                    grant;
 
-  // Arbitration state
+  // Arbitration state, in port order and in priority order
   logic     [PortWidth-1:0]                    rotation;
-  logic     [   Halves-1:0]                    taken;
+  logic     [    PORTS-1:0][        PORTS-1:0] conflict;
+  logic     [    PORTS-1:0]                    order_valid;
+  logic     [    PORTS-1:0][        PORTS-1:0] order_conflict;
+  logic     [    PORTS-1:0]                    order_grant;
 
   // Bank halves
   logic     [   Halves-1:0][        PORTS-1:0] owner;
@@ -73,6 +102,7 @@ module pgn_feature_buf
 
     always_comb begin
       req_entry[p]       = '0;
+      req_entry[p].stamp = stamp;
       req_entry[p].write = req_write[p];
       req_entry[p].word  = req_word[p];
       req_entry[p].wdata = req_wdata[p];
@@ -84,25 +114,23 @@ module pgn_feature_buf
       req_need[p] = req_entry[p].need;
     end
 
-    // The queue's ready comes from its count alone, so no client waits on another's request
-    /* verilator lint_off PINCONNECTEMPTY */
-    pgn_fifo #(
-        .WIDTH($bits(request_t)),
-        .DEPTH(QueueDepth)
+    pgn_feature_buf_queue #(
+        .WIDTH($bits(request_t))
     ) u_queue (
         .clk(clk),
         .rst_n(rst_n),
         .in_valid(req_valid[p]),
         .in_ready(req_ready[p]),
         .in_data(req_entry[p]),
-        .out_valid(head_valid[p]),
-        .out_ready(grant[p]),
-        .out_data(head[p]),
-        .count()
+        .pop(grant[p]),
+        .valid(queued[p]),
+        .entry(entry[p])
     );
-    /* verilator lint_on PINCONNECTEMPTY */
 
+    assign head_valid[p] = queued[p][0];
+    assign head[p] = entry[p][0];
     assign head_write[p] = head[p].write;
+    assign head_need[p] = head[p].need;
     assign port[p].req_ready = req_ready[p];
     assign port[p].rsp_valid = read_second[p];
     always_comb begin
@@ -115,21 +143,86 @@ module pgn_feature_buf
     end
   end
 
-  // Grant in rotating order a queue head whose halves are all still free. The port at the
-  // head of the rotation always wins, so every head waits at most PORTS - 1 cycles.
+  // Stamp each request with its cycle of acceptance. A request waits at most one rotation
+  // for each older request it follows, under 2 x PORTS x PORTS cycles and so under half
+  // the stamp's range, so the difference of two stamps orders them.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stamp <= '0;
+    end else begin
+      stamp <= stamp + 1'b1;
+    end
+  end
+
+  // Hold a head while another port has an older request queued for the same word and half,
+  // where either one writes. Accesses to one word then take effect in the order the ports
+  // accepted them, as before the queues, and because a head only waits for older requests
+  // no wait closes a loop.
   always_comb begin
-    logic [PortWidth:0] index;
-    grant = '0;
-    taken = '0;
-    for (int unsigned step = 0; step < PORTS; step++) begin
-      index = {1'b0, rotation} + (PortWidth + 1)'(step);
-      if (index >= (PortWidth + 1)'(PORTS)) begin
-        index = index - (PortWidth + 1)'(PORTS);
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      older_ahead[p] = 1'b0;
+      for (int unsigned q = 0; q < PORTS; q++) begin
+        for (int unsigned slot = 0; slot < 2; slot++) begin
+          if ((q != p) && queued[q][slot] && (entry[q][slot].write || head[p].write) &&
+              older(entry[q][slot].stamp, head[p].stamp) &&
+              (entry[q][slot].word == head[p].word) &&
+              ((entry[q][slot].need & head[p].need) != '0)) begin
+            older_ahead[p] = 1'b1;
+          end
+        end
       end
+      eligible[p] = head_valid[p] && !older_ahead[p];
+    end
+  end
+
+  // Grant in rotating order a queue head whose halves are all still free. The port at the
+  // head of the rotation wins unless it is held for an older request. The heads are
+  // compared pairwise first and turned into priority order, so the chain that remains is
+  // one bit wide.
+  always_comb begin
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      for (int unsigned q = 0; q < PORTS; q++) begin
+        conflict[p][q] = (head[p].need & head[q].need) != '0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < PORTS; k++) begin
+      order_valid[k] = 1'b0;
+      order_conflict[k] = '0;
       for (int unsigned p = 0; p < PORTS; p++) begin
-        if ((index == (PortWidth + 1)'(p)) && head_valid[p] && ((head[p].need & taken) == '0)) begin
-          grant[p] = 1'b1;
-          taken = taken | head[p].need;
+        if (port_at(rotation, k) == PortWidth'(p)) begin
+          order_valid[k] = eligible[p];
+          for (int unsigned j = 0; j < PORTS; j++) begin
+            for (int unsigned q = 0; q < PORTS; q++) begin
+              if (port_at(rotation, j) == PortWidth'(q)) begin
+                order_conflict[k][j] = conflict[p][q];
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < PORTS; k++) begin
+      order_grant[k] = order_valid[k];
+      for (int unsigned j = 0; j < k; j++) begin
+        if (order_grant[j] && order_conflict[k][j]) begin
+          order_grant[k] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      grant[p] = 1'b0;
+      for (int unsigned k = 0; k < PORTS; k++) begin
+        if (port_at(rotation, k) == PortWidth'(p)) begin
+          grant[p] = order_grant[k];
         end
       end
     end

@@ -5,7 +5,8 @@ module pgn_feature_buf_checker
 #(
     parameter int unsigned PORTS = 6,
     parameter int unsigned HALVES = 8,
-    parameter int unsigned ADDR_WIDTH = 8
+    parameter int unsigned ADDR_WIDTH = 8,
+    parameter int unsigned PORT_WIDTH = 3
 ) (
     input logic                              clk,
     input logic                              rst_n,
@@ -17,7 +18,10 @@ module pgn_feature_buf_checker
     input logic [ PORTS-1:0][    WORD_W-1:0] req_wdata,
     input logic [ PORTS-1:0]                 head_valid,
     input logic [ PORTS-1:0]                 head_write,
+    input logic [ PORTS-1:0]                 eligible,
     input logic [ PORTS-1:0]                 grant,
+    input logic [ PORTS-1:0][    HALVES-1:0] head_need,
+    input logic [PORT_WIDTH-1:0]             rotation,
     input logic [ PORTS-1:0]                 read_second,
     input logic [HALVES-1:0][     PORTS-1:0] owner
 );
@@ -60,9 +64,13 @@ module pgn_feature_buf_checker
         req_wdata[p]
     ));
 
-    // Every queue head is granted within one rotation
-    a_no_starvation :
-    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) head_valid[p] |-> ##[0:PORTS-1] grant[p]);
+    // Every queue head is granted in time, which the stamps' range relies on
+    a_wait_bound :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+        head_valid[p] |-> ##[0:2*PORTS*PORTS] grant[p]);
+
+    a_eligible_head :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) eligible[p] |-> head_valid[p]);
 
     // Read data returns two cycles after the grant
     a_read_latency :
@@ -85,6 +93,26 @@ module pgn_feature_buf_checker
     assert property (@(posedge clk) !rst_n |-> !req_ready[p]);
   end
 
+  // Grant exactly what a serial walk over the rotation grants
+  logic [PORTS-1:0] expected_grant;
+
+  always_comb begin
+    logic [HALVES-1:0] taken;
+    int unsigned port;
+    expected_grant = '0;
+    taken = '0;
+    for (int unsigned step = 0; step < PORTS; step++) begin
+      port = (int'(rotation) + step) % PORTS;
+      if (eligible[port] && ((head_need[port] & taken) == '0)) begin
+        expected_grant[port] = 1'b1;
+        taken = taken | head_need[port];
+      end
+    end
+  end
+
+  a_greedy_grant :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) grant == expected_grant);
+
   // A bank half serves one port a cycle
   for (genvar h = 0; h < HALVES; h++) begin : g_half
     a_half_exclusive :
@@ -96,7 +124,8 @@ endmodule
 bind pgn_feature_buf pgn_feature_buf_checker #(
     .PORTS(PORTS),
     .HALVES(Halves),
-    .ADDR_WIDTH(BankAddrWidth)
+    .ADDR_WIDTH(BankAddrWidth),
+    .PORT_WIDTH(PortWidth)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -108,7 +137,10 @@ bind pgn_feature_buf pgn_feature_buf_checker #(
     .req_wdata(req_wdata),
     .head_valid(head_valid),
     .head_write(head_write),
+    .eligible(eligible),
     .grant(grant),
+    .head_need(head_need),
+    .rotation(rotation),
     .read_second(read_second),
     .owner(owner)
 );
