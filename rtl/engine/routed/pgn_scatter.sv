@@ -525,6 +525,7 @@ module pgn_scatter
   // Record the owner of each piece read, since the memory answers the port in order
   assign piece_push = piece_rd.req_valid && piece_rd.req_ready;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   pgn_fifo #(
       .WIDTH(1),
       .DEPTH(PieceReads)
@@ -539,6 +540,7 @@ module pgn_scatter
       .out_data(piece_owner),
       .count()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign walk_piece_arrive = piece_rd.rsp_valid && piece_owner;
   assign load_piece_arrive = piece_rd.rsp_valid && !piece_owner;

@@ -100,7 +100,10 @@ module pgn_scatter_loader
   flight_t                                                line_next;
   flight_t                                                arrive;
   flight_t                                                piece_head;
+  // The valid bit of the delivered read is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
   flight_t                                                deliver;
+  /* verilator lint_on UNUSEDSIGNAL */
   flight_t                                                piece_current;
   logic                                                   piece_current_valid;
   logic                                                   piece_bypass;
@@ -309,6 +312,7 @@ module pgn_scatter_loader
 
   // Hold piece reads until the feature memory answers, in order. A piece that returns as
   // its read leaves the line passes the queue when the queue is empty.
+  /* verilator lint_off PINCONNECTEMPTY */
   pgn_fifo #(
       .WIDTH($bits(flight_t)),
       .DEPTH(PieceReads)
@@ -323,6 +327,7 @@ module pgn_scatter_loader
       .out_data(piece_head),
       .count()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign piece_current = piece_waiting ? piece_head : arrive;
   assign piece_current_valid = piece_waiting || (arrive.valid && arrive.piece);

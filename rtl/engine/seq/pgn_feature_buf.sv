@@ -31,9 +31,9 @@ module pgn_feature_buf
 
   // Port at position k of the rotation
   function automatic logic [PortWidth-1:0] port_at(input logic [PortWidth-1:0] start,
-                                                   input int unsigned position);
+                                                   input logic [PortWidth-1:0] position);
     logic [PortWidth:0] index;
-    index = {1'b0, start} + (PortWidth + 1)'(position);
+    index = {1'b0, start} + {1'b0, position};
     if (index >= (PortWidth + 1)'(PORTS)) begin
       index = index - (PortWidth + 1)'(PORTS);
     end
@@ -53,7 +53,10 @@ module pgn_feature_buf
   logic     [    PORTS-1:0]                    req_valid;
   logic     [    PORTS-1:0]                    req_write;
   logic     [    PORTS-1:0][BankAddrWidth-1:0] req_word;
+  // Read by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic     [    PORTS-1:0][       Halves-1:0] req_need;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic     [    PORTS-1:0][       WORD_W-1:0] req_wdata;
   logic     [    PORTS-1:0]                    req_ready;
   request_t [    PORTS-1:0]                    req_entry;
@@ -67,7 +70,10 @@ module pgn_feature_buf
   logic     [    PORTS-1:0]                    eligible;
   logic     [StampWidth-1:0]                   stamp;
   logic     [    PORTS-1:0]                    head_write;
+  // Read by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic     [    PORTS-1:0][       Halves-1:0] head_need;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic     [    PORTS-1:0]                    grant;
 
   // Arbitration state, in port order and in priority order
@@ -192,11 +198,11 @@ module pgn_feature_buf
       order_valid[k] = 1'b0;
       order_conflict[k] = '0;
       for (int unsigned p = 0; p < PORTS; p++) begin
-        if (port_at(rotation, k) == PortWidth'(p)) begin
+        if (port_at(rotation, PortWidth'(k)) == PortWidth'(p)) begin
           order_valid[k] = eligible[p];
           for (int unsigned j = 0; j < PORTS; j++) begin
             for (int unsigned q = 0; q < PORTS; q++) begin
-              if (port_at(rotation, j) == PortWidth'(q)) begin
+              if (port_at(rotation, PortWidth'(j)) == PortWidth'(q)) begin
                 order_conflict[k][j] = conflict[p][q];
               end
             end
@@ -221,7 +227,7 @@ module pgn_feature_buf
     for (int unsigned p = 0; p < PORTS; p++) begin
       grant[p] = 1'b0;
       for (int unsigned k = 0; k < PORTS; k++) begin
-        if (port_at(rotation, k) == PortWidth'(p)) begin
+        if (port_at(rotation, PortWidth'(k)) == PortWidth'(p)) begin
           grant[p] = order_grant[k];
         end
       end
