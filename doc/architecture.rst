@@ -17,8 +17,8 @@ configuration of ``pgn_pkg`` (``NUM_ENGINES`` = 8, ``NUM_TREES`` = 16,
 Top level
 ---------
 
-``pgn_top`` has flat ports only. Beside the units below it holds ``pgn_reset_sync`` and
-adds the MAC counts and barrier-idle flags of the engines (``g_engine[0..7]``) into the
+``pgn_top`` has flat ports only. Beside the units below it holds ``pgn_reset_sync``, the
+first stages of the reset tree, and adds the MAC counts and barrier-idle flags of the engines (``g_engine[0..7]``) into the
 performance counter inputs.
 
 ::
@@ -75,8 +75,9 @@ Graph engine
 ------------
 
 ``pgn_engine`` holds one sequencer, one edge processor, one GEMM unit, one routed block,
-one write-back unit, the feature memory and the graph vector store. The GEMM unit and
-the routed block share the engine's weight port through ``pgn_wtile_mux``.
+one write-back unit, the feature memory and the graph vector store, each with its own
+reset stage. The GEMM unit and the routed block share the engine's weight port through
+``pgn_wtile_mux``.
 
 ::
 
@@ -334,11 +335,46 @@ Feature memory and graph vector store
 9 and 8. Regions are placed anywhere in it, and no bank is set aside as an input or
 output buffer. Each bank is two halves of 256 words of 256 bits with their own address,
 so chunk *g* of one node and chunk *g* + 1 of another can be accessed in the same cycle.
-A chunk write enables one half and a word access both. In each cycle a rotating priority
-over the six ports grants each request whose halves are still free. The port at the
-head of the rotation always wins, so a request waits at most five cycles. Reads return
-``FBUF_LATENCY`` (2) cycles after acceptance, in order. ``pgn_gvec_store`` is the same
-module with one bank of 16 words, addressed {buffer, graph, word}, and five ports.
+A chunk write enables one half and a word access both.
+
+Every port has a two-entry request queue (``pgn_feature_buf_queue``) whose head sits in
+the first place. Its ``req_ready`` is formed from the queue's state and the memory's
+reset, so a client never waits on another client's request in the same cycle. In each
+cycle a rotating priority over the queue heads grants each head whose halves are still
+free. The heads are compared pairwise first and put into priority order, so the chain
+that remains is one bit wide. Because the heads are flops, the grant, the half conflict
+check and the address and data select reach the macro pins in the cycle of the grant.
+
+Accesses to one word take effect in the order the ports accepted them, as they did when
+acceptance was service. Every request carries a stamp of its acceptance cycle, and a head
+waits while another port holds an older request for the same word and half where either
+one writes. A producer can therefore signal a consumer as soon as its write is accepted. A
+head only waits for older requests, so no wait closes a loop, and a head is granted within
+2 x 6 x 6 cycles (at most 22 in ``make test-unit T=feature_buf`` at seed 1). A read
+returns two cycles after its grant, so at least three cycles after acceptance and later
+when ports contend. Responses of one port stay in order, and at most four reads of a port
+are between acceptance and response.
+
+Every client that reads the feature memory therefore follows its reads with a queue and
+takes the data when ``rsp_valid`` is set:
+
+====================  ==========================================================
+Client                Read tracking
+====================  ==========================================================
+GEMM ``in_rd``        Row items wait in a 4-entry queue, and the data stage starts
+                      from the returning word.
+Scatter ``piece_rd``  A 4-entry queue records whether the walker or the loader
+                      owns each read. Walker pairs wait with their code rows until
+                      the source piece returns, and loader reads until the
+                      destination piece returns.
+Write-back            Last-beat flag, lane count and store of each read wait in a
+``fbuf_rd``           4-entry queue.
+====================  ==========================================================
+
+``pgn_gvec_store`` holds 16 words in one bank of two halves, addressed {buffer, graph,
+word}, with five ports. It keeps the grant in the request cycle and returns reads
+``FBUF_LATENCY`` (2) cycles after acceptance, because it is small and the scatter loader
+pipelines graph vector reads on that latency.
 
 Edge processor
 ~~~~~~~~~~~~~~
@@ -461,36 +497,39 @@ timed.
 =====  =========================================  ================================================
 Stage  Work                                       Limiting element
 =====  =========================================  ================================================
-0      Rotating grant over 6 ports, half          Six-step priority chain, then the multiplexer
-       conflicts, address and data to the halves  into the macro pins (*unverified*)
-1      Macro read                                 RAM access, then register
-2      Bank multiplexer to the port               4-to-1 multiplexer of 512 bits, registered by
+0      Request into the port's queue              Queue write, no decision
+1      Rotating grant over the queue heads, half  Pairwise compares of the heads and stamps, a
+       conflicts, address and data to the halves  six-step chain of single bits, then the
+                                                  multiplexer into the macro pins
+2      Macro read                                 RAM access, then register
+3      Bank multiplexer to the port               4-to-1 multiplexer of 512 bits, registered by
                                                   the client
 =====  =========================================  ================================================
 
-**GEMM datapath** (``pgn_gemm``), counted from the cycle the feature read is accepted
+**GEMM datapath** (``pgn_gemm``), counted from the cycle the feature read is accepted when
+no other port contends (stage 1 comes later when one does)
 
 =====  =========================================  ================================================
 Stage  Work                                       Limiting element
 =====  =========================================  ================================================
-0      Row address, feature memory grant          Row x wpn product and two 10-bit adds, then
-                                                  the feature memory grant (*unverified*)
-1      Feature memory read                        RAM access, then register
-2      Feature word, masked at ``in_width``,      Bank multiplexer and lane mask, one
+0      Row address into the port's queue          Row x wpn product and two 10-bit adds
+1      Feature memory grant                       Grant from the queue heads into the macro pins
+2      Feature memory read                        RAM access, then register
+3      Feature word, masked at ``in_width``,      Bank multiplexer and lane mask, one
        copied into every tree                     registered copy per tree
-3      Two byte partial products per MAC          8x16 multiplies of 24 bits
-4      Tree stage 1, low and high halves apart    Carry chains of at most 22 bits
-5      Tree stage 2, accumulator read issued      Carry chains of at most 22 bits
-6      Join the halves into the 37-bit sum        21-bit carry chain, RAM read then register
-7      Accumulate in three 15-bit parts, each     15-bit adds, forwarding selects copied
+4      Two byte partial products per MAC          8x16 multiplies of 24 bits
+5      Tree stage 1, low and high halves apart    Carry chains of at most 22 bits
+6      Tree stage 2, accumulator read issued      Carry chains of at most 22 bits
+7      Join the halves into the 37-bit sum        21-bit carry chain, RAM read then register
+8      Accumulate in three 15-bit parts, each     15-bit adds, forwarding selects copied
        lower part keeping its carry               per tree
-8      Scale by inv(*n*), six partial products    Small multiplies, scale copied per part
-9      Add the lowest 20-bit segment              20-bit add
-10     Add the middle segment with its carry      20-bit add
-11     Add the top segment with its carry         20-bit add
-12     Shift by ``gemm_shift`` + 14, round bit    Barrel shift and sticky OR
+9      Scale by inv(*n*), six partial products    Small multiplies, scale copied per part
+10     Add the lowest 20-bit segment              20-bit add
+11     Add the middle segment with its carry      20-bit add
+12     Add the top segment with its carry         20-bit add
+13     Shift by ``gemm_shift`` + 14, round bit    Barrel shift and sticky OR
        and sticky
-13     Round half to even and saturate into the   Increment and compare, queue storage as
+14     Round half to even and saturate into the   Increment and compare, queue storage as
        output queue                               the register
 =====  =========================================  ================================================
 
@@ -746,17 +785,25 @@ wave context in ``CTX_RETIRE``, and the engine runs on with one context fewer.
 Reset
 -----
 
-``rst_n`` is registered twice in ``pgn_reset_sync``, and each unit takes the result
-as its synchronous active-low reset. Control state is reset. Datapath registers and RAM
-contents are not, and nothing depends on their values, because valid bits guard them
-(cache valid bits, resident image bits, context and slot states). The program store's
-header fields reset to one pass, two regions of one word per node and one layer.
+``rst_n`` reaches only the first flop of ``pgn_reset_sync``, whose second flop drives the
+reset tree. The top gives the host interface, the command processor, the memory engine,
+the weight buffer, the encoding cache and every engine its own ``pgn_reset_stage``, and
+each engine gives each of its units another. Every reset net therefore starts at a flop
+and is timed as an ordinary one-cycle path. A unit at the top leaves reset three cycles
+after ``rst_n`` rises, and a unit inside an engine four.
 
-While the block is in reset, the memory port drives ``m_axi_arvalid``, ``m_axi_awvalid``,
-``m_axi_wvalid``, ``m_axi_rready`` and ``m_axi_bready`` low, and RREADY and BREADY rise
-in the second cycle after reset ends. The FIFOs, the feature memory and the ports of
-the memory engine and the cache accept nothing in reset. ``s_axil_awready``,
-``s_axil_wready`` and ``s_axil_arready`` are formed from the request valids and the
-response registers without the reset, so an access presented while the block is in
-reset is accepted and never answered. The Reset section of the Perugia-GNN interface
-specification does not allow this.
+Each unit takes its stage's output as its synchronous active-low reset. Control state is
+reset. Datapath registers and RAM contents are not, and nothing depends on their values,
+because valid bits guard them (cache valid bits, resident image bits, context and slot
+states). The program store's header fields reset to one pass, two regions of one word per
+node and one layer.
+
+Every ``ready`` that a unit drives is gated by the unit's own registered reset, so no
+port accepts a transfer while the logic behind it is in reset. Because the units of an
+engine leave reset one cycle after the units at the top, a request from the top waits at
+the engine's ready for that cycle. The feature memory also grants no queued request while
+it is in reset. Bound checkers take their disable from the reset input of the unit they
+are bound to, which is its registered local reset. They sample it
+(``disable iff ($sampled(!rst_n))``), so that the edge at which a registered reset rises
+is not taken for operation. The top-level testbench holds the checkers off for the first
+cycles, until the first reset has passed the tree, whose flops start unknown.

@@ -3,7 +3,8 @@ Design review
 
 The plan of Perugia-GNN was reviewed before design work by reviewers who had no part in
 it and worked concrete cases through it. A second reading of the plan and the
-requirements added the cases marked SR. Each row gives the failing case, its severity,
+requirements added the cases marked SR, and the first synthesis of the landed design the
+cases marked SY. Each row gives the failing case, its severity,
 the fix, and the test or run that covers it. A cover marked *planned* has not been run
 yet, and the known issues in the README list it.
 
@@ -143,3 +144,27 @@ yet, and the known issues in the README list it.
      - Each edge entry keeps an overflow bit per word, returned with every hit, fill
        and merge.
      - encoding cache testbench, top-level ``gcn_edge_saturate``
+   * - SY-1
+     - The reset synchronizer ANDed the pad into its output, so the pad reached the
+       feature memory's arbiter and the ready logic of every unit, and synthesis timed
+       the reset input as data through those paths.
+     - high
+     - The synchronizer's output comes from flops only, and a registered reset tree
+       gives every unit and every engine its own stage. Every ready is gated by the
+       registered reset of the logic behind it, and the ports follow ``rst_n`` by the
+       cycle counts that the interface specification gives.
+     - reset synchronizer testbench (synchronizer and tree stage against the pad),
+       top-level ``top_regs`` (a reset in mid traffic with reads offered at the last
+       accepting edge and after it, and an access in the first accepting cycle)
+   * - SY-2
+     - The feature memory granted its six ports in series in the request cycle and
+       returned ``req_ready`` combinationally, so one engine missed 2.5 ns by 2.7 ns on
+       paths from a GEMM row register through the arbiter to every client's accept.
+     - high
+     - A two-entry request queue at every port, so each ready is a register, and a
+       grant among the queue heads. Accesses to one word keep the order in which the
+       ports accepted them, responses stay in order per port, and the GEMM, the
+       scatter and the write-back follow their reads until the data returns.
+     - feature memory testbench (random traffic, every port contending, every port
+       on one bank half, reset in mid traffic, order of accesses to one word, grant
+       against a serial walk), engine testbench and the top-level GCN cases

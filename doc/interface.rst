@@ -28,7 +28,8 @@ Ports
      - The only clock, 400 MHz target.
    * - ``rst_n``
      - in
-     - Synchronous active-low reset, registered twice inside the block.
+     - Synchronous active-low reset. The ports follow it three cycles late, as given
+       under `Reset`_.
    * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
      - target
      - AXI4-Lite, 16-bit address, 32-bit data (``awaddr``, ``awprot``, ``awvalid``,
@@ -69,15 +70,22 @@ the same cycle, the read returns the value before the write.
 Reset
 ~~~~~
 
-The block enters reset at the first clock edge at which ``rst_n`` is low and leaves it
-two cycles after ``rst_n`` rises, because the release is registered twice. While the
-block is in reset, every ``ready`` and ``valid`` output is low and ``irq`` is low, so no
-port accepts a transfer. Reset returns every register to the value in the register
-table, empties the error log and clears the encoding cache, and the weight buffer's
-contents are lost. In the first cycle after reset ends, an AXI4-Lite access is accepted
-and answered normally, so software can program the rings and ring a doorbell from that
-cycle on. Reads and writes outstanding on the memory port when reset is asserted are
-abandoned, and the memory system should be reset with the block.
+``rst_n`` passes a two-flop synchronizer and one register stage in front of every unit,
+so the ports follow it three cycles late. Count the first clock edge at which ``rst_n``
+is sampled low as edge 0. A port can still accept a transfer at edges 0, 1 and 2. Every
+``ready`` output is sampled low from edge 3 on, and every ``valid`` output and ``irq``
+from edge 4 on. A low level of one cycle is a full reset.
+
+Count the first edge at which ``rst_n`` is sampled high again as edge 0. The ports
+accept again from edge 3: an AXI4-Lite access presented in the cycle before edge 3 is
+accepted at edge 3 and answered normally, so software can program the rings and ring a
+doorbell from that cycle on.
+
+Reset returns every register to the value in the register table, empties the error log
+and clears the encoding cache, and the weight buffer's contents are lost. An AXI4-Lite
+access accepted at edges 0 to 2 after ``rst_n`` falls may go unanswered, and reads and
+writes outstanding on the memory port are abandoned. The host interconnect and the
+memory system should therefore be reset with the block.
 
 Register map
 ------------

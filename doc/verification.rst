@@ -225,12 +225,14 @@ test in one simulator, and every top-level case shares one Verilator build of
    * - ``top_regs``
      - Every register's reset value, access type and byte strobes, low address bits,
        read-only registers under writes, unmapped reads and writes (SLVERR, data 0),
-       a read and a write of one register together, an access in the first cycle after
-       a reset of six cycles and after a reset of one cycle (registers written before it
-       must read their reset values), ``IRQ_STATUS`` write-1-to-clear and masking,
-       ring 0 before ring 1, error-log overflow, pop and clear, counter clear, a reset
-       during a 24-graph job followed by reset values and a new job, and a full
-       completion ring.
+       a read and a write of one register together, an access held from the second
+       cycle after ``rst_n`` rises that must wait one cycle and be taken in the first
+       accepting cycle, after a reset of six cycles and of one cycle (registers written
+       before it must read their reset values), ``IRQ_STATUS`` write-1-to-clear and
+       masking, ring 0 before ring 1, error-log overflow, pop and clear, counter clear,
+       a reset during a 24-graph job with a read taken at the last accepting edge and
+       refused at every later edge, followed by the first-cycle access, reset values and
+       a new job, and a full completion ring.
      - passes (``run/sim``)
    * - ``gcn_single``
      - One graph with a graph-level and a node-level output.

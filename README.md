@@ -96,13 +96,14 @@ reason.
   GIN at width 128 on 1,024 graphs, barrier idle time, the encoding-cache hit rate at
   the top, and the run with 10% malformed graphs. No GIN, GAT or PNA program has been
   written for the top level yet.
-- One engine misses 2.5 ns in synthesis by about 2.7 ns. The worst paths run from a
-  GEMM row register or the reset input through the feature memory's port arbiter, which
-  grants six ports in series in the cycle of the requests, back to every client's
-  accept. The reset input reaches the units' handshake logic through gates. The routed
-  block alone misses by 136 ps (MPU operand select before the multiply, MPU rounding,
-  gather read-modify-write). Layout (`make pnr`), the equivalence check and the
-  gate-level test have not been run.
+- One engine missed 2.5 ns in synthesis by about 2.7 ns, through the feature memory's
+  port arbiter and the reset input. Both are reworked (design review SY-1 and SY-2), but
+  the engine and the top have not been synthesized again. The feature memory now answers
+  reads after a varying number of cycles, so any new reader must follow its reads to
+  `rsp_valid`, as the GEMM, the scatter and the write-back do. The routed block alone
+  misses by 136 ps (MPU operand select before the multiply, MPU rounding, gather
+  read-modify-write). Layout (`make pnr`), the equivalence check and the gate-level test
+  have not been run.
 - The design is far larger than its budget: one engine is 3.6 M cells and 715 k
   flops, mostly the MPU rings, which carry 1,400-bit items through 19 stages.
 - The routed block takes about 133 cycles per chunk on a 40-node molecular graph,
