@@ -21,14 +21,16 @@ module pgn_host_if_checker (
 
   // Responses hold until taken
   a_bvalid_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ));
 
   a_rvalid_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       s_axil_rdata
   ));
 
@@ -38,19 +40,26 @@ module pgn_host_if_checker (
 
   // Completion is raised only by a batch that fires
   a_completion_source :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(completion) |-> $past(coal_fire));
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) $rose(
+      completion
+  ) |-> $past(
+      coal_fire
+  ));
 
   a_fire_sets_completion :
-  assert property (@(posedge clk) disable iff (!rst_n) coal_fire |=> completion);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) coal_fire |=> completion);
 
   // An entry always belongs to a batch
   a_push_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) cq_push |=> coal_pending != '0);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) cq_push |=> coal_pending != '0);
 
   // A batch never outlives its timer
   a_timer_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      coal_pending != '0 && coal_elapsed >= irq_coal_timer |-> coal_fire);
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) coal_pending != '0 && coal_elapsed >= irq_coal_timer |-> coal_fire);
 
 endmodule
 

@@ -56,46 +56,49 @@ module pgn_scatter_checker
 
   // Round r + 2 reuses round r's edge piece register only after every MPU retired round r
   a_round_retired :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_start |-> round_idle);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) slot_start |-> round_idle);
 
   // Places are reserved before each request, so no queue ever overflows
   a_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) reserved <= COUNT_W'(DEPTH));
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) reserved <= COUNT_W'(DEPTH));
 
   a_row_returns :
-  assert property (@(posedge clk) disable iff (!rst_n) pair_arrives |-> row_rsp_valid);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) pair_arrives |-> row_rsp_valid);
 
   a_edge_returns :
-  assert property (@(posedge clk) disable iff (!rst_n) edge_arrives |-> edge_rsp_valid);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) edge_arrives |-> edge_rsp_valid);
 
   a_buffer_room :
-  assert property (@(posedge clk) disable iff (!rst_n) buffer_push |-> buffer_ready);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) buffer_push |-> buffer_ready);
 
   a_half_room :
-  assert property (@(posedge clk) disable iff (!rst_n) half_push |-> half_ready);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) half_push |-> half_ready);
 
   // Every source piece that returns was asked for, and finds room
   a_piece_asked :
-  assert property (@(posedge clk) disable iff (!rst_n) piece_rsp |-> half_valid);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) piece_rsp |-> half_valid);
 
   a_piece_room :
-  assert property (@(posedge clk) disable iff (!rst_n) piece_rsp |-> source_ready);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) piece_rsp |-> source_ready);
 
   // The two scalar reads never meet in one chunk RAM
   a_scalar_rams :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    src_read && dst_read |-> src_chunk != dst_chunk);
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) src_read && dst_read |-> src_chunk != dst_chunk);
 
   // Waiting feature memory reads hold still
   a_piece_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    piece_valid && !piece_ready |=> piece_valid && $stable(
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) piece_valid && !piece_ready |=> piece_valid && $stable(
       {piece_addr, piece_half}
   ));
 
   a_dst_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    dst_valid && !dst_ready |=> dst_valid && $stable(
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) dst_valid && !dst_ready |=> dst_valid && $stable(
       {dst_addr, dst_half}
   ));
 

@@ -28,31 +28,35 @@ module pgn_scatter_loader_checker
 
   // A chunk starts only when the GEMM has written it
   a_upstream :
-  assert property (@(posedge clk) disable iff (!rst_n) load_start |-> upstream_chunks > chunk);
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) load_start |-> upstream_chunks > chunk);
 
   // Places are reserved when a node is taken, so no queue ever overflows
   a_flight_room :
-  assert property (@(posedge clk) disable iff (!rst_n) flight_push |-> flight_ready);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) flight_push |-> flight_ready);
 
   a_piece_room :
-  assert property (@(posedge clk) disable iff (!rst_n) piece_push |-> piece_ready);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) piece_push |-> piece_ready);
 
   a_gvec_room :
-  assert property (@(posedge clk) disable iff (!rst_n) gvec_push |-> gvec_ready);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) gvec_push |-> gvec_ready);
 
   a_scalar_room :
-  assert property (@(posedge clk) disable iff (!rst_n) scalar_push |-> scalar_ready);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) scalar_push |-> scalar_ready);
 
   // Waiting reads hold still
   a_piece_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    piece_want && !piece_accept |=> piece_want && $stable(
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) piece_want && !piece_accept |=> piece_want && $stable(
       piece_addr
   ));
 
   a_gvec_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    gvec_valid && !gvec_accept |=> gvec_valid && $stable(
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) gvec_valid && !gvec_accept |=> gvec_valid && $stable(
       {gvec_addr, gvec_half}
   ));
 

@@ -60,44 +60,51 @@ module pgn_scatter_stage_checker
 
   // A slot is overwritten only after the scatter released its last group
   a_no_overwrite :
-  assert property (@(posedge clk) disable iff (!rst_n || start)
-    write |-> (state[write_slot] == SLOT_FREE) ||
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n || start
+  )) write |-> (state[write_slot] == SLOT_FREE) ||
       ((state[write_slot] == SLOT_FILLING) && (group[write_slot] == write_chunk)));
 
   // A waiting write holds still
   a_write_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    write_valid && !write_ready |=> write_valid && $stable(
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) write_valid && !write_ready |=> write_valid && $stable(
       {write_node, write_chunk, write_last}
   ));
 
   // Groups arrive in order, one slot each
   a_group_order :
-  assert property (@(posedge clk) disable iff (!rst_n || start)
-    write && (state[write_slot] == SLOT_FREE) |-> {1'b0, write_chunk} >= next_release);
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n || start
+  )) write && (state[write_slot] == SLOT_FREE) |-> {1'b0, write_chunk} >= next_release);
 
   // A group is read only when it is complete
   a_src_complete :
-  assert property (@(posedge clk) disable iff (!rst_n || start)
-    src_read |-> state[src_slot] == SLOT_FULL);
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n || start
+  )) src_read |-> state[src_slot] == SLOT_FULL);
 
   a_dst_complete :
-  assert property (@(posedge clk) disable iff (!rst_n || start)
-    dst_read |-> state[dst_slot] == SLOT_FULL);
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n || start
+  )) dst_read |-> state[dst_slot] == SLOT_FULL);
 
   // Only a complete group is released, in order
   a_release_full :
-  assert property (@(posedge clk) disable iff (!rst_n || start)
-    release_slot |-> (state[release_parity] == SLOT_FULL) &&
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n || start
+  )) release_slot |-> (state[release_parity] == SLOT_FULL) &&
       (group[release_parity] == next_release[CHUNK_IDX_W-1:0]));
 
   // The GEMM never writes a RAM in the cycle the scatter reads it
   a_write_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    write |-> !(src_read && (src_slot == write_slot)) && !(dst_read && (dst_slot == write_slot)));
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) write |-> !(src_read && (src_slot == write_slot)) && !(dst_read && (dst_slot == write_slot)));
 
   c_overlap :
-  cover property (@(posedge clk) disable iff (!rst_n) write && src_read);
+  cover property (@(posedge clk) disable iff ($sampled(!rst_n)) write && src_read);
 
 endmodule
 

@@ -5,29 +5,51 @@ module pgn_feature_buf_checker
 #(
     parameter int unsigned PORTS = 6,
     parameter int unsigned HALVES = 8,
-    parameter int unsigned ADDR_WIDTH = 8
+    parameter int unsigned ADDR_WIDTH = 8,
+    parameter int unsigned PORT_WIDTH = 3
 ) (
     input logic                              clk,
     input logic                              rst_n,
     input logic [ PORTS-1:0]                 req_valid,
+    input logic [ PORTS-1:0]                 req_ready,
     input logic [ PORTS-1:0]                 req_write,
     input logic [ PORTS-1:0][ADDR_WIDTH-1:0] req_word,
     input logic [ PORTS-1:0][    HALVES-1:0] req_need,
     input logic [ PORTS-1:0][    WORD_W-1:0] req_wdata,
-    input logic [ PORTS-1:0]                 accept,
+    input logic [ PORTS-1:0]                 head_valid,
+    input logic [ PORTS-1:0]                 head_write,
+    input logic [ PORTS-1:0]                 eligible,
+    input logic [ PORTS-1:0]                 grant,
+    input logic [ PORTS-1:0][    HALVES-1:0] head_need,
+    input logic [PORT_WIDTH-1:0]             rotation,
     input logic [ PORTS-1:0]                 read_second,
     input logic [HALVES-1:0][     PORTS-1:0] owner
 );
 
+  // Reads taken from a client and not yet answered: two queued, one in the RAM, one answering
+  localparam int unsigned MaxOutstanding = 4;
+
   for (genvar p = 0; p < PORTS; p++) begin : g_port
+    int unsigned outstanding;
+
+    // Count reads between acceptance and response
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        outstanding <= 0;
+      end else begin
+        outstanding <= outstanding + 32'(req_valid[p] && req_ready[p] && !req_write[p]) -
+            32'(read_second[p]);
+      end
+    end
+
     // Requests name at least one half
     a_half_named :
-    assert property (@(posedge clk) disable iff (!rst_n) req_valid[p] |-> (req_need[p] != '0));
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) req_valid[p] |-> (req_need[p] != '0));
 
     // A waiting request holds still
     a_request_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        req_valid[p] && !accept[p] |=> req_valid[p] && $stable(
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+        req_valid[p] && !req_ready[p] |=> req_valid[p] && $stable(
         req_write[p]
     ) && $stable(
         req_word[p]
@@ -37,33 +59,64 @@ module pgn_feature_buf_checker
 
     // Write data too, a read's data lanes are free
     a_write_data_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        req_valid[p] && req_write[p] && !accept[p] |=> $stable(
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+        req_valid[p] && req_write[p] && !req_ready[p] |=> $stable(
         req_wdata[p]
     ));
 
-    // Every request is served within one rotation
-    a_no_starvation :
-    assert property (@(posedge clk) disable iff (!rst_n) req_valid[p] |-> ##[0:PORTS-1] accept[p]);
+    // Every queue head is granted in time, which the stamps' range relies on
+    a_wait_bound :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+        head_valid[p] |-> ##[0:2*PORTS*PORTS] grant[p]);
 
-    // Read data returns exactly FBUF_LATENCY cycles after acceptance
+    a_eligible_head :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) eligible[p] |-> head_valid[p]);
+
+    // Read data returns two cycles after the grant
     a_read_latency :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        accept[p] && !req_write[p] |-> ##FBUF_LATENCY read_second[p]);
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+        grant[p] && !head_write[p] |-> ##2 read_second[p]);
 
     a_no_spurious_response :
-    assert property (@(posedge clk) disable iff (!rst_n) read_second[p] |-> $past(
-        accept[p] && !req_write[p], FBUF_LATENCY
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) read_second[p] |-> $past(
+        grant[p] && !head_write[p], 2
     ));
 
-    a_accept_only_requests :
-    assert property (@(posedge clk) disable iff (!rst_n) accept[p] |-> req_valid[p]);
+    a_grant_only_heads :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) grant[p] |-> head_valid[p]);
+
+    // Keep the reads in flight within what a client must track
+    a_outstanding_bound :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) outstanding <= MaxOutstanding);
+
+    a_ready_in_reset :
+    assert property (@(posedge clk) !rst_n |-> !req_ready[p]);
   end
+
+  // Grant exactly what a serial walk over the rotation grants
+  logic [PORTS-1:0] expected_grant;
+
+  always_comb begin
+    logic [HALVES-1:0] taken;
+    int unsigned port;
+    expected_grant = '0;
+    taken = '0;
+    for (int unsigned step = 0; step < PORTS; step++) begin
+      port = (int'(rotation) + step) % PORTS;
+      if (eligible[port] && ((head_need[port] & taken) == '0)) begin
+        expected_grant[port] = 1'b1;
+        taken = taken | head_need[port];
+      end
+    end
+  end
+
+  a_greedy_grant :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) grant == expected_grant);
 
   // A bank half serves one port a cycle
   for (genvar h = 0; h < HALVES; h++) begin : g_half
     a_half_exclusive :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(owner[h]));
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) $onehot0(owner[h]));
   end
 
 endmodule
@@ -71,16 +124,23 @@ endmodule
 bind pgn_feature_buf pgn_feature_buf_checker #(
     .PORTS(PORTS),
     .HALVES(Halves),
-    .ADDR_WIDTH(BankAddrWidth)
+    .ADDR_WIDTH(BankAddrWidth),
+    .PORT_WIDTH(PortWidth)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
     .req_valid(req_valid),
+    .req_ready(req_ready),
     .req_write(req_write),
     .req_word(req_word),
     .req_need(req_need),
     .req_wdata(req_wdata),
-    .accept(accept),
+    .head_valid(head_valid),
+    .head_write(head_write),
+    .eligible(eligible),
+    .grant(grant),
+    .head_need(head_need),
+    .rotation(rotation),
     .read_second(read_second),
     .owner(owner)
 );
