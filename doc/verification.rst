@@ -26,20 +26,8 @@ the test's seed (``+seed``, 1 unless the Makefile says otherwise), so a run can 
 repeated exactly. Every run prints its progress and ends with ``RESULT: PASS`` or
 ``RESULT: FAIL (<n> errors)``.
 
-Before the design elaborates you can bring the testbench up on a stand-in, which answers
-the registers and replays the expected results through the ports:
-
-.. code-block:: sh
-
-   verilator --binary --timing --assert -Mdir build/top/standin \
-       -f dv/top/tb_standin.f --top-module tb_top
-   build/top/standin/Vtb_top +case=gcn_window +seed=1
-
-A pass against the stand-in only shows that the testbench agrees with itself.
 ``+nogen`` runs the case files already in the work folder (``+workdir``) without calling
 the generator, so that you can rerun a case that you have edited by hand.
-``+standin_fault=1`` corrupts one output word and ``+standin_fault=2`` writes one status
-record twice, and both must make the run fail.
 
 Reference model
 ---------------

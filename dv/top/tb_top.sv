@@ -1,12 +1,5 @@
 // Perugia-GNN top-level testbench
 
-// The stand-in replaces the design while the testbench is brought up
-`ifdef TB_STANDIN
-`define TB_BLOCK tb_standin
-`else
-`define TB_BLOCK pgn_top
-`endif
-
 module tb_top;
   import pgn_pkg::*;
   import tb_top_pkg::*;
@@ -73,7 +66,7 @@ module tb_top;
 
   always #5 clk = ~clk;
 
-  `TB_BLOCK dut (
+  pgn_top dut (
       .clk(clk),
       .rst_n(rst_n),
       .s_axil_awaddr(s_axil_awaddr),
