@@ -171,6 +171,7 @@ def main():
     table_functions()
     print(f"test_model: {time.time() - start:.1f} s")
     print(f"{results['passed']} passed, {results['failed']} failed")
+    print(f"RESULT: FAIL ({results['failed']} errors)" if results["failed"] else "RESULT: PASS")
     return 1 if results["failed"] else 0
 
 

@@ -24,7 +24,7 @@ TOP_CASES := \
   gcn_random1 \
   gcn_random2
 
-TOP_TESTS += top_regs $(TOP_CASES) gcn_float model_check
+TOP_TESTS += top_regs $(TOP_CASES)
 
 define top_case
 TB_F_$(1) := dv/top/tb.f
@@ -36,12 +36,7 @@ endef
 $(foreach case,$(TOP_CASES),$(eval $(call top_case,$(case),$(case))))
 $(eval $(call top_case,top_regs,regs))
 
-# Python model tests, run by a testbench that calls them
-TB_F_gcn_float := dv/top/tb_model.f
-TB_TOP_gcn_float := tb_model
-TB_DUT_gcn_float := tb_model
-TB_ARGS_gcn_float := +script=dv/model/test_gcn_float.py
-TB_F_model_check := dv/top/tb_model.f
-TB_TOP_model_check := tb_model
-TB_DUT_model_check := tb_model
-TB_ARGS_model_check := +script=dv/model/test_model.py
+# Model checks
+PY_TESTS += gcn_float model_check
+PY_SCRIPT_gcn_float := dv/model/test_gcn_float.py
+PY_SCRIPT_model_check := dv/model/test_model.py

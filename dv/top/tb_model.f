@@ -1,1 +1,0 @@
-dv/top/tb_model.sv
