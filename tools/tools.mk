@@ -25,12 +25,12 @@ VL := verilator
 VL_BUILD_JOBS ?= $(shell nproc)
 VL_TB_CONFIG := dv/scripts/tb_waivers.vlt
 
-#   $(call VL_BUILD,file list,top,build folder)
+#   $(call VL_BUILD,file list,top,build folder,more options)
 # The C++ of the whole top is large, so it is compiled at a low optimisation level
 VL_OPT ?= -O1
 VL_BUILD = $(VL) --binary --timing --assert \
   --x-assign unique --x-initial unique \
-  $(VL_TB_CONFIG) \
+  $(VL_TB_CONFIG) $(4) \
   -j $(VL_BUILD_JOBS) -Mdir $(3) \
   -MAKEFLAGS OPT_FAST=$(VL_OPT) -MAKEFLAGS OPT_SLOW=$(VL_OPT) -MAKEFLAGS OPT_GLOBAL=$(VL_OPT) \
   -f $(1) --top-module $(2)
