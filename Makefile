@@ -84,6 +84,7 @@ tb_dut = $(or $(TB_DUT_$(1)),$(call tb_top,$(1)).dut)
 tb_seed = $(or $(TB_SEED_$(1)),$(SEED))
 tb_args = +seed=$(call tb_seed,$(1)) $(TB_ARGS_$(1))
 tb_timeout = $(or $(TB_TIMEOUT_$(1)),$(TB_TIMEOUT))
+tb_vl_timeout = $(or $(TB_TIMEOUT_$(1)),$(TB_VL_TIMEOUT_$(1)),$(TB_TIMEOUT))
 
 # The watchdog case waits out a bound of about two million cycles, which takes longer
 # than any run may, so it is cut short here and listed as a known failure
@@ -94,12 +95,12 @@ TB_TIMEOUT_gcn_watchdog ?= 240
 help:
 	@echo "make lint        Verilator and slang lint of every shipped file list"
 	@echo "make elab        synthesis chip-rule lint ($(TOP), or each common cell)"
-	@echo "make test        every unit testbench in both simulators, top-level tests in the simulator"
-	@echo "make test-top-vl top-level tests in Verilator"
+	@echo "make test        every testbench in both simulators, and the Python tests"
+	@echo "make test-top-vl top-level tests in Verilator only"
 	@echo "make test-unit T=NAME   one testbench in both simulators"
 	@echo "make mutants     deliberate one-line faults against their unit tests"
 	@echo "make synth       synthesis of the whole top; make synth-unit U=MODULE for one unit"
-	@echo "tests: $(TESTS)"
+	@echo "tests: $(TESTS) $(PY_TESTS)"
 
 tools-check:
 	@for tool in $(SIM) $(VL) $(SLANG) $(SYN_TOOL); do \
@@ -128,14 +129,21 @@ elab: tools-check
 # A Python test is a script that prints RESULT: PASS or RESULT: FAIL
 PY_TESTS += regs
 PY_SCRIPT_regs := sw/test/check_regs.py
-# Top-level tests run in the simulator here. Their Verilator runs share one build of the
-# whole top, which takes too long for every change, so they have a target of their own.
-TOP_SIMS ?= sim
-RUNS := $(foreach t,$(UNIT_TESTS),$(foreach s,$(SIMS),$(s)/$(t))) \
-  $(foreach t,$(TOP_TESTS),$(foreach s,$(TOP_SIMS),$(s)/$(t))) $(PY_TESTS:%=py/%)
-TOP_VL_RUNS := $(TOP_TESTS:%=vl/%)
-# The first run also builds the whole top in Verilator
-TOP_VL_TIMEOUT ?= 5400
+
+# Top-level tests run in Verilator and in the simulator. The first top-level
+# Verilator run is started ahead of the others, because it builds the whole top
+# while the rest wait for that build, and those are started last.
+TOP_SIMS ?= vl sim
+TOP_VL_RUNS := $(if $(filter vl,$(TOP_SIMS)),$(TOP_TESTS:%=vl/%))
+RUNS := $(firstword $(TOP_VL_RUNS)) \
+  $(foreach t,$(UNIT_TESTS),$(foreach s,$(SIMS),$(s)/$(t))) \
+  $(foreach t,$(TOP_TESTS),$(foreach s,$(filter-out vl,$(TOP_SIMS)),$(s)/$(t))) \
+  $(PY_TESTS:%=py/%) \
+  $(wordlist 2,$(words $(TOP_VL_RUNS)),$(TOP_VL_RUNS))
+
+# A build's limit includes the wait for a shared build, and is kept apart
+# from the run's own limit
+TB_BUILD_TIMEOUT ?= 3600
 
 test: tools-check
 	@echo "test: $(words $(TESTS)) testbenches, $(words $(RUNS)) runs, $(JOBS) jobs, seed $(SEED)"
@@ -144,10 +152,10 @@ test: tools-check
 	@dv/scripts/summarize.sh $(BUILD) $(KNOWN_FAILING) $(RUNS)
 
 test-top-vl: tools-check
-	@echo "test-top-vl: $(words $(TOP_VL_RUNS)) runs, $(JOBS) jobs, seed $(SEED)"
-	@rm -f $(TOP_VL_RUNS:%=$(BUILD)/%/result)
-	@$(MAKE) -k -j$(JOBS) $(TOP_VL_RUNS:%=run/%) TB_TIMEOUT=$(TOP_VL_TIMEOUT) || true
-	@dv/scripts/summarize.sh $(BUILD) $(KNOWN_FAILING) $(TOP_VL_RUNS)
+	@echo "test-top-vl: $(words $(TOP_TESTS)) runs, $(JOBS) jobs, seed $(SEED)"
+	@rm -f $(TOP_TESTS:%=$(BUILD)/vl/%/result)
+	@$(MAKE) -k -j$(JOBS) $(TOP_TESTS:%=run/vl/%) || true
+	@dv/scripts/summarize.sh $(BUILD) $(KNOWN_FAILING) $(TOP_TESTS:%=vl/%)
 
 test-unit: tools-check
 	@test -n "$(T)" || { echo "test-unit: set T=NAME"; exit 1; }
@@ -167,12 +175,13 @@ tb_vl_dir = $(or $(TB_VL_DIR_$(1)),$(BUILD)/vl/$(1))
 
 run/vl/%: FORCE
 	@mkdir -p $(call tb_vl_dir,$*)
-	@dv/scripts/run_tb.sh vl $* $(BUILD)/vl/$* $(call tb_timeout,$*) \
-	  'flock $(call tb_vl_dir,$*)/.lock $(call VL_BUILD,$(call tb_f,$*),$(call tb_top,$*),$(call tb_vl_dir,$*))' \
-	  '$(call VL_RUN,$(call tb_top,$*),$(call tb_vl_dir,$*),$(call tb_seed,$*),$(call tb_args,$*))'
+	@dv/scripts/run_tb.sh vl $* $(BUILD)/vl/$* $(call tb_vl_timeout,$*) \
+	  'flock $(call tb_vl_dir,$*)/.lock $(call VL_BUILD,$(call tb_f,$*),$(call tb_top,$*),$(call tb_vl_dir,$*),$(TB_VL_ARGS_$*))' \
+	  '$(call VL_RUN,$(call tb_top,$*),$(call tb_vl_dir,$*),$(call tb_seed,$*),$(call tb_args,$*))' \
+	  $(TB_BUILD_TIMEOUT)
 
 run/py/%: FORCE
-	@dv/scripts/run_tb.sh py $* $(BUILD)/py/$* $(TB_TIMEOUT) '' 'python3 $(PY_SCRIPT_$*)'
+	@dv/scripts/run_tb.sh py $* $(BUILD)/py/$* $(TB_TIMEOUT) '' 'python3 -B $(PY_SCRIPT_$*)'
 
 include dv/mutants/mutants.mk
 include syn/synth.mk

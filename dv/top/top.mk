@@ -26,11 +26,17 @@ TOP_CASES := \
 
 TOP_TESTS += top_regs $(TOP_CASES)
 
+# A Verilator run of the whole top takes several times as long as a run in the
+# simulator, so it has a limit of its own
+TOP_VL_TIMEOUT ?= 3600
+
 define top_case
 TB_F_$(1) := dv/top/tb.f
 TB_TOP_$(1) := tb_top
 TB_ARGS_$(1) := +case=$(2)
 TB_VL_DIR_$(1) := $(BUILD)/vl/tb_top
+TB_VL_ARGS_$(1) := --hierarchical dv/top/tb_top.vlt
+TB_VL_TIMEOUT_$(1) = $$(TOP_VL_TIMEOUT)
 endef
 
 $(foreach case,$(TOP_CASES),$(eval $(call top_case,$(case),$(case))))
