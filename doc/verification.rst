@@ -13,18 +13,90 @@ Running the tests
 -----------------
 
 Every top-level test runs on one testbench, ``tb_top``, and is named by the case that it
-runs. You run one test in both simulators with
+runs. ``make test`` runs each of them in Verilator and in the simulator, and you run one
+test in both with
 
 .. code-block:: sh
 
    make test-unit T=gcn_single
 
-and all of them with ``make test``. At start-up the testbench calls the case generator,
-``dv/model/gen_case.py``, which writes the memory image and the expected results of its
-case into ``build/top/vl/<case>`` or ``build/top/sim/<case>``. The generator is seeded by
-the test's seed (``+seed``, 1 unless the Makefile says otherwise), so a run can be
-repeated exactly. Every run prints its progress and ends with ``RESULT: PASS`` or
-``RESULT: FAIL (<n> errors)``.
+or in one of them with ``make run/vl/gcn_single`` or ``make run/sim/gcn_single``. At
+start-up the testbench calls the case generator, ``dv/model/gen_case.py``, which writes
+the memory image and the expected results of its case into ``build/top/vl/<case>`` or
+``build/top/sim/<case>``. The generator is seeded by the test's seed (``+seed``, 1
+unless the Makefile says otherwise), so a run can be repeated exactly. Every run prints
+its progress and ends with ``RESULT: PASS`` or ``RESULT: FAIL (<n> errors)``.
+
+All top-level cases share one Verilator build of ``tb_top`` in ``build/vl/tb_top``. The
+first run that needs it builds it while holding a lock, and the others wait for the
+lock and then find the build up to date. The MPU ALU slot is verilated once as a
+hierarchical block (``dv/top/tb_top.vlt``), because a flat build emits its code once for
+each of its 256 instances. Verilator 5.052 built the GEMM adder trees, the GEMM
+rounding stage and the MPU function stage as hierarchical blocks too, but kept them
+flat in the top because they have parameters or a bound checker, so they are not
+listed. A build, including the wait for the lock, may take ``TB_BUILD_TIMEOUT`` seconds
+(3,600). The run that follows has a limit of its own, ``TOP_VL_TIMEOUT`` (3,600 s) in
+Verilator and ``TB_TIMEOUT`` (900 s) in the simulator, unless ``TB_TIMEOUT_<test>``
+sets one for both.
+
+The figures below were measured with the commands that ``make run/vl/<case>`` runs,
+with four build jobs (``VL_BUILD_JOBS=4``) on a machine that other builds loaded about
+seven times over, so the wall times are long by about that factor. The CPU time
+includes the time that the kernel spent on the compilers' behalf.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Step
+     - Flat build
+     - ALU slot as a hierarchical block
+   * - Verilation
+     - 283 s, 5.2 GB of memory
+     - 170 s, including the ALU library
+   * - C++ written
+     - 687 MB in 823 files, 517 MB of it for the ALU slot
+     - 211 MB in 326 files, and 0.5 MB for the ALU library
+   * - C++ compiled at ``-O1``
+     - not finished, stopped after 10 minutes without one of its eight units done
+     - 29 minutes, 1,540 s of CPU
+   * - Whole build
+     - not measured
+     - 31 minutes 53 seconds
+
+In the hierarchical build the engine takes 47% of the compile time, the MPU function
+stage 16%, the MPU 11%, the top module 11% and the gather units 7%. Each of these has
+interface ports or a bound checker, so none can be split off in the same way.
+
+A top-level run in Verilator simulates about 110 clock cycles per CPU second. The call
+into the ALU library takes about 45% of that time, which a flat build would save at the
+cost of its longer build. The cases below passed in Verilator from this build, with
+seed 1. The other cases, and so the whole top-level Verilator run, have not been timed
+yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Test
+     - Clock cycles
+     - CPU time
+     - Simulator, wall time (Results)
+   * - ``gcn_single``
+     - 16,900
+     - 171 s
+     - 39 s
+   * - ``mpu_operands``
+     - 24,800
+     - 318 s
+     - 32 s
+   * - ``gcn_tables``
+     - 28,300
+     - 352 s
+     - 35 s
+
+The float64 check and the model check are Python tests. ``make run/py/gcn_float`` and
+``make run/py/model_check`` run them, and ``make test`` runs them too.
 
 ``+nogen`` runs the case files already in the work folder (``+workdir``) without calling
 the generator, so that you can rerun a case that you have edited by hand.
@@ -357,8 +429,8 @@ Results
 
 The runs below used seed 1 in the simulator (``make run/sim/<test>``), from a random
 initial state, on a machine shared with synthesis and other builds, so the times are
-long by up to a factor of four. The Verilator build of ``tb_top`` had not finished
-when this was written, so no top-level test has a Verilator result yet.
+long by up to a factor of four. The Verilator runs that have been timed are listed
+under "Running the tests".
 
 .. list-table::
    :header-rows: 1

@@ -52,17 +52,23 @@ cache, an AXI4-Lite control port and one 512-bit AXI4 memory port.
 ## Building and testing
 
 ```
-make lint elab test
+make lint elab test mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on the shipped file lists, `make elab`
-runs the synthesis tool's chip-rule lint on the whole top, and `make test` runs every
-unit testbench in the simulator and in Verilator and every top-level test in the
-simulator, and ends with a `test: N passed, M failed` line. `make test-top-vl` runs the
-top-level tests in Verilator, `make mutants` runs the deliberate test bugs of
-`dv/mutants/table.tsv`, and `make synth` and `make synth-unit U=MODULE` run synthesis
-(see `syn/README.rst`). `.ci/run` installs what the build needs and runs
-`make lint elab test`.
+This is the command that `.ci/run` runs after it has installed the Debian packages
+that the build needs. `make lint` runs Verilator `-Wall` and slang on the shipped file
+lists, and `make elab` runs the synthesis tool's chip-rule lint on the whole top.
+`make test` runs every unit testbench and every top-level test in Verilator and in the
+simulator, and the Python checks of the register header and the reference model. It
+ends with a `test: N passed, M failed` line. The top-level tests share one Verilator
+build of `tb_top`, which the first of them makes while the others wait. `make mutants`
+runs the deliberate test bugs of `dv/mutants/table.tsv`, and `make synth` and
+`make synth-unit U=MODULE` run synthesis (see `syn/README.rst`).
+
+To work on one test, `make test-unit T=NAME` runs it in both simulators, and
+`make run/vl/NAME`, `make run/sim/NAME` and `make run/py/NAME` run it in one.
+`make test-top-vl` runs only the top-level tests in Verilator. The tools and the step
+that each one runs are listed in `tools/README.rst`.
 
 ## Status
 
@@ -71,9 +77,11 @@ and `make elab`. GCN programs run end to end through the host rings, the memory
 engine, the encoding cache, the weight buffer and all eight engines, using all four
 pass kinds and a mean-pooling readout, and the results are bit-identical to the
 reference model in `dv/model/`. The unit testbenches pass in the simulator and in
-Verilator on fixed seeds. The top-level tests run in the simulator in `make test`;
-their Verilator runs (`make test-top-vl`) need a build of the whole top that takes
-longer than a CI run should, so they are not part of it.
+Verilator on fixed seeds. `make test` runs every top-level test in Verilator and in
+the simulator. The simulator's top-level runs are kept, because they take a small part
+of the time of the Verilator runs and check every case in a second simulator. Of the
+Verilator runs, `gcn_single`, `mpu_operands` and `gcn_tables` have been run and pass
+(see the verification document).
 
 Measured results:
 
@@ -109,6 +117,14 @@ reason.
   where the architecture budgets about 60, because destination pieces share the
   feature-memory read port with the multicast. No staging buffer for GEMM outputs is
   built, so a GEMM and routed pass shares the feature memory between both stages.
+- A top-level run in Verilator simulates about 110 clock cycles per CPU second, four to
+  ten times as slow as the simulator, and the call into the hierarchical ALU block takes
+  about 45% of that. Most top-level cases have not been run in Verilator yet, so the
+  length of a CI run is not known. At that rate `gcn_job_errors`, and perhaps
+  `gcn_malformed`, can be expected to pass the 3,600 s limit of a Verilator run and fail.
+- The Verilator build of the whole top took 32 minutes with four jobs on a machine
+  loaded about seven times over. Its 1,540 s of CPU come to about 7 minutes on four idle
+  cores, but it was not timed on an idle machine.
 - `gcn_watchdog` is cut off after 240 s (see `dv/known_failing.txt`). The watchdog
   bound is generous, about two million cycles for its graph, so the expiry comes too
   late for a test run.
