@@ -13,7 +13,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "status", "note"]
 
-# Unit and testbench of each file, first match wins, no testbench while a unit is pending
+# Unit and testbench of each file, first match wins
 FILE_MAP = [
     ("rtl/common/pgn_ram_*.sv", "common", "ram"),
     ("rtl/common/pgn_fifo*.sv", "common", "fifo"),
@@ -85,9 +85,9 @@ def candidates(path):
         for sized in (r"\[[^\]]*\]", r"\([^()]*\)'", r"(?<=\{)[^{}]+(?=\{)"):
             masked = re.sub(sized, lambda match: "\0" * len(match[0]), masked)
         for name, pattern, replace in OPERATORS:
-            match = re.search(pattern, masked)
+            found = re.search(pattern, masked)
+            match = found and re.compile(pattern).match(expression, found.start())
             if match:
-                match = re.compile(pattern).match(expression, match.start())
                 new = text[:start] + expression[:match.start()] + replace(match) + expression[match.end():]
                 yield number, text, "control" if control else "data", name, new
                 break
