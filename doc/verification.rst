@@ -66,7 +66,10 @@ includes the time that the kernel spent on the compilers' behalf.
 
 In the hierarchical build the engine takes 47% of the compile time, the MPU function
 stage 16%, the MPU 11%, the top module 11% and the gather units 7%. Each of these has
-interface ports or a bound checker, so none can be split off in the same way.
+interface ports or a bound checker, so none can be split off in the same way. At
+``-O0`` one of the engine's files compiled in 8.8 s of CPU against 17.7 s at ``-O1``.
+The build stays at ``-O1``, because the runs take far longer than the build and their
+speed at ``-O0`` has not been measured.
 
 A top-level run in Verilator simulates about 110 clock cycles per CPU second. The call
 into the ALU library takes about 45% of that time, which a flat build would save at the
