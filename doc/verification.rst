@@ -97,6 +97,14 @@ yet.
      - 28,300
      - 352 s
      - 35 s
+   * - ``gcn_empty``
+     - 35,000
+     - 391 s
+     - 52 s
+   * - ``gcn_order``
+     - 30,700
+     - 346 s
+     - 82 s
 
 The float64 check and the model check are Python tests. ``make run/py/gcn_float`` and
 ``make run/py/model_check`` run them, and ``make test`` runs them too.

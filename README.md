@@ -80,8 +80,8 @@ reference model in `dv/model/`. The unit testbenches pass in the simulator and i
 Verilator on fixed seeds. `make test` runs every top-level test in Verilator and in
 the simulator. The simulator's top-level runs are kept, because they take a small part
 of the time of the Verilator runs and check every case in a second simulator. Of the
-Verilator runs, `gcn_single`, `mpu_operands` and `gcn_tables` have been run and pass
-(see the verification document).
+Verilator runs, `gcn_single`, `mpu_operands`, `gcn_tables`, `gcn_empty` and `gcn_order`
+have been run and pass (see the verification document).
 
 Measured results:
 
