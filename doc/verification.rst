@@ -71,7 +71,7 @@ interface ports or a bound checker, so none can be split off in the same way. At
 The build stays at ``-O1``, because the runs take far longer than the build and their
 speed at ``-O0`` has not been measured.
 
-A top-level run in Verilator simulates about 110 clock cycles per CPU second. The call
+A top-level run in Verilator simulates 80 to 100 clock cycles per CPU second. The call
 into the ALU library takes about 45% of that time, which a flat build would save at the
 cost of its longer build. The cases below passed in Verilator from this build, with
 seed 1. The other cases, and so the whole top-level Verilator run, have not been timed

@@ -117,7 +117,7 @@ reason.
   where the architecture budgets about 60, because destination pieces share the
   feature-memory read port with the multicast. No staging buffer for GEMM outputs is
   built, so a GEMM and routed pass shares the feature memory between both stages.
-- A top-level run in Verilator simulates about 110 clock cycles per CPU second, four to
+- A top-level run in Verilator simulates 80 to 100 clock cycles per CPU second, four to
   ten times as slow as the simulator, and the call into the hierarchical ALU block takes
   about 45% of that. Most top-level cases have not been run in Verilator yet, so the
   length of a CI run is not known. At that rate `gcn_job_errors`, and perhaps
