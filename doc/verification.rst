@@ -71,11 +71,12 @@ interface ports or a bound checker, so none can be split off in the same way. At
 The build stays at ``-O1``, because the runs take far longer than the build and their
 speed at ``-O0`` has not been measured.
 
-A top-level run in Verilator simulates 80 to 100 clock cycles per CPU second. The call
+A top-level run in Verilator simulates about 110 clock cycles per CPU second. The call
 into the ALU library takes about 45% of that time, which a flat build would save at the
 cost of its longer build. The cases below passed in Verilator from this build, with
-seed 1. The other cases, and so the whole top-level Verilator run, have not been timed
-yet.
+seed 1. Their CPU time is user time, because the kernel time of the first runs grew by
+up to 30% while other builds ran the machine short of memory. The other cases, and so
+the whole top-level Verilator run, have not been timed yet.
 
 .. list-table::
    :header-rows: 1
@@ -87,24 +88,36 @@ yet.
      - Simulator, wall time (Results)
    * - ``gcn_single``
      - 16,900
-     - 171 s
+     - 139 s
      - 39 s
    * - ``mpu_operands``
      - 24,800
-     - 318 s
+     - 226 s
      - 32 s
    * - ``gcn_tables``
      - 28,300
-     - 352 s
+     - 261 s
      - 35 s
    * - ``gcn_empty``
      - 35,000
-     - 391 s
+     - 321 s
      - 52 s
    * - ``gcn_order``
      - 30,700
-     - 346 s
+     - 275 s
      - 82 s
+   * - ``mpu_ops``
+     - 30,200
+     - 280 s
+     - 76 s
+   * - ``gcn_window``
+     - 47,300
+     - 396 s
+     - 82 s
+   * - ``gcn_graph_errors``
+     - 51,300
+     - 459 s
+     - 86 s
 
 The float64 check and the model check are Python tests. ``make run/py/gcn_float`` and
 ``make run/py/model_check`` run them, and ``make test`` runs them too.

@@ -80,8 +80,8 @@ reference model in `dv/model/`. The unit testbenches pass in the simulator and i
 Verilator on fixed seeds. `make test` runs every top-level test in Verilator and in
 the simulator. The simulator's top-level runs are kept, because they take a small part
 of the time of the Verilator runs and check every case in a second simulator. Of the
-Verilator runs, `gcn_single`, `mpu_operands`, `gcn_tables`, `gcn_empty` and `gcn_order`
-have been run and pass (see the verification document).
+Verilator runs, eight cases have been run, and all of them pass (see the verification
+document).
 
 Measured results:
 
@@ -117,11 +117,12 @@ reason.
   where the architecture budgets about 60, because destination pieces share the
   feature-memory read port with the multicast. No staging buffer for GEMM outputs is
   built, so a GEMM and routed pass shares the feature memory between both stages.
-- A top-level run in Verilator simulates 80 to 100 clock cycles per CPU second, four to
-  ten times as slow as the simulator, and the call into the hierarchical ALU block takes
-  about 45% of that. Most top-level cases have not been run in Verilator yet, so the
-  length of a CI run is not known. At that rate `gcn_job_errors`, and perhaps
-  `gcn_malformed`, can be expected to pass the 3,600 s limit of a Verilator run and fail.
+- A top-level run in Verilator simulates about 110 clock cycles per CPU second, and
+  takes three to eight times as long as the same run in the simulator. The call into
+  the hierarchical ALU block takes about 45% of that time. Thirteen of the 21 top-level
+  cases have not been run in Verilator yet, so the length of a CI run is not known. At
+  that rate `gcn_job_errors` can be expected to come close to the 3,600 s limit of a
+  Verilator run.
 - The Verilator build of the whole top took 32 minutes with four jobs on a machine
   loaded about seven times over. Its 1,540 s of CPU come to about 7 minutes on four idle
   cores, but it was not timed on an idle machine.
