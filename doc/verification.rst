@@ -118,6 +118,10 @@ the whole top-level Verilator run, have not been timed yet.
      - 51,300
      - 459 s
      - 86 s
+   * - ``gcn_star``
+     - 64,900
+     - 624 s
+     - 109 s
 
 The float64 check and the model check are Python tests. ``make run/py/gcn_float`` and
 ``make run/py/model_check`` run them, and ``make test`` runs them too.
