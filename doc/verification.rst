@@ -122,6 +122,14 @@ the whole top-level Verilator run, have not been timed yet.
      - 64,900
      - 624 s
      - 109 s
+   * - ``gcn_random1``
+     - 116,100
+     - 1,040 s
+     - 188 s
+   * - ``gcn_desc_bus``
+     - 19,800
+     - 169 s
+     - 106 s
 
 The float64 check and the model check are Python tests. ``make run/py/gcn_float`` and
 ``make run/py/model_check`` run them, and ``make test`` runs them too.
