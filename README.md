@@ -118,11 +118,11 @@ reason.
   feature-memory read port with the multicast. No staging buffer for GEMM outputs is
   built, so a GEMM and routed pass shares the feature memory between both stages.
 - A top-level run in Verilator simulates about 110 clock cycles per CPU second, and
-  takes three to eight times as long as the same run in the simulator. The call into
+  takes two to eight times as long as the same run in the simulator. The call into
   the hierarchical ALU block takes about 45% of that time. Ten of the 21 top-level
   cases have not been run in Verilator yet, so the length of a CI run is not known.
   Scaled from the simulator's times, all top-level Verilator runs together need about
-  4.5 hours of CPU, and `gcn_job_errors` alone nearly an hour, close to the 3,600 s
+  4 hours of CPU, and `gcn_job_errors` alone nearly an hour, close to the 3,600 s
   limit of a Verilator run. That one run would set the length of a CI run at about an
   hour.
 - The Verilator build of the whole top took 32 minutes with four jobs on a machine
