@@ -130,6 +130,10 @@ the whole top-level Verilator run, have not been timed yet.
      - 19,800
      - 169 s
      - 106 s
+   * - ``gcn_full``
+     - 69,500
+     - 597 s
+     - 117 s
 
 The float64 check and the model check are Python tests. ``make run/py/gcn_float`` and
 ``make run/py/model_check`` run them, and ``make test`` runs them too.

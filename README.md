@@ -80,7 +80,7 @@ reference model in `dv/model/`. The unit testbenches pass in the simulator and i
 Verilator on fixed seeds. `make test` runs every top-level test in Verilator and in
 the simulator. The simulator's top-level runs are kept, because they take a small part
 of the time of the Verilator runs and check every case in a second simulator. Of the
-Verilator runs, eleven cases have been run, and all of them pass (see the verification
+Verilator runs, twelve cases have been run, and all of them pass (see the verification
 document).
 
 Measured results:
@@ -119,7 +119,7 @@ reason.
   built, so a GEMM and routed pass shares the feature memory between both stages.
 - A top-level run in Verilator simulates about 110 clock cycles per CPU second, and
   takes two to eight times as long as the same run in the simulator. The call into
-  the hierarchical ALU block takes about 45% of that time. Ten of the 21 top-level
+  the hierarchical ALU block takes about 45% of that time. Nine of the 21 top-level
   cases have not been run in Verilator yet, so the length of a CI run is not known.
   Scaled from the simulator's times, all top-level Verilator runs together need about
   4 hours of CPU, and `gcn_job_errors` alone nearly an hour, close to the 3,600 s
