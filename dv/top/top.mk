@@ -56,34 +56,33 @@ TOP_CASES += \
 # The malformed run models and simulates 600 graphs
 TB_TIMEOUT_fault_malformed ?= 3600
 
-TOP_TESTS += top_regs $(TOP_CASES) gcn_float gat_pna_float model_check
+
+TOP_TESTS += top_regs $(TOP_CASES)
+
+# A Verilator run of the whole top takes several times as long as a run in the
+# simulator, so it has a limit of its own
+TOP_VL_TIMEOUT ?= 3600
 
 define top_case
 TB_F_$(1) := dv/top/tb.f
 TB_TOP_$(1) := tb_top
 TB_ARGS_$(1) := +case=$(2)
 TB_VL_DIR_$(1) := $(BUILD)/vl/tb_top
+TB_VL_ARGS_$(1) := --hierarchical dv/top/tb_top.vlt
+TB_VL_TIMEOUT_$(1) = $$(TOP_VL_TIMEOUT)
 endef
 
 $(foreach case,$(TOP_CASES),$(eval $(call top_case,$(case),$(case))))
 $(eval $(call top_case,top_regs,regs))
 
-# Python model tests, run by a testbench that calls them
-TB_F_gcn_float := dv/top/tb_model.f
-TB_TOP_gcn_float := tb_model
-TB_DUT_gcn_float := tb_model
-TB_ARGS_gcn_float := +script=dv/model/test_gcn_float.py
-TB_F_gat_pna_float := dv/top/tb_model.f
-TB_TOP_gat_pna_float := tb_model
-TB_DUT_gat_pna_float := tb_model
-TB_ARGS_gat_pna_float := +script=dv/model/test_gat_pna_float.py
-TB_F_model_check := dv/top/tb_model.f
-TB_TOP_model_check := tb_model
-TB_DUT_model_check := tb_model
-TB_ARGS_model_check := +script=dv/model/test_model.py
+# Model checks
+PY_TESTS += gcn_float gat_pna_float model_check
+PY_SCRIPT_gcn_float := dv/model/test_gcn_float.py
+PY_SCRIPT_gat_pna_float := dv/model/test_gat_pna_float.py
+PY_SCRIPT_model_check := dv/model/test_model.py
 
 # Five GAT layers and four PNA layers run several times as long as a GCN case, so their
 # cases get a longer limit on a loaded machine
 GAT_PNA_CASES := gat_molecules gat_hub gat_large_logits pna_molecules pna_empty pna_hub \
-  pna_star_layer mixed_models gat_pna_float
+  pna_star_layer mixed_models
 $(foreach case,$(GAT_PNA_CASES),$(eval TB_TIMEOUT_$(case) ?= 2400))

@@ -52,17 +52,23 @@ cache, an AXI4-Lite control port and one 512-bit AXI4 memory port.
 ## Building and testing
 
 ```
-make lint elab test
+make lint elab test mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on the shipped file lists, `make elab`
-runs the synthesis tool's chip-rule lint on the whole top, and `make test` runs every
-unit testbench in the simulator and in Verilator and every top-level test in the
-simulator, and ends with a `test: N passed, M failed` line. `make test-top-vl` runs the
-top-level tests in Verilator, `make mutants` runs the deliberate test bugs of
-`dv/mutants/table.tsv`, and `make synth` and `make synth-unit U=MODULE` run synthesis
-(see `syn/README.rst`). `.ci/run` installs what the build needs and runs
-`make lint elab test`.
+This is the command that `.ci/run` runs after it has installed the Debian packages
+that the build needs. `make lint` runs Verilator `-Wall` and slang on the shipped file
+lists, and `make elab` runs the synthesis tool's chip-rule lint on the whole top.
+`make test` runs every unit testbench and every top-level test in Verilator and in the
+simulator, and the Python checks of the register header and the reference model. It
+ends with a `test: N passed, M failed` line. The top-level tests share one Verilator
+build of `tb_top`, which the first of them makes while the others wait. `make mutants`
+runs the deliberate test bugs of `dv/mutants/table.tsv`, and `make synth` and
+`make synth-unit U=MODULE` run synthesis (see `syn/README.rst`).
+
+To work on one test, `make test-unit T=NAME` runs it in both simulators, and
+`make run/vl/NAME`, `make run/sim/NAME` and `make run/py/NAME` run it in one.
+`make test-top-vl` runs only the top-level tests in Verilator. The tools and the step
+that each one runs are listed in `tools/README.rst`.
 
 ## Status
 
@@ -153,6 +159,17 @@ reason.
 - The GAT program's layers lie within their float64 bound, but the largest error in a
   layer is about 28 LSB of Q7.8 (under 2% of the values). The bound carried through all
   five layers exceeds the values, so the whole program is not held to one.
+- A top-level run in Verilator simulates about 110 clock cycles per CPU second, and
+  takes two to eight times as long as the same run in the simulator. The call into
+  the hierarchical ALU block takes about 45% of that time. Nine of the 21 top-level
+  cases have not been run in Verilator yet, so the length of a CI run is not known.
+  Scaled from the simulator's times, all top-level Verilator runs together need about
+  4 hours of CPU, and `gcn_job_errors` alone nearly an hour, close to the 3,600 s
+  limit of a Verilator run. That one run would set the length of a CI run at about an
+  hour.
+- The Verilator build of the whole top took 32 minutes with four jobs on a machine
+  loaded about seven times over. Its 1,540 s of CPU come to about 7 minutes on four idle
+  cores, but it was not timed on an idle machine.
 - `gcn_watchdog` is cut off after 240 s (see `dv/known_failing.txt`). The watchdog
   bound is generous, about two million cycles for its graph, so the expiry comes too
   late for a test run.
