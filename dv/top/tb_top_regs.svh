@@ -364,7 +364,7 @@ task automatic unmapped_addresses();
       16'h00AC,
       16'h00C0,
       16'h00F8,
-      16'h0160,
+      REG_PERF_BASE + 16'(8 * PERF_COUNTERS),
       16'h0800,
       16'hFFFC
   };
