@@ -2,6 +2,7 @@ rtl/pkg/pgn_pkg.sv
 rtl/engine/pgn_func_table_pkg.sv
 rtl/if/pgn_mcast_if.sv
 rtl/if/pgn_agg_if.sv
+-f rtl/macro_models.f
 -f rtl/common.f
 -f rtl/common_sva.f
 rtl/engine/pgn_func_unit.sv

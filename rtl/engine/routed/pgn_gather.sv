@@ -21,63 +21,90 @@ module pgn_gather
   localparam int unsigned HighWidth = SUMSQ_W - LowWidth;
   localparam int unsigned SerialDepth = 2;
 
+  // Stores are given the full depth of the narrowest register file macro, because the
+  // RAM wrapper indexes a tile with as many address bits as the tile has
+  localparam int unsigned StoreWords = 32;
+  localparam int unsigned StoreAddrWidth = $clog2(StoreWords);
+
   typedef logic [EntryWidth-1:0] entry_t;
 
-  // Accumulators per node and chunk parity
-  logic   [  Entries-1:0]                                          occupied;
-  logic   [  Entries-1:0][           NUM_LANES-1:0][    SUM_W-1:0] sum_store;
-  logic   [  Entries-1:0][           NUM_LANES-1:0][ LowWidth-1:0] low_store;
-  logic   [  Entries-1:0][           NUM_LANES-1:0][HighWidth-1:0] high_store;
+  // Entries in use
+  logic   [  Entries-1:0]                           occupied;
 
-  // Input stage
-  logic                                                            in_valid;
-  logic                                                            in_finish;
-  entry_t                                                          in_entry;
-  logic   [  CHUNK_W-1:0]                                          in_data;
-  logic   [   DATA_W-1:0]                                          in_inv;
+  // Input stage, which reads the sum store
+  logic                                             in_valid;
+  logic                                             in_finish;
+  entry_t                                           in_entry;
+  logic   [  CHUNK_W-1:0]                           in_data;
+  logic   [   DATA_W-1:0]                           in_inv;
+  logic                                             in_first;
 
-  // Sum stage
-  logic                                                            sum_valid;
-  logic                                                            sum_finish;
-  logic                                                            sum_first;
-  entry_t                                                          sum_entry;
-  logic   [NUM_LANES-1:0][         SquareWidth-1:0]                sum_square;
-  logic   [NUM_LANES-1:0][               SUM_W-1:0]                sum_snapshot;
-  logic   [   DATA_W-1:0]                                          sum_inv;
-  logic   [NUM_LANES-1:0][               SUM_W-1:0]                sum_next;
-  logic                                                            in_first;
+  // Sum stage, which reads the low store
+  logic                                             sum_valid;
+  logic                                             sum_finish;
+  logic                                             sum_first;
+  entry_t                                           sum_entry;
+  logic   [  CHUNK_W-1:0]                           sum_data;
+  logic   [NUM_LANES-1:0][         SquareWidth-1:0] sum_square;
+  logic   [   DATA_W-1:0]                           sum_inv;
+  logic   [NUM_LANES-1:0][               SUM_W-1:0] sum_read;
+  logic   [NUM_LANES-1:0][               SUM_W-1:0] sum_held;
+  logic   [NUM_LANES-1:0][               SUM_W-1:0] sum_next;
+  logic                                             sum_last_valid;
+  entry_t                                           sum_last_entry;
+  logic   [NUM_LANES-1:0][               SUM_W-1:0] sum_last;
 
-  // Low square stage
-  logic                                                            low_valid;
-  logic                                                            low_finish;
-  logic                                                            low_first;
-  entry_t                                                          low_entry;
-  logic   [NUM_LANES-1:0][SquareWidth-LowWidth-1:0]                low_upper;
-  logic   [NUM_LANES-1:0]                                          low_carry;
-  logic   [NUM_LANES-1:0][               SUM_W-1:0]                low_sum;
-  logic   [NUM_LANES-1:0][            LowWidth-1:0]                low_snapshot;
-  logic   [   DATA_W-1:0]                                          low_inv;
-  logic   [NUM_LANES-1:0][              LowWidth:0]                low_next;
+  // Low square stage, which reads the high store
+  logic                                             low_valid;
+  logic                                             low_finish;
+  logic                                             low_first;
+  entry_t                                           low_entry;
+  logic   [NUM_LANES-1:0][SquareWidth-LowWidth-1:0] low_upper;
+  logic   [NUM_LANES-1:0][            LowWidth-1:0] low_square;
+  logic   [NUM_LANES-1:0][               SUM_W-1:0] low_sum;
+  logic   [   DATA_W-1:0]                           low_inv;
+  logic   [NUM_LANES-1:0][            LowWidth-1:0] low_read;
+  logic   [NUM_LANES-1:0][            LowWidth-1:0] low_held;
+  logic   [NUM_LANES-1:0][              LowWidth:0] low_next;
+  logic                                             low_last_valid;
+  entry_t                                           low_last_entry;
+  logic   [NUM_LANES-1:0][            LowWidth-1:0] low_last;
 
   // High square stage
-  logic                                                            high_valid;
-  entry_t                                                          high_entry;
-  logic   [NUM_LANES-1:0][               SUM_W-1:0]                high_sum;
-  logic   [NUM_LANES-1:0][             SUMSQ_W-1:0]                high_sumsq;
-  logic   [   DATA_W-1:0]                                          high_inv;
-  logic   [NUM_LANES-1:0][           HighWidth-1:0]                high_next;
+  logic                                             high_valid;
+  logic                                             high_finish;
+  logic                                             high_first;
+  entry_t                                           high_entry;
+  logic   [NUM_LANES-1:0][SquareWidth-LowWidth-1:0] high_upper;
+  logic   [NUM_LANES-1:0]                           high_carry;
+  logic   [NUM_LANES-1:0][               SUM_W-1:0] high_sum;
+  logic   [NUM_LANES-1:0][            LowWidth-1:0] high_low;
+  logic   [   DATA_W-1:0]                           high_inv;
+  logic   [NUM_LANES-1:0][           HighWidth-1:0] high_read;
+  logic   [NUM_LANES-1:0][           HighWidth-1:0] high_held;
+  logic   [NUM_LANES-1:0][           HighWidth-1:0] high_next;
+  logic                                             high_last_valid;
+  entry_t                                           high_last_entry;
+  logic   [NUM_LANES-1:0][           HighWidth-1:0] high_last;
+
+  // Finished aggregate
+  logic                                             done_valid;
+  entry_t                                           done_entry;
+  logic   [NUM_LANES-1:0][               SUM_W-1:0] done_sum;
+  logic   [NUM_LANES-1:0][             SUMSQ_W-1:0] done_sumsq;
+  logic   [   DATA_W-1:0]                           done_inv;
 
   // Finish
-  logic                                                            serial_mode;
-  logic                                                            serial_in_valid;
-  logic                                                            serial_rsp_valid;
-  entry_t                                                          serial_rsp_entry;
-  logic   [  CHUNK_W-1:0]                                          serial_rsp_data;
-  logic                                                            serial_rsp_overflow;
-  logic                                                            direct_valid;
-  entry_t                                                          direct_entry;
-  logic   [  CHUNK_W-1:0]                                          direct_data;
-  logic                                                            direct_overflow;
+  logic                                             serial_mode;
+  logic                                             serial_in_valid;
+  logic                                             serial_rsp_valid;
+  entry_t                                           serial_rsp_entry;
+  logic   [  CHUNK_W-1:0]                           serial_rsp_data;
+  logic                                             serial_rsp_overflow;
+  logic                                             direct_valid;
+  entry_t                                           direct_entry;
+  logic   [  CHUNK_W-1:0]                           direct_data;
+  logic                                             direct_overflow;
 
   assign serial_mode = (aggregator == AGG_MEAN) || (aggregator == AGG_STD);
 
@@ -99,26 +126,8 @@ module pgn_gather
     end
   end
 
-  // Sum, minimum or maximum, read and written in the same cycle
+  // Open an entry on its first message and close it on the finish request
   assign in_first = !occupied[in_entry];
-
-  always_comb begin
-    logic signed [DATA_W-1:0] message;
-    logic signed [ SUM_W-1:0] held;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      message = in_data[DATA_W*lane+:DATA_W];
-      held = sum_store[in_entry][lane];
-      if (in_first) begin
-        sum_next[lane] = SUM_W'(message);
-      end else begin
-        case (aggregator)
-          AGG_MIN: sum_next[lane] = (SUM_W'(message) < held) ? SUM_W'(message) : held;
-          AGG_MAX: sum_next[lane] = (SUM_W'(message) > held) ? SUM_W'(message) : held;
-          default: sum_next[lane] = held + SUM_W'(message);
-        endcase
-      end
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -128,12 +137,57 @@ module pgn_gather
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (in_valid && !in_finish) begin
-      sum_store[in_entry] <= sum_next;
-    end
-  end
+  // Entry stores, each read one stage before it is updated
+  pgn_ram_1r1w #(
+      .WORDS(StoreWords),
+      .WIDTH(NUM_LANES * SUM_W)
+  ) u_sum_store (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ren  (in_valid),
+      .raddr(StoreAddrWidth'(in_entry)),
+      .rdata(sum_read),
+      .wen  (sum_valid && !sum_finish),
+      .waddr(StoreAddrWidth'(sum_entry)),
+      .wdata(sum_next)
+  );
 
+  pgn_ram_1r1w #(
+      .WORDS(StoreWords),
+      .WIDTH(NUM_LANES * LowWidth)
+  ) u_low_store (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ren  (sum_valid),
+      .raddr(StoreAddrWidth'(sum_entry)),
+      .rdata(low_read),
+      .wen  (low_valid && !low_finish),
+      .waddr(StoreAddrWidth'(low_entry)),
+      .wdata(low_next_word(low_next))
+  );
+
+  pgn_ram_1r1w #(
+      .WORDS(StoreWords),
+      .WIDTH(NUM_LANES * HighWidth)
+  ) u_high_store (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ren  (low_valid),
+      .raddr(StoreAddrWidth'(low_entry)),
+      .rdata(high_read),
+      .wen  (high_valid && !high_finish),
+      .waddr(StoreAddrWidth'(high_entry)),
+      .wdata(high_next)
+  );
+
+  function automatic logic [NUM_LANES-1:0][LowWidth-1:0] low_next_word(
+      input logic [NUM_LANES-1:0][LowWidth:0] value);
+    logic [NUM_LANES-1:0][LowWidth-1:0] word;
+    for (int lane = 0; lane < NUM_LANES; lane++) word[lane] = value[lane][LowWidth-1:0];
+    return word;
+  endfunction
+
+  // Square each lane
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sum_valid <= 1'b0;
@@ -147,32 +201,53 @@ module pgn_gather
       sum_finish <= in_finish;
       sum_first  <= in_first;
       sum_entry  <= in_entry;
+      sum_data   <= in_data;
       sum_inv    <= in_inv;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        sum_square[lane] <= SquareWidth'($signed(
-            in_data[DATA_W*lane+:DATA_W]
-        ) * $signed(
-            in_data[DATA_W*lane+:DATA_W]
-        ));
-        sum_snapshot[lane] <= in_first ? '0 : sum_store[in_entry][lane];
+        sum_square[lane] <= SquareWidth
+            '($signed(in_data[DATA_W*lane+:DATA_W]) * $signed(in_data[DATA_W*lane+:DATA_W]));
       end
     end
   end
 
-  // Low part of the sum of squares
+  // Sum, minimum or maximum. A message to the entry written in the cycle before takes
+  // that value, because the store returns old data on a read of the word being written.
   always_comb begin
+    logic signed [DATA_W-1:0] message;
+    logic signed [ SUM_W-1:0] held;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      low_next[lane] = (sum_first ? '0 : {1'b0, low_store[sum_entry][lane]}) +
-          {1'b0, sum_square[lane][LowWidth-1:0]};
+      if (sum_first) begin
+        sum_held[lane] = '0;
+      end else if (sum_last_valid && (sum_last_entry == sum_entry)) begin
+        sum_held[lane] = sum_last[lane];
+      end else begin
+        sum_held[lane] = sum_read[lane];
+      end
+      message = sum_data[DATA_W*lane+:DATA_W];
+      held = sum_held[lane];
+      if (sum_first) begin
+        sum_next[lane] = SUM_W'(message);
+      end else begin
+        case (aggregator)
+          AGG_MIN: sum_next[lane] = (SUM_W'(message) < held) ? SUM_W'(message) : held;
+          AGG_MAX: sum_next[lane] = (SUM_W'(message) > held) ? SUM_W'(message) : held;
+          default: sum_next[lane] = held + SUM_W'(message);
+        endcase
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (sum_valid && !sum_finish) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        low_store[sum_entry][lane] <= low_next[lane][LowWidth-1:0];
-      end
+    if (!rst_n) begin
+      sum_last_valid <= 1'b0;
+    end else begin
+      sum_last_valid <= sum_valid && !sum_finish;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    sum_last_entry <= sum_entry;
+    sum_last <= sum_next;
   end
 
   always_ff @(posedge clk) begin
@@ -188,12 +263,61 @@ module pgn_gather
       low_finish <= sum_finish;
       low_first  <= sum_first;
       low_entry  <= sum_entry;
-      low_sum    <= sum_snapshot;
+      low_sum    <= sum_held;
       low_inv    <= sum_inv;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        low_upper[lane]    <= sum_square[lane][SquareWidth-1:LowWidth];
-        low_carry[lane]    <= low_next[lane][LowWidth];
-        low_snapshot[lane] <= sum_first ? '0 : low_store[sum_entry][lane];
+        low_upper[lane]  <= sum_square[lane][SquareWidth-1:LowWidth];
+        low_square[lane] <= sum_square[lane][LowWidth-1:0];
+      end
+    end
+  end
+
+  // Low part of the sum of squares
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (low_first) begin
+        low_held[lane] = '0;
+      end else if (low_last_valid && (low_last_entry == low_entry)) begin
+        low_held[lane] = low_last[lane];
+      end else begin
+        low_held[lane] = low_read[lane];
+      end
+      low_next[lane] = {1'b0, low_held[lane]} + {1'b0, low_square[lane]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      low_last_valid <= 1'b0;
+    end else begin
+      low_last_valid <= low_valid && !low_finish;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    low_last_entry <= low_entry;
+    low_last <= low_next_word(low_next);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      high_valid <= 1'b0;
+    end else begin
+      high_valid <= low_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (low_valid) begin
+      high_finish <= low_finish;
+      high_first  <= low_first;
+      high_entry  <= low_entry;
+      high_sum    <= low_sum;
+      high_low    <= low_held;
+      high_inv    <= low_inv;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        high_upper[lane] <= low_upper[lane];
+        high_carry[lane] <= low_next[lane][LowWidth];
       end
     end
   end
@@ -201,32 +325,47 @@ module pgn_gather
   // High part of the sum of squares
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      high_next[lane] = (low_first ? '0 : high_store[low_entry][lane]) +
-          HighWidth'(low_upper[lane]) + HighWidth'(low_carry[lane]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (low_valid && !low_finish) begin
-      high_store[low_entry] <= high_next;
+      if (high_first) begin
+        high_held[lane] = '0;
+      end else if (high_last_valid && (high_last_entry == high_entry)) begin
+        high_held[lane] = high_last[lane];
+      end else begin
+        high_held[lane] = high_read[lane];
+      end
+      high_next[lane] = high_held[lane] + HighWidth'(high_upper[lane]) +
+          HighWidth'(high_carry[lane]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      high_valid <= 1'b0;
+      high_last_valid <= 1'b0;
     end else begin
-      high_valid <= low_valid && low_finish;
+      high_last_valid <= high_valid && !high_finish;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (low_valid && low_finish) begin
-      high_entry <= low_entry;
-      high_sum   <= low_sum;
-      high_inv   <= low_inv;
+    high_last_entry <= high_entry;
+    high_last <= high_next;
+  end
+
+  // Capture a finished entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid <= 1'b0;
+    end else begin
+      done_valid <= high_valid && high_finish;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (high_valid && high_finish) begin
+      done_entry <= high_entry;
+      done_sum   <= high_sum;
+      done_inv   <= high_inv;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        high_sumsq[lane] <= {low_first ? '0 : high_store[low_entry][lane], low_snapshot[lane]};
+        done_sumsq[lane] <= {high_held[lane], high_low[lane]};
       end
     end
   end
@@ -236,31 +375,31 @@ module pgn_gather
     if (!rst_n) begin
       direct_valid <= 1'b0;
     end else begin
-      direct_valid <= high_valid && !serial_mode;
+      direct_valid <= done_valid && !serial_mode;
     end
   end
 
   always_ff @(posedge clk) begin
     logic [DATA_W:0] lane_result;
     logic            overflow;
-    if (high_valid && !serial_mode) begin
+    if (done_valid && !serial_mode) begin
       overflow = 1'b0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (aggregator == AGG_SUM) begin
-          lane_result = saturate(RAW_W'($signed(high_sum[lane])));
+          lane_result = saturate(RAW_W'($signed(done_sum[lane])));
         end else begin
-          lane_result = {1'b0, high_sum[lane][DATA_W-1:0]};
+          lane_result = {1'b0, done_sum[lane][DATA_W-1:0]};
         end
         direct_data[DATA_W*lane+:DATA_W] <= lane_result[DATA_W-1:0];
         overflow |= lane_result[DATA_W];
       end
-      direct_entry    <= high_entry;
+      direct_entry    <= done_entry;
       direct_overflow <= overflow;
     end
   end
 
   // Mean and standard deviation finish one lane a cycle
-  assign serial_in_valid = high_valid && serial_mode;
+  assign serial_in_valid = done_valid && serial_mode;
 
   pgn_gather_finish #(
       .DEPTH(SerialDepth)
@@ -270,10 +409,10 @@ module pgn_gather
       .deviation(aggregator == AGG_STD),
       .agg_shift(agg_shift),
       .in_valid(serial_in_valid),
-      .in_entry(high_entry),
-      .in_inv(high_inv),
-      .in_sum(high_sum),
-      .in_sumsq(high_sumsq),
+      .in_entry(done_entry),
+      .in_inv(done_inv),
+      .in_sum(done_sum),
+      .in_sumsq(done_sumsq),
       .out_valid(serial_rsp_valid),
       .out_entry(serial_rsp_entry),
       .out_data(serial_rsp_data),

@@ -39,6 +39,12 @@ module pgn_mpu
   logic [1:0][CHUNK_W-1:0] edge_piece;
   operand_bank_t bank;
 
+  // Node operands read at entry
+  logic [LOCAL_NODES-1:0] read_onehot;
+  logic read_parity;
+  logic [CHUNK_W-1:0] read_dst;
+  logic [SCALAR_WORD_W-1:0] read_dsc;
+
   // Input queue and target expansion
   logic queue_valid;
   mcast_entry_t head;
@@ -86,23 +92,50 @@ module pgn_mpu
   update_entry_t update_head;
   logic update_pop;
 
-  // Ring
-  logic advance;
-  logic func_hold;
+  // Entry reservations
+  logic msg_table;
+  logic upd_table;
+  logic message_needs_side;
+  logic update_needs_side;
+  logic side_available;
+  logic side_take;
+  logic side_give;
+  logic out_available;
+  logic out_take;
+  logic out_give;
+  logic update_allowed;
+  logic message_allowed;
+  logic take_update;
+  logic retire_starved;
+
+  // Pipeline
   logic ring_valid;
   mpu_item_t ring_data;
   mpu_item_t ring_in;
   mpu_item_t ring_next;
+  mpu_item_t new_item;
+  mpu_item_t loop_item;
   mpu_item_t slot_in[OP_SLOTS+1];
+  mpu_item_t last_item;
+  logic to_side;
+  mpu_item_t side_in;
+  logic bypass_valid;
+  logic side_valid;
+  logic side_ready;
+  mpu_item_t side_item;
   mpu_item_t exit_item;
+  logic bypass_done;
+  logic side_done;
   logic exit_done;
   logic loop_back;
-  logic exit_block;
   logic message_push;
   logic update_exit;
 
   // Results
+  // Read by the checker only, since credits keep the queue from filling
+  /* verilator lint_off UNUSEDSIGNAL */
   logic out_ready_in;
+  /* verilator lint_on UNUSEDSIGNAL */
   out_entry_t out_next;
   logic [NODE_W-1:0] exit_node;
   logic [CHUNK_IDX_W-1:0] exit_chunk;
@@ -138,8 +171,6 @@ module pgn_mpu
   end
 
   assign bank.pool = (cfg.mode == MODE_POOL);
-  assign bank.dst = dst_piece;
-  assign bank.dsc = dst_scalar;
   assign bank.edge_piece = edge_piece;
   assign bank.gvec = gvec;
   assign bank.consts = consts;
@@ -175,7 +206,7 @@ module pgn_mpu
   assign target_onehot = remaining & (~remaining + 1'b1);
   assign target_index = encode(target_onehot);
   assign target_available = queue_valid && !head.marker && (remaining != '0);
-  assign take_message = advance && !loop_back && !update_valid && target_available;
+  assign take_message = !loop_back && !take_update && message_allowed;
 
   assign marker_push = queue_valid && head.marker && marker_ready;
   assign queue_pop = (take_message && ((remaining & ~target_onehot) == '0)) || marker_push ||
@@ -336,15 +367,80 @@ module pgn_mpu
   assign mcast.chunk_done = done_any;
   assign mcast.chunk_done_parity = done_pick;
 
-  // Ring entry: looping items first, then aggregates, then new messages
-  assign update_pop = advance && !loop_back && update_valid;
+  // Reserve the exit place and the side queue place of every entering item. Updates
+  // need room in the output queue, and any item whose sequence has a table op holds a
+  // side queue credit until it leaves, so it can take the function unit on every trip.
+  always_comb begin
+    msg_table = 1'b0;
+    upd_table = 1'b0;
+    for (int pc = 0; pc < MSG_OPS; pc++) begin
+      msg_table |= (PC_W'(pc) < cfg.msg_len) && op_is_table(cfg.msg_ops[pc].opcode);
+    end
+    for (int pc = 0; pc < UPD_OPS; pc++) begin
+      upd_table |= (PC_W'(pc) < cfg.upd_len) && op_is_table(cfg.upd_ops[pc].opcode);
+    end
+  end
 
+  assign message_needs_side = msg_table;
+  assign update_needs_side = upd_table || update_head.sqrt;
+  assign update_allowed = update_valid && out_available && !retire_starved &&
+      (!update_needs_side || side_available);
+  assign message_allowed = target_available && !retire_starved &&
+      (!message_needs_side || side_available);
+
+  // Entry order: looping items, then aggregates, then new messages
+  assign take_update = !loop_back && update_allowed;
+  assign update_pop = take_update;
+  assign out_take = take_update;
+  assign out_give = out_valid && out_ready;
+  assign side_take = (take_update && update_needs_side) || (take_message && message_needs_side);
+  assign side_give = (message_push || update_exit) && exit_item.credit;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  pgn_credit #(
+      .CREDITS(OUT_DEPTH)
+  ) u_out_credit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take(out_take),
+      .give(out_give),
+      .available(out_available),
+      .count()
+  );
+
+  pgn_credit #(
+      .CREDITS(SIDE_DEPTH)
+  ) u_side_credit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take(side_take),
+      .give(side_give),
+      .available(side_available),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Read the node operands of the item that may enter. The read does not wait for the
+  // exit decision, which keeps it off the loop-back path.
+  assign read_onehot = update_allowed ? LOCAL_NODES'(1) << update_head.node : target_onehot;
+  assign read_parity = update_allowed ? update_head.parity : head.parity;
+
+  always_comb begin
+    read_dst = '0;
+    read_dsc = '0;
+    for (int node = 0; node < LOCAL_NODES; node++) begin
+      if (read_onehot[node]) begin
+        read_dst |= dst_piece[read_parity][node];
+        read_dsc |= dst_scalar[read_parity][node];
+      end
+    end
+  end
+
+  // Form a new item at program counter 0
   always_comb begin
     mpu_item_t entering;
     entering = '0;
-    if (loop_back) begin
-      entering = exit_item;
-    end else if (update_valid) begin
+    if (update_allowed) begin
       entering.valid    = 1'b1;
       entering.update   = 1'b1;
       entering.node     = update_head.node;
@@ -352,32 +448,37 @@ module pgn_mpu
       entering.graph    = graph_of(update_head.node, index, cfg.mode, cfg.split);
       entering.sqrt     = update_head.sqrt;
       entering.overflow = update_head.overflow;
-      entering.scalar   = dst_scalar[update_head.parity][update_head.node];
+      entering.credit   = update_needs_side;
+      entering.scalar   = read_dsc;
       entering.x        = update_head.agg;
-    end else if (target_available) begin
-      entering.valid  = 1'b1;
+    end else begin
+      entering.valid  = message_allowed;
       entering.node   = target_index;
       entering.parity = head.parity;
       entering.round  = head.round;
       entering.graph  = graph_of(target_index, index, cfg.mode, cfg.split);
+      entering.credit = message_needs_side;
       entering.scalar = head.ssc;
       entering.x      = head.src;
     end
-    ring_next = with_op(entering, cfg.msg_ops, cfg.msg_len, cfg.upd_ops, cfg.upd_len);
+    entering.dsc = read_dsc;
+    entering.dst = read_dst;
+    new_item = with_op(entering, cfg.msg_ops, cfg.msg_len, cfg.upd_ops, cfg.upd_len);
   end
+
+  assign loop_item = with_op(exit_item, cfg.msg_ops, cfg.msg_len, cfg.upd_ops, cfg.upd_len);
+  assign ring_next = loop_back ? loop_item : new_item;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ring_valid <= 1'b0;
-    end else if (advance) begin
+    end else begin
       ring_valid <= ring_next.valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
-      ring_data <= ring_next;
-    end
+    ring_data <= ring_next;
   end
 
   always_comb begin
@@ -385,14 +486,13 @@ module pgn_mpu
     ring_in.valid = ring_valid;
   end
 
-  // ALU slots, then the function stage
+  // ALU slots
   assign slot_in[0] = ring_in;
 
   for (genvar slot = 0; slot < OP_SLOTS; slot++) begin : g_slot
     pgn_mpu_alu u_alu (
         .clk(clk),
         .rst_n(rst_n),
-        .advance(advance),
         .msg_ops(cfg.msg_ops),
         .msg_len(cfg.msg_len),
         .upd_ops(cfg.upd_ops),
@@ -403,26 +503,66 @@ module pgn_mpu
     );
   end
 
+  // Items with a table op or a square root go to the side queue, the others pass it
+  assign last_item = slot_in[OP_SLOTS];
+  assign to_side = last_item.valid && (last_item.sqrt || (last_item.active && op_is_table(
+      last_item.op.opcode
+  )));
+  assign bypass_valid = last_item.valid && !to_side;
+
+  always_comb begin
+    side_in = last_item;
+    side_in.valid = to_side;
+  end
+
   pgn_mpu_func u_func (
       .clk(clk),
       .rst_n(rst_n),
-      .advance(advance),
-      .hold(func_hold),
       .msg_uniform(cfg.msg_uniform),
       .upd_uniform(cfg.upd_uniform),
       .bank(bank),
-      .in_item(slot_in[OP_SLOTS]),
-      .out_item(exit_item)
+      .in_item(side_in),
+      .out_valid(side_valid),
+      .out_ready(side_ready),
+      .out_item(side_item)
   );
 
-  // Leave the ring, or go round again
-  assign exit_done = exit_item.valid && !exit_item.sqrt &&
-      (exit_item.pc >= (exit_item.update ? cfg.upd_len : cfg.msg_len));
-  assign loop_back = exit_item.valid && !exit_done;
-  assign exit_block = exit_done && exit_item.update && !out_ready_in;
-  assign advance = !func_hold && !exit_block;
-  assign message_push = advance && exit_done && !exit_item.update;
-  assign update_exit = advance && exit_done && exit_item.update;
+  // Passing items leave first. A side queue item that loses the exit stops new entries
+  // until it leaves, because the bubble this makes is the only way it is sure to get out.
+  assign side_ready = !bypass_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire_starved <= 1'b0;
+    end else begin
+      retire_starved <= side_valid && bypass_valid;
+    end
+  end
+
+  always_comb begin
+    exit_item = side_item;
+    if (bypass_valid) begin
+      exit_item = last_item;
+    end
+    exit_item.valid = bypass_valid || side_valid;
+  end
+
+  // Leave, or go round again, decided for each source apart from the exit multiplexer
+  function automatic logic finished(input logic sqrt, input logic update, input logic [PC_W-1:0] pc,
+                                    input logic [PC_W-1:0] msg_len, input logic [PC_W-1:0] upd_len);
+    return !sqrt && (pc >= (update ? upd_len : msg_len));
+  endfunction
+
+  assign bypass_done = finished(
+      last_item.sqrt, last_item.update, last_item.pc, cfg.msg_len, cfg.upd_len
+  );
+  assign side_done = finished(
+      side_item.sqrt, side_item.update, side_item.pc, cfg.msg_len, cfg.upd_len
+  );
+  assign exit_done = bypass_valid ? bypass_done : side_valid && side_done;
+  assign loop_back = bypass_valid ? !bypass_done : side_valid && !side_done;
+  assign message_push = exit_done && !exit_item.update;
+  assign update_exit = exit_done && exit_item.update;
 
   // Messages go to the gather
   assign agg.msg_valid = message_push;

@@ -6,7 +6,6 @@ module pgn_mpu_alu
 (
     input  logic                        clk,
     input  logic                        rst_n,
-    input  logic                        advance,
     input  op_t           [MSG_OPS-1:0] msg_ops,
     input  logic          [   PC_W-1:0] msg_len,
     input  op_t           [UPD_OPS-1:0] upd_ops,
@@ -103,21 +102,19 @@ module pgn_mpu_alu
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       compute_valid <= 1'b0;
-    end else if (advance) begin
+    end else begin
       compute_valid <= in_item.valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
-      compute_data <= fetched;
-      compute_execute <= execute;
-      compute_opcode <= op.opcode;
-      compute_dst <= op.dst;
-      compute_imm <= op.imm;
-      compute_raw <= raw_next;
-      compute_round <= round_next;
-    end
+    compute_data <= fetched;
+    compute_execute <= execute;
+    compute_opcode <= op.opcode;
+    compute_dst <= op.dst;
+    compute_imm <= op.imm;
+    compute_raw <= raw_next;
+    compute_round <= round_next;
   end
 
   always_comb begin
@@ -174,15 +171,13 @@ module pgn_mpu_alu
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
-    end else if (advance) begin
+    end else begin
       out_valid <= compute_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
-      out_data <= written;
-    end
+    out_data <= written;
   end
 
   always_comb begin

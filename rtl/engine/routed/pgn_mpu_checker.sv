@@ -25,8 +25,17 @@ module pgn_mpu_checker
     input logic                   fin_valid,
     input logic                   update_push,
     input logic                   update_ready,
-    input logic                   advance,
-    input logic                   func_hold,
+    input logic                   out_take,
+    input logic                   out_available,
+    input logic                   side_take,
+    input logic                   side_available,
+    input logic                   update_exit,
+    input logic                   out_ready_in,
+    input logic                   loop_back,
+    input logic                   take_update,
+    input logic                   take_message,
+    input logic                   side_valid,
+    input logic                   side_ready,
     input logic                   out_valid,
     input logic                   out_ready
 );
@@ -104,9 +113,25 @@ module pgn_mpu_checker
   a_update_room :
   assert property (@(posedge clk) disable iff (!rst_n) update_push |-> update_ready);
 
-  // The ring holds still only for the function unit or a full result queue
-  a_ring_moves :
-  assert property (@(posedge clk) disable iff (!rst_n) func_hold |-> !advance);
+  // No item enters without its exit place and side queue place
+  a_out_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) out_take |-> out_available);
+
+  a_side_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) side_take |-> side_available);
+
+  a_update_exit_room :
+  assert property (@(posedge clk) disable iff (!rst_n) update_exit |-> out_ready_in);
+
+  // One item a cycle takes the entry, and looping items never wait
+  a_one_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {loop_back, take_update, take_message}
+  ));
+
+  // A side queue item waits only for a passing item at the exit
+  a_side_waits_for_exit :
+  assert property (@(posedge clk) disable iff (!rst_n) side_valid && !side_ready |=> side_valid);
 
   a_result_held :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid);
@@ -135,8 +160,17 @@ bind pgn_mpu pgn_mpu_checker u_checker (
     .fin_valid(agg.fin_valid),
     .update_push(update_push),
     .update_ready(update_ready),
-    .advance(advance),
-    .func_hold(func_hold),
+    .out_take(out_take),
+    .out_available(out_available),
+    .side_take(side_take),
+    .side_available(side_available),
+    .update_exit(update_exit),
+    .out_ready_in(out_ready_in),
+    .loop_back(loop_back),
+    .take_update(take_update),
+    .take_message(take_message),
+    .side_valid(side_valid),
+    .side_ready(side_ready),
     .out_valid(out_valid),
     .out_ready(out_ready)
 );

@@ -1,47 +1,57 @@
-// MPU function stage checker
+// MPU function side queue checker
 
 module pgn_mpu_func_checker
   import pgn_pkg::*;
   import pgn_routed_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            advance,
-    input logic            hold,
-    input logic            leaving,
-    input logic            executed,
-    input logic            uniform,
-    input logic [LANE_W:0] received,
-    input logic            feed,
-    input logic [LANE_W:0] fed,
-    input logic [LANE_W:0] needed
+    input logic              clk,
+    input logic              rst_n,
+    input logic              push,
+    input logic              pop,
+    input logic              feed,
+    input logic [  SIDE_W:0] stored,
+    input logic [  SIDE_W:0] unfed,
+    input logic              unit_valid,
+    input logic [SIDE_W-1:0] result_entry,
+    input logic [SIDE_W-1:0] head,
+    input logic [SIDE_W-1:0] feed_ptr
 );
 
-  // Every lane result has returned before its item leaves the stage
-  a_results_back :
+  logic [SIDE_W-1:0] result_offset;
+
+  assign result_offset = result_entry - head;
+
+  // Credits keep the side queue from overflowing
+  a_side_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> stored < (SIDE_W + 1)'(SIDE_DEPTH));
+
+  a_side_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> stored != '0);
+
+  a_fed_within_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) unfed <= stored);
+
+  a_feed_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) feed |-> unfed != '0);
+
+  // Results return to an entry that is stored and already fed
+  a_result_to_fed_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-    leaving && executed && advance |-> received == (uniform ? (LANE_W + 1)'(1) :
-                                                    (LANE_W + 1)'(NUM_LANES)));
-
-  // The ring waits while lanes remain to be fed
-  a_hold_until_fed :
-  assert property (@(posedge clk) disable iff (!rst_n) hold |-> feed && fed + 1'b1 < needed);
-
-  a_no_extra_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n) feed |-> fed < needed);
+    unit_valid |-> stored != '0 && {1'b0, result_offset} < stored - unfed + (SIDE_W + 1)'(
+      feed && result_entry == feed_ptr));
 
 endmodule
 
 bind pgn_mpu_func pgn_mpu_func_checker u_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .advance(advance),
-    .hold(hold),
-    .leaving(carrier_valid[CARRIER-1]),
-    .executed(last.execute),
-    .uniform(last.uniform),
-    .received(last.received),
+    .push(push),
+    .pop(pop),
     .feed(feed),
-    .fed(entry_fed),
-    .needed(entry_needed)
+    .stored(stored),
+    .unfed(unfed),
+    .unit_valid(unit_valid),
+    .result_entry(result_entry),
+    .head(head),
+    .feed_ptr(feed_ptr)
 );

@@ -12,6 +12,8 @@ package pgn_routed_pkg;
   localparam int unsigned MPU_QUEUE_DEPTH = 8;
   localparam int unsigned UPDATE_DEPTH = 8;
   localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned SIDE_DEPTH = 4;
+  localparam int unsigned SIDE_W = $clog2(SIDE_DEPTH);
   localparam int unsigned OUTSTANDING_W = EDGE_COUNT_W + 1;
   localparam int unsigned PC_W = $clog2(UPD_OPS + 1);
   localparam int unsigned LANE_W = $clog2(NUM_LANES);
@@ -77,8 +79,9 @@ package pgn_routed_pkg;
     logic [SCALAR_WORD_W-1:0] ssc;
   } mcast_entry_t;
 
-  // Item travelling round the MPU ring. The op at its program counter is looked up one
+  // Item travelling round the MPU pipeline. The op at its program counter is looked up one
   // stage ahead, so that a slot goes from registers to the operand select and the multiply.
+  // The destination piece and scalar word are read once at entry and travel with the item.
   typedef struct packed {
     logic                     valid;
     logic                     update;
@@ -92,7 +95,10 @@ package pgn_routed_pkg;
     logic                     sqrt;
     logic                     overflow;
     logic                     scw;
+    logic                     credit;
     logic [SCALAR_WORD_W-1:0] scalar;
+    logic [SCALAR_WORD_W-1:0] dsc;
+    logic [CHUNK_W-1:0]       dst;
     logic [CHUNK_W-1:0]       x;
     logic [3:0][CHUNK_W-1:0]  temps;
   } mpu_item_t;
@@ -118,14 +124,12 @@ package pgn_routed_pkg;
     logic [SCALAR_WORD_W-1:0] scalar;
   } out_entry_t;
 
-  // Operand sources shared by the ALU slots and the function stage
+  // Operands shared by every item: edge pieces by round, graph vectors and constants
   typedef struct packed {
-    logic                                           pool;
-    logic [1:0][LOCAL_NODES-1:0][CHUNK_W-1:0]       dst;
-    logic [1:0][LOCAL_NODES-1:0][SCALAR_WORD_W-1:0] dsc;
-    logic [1:0][CHUNK_W-1:0]                        edge_piece;
-    logic [1:0][GRAPHS_PER_WAVE-1:0][CHUNK_W-1:0]   gvec;
-    logic [1:0][CONST_VECTORS-1:0][CHUNK_W-1:0]     consts;
+    logic                                         pool;
+    logic [1:0][CHUNK_W-1:0]                      edge_piece;
+    logic [1:0][GRAPHS_PER_WAVE-1:0][CHUNK_W-1:0] gvec;
+    logic [1:0][CONST_VECTORS-1:0][CHUNK_W-1:0]   consts;
   } operand_bank_t;
 
   // Opcode classes
@@ -151,17 +155,22 @@ package pgn_routed_pkg;
   endfunction
 
   // Round half to even of value >> shift and saturate to INT16, with the overflow flag
-  // in the top bit. Shifts past RAW_W give the same result as RAW_W + 1.
+  // in the top bit. Shifts past RAW_W give the same result as RAW_W + 1. The limits are
+  // compared before the increment, and only the low 16 bits are incremented, so the
+  // carry chain after the shift stays short.
   function automatic logic [DATA_W:0] round_sat(input logic signed [RAW_W-1:0] value,
                                                 input logic [5:0] shift);
-    logic        [      5:0] clamped;
-    logic signed [  RAW_W:0] extended;
-    logic signed [  RAW_W:0] shifted;
-    logic        [  RAW_W:0] half;
-    logic        [  RAW_W:0] below;
-    logic                    round_bit;
-    logic                    sticky;
-    logic signed [RAW_W+1:0] rounded;
+    localparam logic signed [RAW_W:0] Top = 32767;
+    localparam logic signed [RAW_W:0] Bottom = -32769;
+    logic        [       5:0] clamped;
+    logic signed [   RAW_W:0] extended;
+    logic signed [   RAW_W:0] shifted;
+    logic        [   RAW_W:0] half;
+    logic        [   RAW_W:0] below;
+    logic                     round_bit;
+    logic                     sticky;
+    logic                     increment;
+    logic        [DATA_W-1:0] low;
     clamped = (shift > 6'(RAW_W)) ? 6'(RAW_W + 1) : shift;
     extended = (RAW_W + 1)'(value);
     shifted = extended >>> clamped;
@@ -169,13 +178,14 @@ package pgn_routed_pkg;
     below = (clamped == 0) ? '0 : half - 1'b1;
     round_bit = |(extended & half);
     sticky = |(extended & below);
-    rounded = (RAW_W + 2)'(shifted) + (RAW_W + 2)'(round_bit && (sticky || shifted[0]));
-    if (rounded > (RAW_W + 2)'(32767)) begin
+    increment = round_bit && (sticky || shifted[0]);
+    low = shifted[DATA_W-1:0] + DATA_W'(increment);
+    if (shifted > Top || (shifted == Top && increment)) begin
       return {1'b1, 16'h7fff};
-    end else if (rounded < -(RAW_W + 2)'(32768)) begin
+    end else if (shifted < Bottom || (shifted == Bottom && !increment)) begin
       return {1'b1, 16'h8000};
     end
-    return {1'b0, rounded[DATA_W-1:0]};
+    return {1'b0, low};
   endfunction
 
   // Saturate a raw value to INT16, with the overflow flag in the top bit
@@ -218,8 +228,8 @@ package pgn_routed_pkg;
     logic [      CHUNK_W-1:0]              dst;
     logic [SCALAR_WORD_W-1:0]              dsc;
     logic [SCALAR_WORD_W-1:0]              ssc;
-    dst = bank.dst[item.parity][item.node];
-    dsc = bank.dsc[item.parity][item.node];
+    dst = item.dst;
+    dsc = item.dsc;
     ssc = item.update ? dsc : item.scalar;
     sources[OPD_T0] = item.temps[0];
     sources[OPD_T1] = item.temps[1];
