@@ -195,8 +195,62 @@ module tb_mpu;
     mcast.item_valid = 1'b0;
   endtask
 
+  // Directed pass styles
+  localparam int StyleRandom = 0;
+  localparam int StyleStarTable = 1;
+  localparam int StyleOneNode = 2;
+  localparam int StyleLongTables = 3;
+
+  // Coverage of the cases the directed passes aim at
+  int side_full_cycles = 0;
+  int side_full_contended = 0;
+  int same_node_pairs = 0;
+  int both_parities = 0;
+  bit last_message;
+  logic [LOCAL_W:0] last_entry;
+  logic [1:0] live_parity[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_side_credit.count == 0) begin
+        side_full_cycles++;
+        if (dut.loop_back && dut.target_available) side_full_contended++;
+      end
+      if (agg.msg_valid && last_message && last_entry == {agg.msg_parity, agg.msg_node}) begin
+        same_node_pairs++;
+      end
+      last_message = agg.msg_valid;
+      last_entry   = {agg.msg_parity, agg.msg_node};
+      if (dut.inflight[0] != 0 && dut.inflight[1] != 0) both_parities++;
+    end
+  end
+
+  function automatic op_t table_op(input opcode_e opcode, input int dst, input operand_e a);
+    op_t op;
+    op.opcode = opcode;
+    op.dst = 2'(dst);
+    op.src_a = a;
+    op.src_b = OPD_ZERO;
+    op.imm = 6'($urandom_range(63));
+    return op;
+  endfunction
+
+  // Place table ops on 16-lane operands at random positions of a full sequence
+  function automatic void long_sequence(ref op_t ops[$], input int length);
+    operand_e lanes [6];
+    opcode_e  tables[4];
+    lanes  = '{OPD_T0, OPD_T1, OPD_T2, OPD_SRC, OPD_DST, OPD_AGG};
+    tables = '{OP_EXP, OP_LOG, OP_SQRT, OP_RECIP};
+    for (int index = 0; index < length; index++) begin
+      if ($urandom_range(2) == 0) begin
+        ops[index] =
+            table_op(tables[$urandom_range(3)], $urandom_range(3), lanes[$urandom_range(5)]);
+      end
+    end
+  endfunction
+
   // One pass of random chunks
-  task automatic run_pass(input int pass);
+  task automatic run_pass(input int pass, input int style = StyleRandom);
     int chunks;
     int rounds_total;
     logic [LOCAL_NODES-1:0] live;
@@ -241,6 +295,32 @@ module tb_mpu;
       upd_ops[upd_len-1].src_a = OPD_AGG;
       upd_ops[upd_len-1].src_b = OPD_T0;
     end
+    if (style == StyleStarTable) begin
+      // Sixteen-lane table ops first and in the middle, so items loop with a side credit
+      mode = MODE_ROUTED;
+      msg_len = MSG_OPS;
+      msg_ops[0] = table_op(OP_EXP, 0, OPD_SRC);
+      msg_ops[5] = table_op(OP_RECIP, 1, OPD_T0);
+      msg_ops[MSG_OPS-1] = table_op(OP_LOG, 0, OPD_DST);
+      upd_len = UPD_OPS;
+      long_sequence(upd_ops, UPD_OPS);
+      upd_ops[UPD_OPS-1].opcode = OP_ADD;
+      upd_ops[UPD_OPS-1].dst = 2'd0;
+      upd_ops[UPD_OPS-1].src_a = OPD_AGG;
+      upd_ops[UPD_OPS-1].src_b = OPD_T0;
+    end else if (style == StyleOneNode) begin
+      mode = MODE_ROUTED;
+      msg_len = $urandom_range(4, 1);
+      for (int index = 0; index < msg_len; index++) begin
+        while (op_is_table(msg_ops[index].opcode)) msg_ops[index] = random_op();
+      end
+    end else if (style == StyleLongTables) begin
+      mode = MODE_ROUTED;
+      msg_len = MSG_OPS;
+      upd_len = UPD_OPS;
+      long_sequence(msg_ops, MSG_OPS);
+      long_sequence(upd_ops, UPD_OPS);
+    end
     out_width = $urandom_range(128, 1);
     split = NODE_COUNT_W'($urandom_range(64));
     cfg = '0;
@@ -259,7 +339,7 @@ module tb_mpu;
     cfg.msg_uniform = flags[MSG_OPS-1:0];
     find_uniform(upd_ops, upd_len, flags);
     cfg.upd_uniform = flags;
-    if ($urandom_range(4) == 0) begin
+    if ($urandom_range(4) == 0 || style == StyleStarTable) begin
       cfg.msg_uniform = '0;
       cfg.upd_uniform = '0;
     end
@@ -269,12 +349,17 @@ module tb_mpu;
     live = LOCAL_NODES'($urandom());
     if ($urandom_range(3) == 0) live = '1;
     if (mode == MODE_POOL) live = LOCAL_NODES'($urandom_range(1));
+    if (style == StyleStarTable || style == StyleOneNode) begin
+      live   = '1;
+      chunks = $urandom_range(MAX_CHUNKS, 2);
+    end
     foreach (overflow_seen[index]) begin
       overflow_seen[index]  = 0;
       overflow_model[index] = 0;
     end
-    $display("pass %0d: mode %s, %0d chunks, msg_len %0d, upd_len %0d, aggregator %s, nodes %b",
-             pass, mode.name(), chunks, msg_len, upd_len, cfg.aggregator.name(), live);
+    $display(
+        "pass %0d, style %0d: mode %s, %0d chunks, msg_len %0d, upd_len %0d, aggregator %s, nodes %b",
+        pass, style, mode.name(), chunks, msg_len, upd_len, cfg.aggregator.name(), live);
     @(negedge clk);
 
     round   = 0;
@@ -292,15 +377,22 @@ module tb_mpu;
       // Plan the chunk so that the inverse degrees match the message counts
       foreach (degree[index]) degree[index] = 0;
       rounds = (mode == MODE_ROUTED) ? $urandom_range(4) : 0;
+      if (style != StyleRandom) rounds = $urandom_range(4, 2);
       for (int r = 0; r < rounds; r++) begin
         multicasts = $urandom_range(6);
         if ($urandom_range(9) == 0) multicasts = $urandom_range(40);
+        if (style == StyleStarTable || style == StyleOneNode) multicasts = $urandom_range(40, 24);
         for (int m = 0; m < multicasts; m++) begin
           lanes_t source;
           scalars_t source_scalar;
           logic [LOCAL_NODES-1:0] mask;
           mask = LOCAL_NODES'($urandom()) & live;
           if ($urandom_range(5) == 0) mask = live;
+          // One node receives every edge, with a second node now and then
+          if (style == StyleStarTable || style == StyleOneNode) begin
+            mask = LOCAL_NODES'(1) << (chunk % 3);
+            if ($urandom_range(7) == 0) mask |= LOCAL_NODES'(1) << $urandom_range(LOCAL_NODES - 1);
+          end
           if (mask == 0) continue;
           random_vector(source);
           foreach (source_scalar[index]) source_scalar[index] = shortint'($urandom());
@@ -383,7 +475,7 @@ module tb_mpu;
           end
           send_item(0, targets[m], q[0], parity[0], chunk, pack_lanes(sources[m]), pack_scalars(
                     source_scalars[m]));
-          if ($urandom_range(2) == 0) wait_cycles($urandom_range(4));
+          if ($urandom_range(2) == 0 && style == StyleRandom) wait_cycles($urandom_range(4));
         end
         round++;
       end
@@ -466,10 +558,20 @@ module tb_mpu;
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
     for (int pass = 0; pass < Passes; pass++) begin
-      run_pass(pass);
+      run_pass(pass, (pass % 4 == 3) ? (pass / 4) % 3 + 1 : StyleRandom);
       if (errors > 20) break;
     end
     $display("tb_mpu: %0d results checked", outputs_seen);
+    $display(
+        "tb_mpu: side queue credits all taken in %0d cycles, %0d of them with a looping item and a waiting message",
+        side_full_cycles, side_full_contended);
+    $display(
+        "tb_mpu: %0d back-to-back messages to one node, %0d cycles with both parities in flight",
+        same_node_pairs, both_parities);
+    if (side_full_contended == 0 || same_node_pairs == 0 || both_parities == 0) begin
+      $display("ERROR: a directed case was not reached");
+      errors++;
+    end
     if (errors == 0) begin
       $display("RESULT: PASS");
     end else begin

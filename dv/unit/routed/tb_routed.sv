@@ -613,6 +613,42 @@ module tb_routed;
         for (int index = 0; index < MSG_OPS; index++) plan.pass.msg_ops[index] = uniform_op();
         for (int index = 0; index < UPD_OPS; index++) plan.pass.upd_ops[index] = uniform_op();
       end
+      // Full sequences with table ops on 16-lane operands in several positions
+      9: begin
+        operand_e lanes [5];
+        opcode_e  tables[4];
+        lanes = '{OPD_T0, OPD_T1, OPD_SRC, OPD_DST, OPD_EDGE};
+        tables = '{OP_EXP, OP_LOG, OP_SQRT, OP_RECIP};
+        plan.pass.route_en = 1'b1;
+        plan.pass.msg_len = 4'(MSG_OPS);
+        plan.pass.upd_len = 4'(UPD_OPS);
+        for (int index = 0; index < MSG_OPS; index++) plan.pass.msg_ops[index] = random_op();
+        for (int index = 0; index < UPD_OPS; index++) plan.pass.upd_ops[index] = random_op();
+        for (int index = 0; index < UPD_OPS; index++) begin
+          if ($urandom_range(2) == 0) begin
+            if (index < MSG_OPS) begin
+              plan.pass.msg_ops[index] = make_op(
+                  tables[$urandom_range(
+                      3
+                  )],
+                  $urandom_range(
+                      3
+                  ),
+                  lanes[$urandom_range(
+                      4
+                  )],
+                  OPD_ZERO,
+                  0
+              );
+            end
+            plan.pass.upd_ops[index] = make_op(tables[$urandom_range(3)], $urandom_range(3),
+                                               lanes[$urandom_range(3)], OPD_ZERO, 0);
+          end
+        end
+        plan.pass.msg_ops[0] = make_op(OP_EXP, 0, OPD_SRC, OPD_ZERO, 0);
+        plan.pass.msg_ops[MSG_OPS-1].dst = 2'd0;
+        plan.pass.upd_ops[UPD_OPS-1] = make_op(OP_ADD, 0, OPD_AGG, OPD_T0, 0);
+      end
       // PNA-like: mean, standard deviation, minimum and maximum, scaled by log degree
       default: begin
         plan.pass.route_en = 1'b1;
@@ -923,6 +959,24 @@ module tb_routed;
       run_pass(plan, "star");
     end
 
+    // The star with 16-lane table ops in the messages, which fills the side queue
+    for (int repeat_index = 0; repeat_index < 2; repeat_index++) begin
+      random_plan(plan, 9);
+      run_pass(plan, "star, table ops in full sequences");
+    end
+
+    // Every aggregator on a graph of 48 to 64 nodes
+    do random_wave(!table_buf, 64, 300); while (num_nodes < 48);
+    start_wave("aggregators");
+    for (int aggregator = 0; aggregator < 5; aggregator++) begin
+      random_plan(plan, 7);
+      plan.pass.aggregator = agg_e'(aggregator);
+      run_pass(plan, $sformatf("aggregator %s", plan.pass.aggregator.name()));
+      random_plan(plan, 9);
+      plan.pass.aggregator = agg_e'(aggregator);
+      run_pass(plan, $sformatf("aggregator %s, table ops", plan.pass.aggregator.name()));
+    end
+
     // A dense graph near the edge limit
     clear_tables(!table_buf);
     for (int e = 0; e < 1100 && edge_src.size() < MAX_EDGES; e++) begin
@@ -963,7 +1017,7 @@ module tb_routed;
                   (wave < 3) ? 40 : ((wave % 4 == 0) ? 1024 : 300));
       start_wave($sformatf("random %0d", wave));
       for (int index = 0; index < 5; index++) begin
-        random_plan(plan, $urandom_range(8));
+        random_plan(plan, $urandom_range(9));
         run_pass(plan, "random");
         if (errors > 20) break;
       end
