@@ -50,8 +50,7 @@ module pgn_gather
   logic   [NUM_LANES-1:0][               SUM_W-1:0] sum_read;
   logic   [NUM_LANES-1:0][               SUM_W-1:0] sum_held;
   logic   [NUM_LANES-1:0][               SUM_W-1:0] sum_next;
-  logic                                             sum_last_valid;
-  entry_t                                           sum_last_entry;
+  logic                                             sum_bypass;
   logic   [NUM_LANES-1:0][               SUM_W-1:0] sum_last;
 
   // Low square stage, which reads the high store
@@ -66,8 +65,7 @@ module pgn_gather
   logic   [NUM_LANES-1:0][            LowWidth-1:0] low_read;
   logic   [NUM_LANES-1:0][            LowWidth-1:0] low_held;
   logic   [NUM_LANES-1:0][              LowWidth:0] low_next;
-  logic                                             low_last_valid;
-  entry_t                                           low_last_entry;
+  logic                                             low_bypass;
   logic   [NUM_LANES-1:0][            LowWidth-1:0] low_last;
 
   // High square stage
@@ -83,8 +81,7 @@ module pgn_gather
   logic   [NUM_LANES-1:0][           HighWidth-1:0] high_read;
   logic   [NUM_LANES-1:0][           HighWidth-1:0] high_held;
   logic   [NUM_LANES-1:0][           HighWidth-1:0] high_next;
-  logic                                             high_last_valid;
-  entry_t                                           high_last_entry;
+  logic                                             high_bypass;
   logic   [NUM_LANES-1:0][           HighWidth-1:0] high_last;
 
   // Finished aggregate
@@ -200,6 +197,7 @@ module pgn_gather
     if (in_valid) begin
       sum_finish <= in_finish;
       sum_first  <= in_first;
+      sum_bypass <= sum_valid && !sum_finish && (sum_entry == in_entry);
       sum_entry  <= in_entry;
       sum_data   <= in_data;
       sum_inv    <= in_inv;
@@ -212,13 +210,14 @@ module pgn_gather
 
   // Sum, minimum or maximum. A message to the entry written in the cycle before takes
   // that value, because the store returns old data on a read of the word being written.
+  // Each bypass select is decided a stage early, so that it comes from a register.
   always_comb begin
     logic signed [DATA_W-1:0] message;
     logic signed [ SUM_W-1:0] held;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (sum_first) begin
         sum_held[lane] = '0;
-      end else if (sum_last_valid && (sum_last_entry == sum_entry)) begin
+      end else if (sum_bypass) begin
         sum_held[lane] = sum_last[lane];
       end else begin
         sum_held[lane] = sum_read[lane];
@@ -238,15 +237,6 @@ module pgn_gather
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sum_last_valid <= 1'b0;
-    end else begin
-      sum_last_valid <= sum_valid && !sum_finish;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    sum_last_entry <= sum_entry;
     sum_last <= sum_next;
   end
 
@@ -262,6 +252,7 @@ module pgn_gather
     if (sum_valid) begin
       low_finish <= sum_finish;
       low_first  <= sum_first;
+      low_bypass <= low_valid && !low_finish && (low_entry == sum_entry);
       low_entry  <= sum_entry;
       low_sum    <= sum_held;
       low_inv    <= sum_inv;
@@ -277,7 +268,7 @@ module pgn_gather
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (low_first) begin
         low_held[lane] = '0;
-      end else if (low_last_valid && (low_last_entry == low_entry)) begin
+      end else if (low_bypass) begin
         low_held[lane] = low_last[lane];
       end else begin
         low_held[lane] = low_read[lane];
@@ -287,15 +278,6 @@ module pgn_gather
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      low_last_valid <= 1'b0;
-    end else begin
-      low_last_valid <= low_valid && !low_finish;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    low_last_entry <= low_entry;
     low_last <= low_next_word(low_next);
   end
 
@@ -311,6 +293,7 @@ module pgn_gather
     if (low_valid) begin
       high_finish <= low_finish;
       high_first  <= low_first;
+      high_bypass <= high_valid && !high_finish && (high_entry == low_entry);
       high_entry  <= low_entry;
       high_sum    <= low_sum;
       high_low    <= low_held;
@@ -327,7 +310,7 @@ module pgn_gather
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (high_first) begin
         high_held[lane] = '0;
-      end else if (high_last_valid && (high_last_entry == high_entry)) begin
+      end else if (high_bypass) begin
         high_held[lane] = high_last[lane];
       end else begin
         high_held[lane] = high_read[lane];
@@ -338,15 +321,6 @@ module pgn_gather
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      high_last_valid <= 1'b0;
-    end else begin
-      high_last_valid <= high_valid && !high_finish;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    high_last_entry <= high_entry;
     high_last <= high_next;
   end
 

@@ -38,6 +38,7 @@ module pgn_mpu
   logic [1:0][LOCAL_NODES-1:0][DATA_W-1:0] dst_inv;
   logic [1:0][CHUNK_W-1:0] edge_piece;
   operand_bank_t bank;
+  logic pool;
 
   // Node operands read at entry
   logic [LOCAL_NODES-1:0] read_onehot;
@@ -170,7 +171,7 @@ module pgn_mpu
     end
   end
 
-  assign bank.pool = (cfg.mode == MODE_POOL);
+  assign pool = (cfg.mode == MODE_POOL);
   assign bank.edge_piece = edge_piece;
   assign bank.gvec = gvec;
   assign bank.consts = consts;
@@ -461,6 +462,7 @@ module pgn_mpu
       entering.scalar = head.ssc;
       entering.x      = head.src;
     end
+    entering.pool = pool;
     entering.dsc = read_dsc;
     entering.dst = read_dst;
     new_item = with_op(entering, cfg.msg_ops, cfg.msg_len, cfg.upd_ops, cfg.upd_len);
@@ -581,7 +583,7 @@ module pgn_mpu
 
   // Update results go to the output queue, lanes past the width cleared
   assign exit_chunk = chunk_of[exit_item.parity];
-  assign exit_node  = bank.pool ? NODE_W'(exit_item.graph) : {exit_item.node, index};
+  assign exit_node  = pool ? NODE_W'(exit_item.graph) : {exit_item.node, index};
 
   always_comb begin
     exit_result = (cfg.upd_len == '0) ? exit_item.x : exit_item.temps[0];
@@ -594,13 +596,13 @@ module pgn_mpu
 
   always_comb begin
     out_next.parity = exit_item.parity;
-    out_next.pool   = bank.pool;
+    out_next.pool   = pool;
     out_next.scw    = exit_item.scw;
     out_next.chunk  = exit_chunk;
     out_next.node   = exit_node;
     out_next.data   = exit_result;
     out_next.scalar = exit_item.scalar;
-    if (bank.pool) begin
+    if (pool) begin
       out_next.addr = FEAT_ADDR_W'({cfg.gvec_buf, exit_item.graph, exit_chunk[CHUNK_IDX_W-1:1]});
     end else begin
       out_next.addr = cfg.out_base + FEAT_ADDR_W'(exit_node * cfg.wpn) +

@@ -88,7 +88,7 @@ module pgn_mpu_alu
     fetched = in_item;
     if (execute) begin
       fetched.pc = in_item.pc + 1'b1;
-      if (op.opcode == OP_SCW && in_item.update && !bank.pool) begin
+      if (op.opcode == OP_SCW && in_item.update && !in_item.pool) begin
         fetched.scw = 1'b1;
         for (int index = 0; index < SCALARS; index++) begin
           if (op.imm[1:0] == 2'(index)) begin

@@ -96,6 +96,7 @@ package pgn_routed_pkg;
     logic                     overflow;
     logic                     scw;
     logic                     credit;
+    logic                     pool;
     logic [SCALAR_WORD_W-1:0] scalar;
     logic [SCALAR_WORD_W-1:0] dsc;
     logic [CHUNK_W-1:0]       dst;
@@ -126,7 +127,6 @@ package pgn_routed_pkg;
 
   // Operands shared by every item: edge pieces by round, graph vectors and constants
   typedef struct packed {
-    logic                                         pool;
     logic [1:0][CHUNK_W-1:0]                      edge_piece;
     logic [1:0][GRAPHS_PER_WAVE-1:0][CHUNK_W-1:0] gvec;
     logic [1:0][CONST_VECTORS-1:0][CHUNK_W-1:0]   consts;
@@ -241,7 +241,7 @@ package pgn_routed_pkg;
     sources[OPD_AGG] = item.update ? item.x : '0;
     sources[OPD_SSC] = {NUM_LANES{ssc[DATA_W*index+:DATA_W]}};
     sources[OPD_DSC] = {NUM_LANES{dsc[DATA_W*index+:DATA_W]}};
-    sources[OPD_GVEC] = bank.pool ? dst : bank.gvec[item.parity][item.graph];
+    sources[OPD_GVEC] = item.pool ? dst : bank.gvec[item.parity][item.graph];
     sources[OPD_C0] = bank.consts[item.parity][0];
     sources[OPD_C1] = bank.consts[item.parity][1];
     sources[OPD_C2] = bank.consts[item.parity][2];
