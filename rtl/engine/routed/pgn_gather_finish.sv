@@ -24,7 +24,7 @@ module pgn_gather_finish
   // Kept as one model for all instances, which shortens simulator builds
   /* verilator no_inline_module */
 
-  localparam int unsigned Stages = 6;
+  localparam int unsigned Stages = 7;
   localparam int unsigned InvShift = 14;
   localparam int unsigned MeanWidth = 18;
   localparam int unsigned MsqWidth = 40;
@@ -58,6 +58,9 @@ module pgn_gather_finish
   logic signed [   2*DATA_W-1:0]             product_high;
   logic signed [     2*DATA_W:0]             square_0;
   logic signed [     2*DATA_W:0]             square_1;
+  logic        [      SUM_W-1:0]             picked_total;
+  logic        [    SUMSQ_W-1:0]             picked_squared;
+  logic        [     DATA_W-1:0]             picked_inv;
   logic signed [     2*DATA_W:0]             square_2;
 
   logic signed [     2*DATA_W:0]             sum_upper;
@@ -140,14 +143,21 @@ module pgn_gather_finish
     end
   end
 
-  // Stage 1: partial products with the inverse degree
+  // Stage 1: pick the lane, so that the multiplies start at registers
+  always_ff @(posedge clk) begin
+    picked_total <= head.sums[lane];
+    picked_squared <= head.squares[lane];
+    picked_inv <= head.inv;
+  end
+
+  // Stage 2: partial products with the inverse degree
   always_ff @(posedge clk) begin
     logic signed [  SUM_W-1:0] total;
     logic        [SUMSQ_W-1:0] squared;
     logic signed [ DATA_W-1:0] inv;
-    total = head.sums[lane];
-    squared = head.squares[lane];
-    inv = head.inv;
+    total = picked_total;
+    squared = picked_squared;
+    inv = picked_inv;
     product_low <= $signed({1'b0, total[DATA_W-1:0]}) * inv;
     product_high <= $signed(total[SUM_W-1:DATA_W]) * inv;
     square_0 <= $signed({1'b0, squared[DATA_W-1:0]}) * inv;
@@ -155,7 +165,7 @@ module pgn_gather_finish
     square_2 <= $signed({1'b0, squared[3*DATA_W-1:2*DATA_W]}) * inv;
   end
 
-  // Stage 2: first carry-propagating adds
+  // Stage 3: first carry-propagating adds
   always_ff @(posedge clk) begin
     sum_upper <= (2 * DATA_W + 1)'(product_high) + (product_low >>> DATA_W);
     sum_low <= product_low[DATA_W-1:0];
@@ -164,7 +174,7 @@ module pgn_gather_finish
     square_top <= square_2;
   end
 
-  // Stage 3: mean, and the top of the sum of squares
+  // Stage 4: mean, and the top of the sum of squares
   always_ff @(posedge clk) begin
     logic signed [RAW_W-1:0] rounded;
     rounded = RAW_W'(divide_round(WideWidth'($signed({sum_upper, sum_low}))));
@@ -174,14 +184,14 @@ module pgn_gather_finish
     square_lower <= {square_middle[DATA_W-1:0], square_low};
   end
 
-  // Stage 4: mean square, and both values rounded
+  // Stage 5: mean square, and both values rounded
   always_ff @(posedge clk) begin
     msq <= MsqWidth'(divide_round(WideWidth'($signed({square_upper, square_lower}))));
     mean_square <= mean * mean;
     mean_result <= saturate(mean_wide);
   end
 
-  // Stage 5: variance, never below zero
+  // Stage 6: variance, never below zero
   always_ff @(posedge clk) begin
     logic signed [MsqWidth:0] difference;
     difference = (MsqWidth + 1)'(msq) - (MsqWidth + 1)'(mean_square);
@@ -189,7 +199,7 @@ module pgn_gather_finish
     kept_mean <= mean_result;
   end
 
-  // Stage 6: variance to the square root input format
+  // Stage 7: variance to the square root input format
   always_ff @(posedge clk) begin
     lane_result <= deviation ? round_sat(variance, agg_shift) : kept_mean;
   end

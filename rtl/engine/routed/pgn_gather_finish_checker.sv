@@ -31,6 +31,6 @@ bind pgn_gather_finish pgn_gather_finish_checker u_checker (
     .rst_n(rst_n),
     .in_valid(in_valid),
     .queue_ready(queue_ready),
-    .mean_valid(stage_valid[2]),
+    .mean_valid(stage_valid[3]),
     .mean(mean_wide)
 );

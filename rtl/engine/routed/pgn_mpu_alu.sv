@@ -18,43 +18,43 @@ module pgn_mpu_alu
   // Kept as one model for all instances, which shortens simulator builds
   /* verilator no_inline_module */
 
-  // Operand fetch and the multiply
-  op_t                                    op;
-  logic                                   execute;
-  logic      [ OPERANDS-1:0][CHUNK_W-1:0] sources;
-  logic      [  CHUNK_W-1:0]              operand_a;
-  logic      [  CHUNK_W-1:0]              operand_b;
-  logic      [NUM_LANES-1:0][  RAW_W-1:0] raw_next;
-  logic      [NUM_LANES-1:0]              round_next;
-  mpu_item_t                              fetched;
+  // Operand fetch and the multiply. The operand fields of the op arrive decoded.
+  /* verilator lint_off UNUSEDSIGNAL */
+  op_t                                  op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                 execute;
+  logic      [  CHUNK_W-1:0]            operand_a;
+  logic      [  CHUNK_W-1:0]            operand_b;
+  logic      [NUM_LANES-1:0][RAW_W-1:0] raw_next;
+  logic      [NUM_LANES-1:0]            round_next;
+  mpu_item_t                            fetched;
 
   // Compute stage register
-  logic                                   compute_valid;
-  mpu_item_t                              compute_data;
-  mpu_item_t                              compute_item;
-  logic                                   compute_execute;
-  opcode_e                                compute_opcode;
-  logic      [          1:0]              compute_dst;
-  logic      [          5:0]              compute_imm;
-  logic      [NUM_LANES-1:0][  RAW_W-1:0] compute_raw;
-  logic      [NUM_LANES-1:0]              compute_round;
+  logic                                 compute_valid;
+  mpu_item_t                            compute_data;
+  mpu_item_t                            compute_item;
+  logic                                 compute_execute;
+  opcode_e                              compute_opcode;
+  logic      [          1:0]            compute_dst;
+  logic      [          5:0]            compute_imm;
+  logic      [NUM_LANES-1:0][RAW_W-1:0] compute_raw;
+  logic      [NUM_LANES-1:0]            compute_round;
 
   // Writeback
-  logic      [NUM_LANES-1:0][   DATA_W:0] result;
-  logic      [  CHUNK_W-1:0]              result_vector;
-  logic                                   result_overflow;
-  mpu_item_t                              written;
-  logic                                   out_valid;
-  mpu_item_t                              out_data;
+  logic      [NUM_LANES-1:0][ DATA_W:0] result;
+  logic      [  CHUNK_W-1:0]            result_vector;
+  logic                                 result_overflow;
+  mpu_item_t                            written;
+  logic                                 out_valid;
+  mpu_item_t                            out_data;
 
   assign op = in_item.op;
 
   // Execute ALU ops only, leaving table ops for the function stage
   assign execute = in_item.valid && !in_item.sqrt && in_item.active && !op_is_table(op.opcode);
 
-  assign sources = operand_sources(in_item, op.imm[1:0], bank);
-  assign operand_a = sources[op.src_a];
-  assign operand_b = sources[op.src_b];
+  assign operand_a = operand_value(in_item, in_item.select_a, bank);
+  assign operand_b = operand_value(in_item, in_item.select_b, bank);
 
   // Raw lane values
   always_comb begin

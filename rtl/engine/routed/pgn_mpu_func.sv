@@ -47,7 +47,6 @@ module pgn_mpu_func
   /* verilator lint_off UNUSEDSIGNAL */
   op_t                                                     op;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [  OPERANDS-1:0][  CHUNK_W-1:0]             sources;
   logic                                                    push;
   side_state_t                                             push_state;
   logic        [   CHUNK_W-1:0]                            push_vector;
@@ -73,8 +72,7 @@ module pgn_mpu_func
 
   // Decode the arriving item
   assign push = in_item.valid;
-  assign op = in_item.op;
-  assign sources = operand_sources(in_item, op.imm[1:0], bank);
+  assign op   = in_item.op;
 
   always_comb begin
     push_state = '0;
@@ -84,7 +82,7 @@ module pgn_mpu_func
     if (!in_item.sqrt) begin
       push_state.target = {1'b0, op.dst};
       push_state.func = func_e'(op.opcode[1:0] - 2'd3);
-      push_vector = sources[op.src_a];
+      push_vector = operand_value(in_item, in_item.select_a, bank);
       if (in_item.update) begin
         push_state.uniform = (in_item.pc < PC_W'(UPD_OPS)) && upd_uniform[in_item.pc];
       end else begin

@@ -22,7 +22,19 @@ package pgn_routed_pkg;
 
   // Raw lane result before rounding: a 16x16 product or a 17-bit sum
   localparam int unsigned RAW_W = 2 * DATA_W + 2;
-  localparam int unsigned OPERANDS = 16;
+
+  // One-hot operand selects. An item carries them decoded for its next op, with the
+  // parity, round and graph already applied, so that an ALU slot starts its operand
+  // multiplexer at registers. No bit set selects zero.
+  localparam int unsigned SELECTS = 28;
+  localparam int unsigned SEL_T0 = 0;
+  localparam int unsigned SEL_X = 4;
+  localparam int unsigned SEL_DST = 5;
+  localparam int unsigned SEL_EDGE = 6;
+  localparam int unsigned SEL_SCALAR = 8;
+  localparam int unsigned SEL_DSC = 12;
+  localparam int unsigned SEL_GVEC = 16;
+  localparam int unsigned SEL_CONST = 20;
 
   // Route stage kinds
   typedef enum logic [1:0] {
@@ -92,6 +104,8 @@ package pgn_routed_pkg;
     logic [PC_W-1:0]          pc;
     logic                     active;
     op_t                      op;
+    logic [SELECTS-1:0]       select_a;
+    logic [SELECTS-1:0]       select_b;
     logic                     sqrt;
     logic                     overflow;
     logic                     scw;
@@ -215,39 +229,70 @@ package pgn_routed_pkg;
     next = item;
     next.active = item.pc < (item.update ? upd_len : msg_len);
     next.op = sequence_op(item.update, msg_ops, upd_ops, item.pc);
+    next.select_a = operand_select(item, next.op.src_a, next.op.imm[1:0]);
+    next.select_b = operand_select(item, next.op.src_b, next.op.imm[1:0]);
     return next;
   endfunction
 
-  // Every operand value of an item, indexed by operand select. An update item reads DST
-  // for SRC and its own scalar word for SSC, and sees EDGE as zero. In pooling, GVEC is the
-  // pooled chunk itself. The item is passed whole although its control fields are not read.
+  // Decode an operand for an item. An update item reads DST for SRC and its own scalar
+  // word for SSC, and sees EDGE as zero. In pooling, GVEC is the pooled chunk itself.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [OPERANDS-1:0][CHUNK_W-1:0] operand_sources(
-      input mpu_item_t item, input logic [1:0] index, input operand_bank_t bank);
-    logic [     OPERANDS-1:0][CHUNK_W-1:0] sources;
-    logic [      CHUNK_W-1:0]              dst;
-    logic [SCALAR_WORD_W-1:0]              dsc;
-    logic [SCALAR_WORD_W-1:0]              ssc;
-    dst = item.dst;
-    dsc = item.dsc;
-    ssc = item.update ? dsc : item.scalar;
-    sources[OPD_T0] = item.temps[0];
-    sources[OPD_T1] = item.temps[1];
-    sources[OPD_T2] = item.temps[2];
-    sources[OPD_T3] = item.temps[3];
-    sources[OPD_SRC] = item.update ? dst : item.x;
-    sources[OPD_DST] = dst;
-    sources[OPD_EDGE] = item.update ? '0 : bank.edge_piece[item.round];
-    sources[OPD_AGG] = item.update ? item.x : '0;
-    sources[OPD_SSC] = {NUM_LANES{ssc[DATA_W*index+:DATA_W]}};
-    sources[OPD_DSC] = {NUM_LANES{dsc[DATA_W*index+:DATA_W]}};
-    sources[OPD_GVEC] = item.pool ? dst : bank.gvec[item.parity][item.graph];
-    sources[OPD_C0] = bank.consts[item.parity][0];
-    sources[OPD_C1] = bank.consts[item.parity][1];
-    sources[OPD_C2] = bank.consts[item.parity][2];
-    sources[OPD_C3] = bank.consts[item.parity][3];
-    sources[OPD_ZERO] = '0;
-    return sources;
+  function automatic logic [SELECTS-1:0] operand_select(
+      input mpu_item_t item, input operand_e operand, input logic [1:0] index);
+    logic [SELECTS-1:0] select;
+    select = '0;
+    case (operand)
+      OPD_T0, OPD_T1, OPD_T2, OPD_T3: select[SEL_T0+int'(operand[1:0])] = 1'b1;
+      OPD_SRC: select[item.update?SEL_DST : SEL_X] = 1'b1;
+      OPD_DST: select[SEL_DST] = 1'b1;
+      OPD_EDGE: select[SEL_EDGE+int'(item.round)] = !item.update;
+      OPD_AGG: select[SEL_X] = item.update;
+      OPD_SSC: select[(item.update?SEL_DSC : SEL_SCALAR)+int'(index)] = 1'b1;
+      OPD_DSC: select[SEL_DSC+int'(index)] = 1'b1;
+      OPD_GVEC: begin
+        if (item.pool) begin
+          select[SEL_DST] = 1'b1;
+        end else begin
+          select[SEL_GVEC+2*int'(item.parity)+int'(item.graph)] = 1'b1;
+        end
+      end
+      OPD_C0, OPD_C1, OPD_C2, OPD_C3: begin
+        select[SEL_CONST+4*int'(item.parity)+int'(2'(operand[1:0]-2'd3))] = 1'b1;
+      end
+      default: select = '0;
+    endcase
+    return select;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Operand value of a one-hot select, as an AND-OR over the item's fields and the shared
+  // vectors. The item is passed whole although its control fields are not read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [CHUNK_W-1:0] operand_value(
+      input mpu_item_t item, input logic [SELECTS-1:0] select, input operand_bank_t bank);
+    logic [CHUNK_W-1:0] value;
+    value = '0;
+    for (int temp = 0; temp < 4; temp++) begin
+      value |= select[SEL_T0+temp] ? item.temps[temp] : '0;
+    end
+    value |= select[SEL_X] ? item.x : '0;
+    value |= select[SEL_DST] ? item.dst : '0;
+    for (int round = 0; round < 2; round++) begin
+      value |= select[SEL_EDGE+round] ? bank.edge_piece[round] : '0;
+    end
+    for (int scalar = 0; scalar < SCALARS; scalar++) begin
+      value |= select[SEL_SCALAR+scalar] ? {NUM_LANES{item.scalar[DATA_W*scalar+:DATA_W]}} : '0;
+      value |= select[SEL_DSC+scalar] ? {NUM_LANES{item.dsc[DATA_W*scalar+:DATA_W]}} : '0;
+    end
+    for (int parity = 0; parity < 2; parity++) begin
+      for (int graph = 0; graph < GRAPHS_PER_WAVE; graph++) begin
+        value |= select[SEL_GVEC+2*parity+graph] ? bank.gvec[parity][graph] : '0;
+      end
+      for (int vector = 0; vector < CONST_VECTORS; vector++) begin
+        value |= select[SEL_CONST+4*parity+vector] ? bank.consts[parity][vector] : '0;
+      end
+    end
+    return value;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
