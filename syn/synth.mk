@@ -7,6 +7,10 @@ SYN_DIR ?= $(BUILD)/syn
 # A flat engine took 7.9 GB, and 3.2 GB with its MPUs, gathers and trees kept.
 SYN_TOP_KEEP ?= pgn_engine pgn_mpu pgn_gather pgn_gemm_tree
 
+# Modules that a unit run builds once and places at every instance, for a unit
+# that is too large to synthesize flat on a shared machine. None by default.
+SYN_UNIT_KEEP ?=
+
 # Path reports of the whole top ran out of memory at 13 GB, so the top has
 # only the layout estimate and its paths. Time paths per unit instead.
 SYN_TOP_PATHS ?= 0
@@ -33,4 +37,4 @@ synth: tools-check
 synth-unit: tools-check
 	@test -n "$(U)" || { echo "synth-unit: set U=MODULE"; exit 1; }
 	@test -n "$(SYN_SOURCES_$(U))" || { echo "synth-unit: no sources listed for $(U)"; exit 1; }
-	@$(call SYN_RUN,$(U),$(SYN_SDC),$(SYN_DIR)/$(U),$(SYN_BASE) $(SYN_SOURCES_$(U)))
+	@$(call SYN_RUN,$(U),$(SYN_SDC),$(SYN_DIR)/$(U),$(SYN_BASE) $(SYN_SOURCES_$(U)),$(SYN_UNIT_KEEP))
