@@ -430,20 +430,52 @@ and the loader starts chunk *g* only when ``upstream_chunks`` shows that the GEM
 written column group *g*. Destination pieces, gather entries and constants are held in
 two sets by chunk parity, so chunk *g* + 1 loads while chunk *g* runs.
 
-An MPU expands each multicast into one message a cycle. Its ring has 19 registers, which
-are the entry register, two stages in each ALU slot, the function stage's entry register
-and nine carrier registers around the function unit. One trip executes up to four ALU
-ops and then one table op. An item goes round again until its sequence ends, and items
-going round take the entry before aggregates, which take it before new messages. A
-table op on 16 lanes holds the ring for 16 cycles and on a lane-uniform operand for one.
-After a chunk's marker has passed and its messages have left the ring, the MPU asks its
+An MPU expands each multicast into one message a cycle and runs it through a pipeline
+without a shared stall. Every stage carries a valid bit and moves on every cycle. An
+item is an entry register, two stages in each of the four ALU slots, and, only when the
+op at its program counter is a table op, an entry of the function side queue. One trip
+executes up to four ALU ops and then at most one table op. An item goes round again
+until its sequence ends. Looping items take the entry before aggregates, which take it
+before new messages.
+
+When an item enters, it reads its node's destination piece and scalar word from the
+MPU's registers (two parities of 8 local nodes) and carries them to its last trip. An
+ALU slot therefore selects its operands among the item's own fields (source or
+aggregate, temporaries, destination piece and scalar words), the edge piece of the
+item's round, the chunk's four constant vectors and the two graph vectors. These shared
+registers are written only when no item that reads them is in flight.
+
+An item enters only when its exit is reserved, so nothing downstream can hold a stage:
+
+- An update takes one of the 4 credits of the output queue, returned when the result
+  leaves the queue.
+- An item whose sequence has a table op, or an aggregate that still needs its square
+  root, takes one of the 4 side-queue credits and keeps it until it leaves the MPU. A
+  looping item therefore never waits for a place in the side queue. An item without a
+  credit waits in the input queue or the aggregate queue.
+- Messages leave for the gather, which takes one every cycle.
+
+The side queue holds 4 items with their table operands. It feeds the function unit one
+lane a cycle from its oldest unfed entry (16 cycles, or one for a lane-uniform operand),
+writes each result into its entry by tag, and lets an entry leave once all of its lanes
+are back. Items that use no table op pass the side queue on the same cycle, and because
+aggregation does not depend on the order of messages, they overtake the items that wait
+in it. A passing item has the exit first. When a finished side-queue entry loses the
+exit, new items are held at the entry until it leaves, so the bubble they leave reaches
+the exit within one trip.
+
+After a chunk's marker has passed and its messages have left the MPU, the MPU asks its
 gather unit for each node's aggregate and runs the update sequence.
 
 A gather unit keeps 16 entries (8 local nodes, 2 parities) of 16 lanes with a 32-bit sum
-and a 48-bit sum of squares, in flops, and takes one message a cycle. Sum, minimum and
-maximum finish at once. Mean and standard deviation finish one lane a cycle, so the MPU
-keeps at most two such requests outstanding, and a standard deviation goes through the
-function unit as a square root.
+and a 48-bit sum of squares, in three register-file RAMs (sum, low 24 bits and high 24
+bits of the squares), and takes one message a cycle. Each RAM is read one stage before
+the stage that updates it. A message to the entry that was written in the cycle before
+takes the written value from a bypass register, because the RAM returns old data when a
+word is read and written at the same edge. Sum, minimum and maximum finish at once. Mean
+and standard deviation finish one lane a cycle, so the MPU keeps at most two such
+requests outstanding, and a standard deviation goes through the function unit as a
+square root.
 
 Pipelines
 ---------
@@ -494,20 +526,26 @@ Stage  Work                                       Limiting element
        output queue                               the register
 =====  =========================================  ================================================
 
-**MPU ALU slot** (``pgn_mpu_alu``), four slots in series
+**MPU entry and ALU slots** (``pgn_mpu``, ``pgn_mpu_alu``), four slots in series
 
 =====  =========================================  ================================================
 Stage  Work                                       Limiting element
 =====  =========================================  ================================================
+E      Pick a looping item, an aggregate or a     Credit checks and the one-hot read of 16 node
+       message, read its node operands, look up   registers of 320 bits, then the op lookup
+       its first op
 A      Operand select, per-lane multiply, add,    16-to-1 operand multiplexer in front of one
-       min, max or broadcast                      16x16 multiply (*unverified*)
+       min, max or broadcast                      16x16 multiply
 B      Round or saturate, write the temporary,    Variable shift of 34 bits, then a 36-bit
        look up the next op                        increment and compare
+X      Pass to the exit or push into the side     16-to-1 operand multiplexer of the table
+       queue, then loop back, send the message    operand, or the exit multiplexer and the
+       or queue the result                        output address (node x wpn plus base)
 =====  =========================================  ================================================
 
-The function stage registers the operand and feeds ``pgn_func_unit`` one lane a cycle.
-The unit's eight stages are listed in the Perugia-GNN function specification, section
-Pipeline, and the item waits for its results in nine carrier registers.
+The side queue feeds ``pgn_func_unit`` from a register, one lane a cycle. The unit's
+eight stages are listed in the Perugia-GNN function specification, section Pipeline.
+Results are written into the queue entry that their tag names.
 
 **Gather** (``pgn_gather``) and **finish** (``pgn_gather_finish``)
 
@@ -515,11 +553,14 @@ Pipeline, and the item waits for its results in nine carrier registers.
 Stage  Work                                       Limiting element
 =====  =========================================  ================================================
 G1     Register the message or finish request     Register
-G2     Sum, minimum or maximum into the entry,    16-to-1 entry read and a 32-bit add, 1.1 ns,
-       square of each lane                        beside one 16x16 multiply
-G3     Low 24 bits of the sum of squares          24-bit add
-G4     High 24 bits with the carry                24-bit add
-G5     Saturate a sum, or queue for the finish    Compare
+G2     Read the sum RAM, square each lane         16x16 multiply
+G3     Sum, minimum or maximum into the entry,    RAM output, bypass select and a 32-bit add
+       read the low RAM
+G4     Low 24 bits of the sum of squares, read    RAM output, bypass select and a 24-bit add
+       the high RAM
+G5     High 24 bits with the carry                RAM output, bypass select and a 24-bit add
+G6     Capture a finished entry                   Register
+G7     Saturate a sum, or queue for the finish    Compare
 F1     Sum and squares times inv(*d*)             17 x 16-bit multiplies in parallel
 F2     First carry-propagating adds               34-bit add
 F3     Mean rounded, upper squares added          35-bit add and a 68-bit increment
@@ -662,20 +703,21 @@ Node encoder sums            128 x 560       fakeregfile_128x64   9      4,183
 Slot store                   256 x 512       fakeregfile_128x64   16     7,436
 Code matrix                  128 x 384       fakeregfile_128x64   6      2,788
 GEMM accumulators            64 x 752        fakeregfile_64x64    12     4,746
-**Per engine, total**                                             71     57,630
-**Block, total**                                                  730    923,029
+Gather sums                  8 x 32x512      fakeregfile_32x46    96     20,127
+Gather squares, low, high    16 x 32x384     fakeregfile_32x46    144    30,191
+**Per engine, total**                                             311    107,948
+**Block, total**                                                  2,650  1,325,571
 ===========================  ==============  ===================  =====  =========
 
-The macros hold 1,123 KiB in the shared units and 119 KiB in each engine. The
+The macros hold 1,123 KiB in the shared units and 162 KiB in each engine. The
 arrays below are built from flops. Their sizes are counted from the declarations, and
 synthesis may trim bits that are never read.
 
 ==============================================  =============  =================
 Array                                           Unit           Bits
 ==============================================  =============  =================
-Gather accumulators, 8 x 16 entries x 16 lanes  Engine         163,840
-MPU ring registers, 19 items of 1,380 bits and  Engine         about 250,000
-their stage state, 8 MPUs
+MPU pipeline registers, 9 items of 1,758 bits,  Engine         about 210,000
+ALU results and 4 side-queue entries, 8 MPUs
 MPU destination pieces, scalars, edge pieces    Engine         47,104
 GEMM tiles (3) and graph-vector copy            Engine         28,672
 Graph vector store                              Engine         8,192

@@ -143,3 +143,42 @@ yet, and the known issues in the README list it.
      - Each edge entry keeps an overflow bit per word, returned with every hit, fill
        and merge.
      - encoding cache testbench, top-level ``gcn_edge_saturate``
+
+Revision after the first synthesis
+----------------------------------
+
+The first synthesis of the landed design, and a review of the revision that answers it,
+found the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - SYN-3
+     - The routed block of one engine took 2.98 M cells and 590 k registers and missed
+       the clock. Each MPU carried 1,400-bit items through 19 ring registers under one
+       enable that depended on the function unit and the output queue, and every ALU
+       slot selected operands from all nodes' destination pieces.
+     - high
+     - A pipeline without a shared stall, with exits reserved at entry, node operands
+       read once at entry, a side queue in front of the function unit, and gather
+       entries in register-file RAMs with a read-modify-write bypass.
+     - MPU testbench (random passes, star passes with 16-lane table ops, back-to-back
+       messages to one node, both parities in flight), routed testbench (every
+       aggregator on 48 to 64 nodes, full sequences with table ops), ``make synth-unit
+       U=pgn_routed``
+   * - RR-1
+     - On a star graph with a 16-lane table op in the message sequence, items entered
+       one a cycle and the side queue in front of the function unit overflowed.
+     - high
+     - An item whose sequence has a table op takes a side-queue credit at entry and
+       keeps it until it leaves, so looping items never wait for a place. Without a
+       credit an item waits in the input queue.
+     - MPU testbench (star passes, credits exhausted while looping items and new
+       messages compete, checked by count), routed testbench (star with full
+       sequences), MPU checker assertions on credits and side-queue overflow

@@ -363,6 +363,16 @@ Cover points
    * - reset during traffic, reset of one cycle
      - ``top_regs``
      - hit
+   * - every side-queue credit of an MPU taken while a looping item and a new
+       message compete for the entry
+     - MPU testbench, star passes with 16-lane table ops
+     - hit in 50,609 cycles (seed 1, counted by the testbench)
+   * - back-to-back messages to one gather entry
+     - MPU testbench, one-node passes
+     - hit, 8,618 pairs
+   * - messages of both chunk parities in one MPU
+     - MPU testbench
+     - hit in 23,816 cycles
 
 Results
 -------
