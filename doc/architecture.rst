@@ -442,7 +442,9 @@ When an item enters, it reads its node's destination piece and scalar word from 
 MPU's registers (two parities of 8 local nodes) and carries them to its last trip. An
 ALU slot therefore selects its operands among the item's own fields (source or
 aggregate, temporaries, destination piece and scalar words), the edge piece of the
-item's round, the chunk's four constant vectors and the two graph vectors. These shared
+item's round, the chunk's four constant vectors and the two graph vectors. The item
+also carries the operand selects of its next op, decoded one-hot with its parity,
+round and graph applied, so the select is an AND-OR that starts at registers. These shared
 registers are written only when no item that reads them is in flight.
 
 An item enters only when its exit is reserved, so nothing downstream can hold a stage:
@@ -534,11 +536,12 @@ Stage  Work                                       Limiting element
 E      Pick a looping item, an aggregate or a     Credit checks and the one-hot read of 16 node
        message, read its node operands, look up   registers of 320 bits, then the op lookup
        its first op
-A      Operand select, per-lane multiply, add,    16-to-1 operand multiplexer in front of one
-       min, max or broadcast                      16x16 multiply
-B      Round or saturate, write the temporary,    Variable shift of 34 bits, then a 36-bit
-       look up the next op                        increment and compare
-X      Pass to the exit or push into the side     16-to-1 operand multiplexer of the table
+A      Operand select, per-lane multiply, add,    AND-OR over 28 one-hot selects in front of
+       min, max or broadcast                      one 16x16 multiply
+B      Round or saturate, write the temporary,    Variable shift of 34 bits, then a 16-bit
+       look up the next op and decode its         increment beside the limit compares
+       operand selects
+X      Pass to the exit or push into the side     One-hot operand select of the table
        queue, then loop back, send the message    operand, or the exit multiplexer and the
        or queue the result                        output address (node x wpn plus base)
 =====  =========================================  ================================================
