@@ -99,12 +99,25 @@ reason.
 - One engine misses 2.5 ns in synthesis by about 2.7 ns. The worst paths run from a
   GEMM row register or the reset input through the feature memory's port arbiter, which
   grants six ports in series in the cycle of the requests, back to every client's
-  accept. The reset input reaches the units' handshake logic through gates. The routed
-  block alone misses by 136 ps (MPU operand select before the multiply, MPU rounding,
-  gather read-modify-write). Layout (`make pnr`), the equivalence check and the
-  gate-level test have not been run.
-- The design is far larger than its budget: one engine is 3.6 M cells and 715 k
-  flops, mostly the MPU rings, which carry 1,400-bit items through 19 stages.
+  accept. The reset input reaches the units' handshake logic through gates. Layout
+  (`make pnr`), the equivalence check and the gate-level test have not been run.
+- The routed block misses its budget of 1.5 M cells: with its MPUs and gathers built
+  once (see `syn/README.rst`) it is 2.07 M cells and 399 k registers, and misses
+  2.5 ns by 801 ps in the ideal-clock timing and by 19 ps in the layout estimate. The
+  worst paths start at pass settings
+  and shared constant vectors that fan out unbuffered to all eight MPUs and gathers.
+  Most cells are MPU pipeline registers, which carry 1,758-bit items through 9 stages
+  and 4 side-queue entries, each with an inverter and a multiplexer. The flat run of
+  `make synth-unit U=pgn_routed` was stopped three times by the kernel for lack of
+  memory on the shared machine, and the engine was not synthesized again.
+- An MPU item whose sequence has a table op holds one of 4 side-queue credits from
+  entry to exit, so at most 4 such items are in an MPU at once. A table op on a
+  lane-uniform operand no longer runs at one item a cycle.
+- Each gather keeps its sums in 30 register-file macros (240 per engine), which
+  layout must place.
+- `pgn_ram_1r1w` addresses a tile with the tile's own address width, so a shape with
+  fewer words than its macro reads beyond the address port. The gather pads its
+  stores to 32 words to avoid it.
 - The routed block takes about 133 cycles per chunk on a 40-node molecular graph,
   where the architecture budgets about 60, because destination pieces share the
   feature-memory read port with the multicast. No staging buffer for GEMM outputs is
