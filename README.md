@@ -104,9 +104,8 @@ reason.
 - The routed block misses its budget of 1.5 M cells: with its MPUs and gathers built
   once (see `syn/README.rst`) it is 2.07 M cells and 399 k registers, and misses
   2.5 ns by 801 ps in the ideal-clock timing and by 19 ps in the layout estimate. The
-  worst paths start at pass settings
-  and shared constant vectors that fan out unbuffered to all eight MPUs and gathers.
-  Most cells are MPU pipeline registers, which carry 1,758-bit items through 9 stages
+  worst paths start at pass settings and shared constant vectors that fan out
+  unbuffered to all eight MPUs and gathers. Most cells are MPU pipeline registers, which carry 1,758-bit items through 9 stages
   and 4 side-queue entries, each with an inverter and a multiplexer. The flat run of
   `make synth-unit U=pgn_routed` was stopped three times by the kernel for lack of
   memory on the shared machine, and the engine was not synthesized again.
