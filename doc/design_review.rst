@@ -171,7 +171,8 @@ found the cases below.
      - MPU testbench (random passes, star passes with 16-lane table ops, back-to-back
        messages to one node, both parities in flight), routed testbench (every
        aggregator on 48 to 64 nodes, full sequences with table ops), ``make synth-unit
-       U=pgn_routed``
+       U=pgn_routed`` with the MPUs and gathers built once (the cell budget and the
+       clock are still missed, see the README)
    * - RR-1
      - On a star graph with a 16-lane table op in the message sequence, items entered
        one a cycle and the side queue in front of the function unit overflowed.
