@@ -240,7 +240,9 @@ package pgn_routed_pkg;
   function automatic logic [SELECTS-1:0] operand_select(
       input mpu_item_t item, input operand_e operand, input logic [1:0] index);
     logic [SELECTS-1:0] select;
+    logic [        1:0] vector;
     select = '0;
+    vector = '0;
     case (operand)
       OPD_T0, OPD_T1, OPD_T2, OPD_T3: select[SEL_T0+int'(operand[1:0])] = 1'b1;
       OPD_SRC: select[item.update?SEL_DST : SEL_X] = 1'b1;
@@ -257,7 +259,8 @@ package pgn_routed_pkg;
         end
       end
       OPD_C0, OPD_C1, OPD_C2, OPD_C3: begin
-        select[SEL_CONST+4*int'(item.parity)+int'(2'(operand[1:0]-2'd3))] = 1'b1;
+        vector = operand[1:0] - 2'd3;
+        select[SEL_CONST+4*int'(item.parity)+int'(vector)] = 1'b1;
       end
       default: select = '0;
     endcase
