@@ -203,3 +203,27 @@ yet, and the known issues in the README list it.
      - feature memory testbench (random traffic, every port contending, every port
        on one bank half, reset in mid traffic, order of accesses to one word, grant
        against a serial walk), engine testbench and the top-level GCN cases
+   * - FS-3
+     - The routed block of one engine took 2.98 M cells and 590 k registers and missed
+       the clock. Each MPU carried 1,400-bit items through 19 ring registers under one
+       enable that depended on the function unit and the output queue, and every ALU
+       slot selected operands from all nodes' destination pieces.
+     - high
+     - A pipeline without a shared stall, with exits reserved at entry, node operands
+       read once at entry, a side queue in front of the function unit, and gather
+       entries in register-file RAMs with a read-modify-write bypass.
+     - MPU testbench (random passes, star passes with 16-lane table ops, back-to-back
+       messages to one node, both parities in flight), routed testbench (every
+       aggregator on 48 to 64 nodes, full sequences with table ops), ``make synth-unit
+       U=pgn_routed`` with the MPUs and gathers built once (the cell budget and the
+       clock are still missed, see the README)
+   * - RR-1
+     - On a star graph with a 16-lane table op in the message sequence, items entered
+       one a cycle and the side queue in front of the function unit overflowed.
+     - high
+     - An item whose sequence has a table op takes a side-queue credit at entry and
+       keeps it until it leaves, so looping items never wait for a place. Without a
+       credit an item waits in the input queue.
+     - MPU testbench (star passes, credits exhausted while looping items and new
+       messages compete, checked by count), routed testbench (star with full
+       sequences), MPU checker assertions on credits and side-queue overflow
