@@ -85,10 +85,6 @@ tb_seed = $(or $(TB_SEED_$(1)),$(SEED))
 tb_args = +seed=$(call tb_seed,$(1)) $(TB_ARGS_$(1))
 tb_timeout = $(or $(TB_TIMEOUT_$(1)),$(TB_TIMEOUT))
 
-# The watchdog case waits out a bound of about two million cycles, which takes longer
-# than any run may, so it is cut short here and listed as a known failure
-TB_TIMEOUT_gcn_watchdog ?= 240
-
 .PHONY: help lint elab test test-top-vl test-unit tools-check clean
 
 help:

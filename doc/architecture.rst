@@ -313,7 +313,7 @@ sequencer contains the following modules.
   at dispatch and the others when compute starts, and at the end of compute only the
   output region is kept.
 - ``pgn_watchdog`` keeps one down-counter per context, loaded with the bound of the
-  wave.
+  wave's current phase.
 - ``pgn_seq_compute`` sequences the passes, handles the barrier, forms the pass context
   (``pass_ctx_t``) and schedules the slot fetch one layer ahead into one of two
   slot-store buffers.
@@ -627,11 +627,11 @@ Stage  Work                                       Limiting element
 =====  =========================================  ================================================
 Stage  Work                                       Limiting element
 =====  =========================================  ================================================
-1      Items, chunk passes, memory term           8-bit product and a constant multiply
+1      Items, chunk passes, layer memory term     8-bit product, 5 x 20-bit multiply
 2      Cycles per item from the chunk passes      Multiply by a constant
-3      Add the load term                          24-bit add
-4      Items times cycles per item                12 x 24-bit multiply (*unverified*)
-5      Bound into the wave's counter              32-bit add, 1.1 ns
+3      Items times cycles per item and per trip   12 x 24-bit multiply (*unverified*)
+4      Add the memory terms                       32-bit add, 1.1 ns
+5      Phase bound into the wave's counter        Register select
 =====  =========================================  ================================================
 
 Storage
@@ -697,17 +697,15 @@ edge loader accepts a read beat only when the load number in its tag matches the
 progress, so late data of a cancelled or earlier load is dropped. A context, and so its
 tag, is reused only after all of its writes have completed.
 
-**Watchdog.** At dispatch ``pgn_watchdog`` computes the bound
-
-  (*N* + *E* + 64) x (*P* x 2 x *W* x 320 + 8192) + (*L* + 8) x 40960 cycles
-
-with *N* and *E* the wave's nodes and edges, *P* the passes, *W* the program's
-``region_wpn`` and *L* the layers. The three constants are the parameters
-``WATCHDOG_CHUNK_ITEM_CYCLES``, ``WATCHDOG_LOAD_ITEM_CYCLES`` and
-``WATCHDOG_MEMORY_CYCLES`` of ``pgn_engine``. The counter runs while the wave loads,
-computes and drains, and while its write responses are outstanding. It stops while the
-wave waits at the barrier, for regions or a graph-vector buffer, or behind an earlier
-wave. An expiry reports ``WATCHDOG`` for the wave's live graphs. A load in progress is
+**Watchdog.** At dispatch ``pgn_watchdog`` computes the three phase bounds of the
+Watchdog section of the Perugia-GNN interface specification. The per-chunk cycles of an
+item (320) are the parameter ``WATCHDOG_CHUNK_ITEM_CYCLES`` of ``pgn_engine``, and the
+memory term comes from ``WDOG_MEM_TERM`` through a register stage in each sequencer. The
+counter is loaded with the load bound at dispatch and reloaded when compute and the
+drain start, and the compute and write-back bounds are kept per context until then. It
+runs while the wave loads, computes and drains, and while its write responses are
+outstanding. It stops while the wave waits at the barrier, for regions or a graph-vector
+buffer, or behind an earlier wave. An expiry reports ``WATCHDOG`` for the wave's live graphs. A load in progress is
 cancelled with ``flush``, and a drain in progress stops issuing requests (``wb_stop``).
 An expiry does not flush the GEMM or routed pipelines. The pass in flight runs to its
 end and the remaining passes are skipped. The other waves of the engine run on.

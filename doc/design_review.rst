@@ -23,7 +23,7 @@ yet, and the known issues in the README list it.
      - Engine traffic is tagged by wave, each wave has its own watchdog over load,
        compute and write-back, and an expiry acts only on its own traffic.
      - engine sequencer testbench (expiry in load, compute and write-back beside
-       other waves); top-level ``gcn_watchdog`` is a known issue (run time)
+       other waves), top-level ``gcn_watchdog``
    * - DR-2
      - A graph that declared fewer slots than it used took its partner's slots.
      - high

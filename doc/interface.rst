@@ -197,6 +197,13 @@ Register map
      - RW
      - 0
      - Reserved for interrupt coalescing. Holds its value and has no effect.
+   * - 0x090
+     - ``WDOG_MEM_TERM``
+     - RW
+     - 40960
+     - Watchdog memory term *M* in [19:0], the cycles allowed for one dependent round
+       trip to memory (see `Watchdog`_). Bits [31:20] read as 0. A wave takes the value
+       that the register holds when the wave is dispatched.
    * - 0x0A0
      - ``ERRLOG_COUNT``
      - RO
@@ -1158,14 +1165,43 @@ Memory errors
 Watchdog
 ~~~~~~~~
 
-Each wave (the one or two graphs that share an engine) has its own watchdog, covering
-its load, compute and write-back, with a bound computed at dispatch from its node count,
-edge count, pass count and widths plus a fixed memory term. It counts every cycle except
-those spent at the layer barrier waiting for other engines and those spent waiting for
-an earlier wave on the same engine. An expiry faults the wave's live graphs with
-``WATCHDOG`` and acts only on that wave's traffic, so the waves being loaded and
-written back on the same engine run on. A read whose response never returns keeps its
-AXI ID, and the block runs on with one outstanding read fewer.
+Each wave (the one or two graphs that share an engine) has its own watchdog. It has a
+bound for each of the wave's three phases, load, compute and write-back, all computed
+when the wave is dispatched:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Phase
+     - Bound in cycles
+   * - load
+     - *I* x floor(*M* / 4) + 4 x *M*
+   * - compute
+     - 640 x *I* x *P* x *W* + *L* x *M*
+   * - write-back
+     - *I* x floor(*M* / 4) + 4 x *M*
+
+Here *I* is *N* + *E* + 64, with *N* and *E* the nodes and edges of the wave's graphs
+added up, *P* is the program's pass count, *W* its ``region_wpn``, *L* its layer count
+and *M* the value of ``WDOG_MEM_TERM`` at dispatch. The reset value of *M* covers 400
+cycles of memory latency behind full queues, so you only need to change it for a slower
+memory system, or to make an expiry come early in a test.
+
+The load phase starts at dispatch, compute when the wave takes the engine's compute
+path, and write-back when its first output request can issue. The watchdog counts the
+cycles of the current phase, except those spent at the layer barrier waiting for other
+engines and those spent waiting for regions, a graph-vector buffer or an earlier wave on
+the same engine. Write-back cycles are counted until every write response of the wave
+has returned. The wave expires in the cycle after its count within one phase has passed
+that phase's bound, and a bound of 0 expires at the first counted cycle. Its live graphs
+then get their status records with ``WATCHDOG``.
+
+An expiry acts only on that wave's traffic, so the waves being loaded and written back
+on the same engine run on. The wave's work is flushed from the engine, its late read
+data and cache deliveries are dropped, it leaves the layer barrier, and the engine takes
+its next wave. A read, write or cache fill whose response never returns keeps its AXI
+ID, and the block runs on with one ID fewer.
 
 Limits
 ------

@@ -297,8 +297,9 @@ test in one simulator, and every top-level case shares one Verilator build of
    * - ``gcn_watchdog``
      - One graph's row-pointer read never answered while the engines load and drain 23
        other graphs. The graph faults with ``WATCHDOG``, at most one partner with it,
-       and every other graph is bit-identical.
-     - passes (``run/sim``), about 25 minutes
+       and every other graph is bit-identical. The case sets ``WDOG_MEM_TERM`` to 1,024
+       so that the expiry comes early.
+     - passes (``run/sim``)
    * - ``gcn_wave_queue``
      - Eight graphs of 64 nodes and 400 edges, then 16 graphs of one to three nodes
        queued behind them on the same engines, under slow memory. No graph may time
@@ -422,8 +423,8 @@ when this was written, so no top-level test has a Verilator result yet.
      - 126 s
      - Both graphs that use the combination, and no other, report overflow.
    * - ``gcn_watchdog``
-     - about 1,500 s
-     - Not rerun after the model's changes. The held graph faults after about 2.2 million cycles.
+     - 167 s, with the machine loaded about four times over
+     - The held graph and its partner fault in their load, and every other graph matches.
    * - ``gcn_wave_queue``
      - 147 s
      - Matches, no graph times out.
@@ -446,6 +447,5 @@ when this was written, so no top-level test has a Verilator result yet.
      - 43 s
      - Passes.
 
-Tests that take longer than about three minutes on an idle machine are ``gcn_watchdog``,
-whose watchdog bound is about 2.2 million cycles, and probably ``gcn_job_errors`` and
-``gcn_malformed``.
+Tests that take longer than about three minutes on an idle machine are probably
+``gcn_job_errors`` and ``gcn_malformed``.

@@ -49,6 +49,10 @@
 #define PGN_IRQ_COMPLETION         (1u << 0)
 #define PGN_IRQ_ERROR              (1u << 1)
 
+/* Watchdog */
+#define PGN_REG_WDOG_MEM_TERM      0x0090u
+#define PGN_WDOG_MEM_TERM_RESET    40960u
+
 /* Error log */
 #define PGN_REG_ERRLOG_COUNT       0x00A0u
 #define PGN_REG_ERRLOG_OVERFLOW    0x00A4u

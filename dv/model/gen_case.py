@@ -601,12 +601,13 @@ def gcn_job_errors(seed):
     return finish(built, 1)
 
 
+WATCHDOG_TEST_TERM = 1024
+
+
 @case
 def gcn_watchdog(seed):
     """One graph's reads never answered while the engines load and drain other graphs."""
     built = new_case("gcn_watchdog", seed)
-    built.settings["max_cycles"] = 8_000_000
-    built.settings["idle_limit"] = 4_000_000
     rng = gcn_setup.rng_for(seed, 9)
     setup = place_gcn(built, rng, gcn.GcnConfig(graph_output=False))
     batch = [gcn_setup.molecule(rng, int(rng.integers(6, 30)), name=f"molecule {i}")
@@ -616,6 +617,9 @@ def gcn_watchdog(seed):
     held = 9
     desc = lay.decode_graph(built.memory.read(fields["graph_desc_addr"] + 64 * held, 64))
     built.withhold(desc["rowptr_addr"], desc["rowptr_addr"] + 64)
+
+    # Shorten the memory term so that the held wave expires early in its load
+    built.reg_write(lay.REG_WDOG_MEM_TERM, WATCHDOG_TEST_TERM)
     built.enable()
     expect = built.submit(fields)
     assert [o.code for o in expect.graphs[held].outcomes] == [lay.ERR_WATCHDOG]

@@ -190,6 +190,9 @@ class Case:
     def delay(self, cycles):
         self.steps.append(f"delay {cycles}")
 
+    def reg_write(self, offset, value):
+        self.steps.append(f"regw {offset:x} {value:x}")
+
     def poke(self, addr, data):
         """Host write to memory between jobs."""
         if self.initial is None:

@@ -78,6 +78,7 @@ task automatic check_reset_values(input string when);
   table_.push_back('{REG_IRQ_MASK, 0, "IRQ_MASK"});
   table_.push_back('{REG_IRQ_COAL_COUNT, 0, "IRQ_COAL_COUNT"});
   table_.push_back('{REG_IRQ_COAL_TIMER, 0, "IRQ_COAL_TIMER"});
+  table_.push_back('{REG_WDOG_MEM_TERM, 32'(WDOG_MEM_TERM_RESET), "WDOG_MEM_TERM"});
   table_.push_back('{REG_ERRLOG_COUNT, 0, "ERRLOG_COUNT"});
   table_.push_back('{REG_ERRLOG_OVERFLOW, 0, "ERRLOG_OVERFLOW"});
   table_.push_back('{REG_ERRLOG_JOB, 0, "ERRLOG_JOB"});
@@ -291,7 +292,7 @@ task automatic unmapped_addresses();
       16'h0054,
       16'h0074,
       16'h007C,
-      16'h0090,
+      16'h0094,
       16'h009C,
       16'h00AC,
       16'h00C0,

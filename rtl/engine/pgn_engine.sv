@@ -3,19 +3,18 @@
 module pgn_engine
   import pgn_pkg::*;
 #(
-    parameter int unsigned WATCHDOG_CHUNK_ITEM_CYCLES = 16 * (MSG_OPS + UPD_OPS),
-    parameter int unsigned WATCHDOG_LOAD_ITEM_CYCLES = 8192,
-    parameter int unsigned WATCHDOG_MEMORY_CYCLES = 40960
+    parameter int unsigned WATCHDOG_CHUNK_ITEM_CYCLES = 16 * (MSG_OPS + UPD_OPS)
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-          pgn_dispatch_if.engine dispatch,
-          pgn_barrier_if.engine  barrier,
-          pgn_job_if.listener    job,
-          pgn_mem_rd_if.client   rd,
-          pgn_mem_wr_if.client   wr,
-          pgn_enc_if.engine      cache,
-          pgn_wtile_if.engine    wtile
+    input logic                                        clk,
+    input logic                                        rst_n,
+          pgn_dispatch_if.engine                       dispatch,
+          pgn_barrier_if.engine                        barrier,
+          pgn_job_if.listener                          job,
+          pgn_mem_rd_if.client                         rd,
+          pgn_mem_wr_if.client                         wr,
+          pgn_enc_if.engine                            cache,
+          pgn_wtile_if.engine                          wtile,
+    input logic                  [WDOG_MEM_TERM_W-1:0] wdog_mem_term
 );
 
   localparam int unsigned Waves = 1 << WAVE_W;
@@ -93,9 +92,7 @@ module pgn_engine
 
   // Sequencer
   pgn_engine_seq #(
-      .WATCHDOG_CHUNK_ITEM_CYCLES(WATCHDOG_CHUNK_ITEM_CYCLES),
-      .WATCHDOG_LOAD_ITEM_CYCLES(WATCHDOG_LOAD_ITEM_CYCLES),
-      .WATCHDOG_MEMORY_CYCLES(WATCHDOG_MEMORY_CYCLES)
+      .WATCHDOG_CHUNK_ITEM_CYCLES(WATCHDOG_CHUNK_ITEM_CYCLES)
   ) u_seq (
       .clk(clk),
       .rst_n(rst_n),
@@ -105,6 +102,7 @@ module pgn_engine
       .gemm_ctrl(gemm_ctrl),
       .route_ctrl(route_ctrl),
       .mac_count(mac_count),
+      .wdog_mem_term(wdog_mem_term),
       .load_start(load_start),
       .load_wave(load_wave),
       .load_buf(load_buf),

@@ -32,6 +32,7 @@ module pgn_host_if
     output logic irq,
 
     pgn_host_cmd_if.host cmd,
+    output logic [WDOG_MEM_TERM_W-1:0] wdog_mem_term,
 
     // Performance events, added to counters 2 to 11 every cycle
     input logic [PERF_COUNTERS-1:0][PERF_ADD_W-1:0] perf_add
@@ -121,7 +122,7 @@ module pgn_host_if
       REG_CTRL, REG_RING0_BASE_LO, REG_RING0_BASE_HI, REG_RING0_SIZE, REG_RING0_HEAD,
       REG_RING1_BASE_LO, REG_RING1_BASE_HI, REG_RING1_SIZE, REG_RING1_HEAD, REG_CQ_BASE_LO,
       REG_CQ_BASE_HI, REG_CQ_SIZE, REG_CQ_CONS, REG_IRQ_STATUS, REG_IRQ_MASK, REG_IRQ_COAL_COUNT,
-      REG_IRQ_COAL_TIMER, REG_ERRLOG_OVERFLOW:
+      REG_IRQ_COAL_TIMER, REG_WDOG_MEM_TERM, REG_ERRLOG_OVERFLOW:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -162,6 +163,7 @@ module pgn_host_if
       irq_mask <= '0;
       irq_coal_count <= '0;
       irq_coal_timer <= '0;
+      wdog_mem_term <= WDOG_MEM_TERM_RESET;
       errlog_overflow <= '0;
     end else begin
       // Advance tails and the producer index
@@ -220,6 +222,8 @@ module pgn_host_if
           REG_IRQ_MASK: irq_mask <= 2'(merge(32'(irq_mask), write_data, write_strb));
           REG_IRQ_COAL_COUNT: irq_coal_count <= merge(irq_coal_count, write_data, write_strb);
           REG_IRQ_COAL_TIMER: irq_coal_timer <= merge(irq_coal_timer, write_data, write_strb);
+          REG_WDOG_MEM_TERM:
+          wdog_mem_term <= WDOG_MEM_TERM_W'(merge(32'(wdog_mem_term), write_data, write_strb));
           REG_ERRLOG_OVERFLOW: errlog_overflow <= '0;
           default: ;
         endcase
@@ -337,6 +341,7 @@ module pgn_host_if
         REG_IRQ_MASK: read_value = 32'(irq_mask);
         REG_IRQ_COAL_COUNT: read_value = irq_coal_count;
         REG_IRQ_COAL_TIMER: read_value = irq_coal_timer;
+        REG_WDOG_MEM_TERM: read_value = 32'(wdog_mem_term);
         REG_ERRLOG_COUNT: read_value = 32'(errlog_count);
         REG_ERRLOG_OVERFLOW: read_value = errlog_overflow;
         REG_ERRLOG_JOB: read_value = errlog_out_valid ? errlog_head.job_id : '0;

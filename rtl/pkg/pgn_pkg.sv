@@ -415,6 +415,7 @@ package pgn_pkg;
   localparam logic [15:0] REG_IRQ_MASK = 16'h0084;
   localparam logic [15:0] REG_IRQ_COAL_COUNT = 16'h0088;
   localparam logic [15:0] REG_IRQ_COAL_TIMER = 16'h008C;
+  localparam logic [15:0] REG_WDOG_MEM_TERM = 16'h0090;
   localparam logic [15:0] REG_ERRLOG_COUNT = 16'h00A0;
   localparam logic [15:0] REG_ERRLOG_OVERFLOW = 16'h00A4;
   localparam logic [15:0] REG_ERRLOG_POP = 16'h00A8;
@@ -425,6 +426,10 @@ package pgn_pkg;
   localparam logic [15:0] REG_PERF_CTRL = 16'h00FC;
   localparam logic [15:0] REG_PERF_BASE = 16'h0100;
   localparam int unsigned PERF_COUNTERS = 12;
+
+  // Watchdog memory term, cycles per dependent memory round trip
+  localparam int unsigned WDOG_MEM_TERM_W = 20;
+  localparam logic [WDOG_MEM_TERM_W-1:0] WDOG_MEM_TERM_RESET = 20'd40960;
 
   // Performance counter indices
   localparam int unsigned PERF_CYCLES = 0;

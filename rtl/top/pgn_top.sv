@@ -69,14 +69,15 @@ module pgn_top
 
   localparam int unsigned PERF_ADD_W = 16;
 
-  logic                                     rst_n_sync;
-  logic [PERF_COUNTERS-1:0][PERF_ADD_W-1:0] perf_add;
-  logic                                     read_beat;
-  logic                                     write_beat;
-  logic                                     cache_lookup;
-  logic                                     cache_hit;
-  logic                                     cache_miss;
-  logic                                     cache_merge;
+  logic                                       rst_n_sync;
+  logic [  PERF_COUNTERS-1:0][PERF_ADD_W-1:0] perf_add;
+  logic [WDOG_MEM_TERM_W-1:0]                 wdog_mem_term;
+  logic                                       read_beat;
+  logic                                       write_beat;
+  logic                                       cache_lookup;
+  logic                                       cache_hit;
+  logic                                       cache_miss;
+  logic                                       cache_merge;
 
   // Unit connections
   pgn_host_cmd_if host_cmd ();
@@ -123,6 +124,7 @@ module pgn_top
       .s_axil_rready(s_axil_rready),
       .irq(irq),
       .cmd(host_cmd),
+      .wdog_mem_term(wdog_mem_term),
       .perf_add(perf_add)
   );
 
@@ -219,7 +221,8 @@ module pgn_top
         .rd(mem_rd[RD_CLIENT_ENGINE0+engine]),
         .wr(mem_wr[WR_CLIENT_ENGINE0+engine]),
         .cache(enc[engine]),
-        .wtile(wtile[engine])
+        .wtile(wtile[engine]),
+        .wdog_mem_term(wdog_mem_term)
     );
   end
 

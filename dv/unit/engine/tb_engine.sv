@@ -32,7 +32,8 @@ module tb_engine;
       .rd(rd),
       .wr(wr),
       .cache(cache),
-      .wtile(wtile)
+      .wtile(wtile),
+      .wdog_mem_term(WDOG_MEM_TERM_RESET)
   );
 
   tb_engine_mem u_mem (

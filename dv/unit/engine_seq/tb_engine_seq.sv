@@ -7,6 +7,7 @@ module tb_engine_seq;
   localparam int unsigned Waves = 1 << WAVE_W;
   localparam int unsigned OffsetWidth = $clog2(MAX_NODES * MAX_WPN);
   localparam int unsigned CycleLimit = 400000;
+  localparam logic [WDOG_MEM_TERM_W-1:0] WdogMemTerm = 64;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -80,9 +81,7 @@ module tb_engine_seq;
   logic [Waves-1:0][GRAPHS_PER_WAVE-1:0][OffsetWidth-1:0] wb_offset;
 
   pgn_engine_seq #(
-      .WATCHDOG_CHUNK_ITEM_CYCLES(2),
-      .WATCHDOG_LOAD_ITEM_CYCLES(16),
-      .WATCHDOG_MEMORY_CYCLES(300)
+      .WATCHDOG_CHUNK_ITEM_CYCLES(2)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -92,6 +91,7 @@ module tb_engine_seq;
       .gemm_ctrl(gemm_ctrl),
       .route_ctrl(route_ctrl),
       .mac_count(10'd0),
+      .wdog_mem_term(WdogMemTerm),
       .load_start(load_start),
       .load_wave(load_wave),
       .load_buf(load_buf),

@@ -4,8 +4,6 @@ module pgn_engine_seq
   import pgn_pkg::*;
 #(
     parameter int unsigned WATCHDOG_CHUNK_ITEM_CYCLES = 16 * (MSG_OPS + UPD_OPS),
-    parameter int unsigned WATCHDOG_LOAD_ITEM_CYCLES = 8192,
-    parameter int unsigned WATCHDOG_MEMORY_CYCLES = 40960,
     localparam int unsigned Waves = 1 << WAVE_W,
     localparam int unsigned OffsetWidth = $clog2(MAX_NODES * MAX_WPN)
 ) (
@@ -17,6 +15,7 @@ module pgn_engine_seq
     pgn_pass_if.sequencer gemm_ctrl,
     pgn_pass_if.sequencer route_ctrl,
     input logic [9:0] mac_count,
+    input logic [WDOG_MEM_TERM_W-1:0] wdog_mem_term,
     // Edge processor: graph load
     output logic load_start,
     output wave_t load_wave,
@@ -120,6 +119,9 @@ module pgn_engine_seq
   logic [Waves-1:0] expire;
   logic weight_fault;
   logic [Waves-1:0] watchdog_run;
+  logic [Waves-1:0] start_compute;
+  logic [Waves-1:0] start_drain;
+  logic [WDOG_MEM_TERM_W-1:0] mem_term;
   logic [Waves-1:0] retire_now;
   logic [Waves-1:0] taken;
   logic [Units-1:0] release_units;
@@ -228,14 +230,22 @@ module pgn_engine_seq
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // Register the memory term, which a write may change at any time
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mem_term <= WDOG_MEM_TERM_RESET;
+    end else begin
+      mem_term <= wdog_mem_term;
+    end
+  end
+
   pgn_watchdog #(
       .CONTEXTS(Waves),
-      .CHUNK_ITEM_CYCLES(WATCHDOG_CHUNK_ITEM_CYCLES),
-      .LOAD_ITEM_CYCLES(WATCHDOG_LOAD_ITEM_CYCLES),
-      .MEMORY_CYCLES(WATCHDOG_MEMORY_CYCLES)
+      .CHUNK_ITEM_CYCLES(WATCHDOG_CHUNK_ITEM_CYCLES)
   ) u_watchdog (
       .clk(clk),
       .rst_n(rst_n),
+      .mem_term(mem_term),
       .arm(load_start),
       .arm_context(load_context),
       .arm_nodes(arm_nodes),
@@ -243,6 +253,8 @@ module pgn_engine_seq
       .arm_passes(num_passes[load_wave.prog_slot]),
       .arm_layers(num_layers[load_wave.prog_slot]),
       .arm_wpn(region_wpn[load_wave.prog_slot]),
+      .start_compute(start_compute),
+      .start_drain(start_drain),
       .run(watchdog_run),
       .disarm(retire_now),
       .expire(expire)
@@ -603,6 +615,8 @@ module pgn_engine_seq
     assign here = (current == ContextWidth'(c));
     assign retire_now[c] = (state[c] == CTX_RETIRE) && (done_pending[c] == '0) &&
         (wb_wait[c] == '0);
+    assign start_compute[c] = compute_queue_pop && (compute_queue_head == ContextWidth'(c));
+    assign start_drain[c] = wb_start && (drain_queue_head == ContextWidth'(c));
 
     // Graphs and their reports
     for (genvar g = 0; g < Graphs; g++) begin : g_graph

@@ -5,85 +5,93 @@ module pgn_watchdog
 #(
     parameter int unsigned CONTEXTS = 4,
     parameter int unsigned CHUNK_ITEM_CYCLES = 16 * (MSG_OPS + UPD_OPS),
-    parameter int unsigned LOAD_ITEM_CYCLES = 8192,
-    parameter int unsigned MEMORY_CYCLES = 40960,
     localparam int unsigned ContextWidth = $clog2(CONTEXTS)
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    // Bound of a wave, given at dispatch
-    input  logic                    arm,
-    input  logic [ContextWidth-1:0] arm_context,
-    input  logic [NODE_COUNT_W-1:0] arm_nodes,
-    input  logic [EDGE_COUNT_W-1:0] arm_edges,
-    input  logic [      PASS_W-1:0] arm_passes,
-    input  logic [       LAYER_W:0] arm_layers,
-    input  logic [             2:0] arm_wpn,
-    // Counting and expiry of each wave
-    input  logic [    CONTEXTS-1:0] run,
-    input  logic [    CONTEXTS-1:0] disarm,
-    output logic [    CONTEXTS-1:0] expire
+    input  logic                       clk,
+    input  logic                       rst_n,
+    // Cycles allowed per dependent memory round trip
+    input  logic [WDOG_MEM_TERM_W-1:0] mem_term,
+    // Bounds of a wave, given at dispatch
+    input  logic                       arm,
+    input  logic [   ContextWidth-1:0] arm_context,
+    input  logic [   NODE_COUNT_W-1:0] arm_nodes,
+    input  logic [   EDGE_COUNT_W-1:0] arm_edges,
+    input  logic [         PASS_W-1:0] arm_passes,
+    input  logic [          LAYER_W:0] arm_layers,
+    input  logic [                2:0] arm_wpn,
+    // Phase changes, counting and expiry of each wave
+    input  logic [       CONTEXTS-1:0] start_compute,
+    input  logic [       CONTEXTS-1:0] start_drain,
+    input  logic [       CONTEXTS-1:0] run,
+    input  logic [       CONTEXTS-1:0] disarm,
+    output logic [       CONTEXTS-1:0] expire
 );
 
-  // The bound, in cycles, is
+  // Each phase has its own bound, with items = nodes + edges + 64 and M the memory term:
   //
-  //   items x (passes x 2 x wpn x CHUNK_ITEM_CYCLES + LOAD_ITEM_CYCLES)
-  //     + (layers + 8) x MEMORY_CYCLES
+  //   load        items x floor(M / 4) + 4 x M
+  //   compute     items x passes x 2 x wpn x CHUNK_ITEM_CYCLES + layers x M
+  //   write-back  items x floor(M / 4) + 4 x M
   //
-  // with items = nodes + edges + 64. A pass has at most 2 x wpn chunks, and each chunk
-  // runs a message sequence per edge and an update sequence per node on one MPU in the
-  // worst case (a star graph), at 16 cycles per op when every op is a table function,
-  // so CHUNK_ITEM_CYCLES = 16 x (MSG_OPS + UPD_OPS). The 64 extra items cover the GEMM
-  // tiles and the per-chunk pipeline drain. LOAD_ITEM_CYCLES covers the load and the
-  // write-back of one node or edge when every encoding lookup misses and is refused
-  // behind other engines' fills. MEMORY_CYCLES is one dependent memory round trip at 400
-  // cycles of latency queued behind a whole weight ring prefetch (16,384 beats) and the
-  // loads and write-backs of the other engines, doubled. The load takes four round trips,
-  // the write-back four and the slot fetch of each layer one.
+  // A pass has at most 2 x wpn chunks, and a chunk runs a message sequence per edge and an
+  // update sequence per node on one MPU in the worst case (a star graph), at 16 cycles per
+  // op when every op is a table function. The 64 extra items cover the GEMM tiles and the
+  // per-chunk drain. A quarter round trip per item covers a node or edge whose encoding
+  // lookups all miss and are refused behind other engines' fills. The load and the
+  // write-back take four dependent round trips each, and the slot fetch of a layer one.
   localparam int unsigned BoundWidth = 32;
   localparam int unsigned ItemWidth = EDGE_COUNT_W + 1;
   localparam int unsigned PerItemWidth = 24;
+  localparam int unsigned Stages = 4;
 
-  logic                    stage_valid  [       4];
-  logic [ContextWidth-1:0] stage_context[       4];
-  logic [   ItemWidth-1:0] items        [       3];
-  logic [             7:0] pass_chunks;
-  logic [PerItemWidth-1:0] pass_cycles;
-  logic [PerItemWidth-1:0] per_item;
-  logic [  BoundWidth-1:0] memory_term  [       4];
-  logic [  BoundWidth-1:0] item_term;
-  logic [  BoundWidth-1:0] bound;
-  logic [  BoundWidth-1:0] remaining    [CONTEXTS];
-  logic [    CONTEXTS-1:0] armed;
+  logic                       stage_valid   [  Stages];
+  logic [   ContextWidth-1:0] stage_context [  Stages];
+  logic [      ItemWidth-1:0] items         [       2];
+  logic [                7:0] pass_chunks;
+  logic [   PerItemWidth-1:0] pass_cycles;
+  logic [WDOG_MEM_TERM_W-3:0] quarter       [       2];
+  logic [     BoundWidth-1:0] trips         [       3];
+  logic [     BoundWidth-1:0] layer_term    [       3];
+  logic [     BoundWidth-1:0] compute_items;
+  logic [     BoundWidth-1:0] memory_items;
+  logic [     BoundWidth-1:0] memory_bound;
+  logic [     BoundWidth-1:0] compute_bound;
+  logic [     BoundWidth-1:0] compute_kept  [CONTEXTS];
+  logic [     BoundWidth-1:0] drain_kept    [CONTEXTS];
+  logic [     BoundWidth-1:0] remaining     [CONTEXTS];
+  logic [       CONTEXTS-1:0] armed;
 
-  // Stage 1: items, chunk passes and the memory term
+  // Stage 1: items, chunk passes and the memory terms
   always_ff @(posedge clk) begin
-    items[0]       <= ItemWidth'(arm_nodes) + ItemWidth'(arm_edges) + ItemWidth'(MAX_NODES);
-    pass_chunks    <= 8'(arm_passes) * 8'({arm_wpn, 1'b0});
-    memory_term[0] <= BoundWidth'(arm_layers + (LAYER_W + 1)'(8)) * MEMORY_CYCLES;
+    items[0]      <= ItemWidth'(arm_nodes) + ItemWidth'(arm_edges) + ItemWidth'(MAX_NODES);
+    pass_chunks   <= 8'(arm_passes) * 8'({arm_wpn, 1'b0});
+    quarter[0]    <= mem_term[WDOG_MEM_TERM_W-1:2];
+    trips[0]      <= BoundWidth'(mem_term) << 2;
+    layer_term[0] <= BoundWidth'(arm_layers) * BoundWidth'(mem_term);
   end
 
-  // Stage 2: cycles per item
+  // Stage 2: cycles per item and pass
   always_ff @(posedge clk) begin
-    pass_cycles    <= PerItemWidth'(pass_chunks) * PerItemWidth'(CHUNK_ITEM_CYCLES);
-    items[1]       <= items[0];
-    memory_term[1] <= memory_term[0];
+    pass_cycles   <= PerItemWidth'(pass_chunks) * PerItemWidth'(CHUNK_ITEM_CYCLES);
+    items[1]      <= items[0];
+    quarter[1]    <= quarter[0];
+    trips[1]      <= trips[0];
+    layer_term[1] <= layer_term[0];
   end
 
-  // Stage 3
+  // Stage 3: item products
   always_ff @(posedge clk) begin
-    per_item       <= pass_cycles + PerItemWidth'(LOAD_ITEM_CYCLES);
-    items[2]       <= items[1];
-    memory_term[2] <= memory_term[1];
+    compute_items <= BoundWidth'(items[1]) * BoundWidth'(pass_cycles);
+    memory_items  <= BoundWidth'(items[1]) * BoundWidth'(quarter[1]);
+    trips[2]      <= trips[1];
+    layer_term[2] <= layer_term[1];
   end
 
-  // Stage 4
+  // Stage 4: phase bounds
   always_ff @(posedge clk) begin
-    item_term      <= BoundWidth'(items[2]) * BoundWidth'(per_item);
-    memory_term[3] <= memory_term[2];
+    compute_bound <= compute_items + layer_term[2];
+    memory_bound  <= memory_items + trips[2];
   end
-
-  assign bound = item_term + memory_term[3];
 
   // Track which wave each stage belongs to
   always_ff @(posedge clk) begin
@@ -93,15 +101,25 @@ module pgn_watchdog
     end else begin
       stage_valid[0]   <= arm;
       stage_context[0] <= arm_context;
-      for (int unsigned stage = 1; stage < 4; stage++) begin
+      for (int unsigned stage = 1; stage < Stages; stage++) begin
         stage_valid[stage]   <= stage_valid[stage-1];
         stage_context[stage] <= stage_context[stage-1];
       end
     end
   end
 
-  // Counters, loaded with the bound and counted down while the wave runs
+  // Counters, loaded with a phase bound and counted down while the wave runs
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_context
+    logic bounds_here;
+    assign bounds_here = stage_valid[Stages-1] && (stage_context[Stages-1] == ContextWidth'(c));
+
+    always_ff @(posedge clk) begin
+      if (bounds_here) begin
+        compute_kept[c] <= compute_bound;
+        drain_kept[c]   <= memory_bound;
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         armed[c]     <= 1'b0;
@@ -111,9 +129,13 @@ module pgn_watchdog
         expire[c] <= 1'b0;
         if (disarm[c]) begin
           armed[c] <= 1'b0;
-        end else if (stage_valid[3] && (stage_context[3] == ContextWidth'(c))) begin
+        end else if (bounds_here) begin
           armed[c]     <= 1'b1;
-          remaining[c] <= bound;
+          remaining[c] <= memory_bound;
+        end else if (armed[c] && start_compute[c]) begin
+          remaining[c] <= compute_kept[c];
+        end else if (armed[c] && start_drain[c]) begin
+          remaining[c] <= drain_kept[c];
         end else if (armed[c] && run[c]) begin
           if (remaining[c] == '0) begin
             armed[c]  <= 1'b0;

@@ -18,7 +18,7 @@ module pgn_watchdog_checker #(
   a_expire_once :
   assert property (@(posedge clk) disable iff (!rst_n) (expire & armed) == '0);
 
-  // A bound of zero would fault a healthy wave at once
+  // A compute bound of zero would fault a healthy wave at once
   a_bound_positive :
   assert property (@(posedge clk) disable iff (!rst_n) loading |-> bound != '0);
 
@@ -31,6 +31,6 @@ bind pgn_watchdog pgn_watchdog_checker #(
     .rst_n(rst_n),
     .armed(armed),
     .expire(expire),
-    .bound(bound),
-    .loading(stage_valid[3])
+    .bound(compute_bound),
+    .loading(stage_valid[Stages-1])
 );

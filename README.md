@@ -109,9 +109,6 @@ reason.
   where the architecture budgets about 60, because destination pieces share the
   feature-memory read port with the multicast. No staging buffer for GEMM outputs is
   built, so a GEMM and routed pass shares the feature memory between both stages.
-- `gcn_watchdog` is cut off after 240 s (see `dv/known_failing.txt`). The watchdog
-  bound is generous, about two million cycles for its graph, so the expiry comes too
-  late for a test run.
 - A watchdog expiry faults the wave's graphs but does not flush the GEMM or the routed
   block, so a unit that hangs keeps its engine waiting. A write response that never
   returns holds its wave's context, and an encoding-cache fill that never returns holds
