@@ -16,84 +16,88 @@ module pgn_enc_cache
 );
 
   // Ports, flattened
-  logic           [        PORTS-1:0]                  port_req_valid;
-  logic           [        PORTS-1:0]                  port_req_ready;
-  cache_request_t [        PORTS-1:0]                  port_request;
-  logic           [        PORTS-1:0]                  port_rsp_valid;
-  response_meta_t [        PORTS-1:0]                  port_rsp_meta;
-  logic           [       WORD_W-1:0]                  port_rsp_data;
+  logic           [        PORTS-1:0]                   port_req_valid;
+  logic           [        PORTS-1:0]                   port_req_ready;
+  cache_request_t [        PORTS-1:0]                   port_request;
+  logic           [        PORTS-1:0]                   port_rsp_valid;
+  response_meta_t [        PORTS-1:0]                   port_rsp_meta;
+  logic           [       WORD_W-1:0]                   port_rsp_data;
 
   // Configuration
-  cache_table_t   [PROGRAM_SLOTS-1:0]                  tables;
-  logic           [      EPOCH_W-1:0]                  current_epoch;
-  logic                                                epoch_start;
+  cache_table_t   [PROGRAM_SLOTS-1:0]                   tables;
+  logic           [      EPOCH_W-1:0]                   current_epoch;
+  logic                                                 epoch_start;
 
   // Lookup outcome
-  logic                                                alloc_valid;
-  logic           [       MSHR_W-1:0]                  alloc_mshr;
-  logic           [      ENTRY_W-1:0]                  alloc_entry;
-  cache_key_t                                          alloc_key;
-  fill_plan_t                                          alloc_plan;
-  logic                                                merge_valid;
-  logic           [       MSHR_W-1:0]                  merge_mshr;
-  logic           [       PORT_W-1:0]                  waiter_port;
-  waiter_t                                             waiter;
-  logic                                                hit_valid;
-  hit_job_t                                            hit_job;
-  logic                                                refuse_valid;
-  logic           [       PORT_W-1:0]                  refuse_port;
-  logic           [  CACHE_TAG_W-1:0]                  refuse_tag;
-  logic           [        PORTS-1:0]                  refuse_sent;
+  logic                                                 alloc_valid;
+  logic           [       MSHR_W-1:0]                   alloc_mshr;
+  logic           [      ENTRY_W-1:0]                   alloc_entry;
+  cache_key_t                                           alloc_key;
+  fill_plan_t                                           alloc_plan;
+  logic                                                 merge_valid;
+  logic           [       MSHR_W-1:0]                   merge_mshr;
+  logic           [       PORT_W-1:0]                   waiter_port;
+  waiter_t                                              waiter;
+  logic                                                 hit_valid;
+  hit_job_t                                             hit_job;
+  logic                                                 refuse_valid;
+  logic           [       PORT_W-1:0]                   refuse_port;
+  logic           [ WAITER_TAG_W-1:0]                   refuse_tag;
+  logic           [        PORTS-1:0]                   refuse_sent;
 
   // MSHR state
-  logic           [  CACHE_MSHRS-1:0]                  mshr_busy;
-  logic           [  CACHE_MSHRS-1:0]                  mshr_mergeable;
-  cache_key_t     [  CACHE_MSHRS-1:0]                  mshr_key;
-  fill_plan_t     [  CACHE_MSHRS-1:0]                  mshr_plan;
-  logic           [  CACHE_MSHRS-1:0][    ENTRY_W-1:0] mshr_entry;
-  logic           [  CACHE_MSHRS-1:0][      PORTS-1:0] mshr_waiting;
-  waiter_t        [  CACHE_MSHRS-1:0][      PORTS-1:0] mshr_waiters;
-  logic           [      ENTRIES-1:0]                  entry_locked;
-  logic           [  CACHE_MSHRS-1:0]                  install_ready;
-  logic           [  CACHE_MSHRS-1:0]                  deliver_ready;
-  logic                                                set_valid;
-  logic           [      ENTRY_W-1:0]                  set_valid_entry;
-  logic           [        PORTS-1:0]                  error_valid;
-  logic           [        PORTS-1:0][CACHE_TAG_W-1:0] error_tag;
-  cache_status_e  [        PORTS-1:0]                  error_status;
-  logic           [        PORTS-1:0]                  error_take;
+  logic           [  CACHE_MSHRS-1:0]                   mshr_busy;
+  logic           [  CACHE_MSHRS-1:0]                   mshr_mergeable;
+  cache_key_t     [  CACHE_MSHRS-1:0]                   mshr_key;
+  fill_plan_t     [  CACHE_MSHRS-1:0]                   mshr_plan;
+  logic           [  CACHE_MSHRS-1:0][     ENTRY_W-1:0] mshr_entry;
+  logic           [  CACHE_MSHRS-1:0][       PORTS-1:0] mshr_waiting;
+  waiter_t        [  CACHE_MSHRS-1:0][       PORTS-1:0] mshr_waiters;
+  logic           [      ENTRIES-1:0]                   entry_locked;
+  logic           [  CACHE_MSHRS-1:0]                   install_ready;
+  logic           [  CACHE_MSHRS-1:0]                   deliver_ready;
+  logic                                                 set_valid;
+  logic           [      ENTRY_W-1:0]                   set_valid_entry;
+  logic           [        PORTS-1:0]                   error_valid;
+  logic           [        PORTS-1:0][WAITER_TAG_W-1:0] error_tag;
+  cache_status_e  [        PORTS-1:0]                   error_status;
+  logic           [        PORTS-1:0]                   error_take;
 
   // Memory requests
-  logic                                                mem_req_valid;
+  logic                                                 mem_req_valid;
+
+  // Waves of each port that have expired, and MSHRs left without waiters
+  logic           [        PORTS-1:0][    WAVE_IDS-1:0] wave_dead;
+  logic           [  CACHE_MSHRS-1:0]                   mshr_orphan;
 
   // Fill beats
-  logic                                                beat_valid;
-  logic           [       MSHR_W-1:0]                  beat_mshr;
-  axi_resp_e                                           beat_resp;
-  logic                                                beat_final;
-  logic                                                fill_done_valid;
-  logic           [       MSHR_W-1:0]                  fill_done_mshr;
+  logic                                                 beat_valid;
+  logic           [       MSHR_W-1:0]                   beat_mshr;
+  axi_resp_e                                            beat_resp;
+  logic                                                 beat_final;
+  logic                                                 fill_done_valid;
+  logic           [       MSHR_W-1:0]                   fill_done_mshr;
 
   // Sequencer
-  logic           [  HIT_COUNT_W-1:0]                  hit_count;
-  logic                                                hit_pop;
-  logic                                                install_start;
-  logic           [       MSHR_W-1:0]                  install_start_mshr;
-  logic                                                install_end;
-  logic           [       MSHR_W-1:0]                  install_end_mshr;
-  logic                                                deliver_take;
-  logic           [       MSHR_W-1:0]                  deliver_take_mshr;
-  logic           [       PORT_W-1:0]                  deliver_take_port;
-  logic                                                install_read;
-  logic           [       MSHR_W-1:0]                  install_read_mshr;
-  logic           [   ACC_BEAT_W-1:0]                  install_read_beat;
-  logic                                                install_read_grant;
-  logic                                                install_read_touched;
-  logic           [   ACC_DATA_W-1:0]                  acc_rdata;
-  logic                                                word_valid;
-  logic           [       PORT_W-1:0]                  word_port;
-  response_meta_t                                      word_meta;
-  logic           [       WORD_W-1:0]                  word_data;
+  logic           [  HIT_COUNT_W-1:0]                   hit_count;
+  logic                                                 hit_pop;
+  logic                                                 install_start;
+  logic           [       MSHR_W-1:0]                   install_start_mshr;
+  logic                                                 install_end;
+  logic           [       MSHR_W-1:0]                   install_end_mshr;
+  logic                                                 deliver_take;
+  logic           [       MSHR_W-1:0]                   deliver_take_mshr;
+  logic           [       PORT_W-1:0]                   deliver_take_port;
+  logic                                                 install_read;
+  logic           [       MSHR_W-1:0]                   install_read_mshr;
+  logic           [   ACC_BEAT_W-1:0]                   install_read_beat;
+  logic                                                 install_read_grant;
+  logic                                                 install_read_touched;
+  logic           [   ACC_DATA_W-1:0]                   acc_rdata;
+  logic                                                 word_valid;
+  logic           [       PORT_W-1:0]                   word_port;
+  response_meta_t                                       word_meta;
+  logic           [       WORD_W-1:0]                   word_data;
 
   // Flatten the engine ports
   for (genvar index = 0; index < PORTS; index++) begin : g_port
@@ -107,17 +111,35 @@ module pgn_enc_cache
             codes: port[index].req_codes,
             word_offset: port[index].req_word_offset,
             word_count: port[index].req_word_count,
-            tag: port[index].req_tag
+            tag: {port[index].req_wave, port[index].req_tag}
         };
 
     assign port[index].rsp_valid = port_rsp_valid[index] && rst_n;
-    assign port[index].rsp_tag = port_rsp_meta[index].tag;
+    assign port[index].rsp_tag = port_rsp_meta[index].tag[CACHE_TAG_W-1:0];
+    assign port[index].rsp_wave = port_rsp_meta[index].tag[WAITER_TAG_W-1-:CACHE_WAVE_W];
     assign port[index].rsp_status = port_rsp_meta[index].status;
     assign port[index].rsp_hit = port_rsp_meta[index].hit;
     assign port[index].rsp_word = port_rsp_meta[index].word;
     assign port[index].rsp_last = port_rsp_meta[index].last;
     assign port[index].rsp_data = port_rsp_data;
     assign port[index].rsp_overflow = port_rsp_meta[index].overflow;
+  end
+
+  // Mark a wave dead when its engine expires it, and live again at its next lookup,
+  // which can only come from a later load of the same wave context
+  for (genvar index = 0; index < PORTS; index++) begin : g_dead
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        wave_dead[index] <= '0;
+      end else begin
+        if (port_req_valid[index] && port_req_ready[index]) begin
+          wave_dead[index][port[index].req_wave] <= 1'b0;
+        end
+        if (port[index].kill_valid) begin
+          wave_dead[index][port[index].kill_wave] <= 1'b1;
+        end
+      end
+    end
   end
 
   pgn_enc_cache_config u_config (
@@ -146,6 +168,7 @@ module pgn_enc_cache
       .mshr_mergeable(mshr_mergeable),
       .mshr_key(mshr_key),
       .mshr_waiting(mshr_waiting),
+      .mshr_orphan(mshr_orphan),
       .entry_locked(entry_locked),
       .alloc_valid(alloc_valid),
       .alloc_mshr(alloc_mshr),
@@ -187,7 +210,9 @@ module pgn_enc_cache
       .epoch_start(epoch_start),
       .hit_count(hit_count),
       .hit_pop(hit_pop),
+      .wave_dead(wave_dead),
       .mshr_busy(mshr_busy),
+      .mshr_orphan(mshr_orphan),
       .mshr_mergeable(mshr_mergeable),
       .mshr_key(mshr_key),
       .mshr_plan(mshr_plan),

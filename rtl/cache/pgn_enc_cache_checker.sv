@@ -31,6 +31,8 @@ module pgn_enc_cache_checker
     input cache_key_t     [    CACHE_MSHRS-1:0]              mshr_key,
     input logic           [    CACHE_MSHRS-1:0][ENTRY_W-1:0] mshr_entry,
     input mshr_phase_e    [    CACHE_MSHRS-1:0]              mshr_phase,
+    input logic           [    CACHE_MSHRS-1:0]              mshr_orphan,
+    input logic           [    CACHE_MSHRS-1:0][  PORTS-1:0] mshr_waiting,
     input logic                                              beat_valid,
     input logic           [         MSHR_W-1:0]              beat_mshr,
     // Entries
@@ -54,7 +56,7 @@ module pgn_enc_cache_checker
     input logic                                              read_issue,
     input logic           [    DATA_ADDR_W-1:0]              job_base,
     input logic           [         PORT_W-1:0]              job_port,
-    input logic           [    CACHE_TAG_W-1:0]              job_tag,
+    input logic           [   WAITER_TAG_W-1:0]              job_tag,
     input logic           [   CACHE_WORD_W-1:0]              job_word,
     input logic           [  ENTRY_WORDS_W-1:0]              job_entry_words,
     // Perf pulses
@@ -64,7 +66,7 @@ module pgn_enc_cache_checker
     input logic                                              merge_event
 );
 
-  localparam int unsigned Tags = 2 ** CACHE_TAG_W;
+  localparam int unsigned Tags = 2 ** WAITER_TAG_W;
   localparam int unsigned Bases = 2 ** DATA_ADDR_W;
 
   // Engine port handshakes. Antecedents also require rst_n, so that no attempt
@@ -142,14 +144,15 @@ module pgn_enc_cache_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_valid |-> mshr_phase[beat_mshr] == MSHR_FILL);
 
-  // Busy MSHRs differ in key and in way
+  // Busy MSHRs differ in way, and those that still match lookups in key
   always @(posedge clk) begin
     if (rst_n) begin
       for (int unsigned first = 0; first < CACHE_MSHRS; first++) begin
         for (int unsigned second = first + 1; second < CACHE_MSHRS; second++) begin
           if (mshr_busy[first] && mshr_busy[second]) begin
             a_key_unique :
-            assert (mshr_key[first] != mshr_key[second])
+            assert (mshr_orphan[first] || mshr_orphan[second] ||
+                    (mshr_key[first] != mshr_key[second]))
             else $error("MSHRs %0d and %0d hold the same key", first, second);
             a_way_unique :
             assert (mshr_entry[first] != mshr_entry[second])
@@ -192,6 +195,23 @@ module pgn_enc_cache_checker
 
   c_refuse_all_busy :
   cover property (@(posedge clk) disable iff (!rst_n) refuse_valid && mshr_busy == '1);
+
+  // An orphaned fill has no waiter, takes no merge and is never installed
+  for (genvar mshr = 0; mshr < CACHE_MSHRS; mshr++) begin : g_orphan
+    a_orphan_alone :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mshr_orphan[mshr] |-> (mshr_waiting[mshr] == '0) && (mshr_phase[mshr] == MSHR_FILL));
+  end
+
+  a_orphan_no_merge :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_valid |-> !mshr_orphan[merge_mshr]);
+
+  a_orphan_no_install :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_start |-> !mshr_orphan[install_start_mshr]);
+
+  c_orphan :
+  cover property (@(posedge clk) disable iff (!rst_n) mshr_orphan != '0);
 
   c_epoch_with_fills :
   cover property (@(posedge clk) disable iff (!rst_n) epoch_start && mshr_busy != '0);
@@ -339,6 +359,8 @@ bind pgn_enc_cache pgn_enc_cache_checker u_checker (
     .mshr_key(mshr_key),
     .mshr_entry(mshr_entry),
     .mshr_phase(u_mshr.phase_q),
+    .mshr_orphan(mshr_orphan),
+    .mshr_waiting(mshr_waiting),
     .beat_valid(beat_valid),
     .beat_mshr(beat_mshr),
     .entry_valid(u_lookup.valid_q),

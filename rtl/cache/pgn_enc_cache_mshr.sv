@@ -4,68 +4,72 @@ module pgn_enc_cache_mshr
   import pgn_pkg::*;
   import pgn_enc_cache_pkg::*;
 (
-    input  logic                                                 clk,
-    input  logic                                                 rst_n,
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
     // Allocation and merge
-    input  logic                                                 alloc_valid,
-    input  logic          [         MSHR_W-1:0]                  alloc_mshr,
-    input  logic          [        ENTRY_W-1:0]                  alloc_entry,
-    input  cache_key_t                                           alloc_key,
-    input  fill_plan_t                                           alloc_plan,
-    input  logic                                                 merge_valid,
-    input  logic          [         MSHR_W-1:0]                  merge_mshr,
-    input  logic          [         PORT_W-1:0]                  waiter_port,
-    input  waiter_t                                              waiter,
+    input  logic                                                  alloc_valid,
+    input  logic          [         MSHR_W-1:0]                   alloc_mshr,
+    input  logic          [        ENTRY_W-1:0]                   alloc_entry,
+    input  cache_key_t                                            alloc_key,
+    input  fill_plan_t                                            alloc_plan,
+    input  logic                                                  merge_valid,
+    input  logic          [         MSHR_W-1:0]                   merge_mshr,
+    input  logic          [         PORT_W-1:0]                   waiter_port,
+    input  waiter_t                                               waiter,
     // Epoch
-    input  logic          [        EPOCH_W-1:0]                  current_epoch,
-    input  logic                                                 epoch_start,
+    input  logic          [        EPOCH_W-1:0]                   current_epoch,
+    input  logic                                                  epoch_start,
     // Hit queue
-    input  logic          [    HIT_COUNT_W-1:0]                  hit_count,
-    input  logic                                                 hit_pop,
+    input  logic          [    HIT_COUNT_W-1:0]                   hit_count,
+    input  logic                                                  hit_pop,
+    // Waves that expired, per port
+    input  logic          [          PORTS-1:0][    WAVE_IDS-1:0] wave_dead,
     // State
-    output logic          [    CACHE_MSHRS-1:0]                  mshr_busy,
-    output logic          [    CACHE_MSHRS-1:0]                  mshr_mergeable,
-    output cache_key_t    [    CACHE_MSHRS-1:0]                  mshr_key,
-    output fill_plan_t    [    CACHE_MSHRS-1:0]                  mshr_plan,
-    output logic          [    CACHE_MSHRS-1:0][    ENTRY_W-1:0] mshr_entry,
-    output logic          [    CACHE_MSHRS-1:0][      PORTS-1:0] mshr_waiting,
-    output waiter_t       [    CACHE_MSHRS-1:0][      PORTS-1:0] mshr_waiters,
-    output logic          [        ENTRIES-1:0]                  entry_locked,
-    output logic          [    CACHE_MSHRS-1:0]                  install_ready,
-    output logic          [    CACHE_MSHRS-1:0]                  deliver_ready,
+    output logic          [    CACHE_MSHRS-1:0]                   mshr_busy,
+    output logic          [    CACHE_MSHRS-1:0]                   mshr_orphan,
+    output logic          [    CACHE_MSHRS-1:0]                   mshr_mergeable,
+    output cache_key_t    [    CACHE_MSHRS-1:0]                   mshr_key,
+    output fill_plan_t    [    CACHE_MSHRS-1:0]                   mshr_plan,
+    output logic          [    CACHE_MSHRS-1:0][     ENTRY_W-1:0] mshr_entry,
+    output logic          [    CACHE_MSHRS-1:0][       PORTS-1:0] mshr_waiting,
+    output waiter_t       [    CACHE_MSHRS-1:0][       PORTS-1:0] mshr_waiters,
+    output logic          [        ENTRIES-1:0]                   entry_locked,
+    output logic          [    CACHE_MSHRS-1:0]                   install_ready,
+    output logic          [    CACHE_MSHRS-1:0]                   deliver_ready,
     // Memory read requests
-    output logic                                                 mem_req_valid,
-    input  logic                                                 mem_req_ready,
-    output logic          [    BEAT_ADDR_W-1:0]                  mem_req_addr,
-    output logic          [MEM_REQ_BEATS_W-1:0]                  mem_req_beats,
-    output logic          [      MEM_TAG_W-1:0]                  mem_req_tag,
+    output logic                                                  mem_req_valid,
+    input  logic                                                  mem_req_ready,
+    output logic          [    BEAT_ADDR_W-1:0]                   mem_req_addr,
+    output logic          [MEM_REQ_BEATS_W-1:0]                   mem_req_beats,
+    output logic          [      MEM_TAG_W-1:0]                   mem_req_tag,
     // Fill beats
-    input  logic                                                 beat_valid,
-    input  logic          [         MSHR_W-1:0]                  beat_mshr,
-    input  axi_resp_e                                            beat_resp,
-    output logic                                                 beat_final,
-    input  logic                                                 fill_done_valid,
-    input  logic          [         MSHR_W-1:0]                  fill_done_mshr,
+    input  logic                                                  beat_valid,
+    input  logic          [         MSHR_W-1:0]                   beat_mshr,
+    input  axi_resp_e                                             beat_resp,
+    output logic                                                  beat_final,
+    input  logic                                                  fill_done_valid,
+    input  logic          [         MSHR_W-1:0]                   fill_done_mshr,
     // Sequencer
-    input  logic                                                 install_start,
-    input  logic          [         MSHR_W-1:0]                  install_start_mshr,
-    input  logic                                                 install_end,
-    input  logic          [         MSHR_W-1:0]                  install_end_mshr,
-    input  logic                                                 deliver_take,
-    input  logic          [         MSHR_W-1:0]                  deliver_take_mshr,
-    input  logic          [         PORT_W-1:0]                  deliver_take_port,
-    output logic                                                 set_valid,
-    output logic          [        ENTRY_W-1:0]                  set_valid_entry,
+    input  logic                                                  install_start,
+    input  logic          [         MSHR_W-1:0]                   install_start_mshr,
+    input  logic                                                  install_end,
+    input  logic          [         MSHR_W-1:0]                   install_end_mshr,
+    input  logic                                                  deliver_take,
+    input  logic          [         MSHR_W-1:0]                   deliver_take_mshr,
+    input  logic          [         PORT_W-1:0]                   deliver_take_port,
+    output logic                                                  set_valid,
+    output logic          [        ENTRY_W-1:0]                   set_valid_entry,
     // Error responses
-    output logic          [          PORTS-1:0]                  error_valid,
-    output logic          [          PORTS-1:0][CACHE_TAG_W-1:0] error_tag,
-    output cache_status_e [          PORTS-1:0]                  error_status,
-    input  logic          [          PORTS-1:0]                  error_take
+    output logic          [          PORTS-1:0]                   error_valid,
+    output logic          [          PORTS-1:0][WAITER_TAG_W-1:0] error_tag,
+    output cache_status_e [          PORTS-1:0]                   error_status,
+    input  logic          [          PORTS-1:0]                   error_take
 );
 
   // State
   mshr_phase_e [ CACHE_MSHRS-1:0]                   phase_q;
   logic        [ CACHE_MSHRS-1:0]                   stale_q;
+  logic        [ CACHE_MSHRS-1:0]                   orphan_q;
   axi_resp_e   [ CACHE_MSHRS-1:0]                   worst_q;
   logic        [ CACHE_MSHRS-1:0][      ROWS_W-1:0] requested_q;
   logic        [ CACHE_MSHRS-1:0][FILL_BEATS_W-1:0] received_q;
@@ -123,6 +127,11 @@ module pgn_enc_cache_mshr
         if (error_take[port] && (error_mshr[port] == MSHR_W'(mshr))) begin
           taken[port] = 1'b1;
         end
+
+        // Drop a waiter whose wave has expired
+        if (wave_dead[port][waiters_q[mshr][port].tag[WAITER_TAG_W-1-:CACHE_WAVE_W]]) begin
+          taken[port] = 1'b1;
+        end
       end
       waiting_next = waiting_q[mshr] & ~taken;
       if (merge_here) begin
@@ -134,6 +143,7 @@ module pgn_enc_cache_mshr
       if (!rst_n) begin
         phase_q[mshr]     <= MSHR_IDLE;
         stale_q[mshr]     <= 1'b0;
+        orphan_q[mshr]    <= 1'b0;
         worst_q[mshr]     <= RESP_OKAY;
         requested_q[mshr] <= '0;
         received_q[mshr]  <= '0;
@@ -142,6 +152,7 @@ module pgn_enc_cache_mshr
       end else if (alloc_here) begin
         phase_q[mshr] <= (alloc_plan.beats == '0) ? MSHR_COMPLETE : MSHR_FILL;
         stale_q[mshr] <= epoch_start || (alloc_key.epoch != current_epoch);
+        orphan_q[mshr] <= 1'b0;
         worst_q[mshr] <= RESP_OKAY;
         requested_q[mshr] <= '0;
         received_q[mshr] <= '0;
@@ -171,8 +182,16 @@ module pgn_enc_cache_mshr
 
         waiting_q[mshr] <= waiting_next;
 
+        // A fill left without waiters matches no lookup, and is dropped once its read ends
+        if ((phase_q[mshr] == MSHR_FILL) && (waiting_next == '0)) begin
+          orphan_q[mshr] <= 1'b1;
+        end
+
         // Phase
-        if (done_here) begin
+        if (done_here && (orphan_q[mshr] || (waiting_next == '0))) begin
+          phase_q[mshr]  <= MSHR_IDLE;
+          orphan_q[mshr] <= 1'b0;
+        end else if (done_here) begin
           phase_q[mshr] <= (worst_q[mshr] == RESP_SLVERR || worst_q[mshr] == RESP_DECERR) ?
               MSHR_ERROR : MSHR_COMPLETE;
         end else if (install_start && (install_start_mshr == MSHR_W'(mshr))) begin
@@ -199,8 +218,9 @@ module pgn_enc_cache_mshr
     end
 
     assign mshr_busy[mshr] = (phase_q[mshr] != MSHR_IDLE);
-    assign mshr_mergeable[mshr] = (phase_q[mshr] == MSHR_FILL) ||
-        (phase_q[mshr] == MSHR_COMPLETE) || (phase_q[mshr] == MSHR_INSTALL);
+    assign mshr_mergeable[mshr] = !orphan_q[mshr] && ((phase_q[mshr] == MSHR_FILL) ||
+        (phase_q[mshr] == MSHR_COMPLETE) || (phase_q[mshr] == MSHR_INSTALL));
+    assign mshr_orphan[mshr] = orphan_q[mshr];
     assign install_ready[mshr] = (phase_q[mshr] == MSHR_COMPLETE) && (barrier_q[mshr] == '0);
     assign deliver_ready[mshr] = (phase_q[mshr] == MSHR_DELIVER);
     assign issue_want[mshr] = (phase_q[mshr] == MSHR_FILL) && (requested_q[mshr] < plan_q[mshr].rows);

@@ -6,6 +6,10 @@ package pgn_enc_cache_pkg;
   // Organisation
   localparam int unsigned PORTS = NUM_ENGINES;
   localparam int unsigned PORT_W = $clog2(PORTS);
+
+  // A waiter's tag is the engine's tag below the wave of its lookup
+  localparam int unsigned WAITER_TAG_W = CACHE_WAVE_W + CACHE_TAG_W;
+  localparam int unsigned WAVE_IDS = 2 ** CACHE_WAVE_W;
   localparam int unsigned ENTRIES = CACHE_SETS * CACHE_WAYS;
   localparam int unsigned SET_W = $clog2(CACHE_SETS);
   localparam int unsigned WAY_W = $clog2(CACHE_WAYS);
@@ -52,7 +56,7 @@ package pgn_enc_cache_pkg;
     logic [GROUP_ATTRS-1:0][CODE_W-1:0] codes;
     logic [CACHE_WORD_W-1:0]            word_offset;
     logic [CACHE_COUNT_W-1:0]           word_count;
-    logic [CACHE_TAG_W-1:0]             tag;
+    logic [WAITER_TAG_W-1:0]            tag;
   } cache_request_t;
 
   // Entry tag
@@ -75,7 +79,7 @@ package pgn_enc_cache_pkg;
 
   // Word window a requester waits for
   typedef struct packed {
-    logic [CACHE_TAG_W-1:0]   tag;
+    logic [WAITER_TAG_W-1:0]  tag;
     logic [CACHE_WORD_W-1:0]  word_offset;
     logic [CACHE_COUNT_W-1:0] word_count;
   } waiter_t;
@@ -90,7 +94,7 @@ package pgn_enc_cache_pkg;
 
   // Response beat without its data
   typedef struct packed {
-    logic [CACHE_TAG_W-1:0]  tag;
+    logic [WAITER_TAG_W-1:0] tag;
     cache_status_e           status;
     logic                    hit;
     logic [CACHE_WORD_W-1:0] word;

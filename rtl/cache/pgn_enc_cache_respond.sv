@@ -4,34 +4,34 @@ module pgn_enc_cache_respond
   import pgn_pkg::*;
   import pgn_enc_cache_pkg::*;
 (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
+    input  logic                                                clk,
+    input  logic                                                rst_n,
     // Refusals from the lookup
-    input  logic                                              refuse_valid,
-    input  logic           [     PORT_W-1:0]                  refuse_port,
-    input  logic           [CACHE_TAG_W-1:0]                  refuse_tag,
-    output logic           [      PORTS-1:0]                  refuse_sent,
+    input  logic                                                refuse_valid,
+    input  logic           [      PORT_W-1:0]                   refuse_port,
+    input  logic           [WAITER_TAG_W-1:0]                   refuse_tag,
+    output logic           [       PORTS-1:0]                   refuse_sent,
     // Failed fills
-    input  logic           [      PORTS-1:0]                  error_valid,
-    input  logic           [      PORTS-1:0][CACHE_TAG_W-1:0] error_tag,
-    input  cache_status_e  [      PORTS-1:0]                  error_status,
-    output logic           [      PORTS-1:0]                  error_take,
+    input  logic           [       PORTS-1:0]                   error_valid,
+    input  logic           [       PORTS-1:0][WAITER_TAG_W-1:0] error_tag,
+    input  cache_status_e  [       PORTS-1:0]                   error_status,
+    output logic           [       PORTS-1:0]                   error_take,
     // Data words
-    input  logic                                              word_valid,
-    input  logic           [     PORT_W-1:0]                  word_port,
-    input  response_meta_t                                    word_meta,
-    input  logic           [     WORD_W-1:0]                  word_data,
+    input  logic                                                word_valid,
+    input  logic           [      PORT_W-1:0]                   word_port,
+    input  response_meta_t                                      word_meta,
+    input  logic           [      WORD_W-1:0]                   word_data,
     // Ports
-    output logic           [      PORTS-1:0]                  rsp_valid,
-    output response_meta_t [      PORTS-1:0]                  rsp_meta,
-    output logic           [     WORD_W-1:0]                  rsp_data
+    output logic           [       PORTS-1:0]                   rsp_valid,
+    output response_meta_t [       PORTS-1:0]                   rsp_meta,
+    output logic           [      WORD_W-1:0]                   rsp_data
 );
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port
-    logic                   refuse_push;
-    logic                   refuse_pending;
-    logic [CACHE_TAG_W-1:0] refuse_head;
-    logic                   data_here;
+    logic                    refuse_push;
+    logic                    refuse_pending;
+    logic [WAITER_TAG_W-1:0] refuse_head;
+    logic                    data_here;
 
     // Refusals wait while a data response holds the port. The lookup reserves
     // room before it grants a request, so the queue is never full on a push.
@@ -39,7 +39,7 @@ module pgn_enc_cache_respond
 
     /* verilator lint_off PINCONNECTEMPTY */
     pgn_fifo #(
-        .WIDTH(CACHE_TAG_W),
+        .WIDTH(WAITER_TAG_W),
         .DEPTH(REFUSE_DEPTH)
     ) u_refusals (
         .clk(clk),

@@ -67,7 +67,7 @@ module pgn_enc_cache_seq
   logic                                           job_active;
   logic                                           job_install;
   logic           [       PORT_W-1:0]             job_port;
-  logic           [  CACHE_TAG_W-1:0]             job_tag;
+  logic           [ WAITER_TAG_W-1:0]             job_tag;
   logic                                           job_hit;
   logic           [  DATA_ADDR_W-1:0]             job_base;
   logic           [ CACHE_WORD_W-1:0]             job_word;

@@ -184,8 +184,11 @@ module pgn_cmd_barrier
             end
           end
           ENGINE_WAIT: begin
+            // An engine whose wave expired withdraws its request
             if (grant_now[engine]) begin
               state[engine] <= ENGINE_HOLD;
+            end else if (!req_valid[engine]) begin
+              state[engine] <= ENGINE_IDLE;
             end
           end
           ENGINE_HOLD: begin

@@ -64,6 +64,7 @@ module pgn_engine
   logic slot_fetch_table_buf;
   logic slot_fetch_prog_slot;
   logic [LAYER_W-1:0] slot_fetch_layer;
+  logic [WAVE_W-1:0] slot_fetch_wave;
   logic slot_fetch_done;
   logic [GRAPHS_PER_WAVE-1:0] slot_fetch_overflow;
   logic [GRAPHS_PER_WAVE-1:0] slot_fetch_error;
@@ -89,6 +90,11 @@ module pgn_engine
   logic [Waves-1:0][GRAPHS_PER_WAVE-1:0][OffsetWidth-1:0] wb_offset;
 
   logic [9:0] mac_count;
+  // GEMM and routed flush
+  logic unit_flush;
+  logic units_quiet;
+  logic units_flush_q;
+  logic units_rst_n;
 
   // Sequencer
   pgn_engine_seq #(
@@ -103,6 +109,8 @@ module pgn_engine
       .route_ctrl(route_ctrl),
       .mac_count(mac_count),
       .wdog_mem_term(wdog_mem_term),
+      .unit_flush(unit_flush),
+      .units_quiet(units_quiet),
       .load_start(load_start),
       .load_wave(load_wave),
       .load_buf(load_buf),
@@ -121,6 +129,7 @@ module pgn_engine
       .slot_fetch_table_buf(slot_fetch_table_buf),
       .slot_fetch_prog_slot(slot_fetch_prog_slot),
       .slot_fetch_layer(slot_fetch_layer),
+      .slot_fetch_wave(slot_fetch_wave),
       .slot_fetch_done(slot_fetch_done),
       .slot_fetch_overflow(slot_fetch_overflow),
       .slot_fetch_error(slot_fetch_error),
@@ -183,6 +192,7 @@ module pgn_engine
       .slot_fetch_table_buf(slot_fetch_table_buf),
       .slot_fetch_prog_slot(slot_fetch_prog_slot),
       .slot_fetch_layer(slot_fetch_layer),
+      .slot_fetch_wave(slot_fetch_wave),
       .slot_fetch_done(slot_fetch_done),
       .slot_fetch_overflow(slot_fetch_overflow),
       .slot_fetch_error(slot_fetch_error),
@@ -194,10 +204,22 @@ module pgn_engine
       .route(route)
   );
 
+  // Reset the GEMM and routed control state during a flush. The flush comes from a
+  // register, and the gate with rst_n keeps the units in reset from the first cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      units_flush_q <= 1'b0;
+    end else begin
+      units_flush_q <= unit_flush;
+    end
+  end
+
+  assign units_rst_n = rst_n && !units_flush_q;
+
   // GEMM unit
   pgn_gemm u_gemm (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(units_rst_n),
       .ctrl(gemm_ctrl),
       .in_rd(feature_port[FeatureGemmIn]),
       .out_wr(feature_port[FeatureGemmOut]),
@@ -210,7 +232,7 @@ module pgn_engine
   // Routed block
   pgn_routed u_routed (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(units_rst_n),
       .ctrl(route_ctrl),
       .route(route),
       .piece_rd(feature_port[FeaturePiece]),
@@ -236,6 +258,8 @@ module pgn_engine
       .start_nodes(wb_nodes),
       .start_out_addr(wb_out_addr),
       .stop(wb_stop),
+      .flush(flush),
+      .flush_wave(flush_wave),
       .busy(wb_busy),
       .data_done(wb_data_done),
       .graph_complete(wb_complete),
@@ -252,7 +276,8 @@ module pgn_engine
       .rst_n(rst_n),
       .gemm(gemm_tile),
       .routed(routed_tile),
-      .tile(wtile)
+      .tile(wtile),
+      .idle(units_quiet)
   );
 
 endmodule

@@ -13,14 +13,19 @@ interface pgn_enc_if;
   logic          [ CACHE_WORD_W-1:0]             req_word_offset;
   logic          [CACHE_COUNT_W-1:0]             req_word_count;
   logic          [  CACHE_TAG_W-1:0]             req_tag;
+  logic          [ CACHE_WAVE_W-1:0]             req_wave;
   logic                                          rsp_valid;
   logic          [  CACHE_TAG_W-1:0]             rsp_tag;
+  logic          [ CACHE_WAVE_W-1:0]             rsp_wave;
   cache_status_e                                 rsp_status;
   logic                                          rsp_hit;
   logic          [ CACHE_WORD_W-1:0]             rsp_word;
   logic                                          rsp_last;
   logic          [       WORD_W-1:0]             rsp_data;
   logic                                          rsp_overflow;
+  // Waiters of an expired wave, dropped
+  logic                                          kill_valid;
+  logic          [ CACHE_WAVE_W-1:0]             kill_wave;
 
   modport engine(
       output req_valid,
@@ -33,14 +38,18 @@ interface pgn_enc_if;
       output req_word_offset,
       output req_word_count,
       output req_tag,
+      output req_wave,
       input rsp_valid,
       input rsp_tag,
+      input rsp_wave,
       input rsp_status,
       input rsp_hit,
       input rsp_word,
       input rsp_last,
       input rsp_data,
-      input rsp_overflow
+      input rsp_overflow,
+      output kill_valid,
+      output kill_wave
   );
 
   modport cache(
@@ -54,14 +63,18 @@ interface pgn_enc_if;
       input req_word_offset,
       input req_word_count,
       input req_tag,
+      input req_wave,
       output rsp_valid,
       output rsp_tag,
+      output rsp_wave,
       output rsp_status,
       output rsp_hit,
       output rsp_word,
       output rsp_last,
       output rsp_data,
-      output rsp_overflow
+      output rsp_overflow,
+      input kill_valid,
+      input kill_wave
   );
 
   modport monitor(
@@ -75,13 +88,17 @@ interface pgn_enc_if;
       input req_word_offset,
       input req_word_count,
       input req_tag,
+      input req_wave,
       input rsp_valid,
       input rsp_tag,
+      input rsp_wave,
       input rsp_status,
       input rsp_hit,
       input rsp_word,
       input rsp_last,
       input rsp_data,
-      input rsp_overflow
+      input rsp_overflow,
+      input kill_valid,
+      input kill_wave
   );
 endinterface

@@ -500,6 +500,8 @@ package pgn_pkg;
   localparam logic KIND_NODE = 1'b0;
   localparam logic KIND_EDGE = 1'b1;
   localparam int unsigned CACHE_TAG_W = 8;
+  // Wave of a cache lookup: the engine's wave context and a bit that changes with each load
+  localparam int unsigned CACHE_WAVE_W = WAVE_W + 1;
   localparam int unsigned CACHE_WORD_W = $clog2(CACHE_ENTRY_WORDS);
   localparam int unsigned CACHE_COUNT_W = CACHE_WORD_W + 1;
 

@@ -11,14 +11,15 @@ module tb_edge_cache_model
 );
 
   typedef struct {
-    logic [CACHE_TAG_W-1:0] tag;
-    cache_status_e          status;
-    int unsigned            first_word;
-    int unsigned            count;
-    int unsigned            sent;
-    logic [WORD_W-1:0]      words[CACHE_ENTRY_WORDS];
-    bit                     overflow[CACHE_ENTRY_WORDS];
-    longint unsigned        ready_at;
+    logic [CACHE_TAG_W-1:0]  tag;
+    logic [CACHE_WAVE_W-1:0] wave;
+    cache_status_e           status;
+    int unsigned             first_word;
+    int unsigned             count;
+    int unsigned             sent;
+    logic [WORD_W-1:0]       words[CACHE_ENTRY_WORDS];
+    bit                      overflow[CACHE_ENTRY_WORDS];
+    longint unsigned         ready_at;
   } response_t;
 
   response_t       pending             [$];
@@ -51,6 +52,7 @@ module tb_edge_cache_model
     int unsigned codes[GROUP_ATTRS];
     cfg = slot_cfg[port.req_prog_slot];
     response.tag = port.req_tag;
+    response.wave = port.req_wave;
     response.first_word = port.req_word_offset;
     response.count = port.req_word_count;
     response.sent = 0;
@@ -156,6 +158,7 @@ module tb_edge_cache_model
         response = pending[current];
         port.rsp_valid <= 1'b1;
         port.rsp_tag <= response.tag;
+        port.rsp_wave <= response.wave;
         port.rsp_status <= response.status;
         port.rsp_hit <= 1'b0;
         port.rsp_word <= CACHE_WORD_W'(response.first_word + response.sent);

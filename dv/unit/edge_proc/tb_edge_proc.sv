@@ -60,6 +60,7 @@ module tb_edge_proc;
   logic                            slot_fetch_table_buf = 1'b0;
   logic                            slot_fetch_prog_slot = 1'b0;
   logic      [        LAYER_W-1:0] slot_fetch_layer = '0;
+  logic      [         WAVE_W-1:0] slot_fetch_wave = '0;
   logic                            slot_fetch_done;
   logic      [GRAPHS_PER_WAVE-1:0] slot_fetch_overflow;
   logic      [GRAPHS_PER_WAVE-1:0] slot_fetch_error;
@@ -86,6 +87,7 @@ module tb_edge_proc;
       .slot_fetch_table_buf(slot_fetch_table_buf),
       .slot_fetch_prog_slot(slot_fetch_prog_slot),
       .slot_fetch_layer(slot_fetch_layer),
+      .slot_fetch_wave(slot_fetch_wave),
       .slot_fetch_done(slot_fetch_done),
       .slot_fetch_overflow(slot_fetch_overflow),
       .slot_fetch_error(slot_fetch_error),

@@ -11,6 +11,7 @@ module tb_engine_cache
 
   typedef struct {
     logic [CACHE_TAG_W-1:0] tag;
+    logic [CACHE_WAVE_W-1:0] wave;
     int unsigned first;
     int unsigned count;
     int unsigned sent;
@@ -29,6 +30,7 @@ module tb_engine_cache
     port.req_ready = 0;
     port.rsp_valid = 0;
     port.rsp_tag = '0;
+    port.rsp_wave = '0;
     port.rsp_status = CACHE_OK;
     port.rsp_hit = 0;
     port.rsp_word = '0;
@@ -41,6 +43,7 @@ module tb_engine_cache
   function automatic response_t respond();
     response_t response;
     response.tag   = port.req_tag;
+    response.wave  = port.req_wave;
     response.first = port.req_word_offset;
     response.count = port.req_word_count;
     response.sent  = 0;
@@ -111,6 +114,7 @@ module tb_engine_cache
       word = response.first + response.sent;
       port.rsp_valid = 1;
       port.rsp_tag = response.tag;
+      port.rsp_wave = response.wave;
       port.rsp_status = CACHE_OK;
       port.rsp_hit = ($urandom_range(1) == 1);
       port.rsp_word = CACHE_WORD_W'(word);

@@ -58,6 +58,7 @@ module tb_engine_seq;
   logic slot_fetch_table_buf;
   logic slot_fetch_prog_slot;
   logic [LAYER_W-1:0] slot_fetch_layer;
+  logic [WAVE_W-1:0] slot_fetch_wave;
   logic slot_fetch_done;
   logic [GRAPHS_PER_WAVE-1:0] slot_fetch_overflow;
   logic [GRAPHS_PER_WAVE-1:0] slot_fetch_error;
@@ -79,6 +80,10 @@ module tb_engine_seq;
   logic [Waves-1:0][GRAPHS_PER_WAVE-1:0] wb_complete;
   err_code_e [Waves-1:0][GRAPHS_PER_WAVE-1:0] wb_code;
   logic [Waves-1:0][GRAPHS_PER_WAVE-1:0][OffsetWidth-1:0] wb_offset;
+  logic unit_flush;
+  logic units_quiet;
+  logic units_flush_q;
+  logic units_rst_n;
 
   pgn_engine_seq #(
       .WATCHDOG_CHUNK_ITEM_CYCLES(2)
@@ -92,6 +97,8 @@ module tb_engine_seq;
       .route_ctrl(route_ctrl),
       .mac_count(10'd0),
       .wdog_mem_term(WdogMemTerm),
+      .unit_flush(unit_flush),
+      .units_quiet(units_quiet),
       .load_start(load_start),
       .load_wave(load_wave),
       .load_buf(load_buf),
@@ -110,6 +117,7 @@ module tb_engine_seq;
       .slot_fetch_table_buf(slot_fetch_table_buf),
       .slot_fetch_prog_slot(slot_fetch_prog_slot),
       .slot_fetch_layer(slot_fetch_layer),
+      .slot_fetch_wave(slot_fetch_wave),
       .slot_fetch_done(slot_fetch_done),
       .slot_fetch_overflow(slot_fetch_overflow),
       .slot_fetch_error(slot_fetch_error),
@@ -164,6 +172,8 @@ module tb_engine_seq;
       .start_nodes(wb_nodes),
       .start_out_addr(wb_out_addr),
       .stop(wb_stop),
+      .flush(flush),
+      .flush_wave(flush_wave),
       .busy(wb_busy),
       .data_done(wb_data_done),
       .graph_complete(wb_complete),
@@ -179,8 +189,17 @@ module tb_engine_seq;
       .rst_n(rst_n),
       .gemm(gemm_tile),
       .routed(routed_tile),
-      .tile(wtile)
+      .tile(wtile),
+      .idle(units_quiet)
   );
+
+  // Hold the stand-ins in reset during a flush, as the engine does
+  always_ff @(posedge clk) begin
+    if (!rst_n) units_flush_q <= 1'b0;
+    else units_flush_q <= unit_flush;
+  end
+
+  assign units_rst_n = rst_n && !units_flush_q;
 
   // Stand-ins for the edge processor, the GEMM and the routed block
   tb_edge_stub u_edge (
@@ -215,7 +234,7 @@ module tb_engine_seq;
       .ROUTED(1'b0)
   ) u_gemm (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(units_rst_n),
       .ctrl(gemm_ctrl),
       .in_rd(feature_port[1]),
       .out_wr(feature_port[2]),
@@ -227,7 +246,7 @@ module tb_engine_seq;
       .ROUTED(1'b1)
   ) u_routed (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(units_rst_n),
       .ctrl(route_ctrl),
       .in_rd(feature_port[3]),
       .out_wr(feature_port[4]),
@@ -327,7 +346,8 @@ module tb_engine_seq;
       bit pair;
       wave = '0;
       pair = (graph + 1 < GraphCount) && (graphs[graph].prog == graphs[graph+1].prog) &&
-          (graphs[graph].nodes + graphs[graph+1].nodes <= 64) && ($urandom_range(3) != 0);
+          (graphs[graph].nodes + graphs[graph+1].nodes <= 64) && ($urandom_range(3) != 0) &&
+          (graph != AloneFaultGraph) && (graph + 1 != AloneFaultGraph);
       wave.prog_slot = graphs[graph].prog[0];
       for (int unsigned g = 0; g < (pair ? 2 : 1); g++) begin
         int unsigned index;
@@ -778,6 +798,19 @@ module tb_engine_seq;
     if (!dispatch.idle) begin
       $display("ERROR: engine not idle at the end");
       errors++;
+    end
+
+    // Check that the slow GEMM pass was flushed and no context stayed behind a lost response
+    $display("tb_engine_seq: %0d GEMM and %0d routed flushes", u_gemm.flushes, u_routed.flushes);
+    if (u_gemm.flushes == 0) begin
+      $display("ERROR: the slow GEMM pass of graph %0d was not flushed", SlowGemmGraph);
+      errors++;
+    end
+    for (int unsigned c = 0; c < Waves; c++) begin
+      if (dut.state[c] != 0) begin
+        $display("ERROR: wave context %0d still in use at the end, state %0d", c, dut.state[c]);
+        errors++;
+      end
     end
     if (grants != layer_dones) begin
       $display("ERROR: %0d grants and %0d layers done", grants, layer_dones);

@@ -17,6 +17,18 @@ module tb_unit_stub
 
   int unsigned passes = 0;
   int unsigned tiles = 0;
+  int unsigned flushes = 0;
+  bit aborted = 0;
+
+  // Abandon the pass in flight when a flush resets the unit
+  always @(posedge clk) begin
+    if (!rst_n && ctrl.busy) begin
+      aborted = 1;
+      flushes++;
+      ctrl.busy = 0;
+      ctrl.done = 0;
+    end
+  end
 
   initial begin
     ctrl.busy = 0;
@@ -97,6 +109,7 @@ module tb_unit_stub
       context_word = ctrl.ctx;
       #1;
       passes++;
+      aborted = 0;
       ctrl.busy = 1;
       ctrl.chunks_done = '0;
       ctrl.overflow = '0;
@@ -118,10 +131,11 @@ module tb_unit_stub
         fetch_tile(context_word.image_tile + context_word.pass.const_tile);
       end
 
-      for (int unsigned chunk = 0; chunk < chunks; chunk++) begin
+      for (int unsigned chunk = 0; chunk < chunks && !aborted; chunk++) begin
         if (ROUTED) begin
-          while (ctrl.upstream_chunks <= chunk) @(posedge clk);
+          while (ctrl.upstream_chunks <= chunk && !aborted) @(posedge clk);
           #1;
+          if (aborted) break;
         end
         if (!ROUTED && context_word.pass.pool != POOL_NONE) begin
           // Pooled sums to the graph vector store
@@ -188,16 +202,24 @@ module tb_unit_stub
                         result);
           end
         end
-        ctrl.chunks_done = ctrl.chunks_done + 1'b1;
+        if (!aborted) ctrl.chunks_done = ctrl.chunks_done + 1'b1;
       end
-      if (slow) repeat (SlowGemmCycles) @(posedge clk);
+      if (slow) begin
+        for (
+            int unsigned wait_cycle = 0; wait_cycle < SlowGemmCycles && !aborted; wait_cycle++
+        ) begin
+          @(posedge clk);
+        end
+      end
       @(posedge clk);
       #1;
-      ctrl.done = 1;
-      @(posedge clk);
-      #1;
-      ctrl.done = 0;
-      ctrl.busy = 0;
+      if (!aborted) begin
+        ctrl.done = 1;
+        @(posedge clk);
+        #1;
+        ctrl.done = 0;
+        ctrl.busy = 0;
+      end
     end
   end
 

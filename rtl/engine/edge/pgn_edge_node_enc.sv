@@ -440,6 +440,14 @@ module pgn_edge_node_enc
           slot_pending[slot] <= '0;
         end
       end
+
+      // Free the waiting nodes of a cancelled load, since a lookup may never return
+      for (int unsigned slot = 0; slot < NODE_SLOTS; slot++) begin
+        if (cancelling && slot_busy[slot] && !slot_queued[slot]) begin
+          slot_busy[slot]        <= 1'b0;
+          slot_outstanding[slot] <= '0;
+        end
+      end
     end
   end
 

@@ -24,6 +24,7 @@ module pgn_edge_proc
     input  logic                                      slot_fetch_table_buf,
     input  logic                                      slot_fetch_prog_slot,
     input  logic                [        LAYER_W-1:0] slot_fetch_layer,
+    input  logic                [         WAVE_W-1:0] slot_fetch_wave,
     output logic                                      slot_fetch_done,
     output logic                [GRAPHS_PER_WAVE-1:0] slot_fetch_overflow,
     output logic                [GRAPHS_PER_WAVE-1:0] slot_fetch_error,
@@ -56,6 +57,18 @@ module pgn_edge_proc
   logic          [    FEAT_ADDR_W-1:0]                  base_q;
   logic          [                2:0]                  wpn_q;
   logic          [         WAVE_W-1:0]                  wave_id_q;
+
+  // Wave of each cache lookup, with a bit that changes at every load of a wave context
+  logic          [    (1<<WAVE_W)-1:0]                  life;
+  logic          [         WAVE_W-1:0]                  fetch_wave_q;
+  logic                                                 fetch_dead;
+  logic                                                 fetch_abort;
+  logic          [   CACHE_WAVE_W-1:0]                  load_lookup_wave;
+  logic          [   CACHE_WAVE_W-1:0]                  fetch_lookup_wave;
+  logic          [   CACHE_WAVE_W-1:0]                  response_wave;
+  logic                                                 load_live;
+  logic                                                 node_response;
+  logic                                                 slot_response;
   edge_cfg_t                                            slot_cfg          [  PROGRAM_SLOTS];
   edge_cfg_t                                            cfg;
   logic                                                 begin_load;
@@ -173,6 +186,37 @@ module pgn_edge_proc
       wave_id_q <= load_wave_id;
     end
   end
+
+  // Lookup waves, and the end of a slot fetch whose wave expired
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      life         <= '0;
+      fetch_wave_q <= '0;
+      fetch_dead   <= 1'b0;
+    end else begin
+      if (load_start && (state == LOAD_IDLE)) begin
+        life[load_wave_id] <= !life[load_wave_id];
+      end
+      if (slot_fetch_start) begin
+        fetch_wave_q <= slot_fetch_wave;
+        fetch_dead   <= 1'b0;
+      end else if (fetch_abort) begin
+        fetch_dead <= 1'b1;
+      end
+    end
+  end
+
+  assign load_lookup_wave = {life[wave_id_q], wave_id_q};
+  assign fetch_lookup_wave = {life[fetch_wave_q], fetch_wave_q};
+  assign fetch_abort = flush && (flush_wave == fetch_wave_q);
+  assign load_live = (state == LOAD_BEGIN) || (state == LOAD_RUN) || (state == LOAD_CLEAR) ||
+      (state == LOAD_SCALAR);
+
+  // Take only the responses of the load and the slot fetch in progress
+  assign node_response = response_valid && !response_tag[TAG_SLOT_FETCH] && load_live &&
+      (response_wave == load_lookup_wave);
+  assign slot_response = response_valid && response_tag[TAG_SLOT_FETCH] && !fetch_dead &&
+      (response_wave == fetch_lookup_wave);
 
   // Load sequence
   assign cancel = flush && (flush_wave == wave_id_q) &&
@@ -405,7 +449,7 @@ module pgn_edge_proc
       .req_codes(node_req_codes),
       .req_word_count(node_req_count),
       .req_tag(node_req_tag),
-      .rsp_valid(response_valid && !response_tag[TAG_SLOT_FETCH]),
+      .rsp_valid(node_response),
       .rsp_tag(response_tag[TAG_SLOT_FETCH-1:0]),
       .rsp_status(response_status),
       .rsp_word(response_word[ENC_WORD_W-1:0]),
@@ -422,6 +466,7 @@ module pgn_edge_proc
       .clk(clk),
       .rst_n(rst_n),
       .start(slot_fetch_start),
+      .abort(fetch_abort),
       .store_buf(slot_fetch_buf),
       .table_buf(slot_fetch_table_buf),
       .prog_slot(slot_fetch_prog_slot),
@@ -441,7 +486,7 @@ module pgn_edge_proc
       .req_word_offset(slot_req_offset),
       .req_word_count(slot_req_count),
       .req_tag(slot_req_tag),
-      .rsp_valid(response_valid && response_tag[TAG_SLOT_FETCH]),
+      .rsp_valid(slot_response),
       .rsp_slot(response_tag[SLOT_W-1:0]),
       .rsp_status(response_status),
       .rsp_word(response_word),
@@ -492,6 +537,9 @@ module pgn_edge_proc
   assign cache.req_word_offset = grant[1] ? slot_req_offset : '0;
   assign cache.req_word_count  = grant[1] ? slot_req_count : node_req_count;
   assign cache.req_tag         = grant[1] ? slot_req_tag : node_req_tag;
+  assign cache.req_wave        = grant[1] ? fetch_lookup_wave : load_lookup_wave;
+  assign cache.kill_valid      = flush;
+  assign cache.kill_wave       = {life[flush_wave], flush_wave};
   assign node_req_ready        = grant[0] && cache.req_ready;
   assign slot_req_ready        = grant[1] && cache.req_ready;
 
@@ -507,6 +555,7 @@ module pgn_edge_proc
   always_ff @(posedge clk) begin
     if (cache.rsp_valid) begin
       response_tag      <= cache.rsp_tag;
+      response_wave     <= cache.rsp_wave;
       response_status   <= cache.rsp_status;
       response_word     <= cache.rsp_word;
       response_last     <= cache.rsp_last;

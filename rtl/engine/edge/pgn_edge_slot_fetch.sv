@@ -7,6 +7,7 @@ module pgn_edge_slot_fetch
     input  logic                                                clk,
     input  logic                                                rst_n,
     input  logic                                                start,
+    input  logic                                                abort,
     input  logic                                                store_buf,
     input  logic                                                table_buf,
     input  logic                                                prog_slot,
@@ -184,6 +185,13 @@ module pgn_edge_slot_fetch
         if ((pending_fetch == '0) && (pending_zero == '0) && (outstanding == '0) && !req_valid) begin
           active <= 1'b0;
           done   <= 1'b1;
+        end
+
+        // Stop waiting for the lookups of an expired wave, whose responses are dropped
+        if (abort) begin
+          pending_fetch <= '0;
+          pending_zero  <= '0;
+          outstanding   <= '0;
         end
       end
     end

@@ -16,6 +16,9 @@ module pgn_engine_seq
     pgn_pass_if.sequencer route_ctrl,
     input logic [9:0] mac_count,
     input logic [WDOG_MEM_TERM_W-1:0] wdog_mem_term,
+    // GEMM unit and routed block flush
+    output logic unit_flush,
+    input logic units_quiet,
     // Edge processor: graph load
     output logic load_start,
     output wave_t load_wave,
@@ -36,6 +39,7 @@ module pgn_engine_seq
     output logic slot_fetch_table_buf,
     output logic slot_fetch_prog_slot,
     output logic [LAYER_W-1:0] slot_fetch_layer,
+    output logic [WAVE_W-1:0] slot_fetch_wave,
     input logic slot_fetch_done,
     input logic [GRAPHS_PER_WAVE-1:0] slot_fetch_overflow,
     input logic [GRAPHS_PER_WAVE-1:0] slot_fetch_error,
@@ -304,9 +308,12 @@ module pgn_engine_seq
       .slot_fetch_layer(slot_fetch_layer),
       .slot_fetch_done(slot_fetch_done),
       .fetch_owner(fetch_owner),
+      .slot_fetch_wave(slot_fetch_wave),
       .barrier(barrier),
       .gemm_ctrl(gemm_ctrl),
-      .route_ctrl(route_ctrl)
+      .route_ctrl(route_ctrl),
+      .unit_flush(unit_flush),
+      .units_quiet(units_quiet)
   );
 
   // --------------------------------------------------------------------------
@@ -647,7 +654,10 @@ module pgn_engine_seq
           if (overflow_now[c][g]) begin
             overflow[c][g] <= 1'b1;
           end
-          if (wb_start && (drain_queue_head == ContextWidth'(c)) && live[c][g]) begin
+          // An expiry stops the wait for write responses that may never return
+          if (expire[c]) begin
+            wb_wait[c][g] <= 1'b0;
+          end else if (wb_start && (drain_queue_head == ContextWidth'(c)) && live[c][g]) begin
             wb_wait[c][g] <= 1'b1;
           end else if (wb_complete[c][g]) begin
             wb_wait[c][g] <= 1'b0;

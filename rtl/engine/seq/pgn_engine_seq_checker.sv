@@ -7,25 +7,31 @@ module pgn_engine_seq_checker
     parameter int unsigned UNITS = 16,
     parameter int unsigned UNIT_WIDTH = 4
 ) (
-    input logic                                                   clk,
-    input logic                                                   rst_n,
-    input logic                                                   done_valid,
-    input logic                                                   done_ready,
-    input graph_done_t                                            done,
-    input logic                                                   wave_valid,
-    input logic                                                   wave_ready,
-    input logic        [GRAPHS_PER_WAVE-1:0]                      graph_valid,
-    input logic        [                2:0]                      state       [WAVES],
-    input logic        [          WAVES-1:0][GRAPHS_PER_WAVE-1:0] reported,
-    input logic        [          WAVES-1:0][GRAPHS_PER_WAVE-1:0] done_pending,
-    input logic        [          WAVES-1:0][    MAX_REGIONS-1:0] region_held,
-    input logic        [     UNIT_WIDTH-1:0]                      region_unit [WAVES][MAX_REGIONS],
-    input logic        [                2:0]                      wpn         [WAVES],
-    input logic        [          UNITS-1:0]                      busy_units,
-    input logic        [                1:0]                      table_busy,
-    input logic        [                1:0]                      gvec_busy,
-    input logic        [          WAVES-1:0]                      gvec_held,
-    input logic        [          WAVES-1:0]                      expire
+    input logic clk,
+    input logic rst_n,
+    input logic done_valid,
+    input logic done_ready,
+    input graph_done_t done,
+    input logic wave_valid,
+    input logic wave_ready,
+    input logic [GRAPHS_PER_WAVE-1:0] graph_valid,
+    input logic [2:0] state[WAVES],
+    input logic [WAVES-1:0][GRAPHS_PER_WAVE-1:0] reported,
+    input logic [WAVES-1:0][GRAPHS_PER_WAVE-1:0] done_pending,
+    input logic [WAVES-1:0][MAX_REGIONS-1:0] region_held,
+    input logic [UNIT_WIDTH-1:0] region_unit[WAVES][MAX_REGIONS],
+    input logic [2:0] wpn[WAVES],
+    input logic [UNITS-1:0] busy_units,
+    input logic [1:0] table_busy,
+    input logic [1:0] gvec_busy,
+    input logic [WAVES-1:0] gvec_held,
+    input logic [WAVES-1:0] expire,
+    input logic [WAVES-1:0] counting,
+    input logic [WAVES-1:0] armed,
+    input logic [WAVES-1:0][GRAPHS_PER_WAVE-1:0] live,
+    input logic queue_push,
+    input logic [GRAPHS_PER_WAVE-1:0] load_live,
+    input err_code_e load_code[GRAPHS_PER_WAVE]
 );
 
   // Context states as the sequencer numbers them
@@ -82,7 +88,25 @@ module pgn_engine_seq_checker
 
     a_expire_in_use :
     assert property (@(posedge clk) disable iff (!rst_n) expire[c] |-> state[c] != Free);
+
+    // A live wave counts only against an armed watchdog, so it finishes or faults within
+    // its bound. The bound takes a few cycles after dispatch to compute.
+    int unsigned load_age;
+    always_ff @(posedge clk) begin
+      if (!rst_n || state[c] != Load) load_age <= 0;
+      else if (load_age < 8) load_age <= load_age + 1;
+    end
+
+    a_counting_armed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        counting[c] && (live[c] != '0) && ((state[c] != Load) || (load_age >= 6)) && !expire[c] |-> armed[c]);
   end
+
+  // A wave queues for compute only with a graph that loaded cleanly
+  a_queue_clean_graph :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_push |-> (load_live[0] && (load_code[0] == ERR_NONE)) ||
+      (load_live[1] && (load_code[1] == ERR_NONE)));
 
   // One wave loads, one computes and one drains
   a_one_load :
@@ -137,5 +161,11 @@ bind pgn_engine_seq pgn_engine_seq_checker #(
     .table_busy(table_busy),
     .gvec_busy(gvec_busy),
     .gvec_held(gvec_held),
-    .expire(expire)
+    .expire(expire),
+    .counting(watchdog_run),
+    .armed(u_watchdog.armed),
+    .live(live),
+    .queue_push(compute_queue_push),
+    .load_live(live[load_context]),
+    .load_code(load_code)
 );

@@ -56,12 +56,18 @@ module pgn_seq_compute
     output logic [LAYER_W-1:0] slot_fetch_layer,
     input logic slot_fetch_done,
     output logic [ContextWidth-1:0] fetch_owner,
+    output logic [ContextWidth-1:0] slot_fetch_wave,
     pgn_barrier_if.engine barrier,
     pgn_pass_if.sequencer gemm_ctrl,
-    pgn_pass_if.sequencer route_ctrl
+    pgn_pass_if.sequencer route_ctrl,
+    // Flush of the GEMM unit and the routed block after an expiry
+    output logic unit_flush,
+    input logic units_quiet
 );
 
   localparam int unsigned UnitShift = $clog2(MAX_NODES);
+  localparam int unsigned FlushCycles = 16;
+  localparam int unsigned FlushCountWidth = $clog2(FlushCycles + 1);
 
   typedef enum logic [3:0] {
     COMPUTE_IDLE,
@@ -75,7 +81,9 @@ module pgn_seq_compute
     COMPUTE_START,
     COMPUTE_RUN,
     COMPUTE_END,
-    COMPUTE_FINISH
+    COMPUTE_FINISH,
+    COMPUTE_LEAVE,
+    COMPUTE_FLUSH
   } compute_state_e;
 
   typedef enum logic [1:0] {
@@ -85,38 +93,39 @@ module pgn_seq_compute
     SLOT_USE
   } slot_state_e;
 
-  compute_state_e                    state;
-  logic           [      REGION_W:0] next_region;
-  logic           [      TILE_W-1:0] image_tile;
-  logic                              layer_slot;
-  logic                              layer_granted;
-  logic                              last_pass;
-  logic                              layer_closes;
-  pass_t                             pass;
-  logic                              gemm_run;
-  logic                              route_run;
-  logic                              gemm_finished;
-  logic                              route_finished;
-  logic           [             1:0] gemm_settle;
-  pass_ctx_t                         context_word;
-  logic           [       Waves-1:0] dead;
-  logic                              slot;
-  logic           [      REGION_W:0] regions;
+  compute_state_e                       state;
+  logic           [         REGION_W:0] next_region;
+  logic           [         TILE_W-1:0] image_tile;
+  logic                                 layer_slot;
+  logic                                 layer_granted;
+  logic                                 last_pass;
+  logic                                 layer_closes;
+  pass_t                                pass;
+  logic                                 gemm_run;
+  logic                                 route_run;
+  logic                                 gemm_finished;
+  logic                                 route_finished;
+  logic           [                1:0] gemm_settle;
+  pass_ctx_t                            context_word;
+  logic           [          Waves-1:0] dead;
+  logic                                 slot;
+  logic           [         REGION_W:0] regions;
+  logic           [FlushCountWidth-1:0] flush_count;
 
   // Slot buffers
-  slot_state_e                       slot_state      [    2];
-  logic           [ContextWidth-1:0] slot_owner      [    2];
-  logic           [       LAYER_W:0] slot_layer      [    2];
-  logic           [             1:0] slot_discard;
-  logic           [       LAYER_W:0] layers_fetched  [Waves];
-  logic                              use_slot;
-  logic                              use_slot_found;
-  logic                              free_slot;
-  logic                              free_slot_found;
-  logic                              fetch_busy;
-  logic                              fetch_issue;
-  logic           [ContextWidth-1:0] fetch_context;
-  logic                              current_active;
+  slot_state_e                          slot_state      [    2];
+  logic           [   ContextWidth-1:0] slot_owner      [    2];
+  logic           [          LAYER_W:0] slot_layer      [    2];
+  logic           [                1:0] slot_discard;
+  logic           [          LAYER_W:0] layers_fetched  [Waves];
+  logic                                 use_slot;
+  logic                                 use_slot_found;
+  logic                                 free_slot;
+  logic                                 free_slot_found;
+  logic                                 fetch_busy;
+  logic                                 fetch_issue;
+  logic           [   ContextWidth-1:0] fetch_context;
+  logic                                 current_active;
 
   for (genvar c = 0; c < Waves; c++) begin : g_dead
     assign dead[c] = (live[c] == '0);
@@ -161,6 +170,7 @@ module pgn_seq_compute
       layer_granted  <= 1'b0;
       layer_slot     <= 1'b0;
       image_tile     <= '0;
+      flush_count    <= '0;
     end else begin
       gemm_settle <= {gemm_settle[0], 1'b0};
       case (state)
@@ -197,7 +207,18 @@ module pgn_seq_compute
           if (barrier.grant) begin
             image_tile    <= barrier.grant_image_tile;
             layer_granted <= 1'b1;
-            state         <= COMPUTE_READ;
+            state         <= dead[current] ? COMPUTE_END : COMPUTE_READ;
+          end else if (dead[current]) begin
+            state <= COMPUTE_LEAVE;
+          end
+        end
+        // A grant given in the cycle of the withdrawal still needs its layer_done
+        COMPUTE_LEAVE: begin
+          if (barrier.grant) begin
+            layer_granted <= 1'b1;
+            state         <= COMPUTE_END;
+          end else begin
+            state <= COMPUTE_FINISH;
           end
         end
         COMPUTE_READ: begin
@@ -223,6 +244,10 @@ module pgn_seq_compute
           state       <= COMPUTE_RUN;
         end
         COMPUTE_RUN: begin
+          if (dead[current]) begin
+            flush_count <= '0;
+            state       <= COMPUTE_FLUSH;
+          end
           if (gemm_run && gemm_ctrl.done) begin
             gemm_finished <= 1'b1;
           end
@@ -230,7 +255,16 @@ module pgn_seq_compute
             route_finished <= 1'b1;
           end
           if ((gemm_finished || (gemm_run && gemm_ctrl.done)) &&
-              (route_finished || (route_run && route_ctrl.done))) begin
+              (route_finished || (route_run && route_ctrl.done)) && !dead[current]) begin
+            state <= COMPUTE_END;
+          end
+        end
+        // Hold the units in reset until their weight and constant reads have returned
+        // and the feature memory has answered their last request
+        COMPUTE_FLUSH: begin
+          if (flush_count != FlushCountWidth'(FlushCycles)) begin
+            flush_count <= flush_count + 1'b1;
+          end else if (units_quiet) begin
             state <= COMPUTE_END;
           end
         end
@@ -261,10 +295,10 @@ module pgn_seq_compute
   assign pass_slot = slot;
 
   // Barrier
-  assign barrier.req_valid = (state == COMPUTE_BARRIER);
+  assign barrier.req_valid = (state == COMPUTE_BARRIER) && !dead[current];
   assign barrier.req_prog_slot = slot;
   assign barrier.req_layer = layer;
-  assign barrier.waiting = (state == COMPUTE_BARRIER) && !barrier.grant;
+  assign barrier.waiting = (state == COMPUTE_BARRIER) && !barrier.grant && !dead[current];
   assign weight_fault = (state == COMPUTE_BARRIER) && barrier.grant && barrier.grant_fault;
   assign barrier.layer_done = (state == COMPUTE_END) && layer_granted && layer_closes;
 
@@ -288,6 +322,8 @@ module pgn_seq_compute
       context_word.gvec_buf      <= gvec_buf[current];
     end
   end
+
+  assign unit_flush = (state == COMPUTE_FLUSH);
 
   assign gemm_ctrl.start = (state == COMPUTE_START) && gemm_run;
   assign gemm_ctrl.ctx = context_word;
@@ -358,6 +394,7 @@ module pgn_seq_compute
   end
 
   assign slot_fetch_start = fetch_issue;
+  assign slot_fetch_wave = fetch_context;
   assign slot_fetch_buf = free_slot;
   assign slot_fetch_table_buf = table_buf[fetch_context];
   assign slot_fetch_prog_slot = prog_slot[fetch_context];

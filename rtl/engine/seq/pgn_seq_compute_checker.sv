@@ -24,16 +24,17 @@ module pgn_seq_compute_checker
     input logic               route_finished,
     input logic [        1:0] fetching,
     input logic               slot_fetch_start,
-    input logic               slot_fetch_done
+    input logic               slot_fetch_done,
+    input logic               leaving
 );
 
-  // A barrier request stays up, unchanged, until its grant
+  // A barrier request stays up, unchanged, until its grant or the wave's withdrawal
   a_barrier_held :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !grant |=> req_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !grant |=> leaving || (req_valid && $stable(
       req_layer
   ) && $stable(
       req_prog_slot
-  ));
+  )));
 
   a_waiting_is_request :
   assert property (@(posedge clk) disable iff (!rst_n) waiting |-> req_valid && !grant);
@@ -42,7 +43,7 @@ module pgn_seq_compute_checker
   assert property (@(posedge clk) disable iff (!rst_n) layer_done |-> layer_granted);
 
   a_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) grant |-> req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) grant |-> req_valid || leaving);
 
   // A unit starts only when idle and reports done only for the pass it runs
   a_gemm_start_idle :
@@ -91,5 +92,6 @@ bind pgn_seq_compute pgn_seq_compute_checker u_checker (
     .route_finished(route_finished),
     .fetching({slot_state[1] == SLOT_FETCH, slot_state[0] == SLOT_FETCH}),
     .slot_fetch_start(slot_fetch_start),
-    .slot_fetch_done(slot_fetch_done)
+    .slot_fetch_done(slot_fetch_done),
+    .leaving(state == COMPUTE_LEAVE)
 );

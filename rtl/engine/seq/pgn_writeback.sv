@@ -22,6 +22,9 @@ module pgn_writeback
     input logic [GRAPHS_PER_WAVE-1:0][BEAT_ADDR_W-1:0] start_out_addr,
     // Stop issuing requests of the wave being written
     input logic stop,
+    // Forget the outstanding writes of an expired wave
+    input logic flush,
+    input logic [WAVE_W-1:0] flush_wave,
     output logic busy,
     output logic data_done,
     // Each started graph, once every request it issued has completed
@@ -39,6 +42,7 @@ module pgn_writeback
   localparam int unsigned FifoCountWidth = $clog2(FifoDepth + 1);
   localparam int unsigned LaneWidth = $clog2(WORD_FEATURES + 1);
   localparam logic [TotalWidth-1:0] MaxRequest = TotalWidth'(MEM_MAX_REQ_BEATS);
+  localparam int unsigned LifeWidth = MEM_TAG_W - OffsetWidth - 1;
 
   typedef enum logic [2:0] {
     REQ_IDLE,
@@ -111,6 +115,8 @@ module pgn_writeback
   logic           [          Waves-1:0][GRAPHS_PER_WAVE-1:0]                       tracking;
   logic           [          Waves-1:0][GRAPHS_PER_WAVE-1:0]                       closed;
   logic           [          Waves-1:0][GRAPHS_PER_WAVE-1:0][OutstandingWidth-1:0] outstanding;
+  logic           [          Waves-1:0][      LifeWidth-1:0]                       life;
+  logic           [      LifeWidth-1:0]                                            done_life;
   logic                                                                            done_graph;
   logic           [    OffsetWidth-1:0]                                            done_offset;
   logic                                                                            done_error;
@@ -228,7 +234,7 @@ module pgn_writeback
   assign wr.req_valid = issue;
   assign wr.req_addr = request_addr;
   assign wr.req_beats = MEM_REQ_BEATS_W'(request_beats);
-  assign wr.req_tag = MEM_TAG_W'({request_offset[OffsetWidth-1:0], request_graph});
+  assign wr.req_tag = {life[wave], request_offset[OffsetWidth-1:0], request_graph};
   assign wr.req_wave = wave;
 
   // Read each requested beat in address order
@@ -353,8 +359,18 @@ module pgn_writeback
   // Completions, charged to their wave and graph
   assign done_graph  = wr.done_tag[0];
   assign done_offset = wr.done_tag[OffsetWidth:1];
-  assign done_error  = (wr.done_resp == RESP_SLVERR) || (wr.done_resp == RESP_DECERR);
-  assign done_code   = (wr.done_resp == RESP_DECERR) ? ERR_WRITE_DECERR : ERR_WRITE_SLVERR;
+  assign done_life   = wr.done_tag[MEM_TAG_W-1-:LifeWidth];
+
+  // Count the lives of each context, so that a late response of an expired wave is dropped
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      life <= '0;
+    end else if (start) begin
+      life[start_wave] <= life[start_wave] + 1'b1;
+    end
+  end
+  assign done_error = (wr.done_resp == RESP_SLVERR) || (wr.done_resp == RESP_DECERR);
+  assign done_code  = (wr.done_resp == RESP_DECERR) ? ERR_WRITE_DECERR : ERR_WRITE_SLVERR;
 
   for (genvar w = 0; w < Waves; w++) begin : g_wave
     for (genvar g = 0; g < GRAPHS_PER_WAVE; g++) begin : g_graph
@@ -366,7 +382,7 @@ module pgn_writeback
       assign issued_here = issue && wr.req_ready && (wave == WAVE_W'(w)) &&
           (request_graph == 1'(g));
       assign completed_here = wr.done_valid && (wr.done_wave == WAVE_W'(w)) &&
-          (done_graph == 1'(g));
+          (done_graph == 1'(g)) && (done_life == life[w]);
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
@@ -379,9 +395,12 @@ module pgn_writeback
         end else begin
           graph_complete[w][g] <= 1'b0;
           if (started_here) begin
-            tracking[w][g]   <= 1'b1;
-            closed[w][g]     <= 1'b0;
-            graph_code[w][g] <= ERR_NONE;
+            tracking[w][g]    <= 1'b1;
+            closed[w][g]      <= 1'b0;
+            graph_code[w][g]  <= ERR_NONE;
+            outstanding[w][g] <= '0;
+          end else if (flush && (flush_wave == WAVE_W'(w))) begin
+            tracking[w][g] <= 1'b0;
           end else if (tracking[w][g]) begin
             if (close_now[g] && (wave == WAVE_W'(w))) begin
               closed[w][g] <= 1'b1;
@@ -401,9 +420,9 @@ module pgn_writeback
               graph_complete[w][g] <= 1'b1;
             end
           end
-          if (issued_here && !completed_here) begin
+          if (issued_here && !completed_here && !started_here) begin
             outstanding[w][g] <= outstanding[w][g] + 1'b1;
-          end else if (completed_here && !issued_here) begin
+          end else if (completed_here && !issued_here && !started_here) begin
             outstanding[w][g] <= outstanding[w][g] - 1'b1;
           end
         end

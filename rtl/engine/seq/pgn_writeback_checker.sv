@@ -74,7 +74,7 @@ module pgn_writeback_checker
   a_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_in_ready);
 
-  // A completion answers a request of its wave and graph
+  // A completion of the wave's current life answers a request of its wave and graph
   a_completion_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
       done_valid |-> outstanding[done_wave][done_graph] != '0);
@@ -105,7 +105,7 @@ bind pgn_writeback pgn_writeback_checker #(
     .gvec_rsp_valid(gvec_rd.rsp_valid),
     .flight_response(flight_valid[1]),
     .flight_gvec(flight_gvec[1]),
-    .done_valid(wr.done_valid),
+    .done_valid(wr.done_valid && (done_life == life[wr.done_wave])),
     .done_wave(wr.done_wave),
     .done_graph(done_graph),
     .outstanding(outstanding)

@@ -5,11 +5,12 @@ module pgn_wtile_mux
 #(
     parameter int unsigned OUTSTANDING = 8
 ) (
-    input logic               clk,
-    input logic               rst_n,
-          pgn_wtile_if.buffer gemm,
-          pgn_wtile_if.buffer routed,
-          pgn_wtile_if.engine tile
+    input  logic               clk,
+    input  logic               rst_n,
+           pgn_wtile_if.buffer gemm,
+           pgn_wtile_if.buffer routed,
+           pgn_wtile_if.engine tile,
+    output logic               idle
 );
 
   localparam int unsigned Gemm = 0;
@@ -76,6 +77,8 @@ module pgn_wtile_mux
       .out_data(owner),
       .count(owner_count)
   );
+
+  assign idle = (owner_count == '0);
 
   // Return each response to its requester
   assign gemm.rsp_valid = tile.rsp_valid && owner_valid && (owner == 1'(Gemm));
