@@ -14,6 +14,7 @@ rtl/engine/routed/pgn_gather_finish_checker.sv
 rtl/engine/routed/pgn_mpu_checker.sv
 rtl/engine/routed/pgn_mpu_func_checker.sv
 rtl/engine/routed/pgn_routed_checker.sv
+rtl/engine/routed/pgn_scalar_table_checker.sv
 rtl/engine/routed/pgn_scatter_checker.sv
 rtl/engine/seq/pgn_engine_seq_checker.sv
 rtl/engine/seq/pgn_feature_buf_checker.sv

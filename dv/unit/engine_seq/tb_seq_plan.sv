@@ -12,6 +12,8 @@ package tb_seq_plan;
   localparam int unsigned LongBarrierGraph = 9;
   localparam int unsigned StallWriteGraph = 14;
   localparam int unsigned StallWriteCycles = 20000;
+  // A graph that faults at load in a wave of its own, so the wave never computes
+  localparam int unsigned AloneFaultGraph = 40;
   localparam int unsigned SlowGemmCycles = 30000;
   localparam int unsigned LongBarrierCycles = 30000;
 

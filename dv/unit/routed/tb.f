@@ -19,5 +19,6 @@ rtl/engine/routed/pgn_gather_finish_checker.sv
 rtl/engine/routed/pgn_scatter_checker.sv
 rtl/engine/routed/pgn_scatter_loader_checker.sv
 rtl/engine/routed/pgn_routed_checker.sv
+rtl/engine/routed/pgn_scalar_table_checker.sv
 dv/unit/routed/tb_routed_model_pkg.sv
 dv/unit/routed/tb_routed.sv
