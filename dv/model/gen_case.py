@@ -1000,6 +1000,11 @@ def regs(seed):
     return built
 
 
+# Cases of other modules register themselves with this module's decorator
+sys.modules.setdefault("gen_case", sys.modules[__name__])
+import cases_watchdog  # noqa: E402,F401
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("case", choices=sorted(CASES))

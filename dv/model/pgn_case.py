@@ -39,6 +39,8 @@ class Case:
         self.job_ids = 0
         self.raw_lines = []
         self.initial = None
+        self.held_reads = []
+        self.held_writes = []
 
     # Memory
 
@@ -71,6 +73,14 @@ class Case:
 
     def withhold(self, low, high):
         self.memory.withheld.append((low, high))
+
+    def hold_reads(self, low, high, count=1, until=0):
+        """Hold the first read bursts touching a range until a cycle, or for ever with 0."""
+        self.held_reads.append((low, high, count, until))
+
+    def hold_writes(self, low, high, count=1):
+        """Never answer the first write bursts touching a range."""
+        self.held_writes.append((low, high, count))
 
     # Job building
 
@@ -228,6 +238,10 @@ class Case:
             lines.append(f"errw {low:x} {high:x} {resp}")
         for low, high in self.memory.withheld:
             lines.append(f"hold {low:x} {high:x}")
+        for low, high, count, until in self.held_reads:
+            lines.append(f"holdr {low:x} {high:x} {count} {until}")
+        for low, high, count in self.held_writes:
+            lines.append(f"holdw {low:x} {high:x} {count} 0")
         lines += self.raw_lines
         for expect in self.jobs:
             lines += job_lines(expect)

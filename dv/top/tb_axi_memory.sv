@@ -165,7 +165,7 @@ module tb_axi_memory
         b.due = cycle + $urandom_range(setting("b_latency_max", 40), 1);
         b.resp = burst.resp;
         b.burst = burst;
-        b_queue.push_back(b);
+        if (!write_hold(burst.addr, burst.addr + 64 * (burst.len + 1))) b_queue.push_back(b);
         void'(w_target.pop_front());
       end
     end
@@ -196,6 +196,11 @@ module tb_axi_memory
           range.low  = araddr;
           range.high = araddr + 64 * (arlen + 1);
           failed_reads.push_back(range);
+        end
+        begin
+          automatic longint hold_until = read_hold(araddr, araddr + 64 * (arlen + 1));
+          if (hold_until < 0) burst.held = 1;
+          else if (hold_until > 0 && longint'(burst.due) < hold_until) burst.due = hold_until;
         end
         if (read_ids.exists(arid)) begin
           error($sformatf("read ID %0d reused while a read with it is outstanding", arid));

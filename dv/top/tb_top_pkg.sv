@@ -47,6 +47,31 @@ package tb_top_pkg;
   Range write_errors[$];
   Range withheld[$];
 
+  // The first resp bursts that touch a range wait until cycle skip, or for ever when skip
+  // is 0 (read bursts), or never get their write response (write bursts)
+  Range held_reads[$];
+  Range held_writes[$];
+
+  function automatic longint read_hold(input addr_t low, input addr_t high);
+    foreach (held_reads[i]) begin
+      if (held_reads[i].resp > 0 && low < held_reads[i].high && held_reads[i].low < high) begin
+        held_reads[i].resp--;
+        return (held_reads[i].skip == 0) ? -1 : longint'(held_reads[i].skip);
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit write_hold(input addr_t low, input addr_t high);
+    foreach (held_writes[i]) begin
+      if (held_writes[i].resp > 0 && low < held_writes[i].high && held_writes[i].low < high) begin
+        held_writes[i].resp--;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   // Read bursts that returned SLVERR or DECERR on any beat
   Range failed_reads[$];
 
@@ -91,10 +116,12 @@ package tb_top_pkg;
   endfunction
 
   // Expected results
+  // Writes 0: no output beat, 1: the whole output answered before the record, 2: any
+  // correct part of the output, for a wave that expires in its write-back
   class Outcome;
     int code;
     int flag;
-    bit writes;
+    int writes;
   endclass
 
   class LogExp;
@@ -230,6 +257,11 @@ package tb_top_pkg;
             cq_base,
             cq_size
         ));
+      end else if (kind == "holdr" || kind == "holdw") begin
+        Range range = new;
+        void'($fscanf(fd, "%h %h %d %d", range.low, range.high, range.resp, range.skip));
+        if (kind == "holdr") held_reads.push_back(range);
+        else held_writes.push_back(range);
       end else if (kind == "errr" || kind == "errw" || kind == "hold") begin
         Range range = new;
         range.skip = 0;
@@ -424,11 +456,11 @@ package tb_top_pkg;
     if (chosen.flag != FlagAny && chosen.flag != (flags & 1)) begin
       error($sformatf("%s: overflow flag %0d, expected %0d", name, flags & 1, chosen.flag));
     end
-    if (!chosen.writes && graph.writes_seen > 0) begin
+    if (chosen.writes == 0 && graph.writes_seen > 0) begin
       error($sformatf(
             "%s: code %02h, but %0d output beats were written", name, code, graph.writes_seen));
     end
-    if (chosen.writes) begin
+    if (chosen.writes == 1) begin
       if (graph.writes_pending > 0) begin
         error($sformatf(
               "%s: status record written with %0d output bursts unanswered",
@@ -744,14 +776,18 @@ package tb_top_pkg;
     if (graph.code == ERR_DESC_BUS && !failed) begin
       error($sformatf(
             "%s: DESC_BUS, but no failed read burst held its descriptor at %h",
-            graph_name(graph),
+            graph_name(
+                graph
+            ),
             graph.desc_addr
             ));
     end
     if (graph.code != ERR_DESC_BUS && failed) begin
       error($sformatf(
             "%s: code %02h, but its descriptor at %h was in a failed read burst",
-            graph_name(graph),
+            graph_name(
+                graph
+            ),
             graph.code,
             graph.desc_addr
             ));

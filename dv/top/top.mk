@@ -22,7 +22,10 @@ TOP_CASES := \
   gcn_edge_saturate \
   gcn_wave_queue \
   gcn_random1 \
-  gcn_random2
+  gcn_random2 \
+  wdog_write_response \
+  wdog_late_fill \
+  wdog_lost_fill
 
 TOP_TESTS += top_regs $(TOP_CASES) gcn_float model_check
 
