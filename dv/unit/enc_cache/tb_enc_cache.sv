@@ -83,7 +83,7 @@ module tb_enc_cache;
   logic          [  CACHE_TAG_W-1:0] drv_tag        [Ports];
   logic          [ CACHE_WAVE_W-1:0] drv_wave       [Ports];
   logic          [        Ports-1:0] drv_kill = '0;
-  logic          [ CACHE_WAVE_W-1:0] drv_kill_wave  [Ports];
+  logic          [ CACHE_WAVE_W-1:0] drv_kill_wave  [Ports] = '{default: '0};
   logic          [ CACHE_WAVE_W-1:0] lookup_wave    [Ports] = '{default: '0};
   logic          [ CACHE_WAVE_W-1:0] mon_wave       [Ports];
   logic          [        Ports-1:0] mon_ready;
@@ -1357,6 +1357,81 @@ module tb_enc_cache;
     max_outstanding = 4;
   endtask
 
+  // Waiters of expired waves are dropped, and a fill left without waiters is orphaned
+  task automatic phase_orphan();
+    table_cfg_t      cfg;
+    lookup_t         lookup;
+    codes_t          codes;
+    int unsigned     row_beats;
+    longint unsigned row;
+
+    $display("tb_enc_cache: a fill that never returns, whose waiters all expire");
+    cfg = make_config(2, 1, 64, 1, 2, 20, 40);
+    cfg.groups[0].count = 3'd1;
+    cfg.groups[0].attrs = '{default: 4'd0};
+    load_table(0, cfg);
+    start_epoch(0);
+    clear_counts();
+    min_latency = 20;
+    max_latency = 200;
+    ready_percent = 90;
+    gap_percent = 10;
+
+    // Hold the one row the lookup reads
+    row_beats = (64 + Lanes - 1) / Lanes;
+    codes = '0;
+    codes[0] = 16'd3;
+    lookup = make_lookup(0, KIND_NODE, 0, codes);
+    row = (longint'(cfg.node_tables[0].base) / BEAT_BYTES) + 3 * row_beats;
+    u_memory.hold_low = row;
+    u_memory.hold_high = row + row_beats;
+    u_memory.hold_count = 1;
+
+    // Wait on it from two ports, then expire both waves
+    lookup_wave[0] = 3'd5;
+    lookup_wave[1] = 3'd2;
+    queue[0].push_back(lookup);
+    queue[1].push_back(lookup);
+    repeat (400) @(posedge clk);
+    if (outstanding[0] != 1 || outstanding[1] != 1) begin
+      error($sformatf(
+            "orphan: %0d and %0d lookups open, expected one on each port",
+            outstanding[0],
+            outstanding[1]
+            ));
+    end
+    drv_kill_wave[0] <= 3'd5;
+    drv_kill_wave[1] <= 3'd2;
+    drv_kill <= Ports'(2'b11);
+    @(posedge clk);
+    drv_kill <= '0;
+    repeat (4) @(posedge clk);
+    if (dut.u_mshr.orphan_q == '0) begin
+      error("orphan: no MSHR is orphaned after every waiter expired");
+    end
+
+    // Forget the expired lookups, whose answer must never come
+    for (int unsigned port = 0; port < 2; port++) begin
+      for (int unsigned tag = 0; tag < Tags; tag++) begin
+        if (pending[port][tag].active) release_tag(port, tag);
+      end
+    end
+
+    // Later lookups of the same key read the row again
+    lookup_wave[0] = 3'd1;
+    lookup_wave[1] = 3'd6;
+    queue[0].push_back(lookup);
+    queue[1].push_back(lookup);
+    drain("orphan");
+    report("orphan");
+    if (count_ok != 2) begin
+      error($sformatf("orphan: %0d lookups answered after the expiry, expected 2", count_ok));
+    end
+    if (dut.u_mshr.orphan_q == '0) begin
+      error("orphan: the orphan was freed though its read never returned");
+    end
+  endtask
+
   // Run
   initial begin
     int unsigned seed;
@@ -1383,6 +1458,9 @@ module tb_enc_cache;
     phase_random();
     phase_reset();
     phase_hit_rate(graphs);
+
+    // Leaves an MSHR held for good, so it runs last
+    phase_orphan();
 
     check_covers();
     $display("tb_enc_cache: %0d cycles, %0d row reads of %0d beats since the last reset", cycle,

@@ -30,8 +30,13 @@ module tb_enc_cache_memory
     longint unsigned      due;
   } burst_t;
 
-  burst_t          bursts[$];
+  burst_t          bursts         [$];
   longint unsigned cycle;
+
+  // The first hold_count bursts that touch beats hold_low to hold_high never answer
+  int unsigned     hold_count = 0;
+  longint unsigned hold_low = 0;
+  longint unsigned hold_high = 0;
 
   // Split a request into bursts of up to 16 beats within a 4 KiB page
   task automatic accept_request(input longint unsigned addr, input int unsigned length,
@@ -51,6 +56,10 @@ module tb_enc_cache_memory
       burst.sent = 0;
       burst.tag  = tag;
       burst.due  = cycle + min_latency + $urandom_range(max_latency - min_latency);
+      if (hold_count > 0 && burst.addr < hold_high && burst.addr + burst.length > hold_low) begin
+        burst.due = '1;
+        hold_count--;
+      end
       bursts.push_back(burst);
       done += burst.length;
     end
