@@ -68,6 +68,8 @@ module pgn_enc_cache
 
   // Waves of each port that have expired, and MSHRs left without waiters
   logic           [        PORTS-1:0][    WAVE_IDS-1:0] wave_dead;
+  logic           [        PORTS-1:0]                   kill_valid;
+  logic           [        PORTS-1:0][CACHE_WAVE_W-1:0] kill_wave;
   logic           [  CACHE_MSHRS-1:0]                   mshr_orphan;
 
   // Fill beats
@@ -128,6 +130,9 @@ module pgn_enc_cache
   // Mark a wave dead when its engine expires it, and live again at its next lookup,
   // which can only come from a later load of the same wave context
   for (genvar index = 0; index < PORTS; index++) begin : g_dead
+    assign kill_valid[index] = port[index].kill_valid;
+    assign kill_wave[index]  = port[index].kill_wave;
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         wave_dead[index] <= '0;
@@ -135,8 +140,8 @@ module pgn_enc_cache
         if (port_req_valid[index] && port_req_ready[index]) begin
           wave_dead[index][port[index].req_wave] <= 1'b0;
         end
-        if (port[index].kill_valid) begin
-          wave_dead[index][port[index].kill_wave] <= 1'b1;
+        if (kill_valid[index]) begin
+          wave_dead[index][kill_wave[index]] <= 1'b1;
         end
       end
     end

@@ -6,64 +6,66 @@ module pgn_enc_cache_checker
 #(
     parameter int unsigned RESPONSE_LIMIT = 100000
 ) (
-    input logic                                              clk,
-    input logic                                              rst_n,
+    input logic                                                   clk,
+    input logic                                                   rst_n,
     // Engine ports
-    input logic           [          PORTS-1:0]              req_valid,
-    input logic           [          PORTS-1:0]              req_ready,
-    input cache_request_t [          PORTS-1:0]              request,
-    input logic           [          PORTS-1:0]              rsp_valid,
-    input response_meta_t [          PORTS-1:0]              rsp_meta,
+    input logic           [          PORTS-1:0]                   req_valid,
+    input logic           [          PORTS-1:0]                   req_ready,
+    input cache_request_t [          PORTS-1:0]                   request,
+    input logic           [          PORTS-1:0]                   rsp_valid,
+    input response_meta_t [          PORTS-1:0]                   rsp_meta,
     // Memory requests
-    input logic                                              mem_req_valid,
-    input logic                                              mem_req_ready,
-    input logic           [    BEAT_ADDR_W-1:0]              mem_req_addr,
-    input logic           [MEM_REQ_BEATS_W-1:0]              mem_req_beats,
-    input logic           [      MEM_TAG_W-1:0]              mem_req_tag,
+    input logic                                                   mem_req_valid,
+    input logic                                                   mem_req_ready,
+    input logic           [    BEAT_ADDR_W-1:0]                   mem_req_addr,
+    input logic           [MEM_REQ_BEATS_W-1:0]                   mem_req_beats,
+    input logic           [      MEM_TAG_W-1:0]                   mem_req_tag,
     // MSHRs
-    input logic                                              alloc_valid,
-    input logic           [         MSHR_W-1:0]              alloc_mshr,
-    input logic                                              merge_valid,
-    input logic           [         MSHR_W-1:0]              merge_mshr,
-    input logic                                              refuse_valid,
-    input logic           [    CACHE_MSHRS-1:0]              mshr_busy,
-    input logic           [    CACHE_MSHRS-1:0]              mshr_mergeable,
-    input cache_key_t     [    CACHE_MSHRS-1:0]              mshr_key,
-    input logic           [    CACHE_MSHRS-1:0][ENTRY_W-1:0] mshr_entry,
-    input mshr_phase_e    [    CACHE_MSHRS-1:0]              mshr_phase,
-    input logic           [    CACHE_MSHRS-1:0]              mshr_orphan,
-    input logic           [    CACHE_MSHRS-1:0][  PORTS-1:0] mshr_waiting,
-    input logic                                              beat_valid,
-    input logic           [         MSHR_W-1:0]              beat_mshr,
+    input logic                                                   alloc_valid,
+    input logic           [         MSHR_W-1:0]                   alloc_mshr,
+    input logic                                                   merge_valid,
+    input logic           [         MSHR_W-1:0]                   merge_mshr,
+    input logic                                                   refuse_valid,
+    input logic           [    CACHE_MSHRS-1:0]                   mshr_busy,
+    input logic           [    CACHE_MSHRS-1:0]                   mshr_mergeable,
+    input cache_key_t     [    CACHE_MSHRS-1:0]                   mshr_key,
+    input logic           [    CACHE_MSHRS-1:0][     ENTRY_W-1:0] mshr_entry,
+    input mshr_phase_e    [    CACHE_MSHRS-1:0]                   mshr_phase,
+    input logic           [    CACHE_MSHRS-1:0]                   mshr_orphan,
+    input logic           [          PORTS-1:0]                   kill_valid,
+    input logic           [          PORTS-1:0][CACHE_WAVE_W-1:0] kill_wave,
+    input logic           [    CACHE_MSHRS-1:0][       PORTS-1:0] mshr_waiting,
+    input logic                                                   beat_valid,
+    input logic           [         MSHR_W-1:0]                   beat_mshr,
     // Entries
-    input logic           [        ENTRIES-1:0]              entry_valid,
-    input cache_key_t     [        ENTRIES-1:0]              entry_tag,
-    input logic           [        EPOCH_W-1:0]              current_epoch,
-    input logic                                              epoch_start,
+    input logic           [        ENTRIES-1:0]                   entry_valid,
+    input cache_key_t     [        ENTRIES-1:0]                   entry_tag,
+    input logic           [        EPOCH_W-1:0]                   current_epoch,
+    input logic                                                   epoch_start,
     // Hit queue
-    input logic                                              hit_push,
-    input logic           [        ENTRY_W-1:0]              hit_push_entry,
-    input logic                                              hit_pop,
-    input logic           [        ENTRY_W-1:0]              hit_pop_entry,
-    input logic           [    HIT_COUNT_W-1:0]              hit_count,
+    input logic                                                   hit_push,
+    input logic           [        ENTRY_W-1:0]                   hit_push_entry,
+    input logic                                                   hit_pop,
+    input logic           [        ENTRY_W-1:0]                   hit_pop_entry,
+    input logic           [    HIT_COUNT_W-1:0]                   hit_count,
     // Data RAM use
-    input logic                                              install_start,
-    input logic           [         MSHR_W-1:0]              install_start_mshr,
-    input logic           [        ENTRY_W-1:0]              install_start_entry,
-    input logic                                              install_write,
-    input logic                                              install_read,
-    input logic                                              install_read_grant,
-    input logic                                              read_issue,
-    input logic           [    DATA_ADDR_W-1:0]              job_base,
-    input logic           [         PORT_W-1:0]              job_port,
-    input logic           [   WAITER_TAG_W-1:0]              job_tag,
-    input logic           [   CACHE_WORD_W-1:0]              job_word,
-    input logic           [  ENTRY_WORDS_W-1:0]              job_entry_words,
+    input logic                                                   install_start,
+    input logic           [         MSHR_W-1:0]                   install_start_mshr,
+    input logic           [        ENTRY_W-1:0]                   install_start_entry,
+    input logic                                                   install_write,
+    input logic                                                   install_read,
+    input logic                                                   install_read_grant,
+    input logic                                                   read_issue,
+    input logic           [    DATA_ADDR_W-1:0]                   job_base,
+    input logic           [         PORT_W-1:0]                   job_port,
+    input logic           [   WAITER_TAG_W-1:0]                   job_tag,
+    input logic           [   CACHE_WORD_W-1:0]                   job_word,
+    input logic           [  ENTRY_WORDS_W-1:0]                   job_entry_words,
     // Perf pulses
-    input logic                                              lookup_event,
-    input logic                                              hit_event,
-    input logic                                              miss_event,
-    input logic                                              merge_event
+    input logic                                                   lookup_event,
+    input logic                                                   hit_event,
+    input logic                                                   miss_event,
+    input logic                                                   merge_event
 );
 
   localparam int unsigned Tags = 2 ** WAITER_TAG_W;
@@ -262,12 +264,14 @@ module pgn_enc_cache_checker
   logic [EPOCH_W-1:0] request_epoch[PORTS][Tags];
   int unsigned quiet_cycles[PORTS];
   int unsigned open_requests[PORTS];
+  int unsigned dropped[PORTS][Tags];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned port = 0; port < PORTS; port++) begin
         for (int unsigned tag = 0; tag < Tags; tag++) begin
           outstanding[port][tag] = 0;
+          dropped[port][tag] = 0;
         end
         quiet_cycles[port]  = 0;
         open_requests[port] = 0;
@@ -277,7 +281,8 @@ module pgn_enc_cache_checker
         // One response per accepted request
         if (rsp_valid[port] && rsp_meta[port].last) begin
           a_response_requested :
-          assert (outstanding[port][rsp_meta[port].tag] != 0)
+          assert ((outstanding[port][rsp_meta[port].tag] != 0) ||
+                  (dropped[port][rsp_meta[port].tag] != 0))
           else
             $error(
                 "port %0d answered tag %0d with no request outstanding", port, rsp_meta[port].tag
@@ -285,6 +290,19 @@ module pgn_enc_cache_checker
           if (outstanding[port][rsp_meta[port].tag] != 0) begin
             outstanding[port][rsp_meta[port].tag]--;
             open_requests[port]--;
+          end else if (dropped[port][rsp_meta[port].tag] != 0) begin
+            dropped[port][rsp_meta[port].tag]--;
+          end
+        end
+
+        // Requests of an expired wave may never be answered, and a late answer is allowed
+        if (kill_valid[port]) begin
+          for (int unsigned tag = 0; tag < Tags; tag++) begin
+            if ((WAITER_TAG_W'(tag) >> CACHE_TAG_W) == WAITER_TAG_W'(kill_wave[port])) begin
+              dropped[port][tag] += outstanding[port][tag];
+              open_requests[port] -= outstanding[port][tag];
+              outstanding[port][tag] = 0;
+            end
           end
         end
         if (req_valid[port] && req_ready[port]) begin
@@ -360,6 +378,8 @@ bind pgn_enc_cache pgn_enc_cache_checker u_checker (
     .mshr_entry(mshr_entry),
     .mshr_phase(u_mshr.phase_q),
     .mshr_orphan(mshr_orphan),
+    .kill_valid(kill_valid),
+    .kill_wave(kill_wave),
     .mshr_waiting(mshr_waiting),
     .beat_valid(beat_valid),
     .beat_mshr(beat_mshr),
