@@ -11,7 +11,7 @@ from pgn_layout import ceil_div
 TERM = 1024
 
 # A late table read returns at this cycle of the run, after its wave has expired
-LATE_CYCLE = 80_000
+LATE_CYCLE = 50_000
 
 
 def _setup(name, seed, salt):

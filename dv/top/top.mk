@@ -29,6 +29,11 @@ TOP_CASES := \
 
 TOP_TESTS += top_regs $(TOP_CASES) gcn_float model_check
 
+# The watchdog cases wait out an expiry and run two jobs, about 60,000 cycles each
+TB_TIMEOUT_wdog_write_response ?= 1800
+TB_TIMEOUT_wdog_late_fill ?= 1800
+TB_TIMEOUT_wdog_lost_fill ?= 1800
+
 define top_case
 TB_F_$(1) := dv/top/tb.f
 TB_TOP_$(1) := tb_top
