@@ -692,10 +692,14 @@ Fault containment
 
 **Wave tags.** Each engine read and write request carries its wave context index on
 ``req_wave``, and the memory engine returns it on ``rsp_wave`` and ``done_wave``. The
-write-back charges each write completion to its wave and graph by ``done_wave``. The
-edge loader accepts a read beat only when the load number in its tag matches the load in
-progress, so late data of a cancelled or earlier load is dropped. A context, and so its
-tag, is reused only after all of its writes have completed.
+write-back charges each write completion to its wave and graph by ``done_wave``, and its
+tag carries a 3-bit count of the context's lives, so a late completion of an expired wave
+is dropped. The edge loader accepts a read beat only when the load number in its tag
+matches the load in progress, so late data of a cancelled or earlier load is dropped.
+Cache lookups carry ``req_wave``, the wave context and a bit that the edge processor
+flips at every load of that context, and the cache returns it on ``rsp_wave``. The edge
+processor passes a response on only to the load or slot fetch in progress with that
+wave, so a late fill never writes the slot store or the load region of another wave.
 
 **Watchdog.** At dispatch ``pgn_watchdog`` computes the three phase bounds of the
 Watchdog section of the Perugia-GNN interface specification. The per-chunk cycles of an
@@ -705,10 +709,27 @@ counter is loaded with the load bound at dispatch and reloaded when compute and 
 drain start, and the compute and write-back bounds are kept per context until then. It
 runs while the wave loads, computes and drains, and while its write responses are
 outstanding. It stops while the wave waits at the barrier, for regions or a graph-vector
-buffer, or behind an earlier wave. An expiry reports ``WATCHDOG`` for the wave's live graphs. A load in progress is
-cancelled with ``flush``, and a drain in progress stops issuing requests (``wb_stop``).
-An expiry does not flush the GEMM or routed pipelines. The pass in flight runs to its
-end and the remaining passes are skipped. The other waves of the engine run on.
+buffer, or behind an earlier wave. An expiry reports ``WATCHDOG`` for the wave's live
+graphs and acts on that wave alone, so the other waves of the engine run on.
+
+- A load in progress is cancelled with ``flush``. The node encoder frees its waiting
+  nodes at once, because a lookup may never return.
+- A slot fetch of the wave stops waiting for its lookups, reports done and drops the
+  responses that still come.
+- The cache is told on ``kill_valid`` and ``kill_wave``. It drops the wave's waiters
+  from every MSHR, and a fill left without waiters is orphaned (below).
+- A wave in compute withdraws its barrier request, or ends a granted layer with
+  ``layer_done``. A pass in flight is flushed. The sequencer holds ``unit_flush`` for at
+  least 16 cycles and until the weight-tile multiplexer has no request outstanding, and
+  the engine resets the control state of the GEMM unit and the routed block from it.
+  Feature-memory reads return two cycles after their grant and the routing tables
+  answer at a fixed latency, so nothing a unit requested can reach the next pass. The
+  routed block's scalar table takes the initial words of the wave being loaded during
+  the flush, because its RAM writes do not depend on the reset.
+- A drain stops issuing requests (``wb_stop``) and finishes the bursts it issued. The
+  context stops waiting for the wave's write responses, and the write-back forgets the
+  wave's outstanding count, so the context is freed even when a response never
+  returns.
 
 **Graph masks.** A graph is live while it is valid and not yet reported, and the pass
 context carries the live mask (``graph_live``). The GEMM skips the rows of a dead graph,
@@ -737,9 +758,15 @@ epoch of its job's program slot (``slot_epoch``). ``epoch_start`` clears all val
 An MSHR allocated in an older epoch, or when a new epoch starts during its fill, is marked
 stale. Its data is delivered to its waiters but the entry is not made valid.
 
-**Lost responses.** An AXI read ID is released only on the burst's last beat, so a read
-whose response never returns keeps its ID. A write whose response never returns keeps its
-wave context in ``CTX_RETIRE``, and the engine runs on with one context fewer.
+**Lost responses.** An AXI read ID is released only on the burst's last beat and a write
+ID only on its response, so a request whose response never returns keeps its ID, and the
+block runs on with one ID fewer. A write whose response never returns holds its wave
+context only until the wave expires in its write-back.
+
+**Orphaned fills.** An MSHR in its fill phase whose waiters have all been dropped is
+marked orphaned. It no longer matches lookups, so a later lookup of the same key takes a
+new MSHR and reads the table again, and it is freed without an install when its read
+completes. An orphan whose read never returns keeps its MSHR and its way locked.
 
 Reset
 -----

@@ -3,7 +3,8 @@ Design review
 
 The plan of Perugia-GNN was reviewed before design work by reviewers who had no part in
 it and worked concrete cases through it. A second reading of the plan and the
-requirements added the cases marked SR. Each row gives the failing case, its severity,
+requirements added the cases marked SR, and a review of the revision after the first
+synthesis the cases marked RR. Each row gives the failing case, its severity,
 the fix, and the test or run that covers it. A cover marked *planned* has not been run
 yet, and the known issues in the README list it.
 
@@ -143,3 +144,18 @@ yet, and the known issues in the README list it.
      - Each edge entry keeps an overflow bit per word, returned with every hit, fill
        and merge.
      - encoding cache testbench, top-level ``gcn_edge_saturate``
+   * - RR-3
+     - After a watchdog expiry, a late cache fill overwrote the slot store of the next
+       wave, which then reported a clean status with a wrong result.
+     - high
+     - Cache waiters and responses carry the wave, the edge processor drops a
+       delivery for a wave that is no longer loading or fetching, and the cache drops
+       the waiters of an expired wave.
+     - top-level ``wdog_late_fill``
+   * - RR-4
+     - A fill that never returned kept taking merges, so nearly every later graph with
+       the same combination faulted.
+     - medium
+     - An MSHR whose waiters have all expired is orphaned: it matches no lookup and is
+       freed when its read completes.
+     - top-level ``wdog_lost_fill``

@@ -901,7 +901,9 @@ With a node-level output, node *n* of the graph is written at the graph's output
 64 x *n* x ceil(``out_width`` / 32) as ceil(``out_width`` / 32) words of INT16 features,
 and features at and beyond ``out_width`` are zero. With a graph-level output the graph
 vector is written the same way as one row. The graph's output size must not exceed
-``output_stride``. A faulted graph writes nothing to its slot.
+``output_stride``. A graph that faults before its write-back writes nothing to its slot.
+A graph whose wave expires in its write-back may have written any part of its output,
+and the words written are correct.
 
 Status record
 ~~~~~~~~~~~~~
@@ -967,9 +969,10 @@ Ordering
 ~~~~~~~~
 
 For each graph, every output write receives its response before the graph's status
-record is written. For each job, every status record receives its response before the
-completion entry is written. ``CQ_PROD`` advances after the completion entry's write
-response, and ``IRQ_STATUS.COMPLETION`` is set in the same cycle. Status records of one
+record is written, except for a graph whose wave expires in its write-back. For each
+job, every status record receives its response before the completion entry is written.
+``CQ_PROD`` advances after the completion entry's write response, and
+``IRQ_STATUS.COMPLETION`` is set in the same cycle. Status records of one
 job are written in any order. Output slots of different graphs must not overlap, and
 neither must output slots, status records and the completion ring: where they do, the
 final memory contents are unpredictable. Reads of descriptors, programs, tables and
@@ -1201,7 +1204,14 @@ An expiry acts only on that wave's traffic, so the waves being loaded and writte
 on the same engine run on. The wave's work is flushed from the engine, its late read
 data and cache deliveries are dropped, it leaves the layer barrier, and the engine takes
 its next wave. A read, write or cache fill whose response never returns keeps its AXI
-ID, and the block runs on with one ID fewer.
+ID, and the block runs on with one ID fewer. Once every wave that waits on a cache fill
+has expired, a later lookup of the same attribute combination reads the table again, so
+a fill that never returns faults only the waves that waited on it.
+
+Only engine traffic is under a watchdog. When a read of a job descriptor, program, table
+configuration, graph descriptor or layer image, or the write of a status record or
+completion entry, never receives its response, the job in progress never completes, no
+later job starts and nothing is logged. The memory system must answer these.
 
 Limits
 ------

@@ -163,7 +163,9 @@ Testbench
        cycles, responses reordered across IDs and, in the random tests, interleaved
        beat by beat. Random backpressure on AW, W and AR, random gaps on R and B.
        SLVERR and DECERR by address range, a write error range that first lets a set
-       number of bursts pass, and withheld reads that never return.
+       number of bursts pass, withheld reads that never return, and the first read
+       bursts of a range held until a set cycle or for ever, or the first write bursts
+       of a range left without a response.
    * - protocol checks (``tb_protocol_checker``)
      - Concurrent assertions on both ports, listed below.
    * - scoreboard (``tb_top_pkg``)
@@ -324,6 +326,23 @@ test in one simulator, and every top-level case shares one Verilator build of
        nodes) and random widths, on both rings, with random backpressure, latency,
        R-beat interleaving and B delay.
      - pass (``run/sim``)
+   * - ``wdog_write_response``
+     - The response of one output write of a graph never comes, so its wave expires in
+       write-back. The graph gets ``WATCHDOG`` with any correct part of its output
+       written, at most one partner with it, and a second job of 16 graphs on every
+       engine is bit-identical.
+     - passes (``run/sim``)
+   * - ``wdog_late_fill``
+     - The first read of the table row of a node attribute code that only one graph
+       uses is answered at cycle 50,000, after the graph's wave has expired in its load. The graph faults
+       with ``WATCHDOG``, and a second job of the same generation that holds the graph
+       twice is bit-identical.
+     - written, not yet run to its end
+   * - ``wdog_lost_fill``
+     - As ``wdog_late_fill``, but the first read of the row never returns, so its MSHR
+       is orphaned and the second job's lookups of the same combination read the row
+       again.
+     - passes (``run/sim``)
    * - ``gcn_float``
      - The float64 check above.
      - passes
@@ -440,6 +459,18 @@ when this was written, so no top-level test has a Verilator result yet.
    * - ``gcn_random1``, ``gcn_random2``
      - 188 s, 231 s
      - Match.
+   * - ``wdog_write_response``
+     - 757 s, with the machine loaded about seven times over
+     - The held graph faults in its write-back. The first job completes at 69,646 cycles
+       and the second at 95,590 cycles, and both match.
+   * - ``wdog_late_fill``
+     - not measured
+     - The runs so far were stopped, once by the time limit and once when the machine
+       ran out of memory, both after the first job had completed and matched.
+   * - ``wdog_lost_fill``
+     - 804 s, with the machine loaded about seven times over
+     - The held graph faults in its load, and the second job, with two copies of the
+       graph, completes at 62,606 cycles and matches.
    * - ``gcn_float``
      - 61 s
      - Passes.

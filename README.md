@@ -109,15 +109,19 @@ reason.
   where the architecture budgets about 60, because destination pieces share the
   feature-memory read port with the multicast. No staging buffer for GEMM outputs is
   built, so a GEMM and routed pass shares the feature memory between both stages.
-- A watchdog expiry faults the wave's graphs but does not flush the GEMM or the routed
-  block, so a unit that hangs keeps its engine waiting. A write response that never
-  returns holds its wave's context, and an encoding-cache fill that never returns holds
-  its MSHR.
+- No top-level test makes a wave expire in compute, so the flush of the GEMM unit and
+  the routed block is exercised only in the engine sequencer testbench, against
+  stand-ins for both units. The flush resets the two units through a gate on their
+  reset input, which adds to the reset paths that already miss timing.
+- A cache fill that never returns keeps its MSHR (and its way) for good once it is
+  orphaned, so the cache runs on with one MSHR fewer for each such fill.
+- A response that never returns to command-processor traffic (descriptors, programs,
+  tables, layer images, status records, completion entries) stops the job for good, as
+  the specification states. Only engine traffic is under a watchdog.
 - Interrupt coalescing is not built. `IRQ_COAL_COUNT` and `IRQ_COAL_TIMER` hold their
   values and have no effect.
-- Two mutants (M19 and M23 of `dv/mutants/table.tsv`) survive their tests and are
-  pending new tests. Two others (M04 and M10) are waived as equivalent by reasoning,
-  not by an equivalence proof.
+- Two mutants (M04 and M10 of `dv/mutants/table.tsv`) are waived as equivalent by
+  reasoning, not by an equivalence proof.
 - Line and branch coverage, the formal proofs and layout are not set up yet.
 - Each unit testbench was written by the unit's own designer. Only the top-level
   model and tests were written from the specification alone.
