@@ -465,8 +465,9 @@ when this was written, so no top-level test has a Verilator result yet.
        and the second at 95,590 cycles, and both match.
    * - ``wdog_late_fill``
      - not measured
-     - The runs so far were stopped, once by the time limit and once when the machine
-       ran out of memory, both after the first job had completed and matched.
+     - Not run to its end. A run with the read answered at cycle 80,000 reached the time
+       limit of 900 s after its first job had completed and matched, and the next run
+       was stopped when the machine ran out of memory.
    * - ``wdog_lost_fill``
      - 804 s, with the machine loaded about seven times over
      - The held graph faults in its load, and the second job, with two copies of the
