@@ -337,7 +337,7 @@ test in one simulator, and every top-level case shares one Verilator build of
        uses is answered at cycle 50,000, after the graph's wave has expired in its load. The graph faults
        with ``WATCHDOG``, and a second job of the same generation that holds the graph
        twice is bit-identical.
-     - written, not yet run to its end
+     - passes (``run/sim``)
    * - ``wdog_lost_fill``
      - As ``wdog_late_fill``, but the first read of the row never returns, so its MSHR
        is orphaned and the second job's lookups of the same combination read the row
@@ -442,7 +442,7 @@ when this was written, so no top-level test has a Verilator result yet.
      - 126 s
      - Both graphs that use the combination, and no other, report overflow.
    * - ``gcn_watchdog``
-     - 167 s, with the machine loaded about four times over
+     - 226 s
      - The held graph and its partner fault in their load, and every other graph matches.
    * - ``gcn_wave_queue``
      - 147 s
@@ -464,10 +464,9 @@ when this was written, so no top-level test has a Verilator result yet.
      - The held graph faults in its write-back. The first job completes at 69,646 cycles
        and the second at 95,590 cycles, and both match.
    * - ``wdog_late_fill``
-     - not measured
-     - Not run to its end. A run with the read answered at cycle 80,000 reached the time
-       limit of 900 s after its first job had completed and matched, and the next run
-       was stopped when the machine ran out of memory.
+     - 231 s
+     - The held graph faults in its load. The first job completes at 45,803 cycles and
+       the second, with two copies of the graph, at 61,086 cycles, and both match.
    * - ``wdog_lost_fill``
      - 804 s, with the machine loaded about seven times over
      - The held graph faults in its load, and the second job, with two copies of the
