@@ -227,3 +227,18 @@ yet, and the known issues in the README list it.
      - MPU testbench (star passes, credits exhausted while looping items and new
        messages compete, checked by count), routed testbench (star with full
        sequences), MPU checker assertions on credits and side-queue overflow
+   * - RR-3
+     - After a watchdog expiry, a late cache fill overwrote the slot store of the next
+       wave, which then reported a clean status with a wrong result.
+     - high
+     - Cache waiters and responses carry the wave, the edge processor drops a
+       delivery for a wave that is no longer loading or fetching, and the cache drops
+       the waiters of an expired wave.
+     - top-level ``wdog_late_fill``
+   * - RR-4
+     - A fill that never returned kept taking merges, so nearly every later graph with
+       the same combination faulted.
+     - medium
+     - An MSHR whose waiters have all expired is orphaned: it matches no lookup and is
+       freed when its read completes.
+     - top-level ``wdog_lost_fill``

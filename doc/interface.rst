@@ -207,6 +207,13 @@ Register map
      - 0
      - Cycles after the first unsignalled completion entry at which ``COMPLETION`` is
        set (see `Interrupt coalescing`_). 0 signals at once.
+   * - 0x090
+     - ``WDOG_MEM_TERM``
+     - RW
+     - 40960
+     - Watchdog memory term *M* in [19:0], the cycles allowed for one dependent round
+       trip to memory (see `Watchdog`_). Bits [31:20] read as 0. A wave takes the value
+       that the register holds when the wave is dispatched.
    * - 0x0A0
      - ``ERRLOG_COUNT``
      - RO
@@ -953,7 +960,9 @@ With a node-level output, node *n* of the graph is written at the graph's output
 64 x *n* x ceil(``out_width`` / 32) as ceil(``out_width`` / 32) words of INT16 features,
 and features at and beyond ``out_width`` are zero. With a graph-level output the graph
 vector is written the same way as one row. The graph's output size must not exceed
-``output_stride``. A faulted graph writes nothing to its slot.
+``output_stride``. A graph that faults before its write-back writes nothing to its slot.
+A graph whose wave expires in its write-back may have written any part of its output,
+and the words written are correct.
 
 Status record
 ~~~~~~~~~~~~~
@@ -1019,9 +1028,10 @@ Ordering
 ~~~~~~~~
 
 For each graph, every output write receives its response before the graph's status
-record is written. For each job, every status record receives its response before the
-completion entry is written. ``CQ_PROD`` advances after the completion entry's write
-response, and ``IRQ_STATUS.COMPLETION`` is set in the same cycle. Status records of one
+record is written, except for a graph whose wave expires in its write-back. For each
+job, every status record receives its response before the completion entry is written.
+``CQ_PROD`` advances after the completion entry's write response, and
+``IRQ_STATUS.COMPLETION`` is set in the same cycle. Status records of one
 job are written in any order. Output slots of different graphs must not overlap, and
 neither must output slots, status records and the completion ring: where they do, the
 final memory contents are unpredictable. Reads of descriptors, programs, tables and
@@ -1219,14 +1229,50 @@ Memory errors
 Watchdog
 ~~~~~~~~
 
-Each wave (the one or two graphs that share an engine) has its own watchdog, covering
-its load, compute and write-back, with a bound computed at dispatch from its node count,
-edge count, pass count and widths plus a fixed memory term. It counts every cycle except
-those spent at the layer barrier waiting for other engines and those spent waiting for
-an earlier wave on the same engine. An expiry faults the wave's live graphs with
-``WATCHDOG`` and acts only on that wave's traffic, so the waves being loaded and
-written back on the same engine run on. A read whose response never returns keeps its
-AXI ID, and the block runs on with one outstanding read fewer.
+Each wave (the one or two graphs that share an engine) has its own watchdog. It has a
+bound for each of the wave's three phases, load, compute and write-back, all computed
+when the wave is dispatched:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Phase
+     - Bound in cycles
+   * - load
+     - *I* x floor(*M* / 4) + 4 x *M*
+   * - compute
+     - 640 x *I* x *P* x *W* + *L* x *M*
+   * - write-back
+     - *I* x floor(*M* / 4) + 4 x *M*
+
+Here *I* is *N* + *E* + 64, with *N* and *E* the nodes and edges of the wave's graphs
+added up, *P* is the program's pass count, *W* its ``region_wpn``, *L* its layer count
+and *M* the value of ``WDOG_MEM_TERM`` at dispatch. The reset value of *M* covers 400
+cycles of memory latency behind full queues, so you only need to change it for a slower
+memory system, or to make an expiry come early in a test.
+
+The load phase starts at dispatch, compute when the wave takes the engine's compute
+path, and write-back when its first output request can issue. The watchdog counts the
+cycles of the current phase, except those spent at the layer barrier waiting for other
+engines and those spent waiting for regions, a graph-vector buffer or an earlier wave on
+the same engine. Write-back cycles are counted until every write response of the wave
+has returned. The wave expires in the cycle after its count within one phase has passed
+that phase's bound, and a bound of 0 expires at the first counted cycle. Its live graphs
+then get their status records with ``WATCHDOG``.
+
+An expiry acts only on that wave's traffic, so the waves being loaded and written back
+on the same engine run on. The wave's work is flushed from the engine, its late read
+data and cache deliveries are dropped, it leaves the layer barrier, and the engine takes
+its next wave. A read, write or cache fill whose response never returns keeps its AXI
+ID, and the block runs on with one ID fewer. Once every wave that waits on a cache fill
+has expired, a later lookup of the same attribute combination reads the table again, so
+a fill that never returns faults only the waves that waited on it.
+
+Only engine traffic is under a watchdog. When a read of a job descriptor, program, table
+configuration, graph descriptor or layer image, or the write of a status record or
+completion entry, never receives its response, the job in progress never completes, no
+later job starts and nothing is logged. The memory system must answer these.
 
 Limits
 ------

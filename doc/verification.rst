@@ -398,9 +398,10 @@ Testbench
        cycles, responses reordered across IDs and, in the random tests, interleaved
        beat by beat. Random backpressure on AW, W and AR, random gaps on R and B.
        SLVERR and DECERR by address range, a write error range that first lets a set
-       number of bursts pass, withheld reads that never return, withheld write
-       responses, and reads answered a set number of cycles late. A host step can end a
-       range between jobs.
+       number of bursts pass, withheld reads that never return, the first read bursts
+       of a range held until a set cycle or for ever, the first write bursts of a range
+       left without a response, and reads answered a set number of cycles late. A host
+       step can end a range between jobs.
    * - protocol checks (``tb_protocol_checker``)
      - Concurrent assertions on both ports, listed below.
    * - scoreboard (``tb_top_pkg``)
@@ -547,8 +548,9 @@ test in one simulator, and every top-level case shares one Verilator build of
    * - ``gcn_watchdog``
      - One graph's row-pointer read never answered while the engines load and drain 23
        other graphs. The graph faults with ``WATCHDOG``, at most one partner with it,
-       and every other graph is bit-identical.
-     - passes (``run/sim``), about 25 minutes
+       and every other graph is bit-identical. The case sets ``WDOG_MEM_TERM`` to 1,024
+       so that the expiry comes early.
+     - passes (``run/sim``)
    * - ``gcn_wave_queue``
      - Eight graphs of 64 nodes and 400 edges, then 16 graphs of one to three nodes
        queued behind them on the same engines, under slow memory. No graph may time
@@ -627,6 +629,23 @@ test in one simulator, and every top-level case shares one Verilator build of
      - One job each of GCN, GAT and PNA on the same six molecules, the GAT job on ring 1.
        A GIN job is to be added beside them.
      - see Results
+   * - ``wdog_write_response``
+     - The response of one output write of a graph never comes, so its wave expires in
+       write-back. The graph gets ``WATCHDOG`` with any correct part of its output
+       written, at most one partner with it, and a second job of 16 graphs on every
+       engine is bit-identical.
+     - passes (``run/sim``)
+   * - ``wdog_late_fill``
+     - The first read of the table row of a node attribute code that only one graph
+       uses is answered at cycle 50,000, after the graph's wave has expired in its load. The graph faults
+       with ``WATCHDOG``, and a second job of the same generation that holds the graph
+       twice is bit-identical.
+     - passes (``run/sim``)
+   * - ``wdog_lost_fill``
+     - As ``wdog_late_fill``, but the first read of the row never returns, so its MSHR
+       is orphaned and the second job's lookups of the same combination read the row
+       again.
+     - passes (``run/sim``)
    * - ``gcn_float``
      - The float64 check above.
      - passes
@@ -862,8 +881,8 @@ under "Running the tests".
      - 126 s
      - Both graphs that use the combination, and no other, report overflow.
    * - ``gcn_watchdog``
-     - about 1,500 s
-     - Not rerun after the model's changes. The held graph faults after about 2.2 million cycles.
+     - 226 s
+     - The held graph and its partner fault in their load, and every other graph matches.
    * - ``gcn_wave_queue``
      - 147 s
      - Matches, no graph times out.
@@ -911,6 +930,18 @@ under "Running the tests".
      - 585 s
      - Matches, 118,409 cycles. An earlier run was stopped when the machine ran out of
        memory.
+   * - ``wdog_write_response``
+     - 757 s, with the machine loaded about seven times over
+     - The held graph faults in its write-back. The first job completes at 69,646 cycles
+       and the second at 95,590 cycles, and both match.
+   * - ``wdog_late_fill``
+     - 231 s
+     - The held graph faults in its load. The first job completes at 45,803 cycles and
+       the second, with two copies of the graph, at 61,086 cycles, and both match.
+   * - ``wdog_lost_fill``
+     - 804 s, with the machine loaded about seven times over
+     - The held graph faults in its load, and the second job, with two copies of the
+       graph, completes at 62,606 cycles and matches.
    * - ``gcn_float``
      - 61 s
      - Passes.
@@ -986,3 +1017,5 @@ edges, so PNA on molecules matches.
 Tests that take longer than about three minutes on an idle machine are ``gcn_watchdog``,
 whose watchdog bound is about 2.2 million cycles, and probably ``gcn_job_errors`` and
 ``gcn_malformed``.
+Tests that take longer than about three minutes on an idle machine are probably
+``gcn_job_errors`` and ``gcn_malformed``.

@@ -875,7 +875,7 @@ def fault_wdog_writeback(seed):
                            setup.stride)
         expect = built.submit(fields)
         slot = fields["output_base"] + held * setup.stride
-        built.raw_lines.append(f"holdw {slot:x} {slot + 64:x}")
+        built.hold_writes(slot, slot + 64, count=1_000_000)
         _expect_watchdog(expect, {held}, EXPIRED_IN_WRITEBACK, writes=2)
 
     # The block runs on with two write IDs fewer

@@ -159,15 +159,13 @@ module tb_axi_memory
       // A beat that fails leaves memory unchanged
       if (resp == RESP_OKAY) write_word(addr, data, strb);
       else burst.resp = resp;
-      if (burst.beats == burst.len + 1 && write_held(burst.addr, addr + 64)) begin
-        void'(w_target.pop_front());
-      end else if (burst.beats == burst.len + 1) begin
+      if (burst.beats == burst.len + 1) begin
         BResp b = new;
         b.id = burst.id;
         b.due = cycle + $urandom_range(setting("b_latency_max", 40), 1);
         b.resp = burst.resp;
         b.burst = burst;
-        b_queue.push_back(b);
+        if (!write_hold(burst.addr, burst.addr + 64 * (burst.len + 1))) b_queue.push_back(b);
         void'(w_target.pop_front());
       end
     end
@@ -201,6 +199,11 @@ module tb_axi_memory
           range.low  = araddr;
           range.high = araddr + 64 * (arlen + 1);
           failed_reads.push_back(range);
+        end
+        begin
+          automatic longint hold_until = read_hold(araddr, araddr + 64 * (arlen + 1));
+          if (hold_until < 0) burst.held = 1;
+          else if (hold_until > 0 && longint'(burst.due) < hold_until) burst.due = hold_until;
         end
         if (read_ids.exists(arid)) begin
           error($sformatf("read ID %0d reused while a read with it is outstanding", arid));

@@ -46,10 +46,34 @@ package tb_top_pkg;
   Range read_errors[$];
   Range write_errors[$];
   Range withheld[$];
-  Range withheld_writes[$];
 
   // Read ranges answered late, the extra cycles held in resp
   Range slow_reads[$];
+
+  // The first resp bursts that touch a range wait until cycle skip, or for ever when skip
+  // is 0 (read bursts), or never get their write response (write bursts)
+  Range held_reads[$];
+  Range held_writes[$];
+
+  function automatic longint read_hold(input addr_t low, input addr_t high);
+    foreach (held_reads[i]) begin
+      if (held_reads[i].resp > 0 && low < held_reads[i].high && held_reads[i].low < high) begin
+        held_reads[i].resp--;
+        return (held_reads[i].skip == 0) ? -1 : longint'(held_reads[i].skip);
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit write_hold(input addr_t low, input addr_t high);
+    foreach (held_writes[i]) begin
+      if (held_writes[i].resp > 0 && low < held_writes[i].high && held_writes[i].low < high) begin
+        held_writes[i].resp--;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
 
   // Read bursts that returned SLVERR or DECERR on any beat
   Range failed_reads[$];
@@ -72,14 +96,6 @@ package tb_top_pkg;
         delay = slow_reads[i].resp;
     end
     return delay;
-  endfunction
-
-  // A write burst whose B response is never sent
-  function automatic bit write_held(input addr_t low, input addr_t high);
-    foreach (withheld_writes[i]) begin
-      if (low < withheld_writes[i].high && withheld_writes[i].low < high) return 1;
-    end
-    return 0;
   endfunction
 
   // Response of a write burst, consuming the skip count of a range it meets
@@ -112,7 +128,8 @@ package tb_top_pkg;
   endfunction
 
   // Expected results
-  // writes is 0 for no output, 1 for the whole output, 2 for part of it without responses
+  // Writes 0: no output beat, 1: the whole output answered before the record, 2: any
+  // correct part of the output, for a wave that expires in its write-back
   class Outcome;
     int code;
     int flag;
@@ -267,16 +284,18 @@ package tb_top_pkg;
             cq_base,
             cq_size
         ));
-      end else if (kind == "errr" || kind == "errw" || kind == "hold" || kind == "holdw") begin
+      end else if (kind == "holdr" || kind == "holdw") begin
+        Range range = new;
+        void'($fscanf(fd, "%h %h %d %d", range.low, range.high, range.resp, range.skip));
+        if (kind == "holdr") held_reads.push_back(range);
+        else held_writes.push_back(range);
+      end else if (kind == "errr" || kind == "errw" || kind == "hold") begin
         Range range = new;
         range.skip = 0;
         range.resp = 0;
         if (kind == "hold") begin
           void'($fscanf(fd, "%h %h", range.low, range.high));
           withheld.push_back(range);
-        end else if (kind == "holdw") begin
-          void'($fscanf(fd, "%h %h", range.low, range.high));
-          withheld_writes.push_back(range);
         end else begin
           void'($fscanf(fd, "%h %h %d", range.low, range.high, range.resp));
           if (kind == "errr") read_errors.push_back(range);
@@ -662,11 +681,6 @@ package tb_top_pkg;
     foreach (withheld[i]) begin
       if (withheld[i].low == low && withheld[i].high == high) withheld[i].high = low;
     end
-    foreach (withheld_writes[i]) begin
-      if (withheld_writes[i].low == low && withheld_writes[i].high == high) begin
-        withheld_writes[i].high = low;
-      end
-    end
   endfunction
 
   // Host has placed a job on its ring
@@ -826,14 +840,18 @@ package tb_top_pkg;
     if (graph.code == ERR_DESC_BUS && !failed) begin
       error($sformatf(
             "%s: DESC_BUS, but no failed read burst held its descriptor at %h",
-            graph_name(graph),
+            graph_name(
+                graph
+            ),
             graph.desc_addr
             ));
     end
     if (graph.code != ERR_DESC_BUS && failed) begin
       error($sformatf(
             "%s: code %02h, but its descriptor at %h was in a failed read burst",
-            graph_name(graph),
+            graph_name(
+                graph
+            ),
             graph.code,
             graph.desc_addr
             ));

@@ -35,7 +35,10 @@ TOP_CASES := \
   pna_empty \
   pna_hub \
   pna_star_layer \
-  mixed_models
+  mixed_models \
+  wdog_write_response \
+  wdog_late_fill \
+  wdog_lost_fill
 
 # Fault cases: checks, bus errors, the malformed run and the watchdog
 TOP_CASES += \
@@ -62,6 +65,11 @@ TOP_TESTS += top_regs $(TOP_CASES)
 # A Verilator run of the whole top takes several times as long as a run in the
 # simulator, so it has a limit of its own
 TOP_VL_TIMEOUT ?= 3600
+
+# The watchdog cases wait out an expiry and run two jobs, about 60,000 cycles each
+TB_TIMEOUT_wdog_write_response ?= 1800
+TB_TIMEOUT_wdog_late_fill ?= 1800
+TB_TIMEOUT_wdog_lost_fill ?= 1800
 
 define top_case
 TB_F_$(1) := dv/top/tb.f

@@ -3,19 +3,18 @@
 module pgn_engine
   import pgn_pkg::*;
 #(
-    parameter int unsigned WATCHDOG_CHUNK_ITEM_CYCLES = 16 * (MSG_OPS + UPD_OPS),
-    parameter int unsigned WATCHDOG_LOAD_ITEM_CYCLES = 8192,
-    parameter int unsigned WATCHDOG_MEMORY_CYCLES = 40960
+    parameter int unsigned WATCHDOG_CHUNK_ITEM_CYCLES = 16 * (MSG_OPS + UPD_OPS)
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-          pgn_dispatch_if.engine dispatch,
-          pgn_barrier_if.engine  barrier,
-          pgn_job_if.listener    job,
-          pgn_mem_rd_if.client   rd,
-          pgn_mem_wr_if.client   wr,
-          pgn_enc_if.engine      cache,
-          pgn_wtile_if.engine    wtile
+    input logic                                        clk,
+    input logic                                        rst_n,
+          pgn_dispatch_if.engine                       dispatch,
+          pgn_barrier_if.engine                        barrier,
+          pgn_job_if.listener                          job,
+          pgn_mem_rd_if.client                         rd,
+          pgn_mem_wr_if.client                         wr,
+          pgn_enc_if.engine                            cache,
+          pgn_wtile_if.engine                          wtile,
+    input logic                  [WDOG_MEM_TERM_W-1:0] wdog_mem_term
 );
 
   localparam int unsigned Waves = 1 << WAVE_W;
@@ -67,6 +66,7 @@ module pgn_engine
   logic slot_fetch_table_buf;
   logic slot_fetch_prog_slot;
   logic [LAYER_W-1:0] slot_fetch_layer;
+  logic [WAVE_W-1:0] slot_fetch_wave;
   logic slot_fetch_done;
   logic [GRAPHS_PER_WAVE-1:0] slot_fetch_overflow;
   logic [GRAPHS_PER_WAVE-1:0] slot_fetch_error;
@@ -92,6 +92,10 @@ module pgn_engine
   logic [Waves-1:0][GRAPHS_PER_WAVE-1:0][OffsetWidth-1:0] wb_offset;
 
   logic [9:0] mac_count;
+  // GEMM and routed flush
+  logic unit_flush;
+  logic units_quiet;
+  logic units_rst_n;
 
   // Local resets
   logic seq_rst_n;
@@ -128,15 +132,18 @@ module pgn_engine
       .rst_n_out(edge_rst_n)
   );
 
+  // A flush resets the GEMM and routed control state through their own stages
+  assign units_rst_n = rst_n && !unit_flush;
+
   pgn_reset_stage u_gemm_reset (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(units_rst_n),
       .rst_n_out(gemm_rst_n)
   );
 
   pgn_reset_stage u_routed_reset (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(units_rst_n),
       .rst_n_out(routed_rst_n)
   );
 
@@ -154,9 +161,7 @@ module pgn_engine
 
   // Sequencer
   pgn_engine_seq #(
-      .WATCHDOG_CHUNK_ITEM_CYCLES(WATCHDOG_CHUNK_ITEM_CYCLES),
-      .WATCHDOG_LOAD_ITEM_CYCLES(WATCHDOG_LOAD_ITEM_CYCLES),
-      .WATCHDOG_MEMORY_CYCLES(WATCHDOG_MEMORY_CYCLES)
+      .WATCHDOG_CHUNK_ITEM_CYCLES(WATCHDOG_CHUNK_ITEM_CYCLES)
   ) u_seq (
       .clk(clk),
       .rst_n(seq_rst_n),
@@ -166,6 +171,9 @@ module pgn_engine
       .gemm_ctrl(gemm_ctrl),
       .route_ctrl(route_ctrl),
       .mac_count(mac_count),
+      .wdog_mem_term(wdog_mem_term),
+      .unit_flush(unit_flush),
+      .units_quiet(units_quiet),
       .load_start(load_start),
       .load_wave(load_wave),
       .load_buf(load_buf),
@@ -184,6 +192,7 @@ module pgn_engine
       .slot_fetch_table_buf(slot_fetch_table_buf),
       .slot_fetch_prog_slot(slot_fetch_prog_slot),
       .slot_fetch_layer(slot_fetch_layer),
+      .slot_fetch_wave(slot_fetch_wave),
       .slot_fetch_done(slot_fetch_done),
       .slot_fetch_overflow(slot_fetch_overflow),
       .slot_fetch_error(slot_fetch_error),
@@ -246,6 +255,7 @@ module pgn_engine
       .slot_fetch_table_buf(slot_fetch_table_buf),
       .slot_fetch_prog_slot(slot_fetch_prog_slot),
       .slot_fetch_layer(slot_fetch_layer),
+      .slot_fetch_wave(slot_fetch_wave),
       .slot_fetch_done(slot_fetch_done),
       .slot_fetch_overflow(slot_fetch_overflow),
       .slot_fetch_error(slot_fetch_error),
@@ -256,6 +266,7 @@ module pgn_engine
       .enc_wr(feature_port[FeatureEncode]),
       .route(route)
   );
+
 
   // GEMM unit
   pgn_gemm u_gemm (
@@ -302,6 +313,8 @@ module pgn_engine
       .start_nodes(wb_nodes),
       .start_out_addr(wb_out_addr),
       .stop(wb_stop),
+      .flush(flush),
+      .flush_wave(flush_wave),
       .busy(wb_busy),
       .data_done(wb_data_done),
       .graph_complete(wb_complete),
@@ -318,7 +331,8 @@ module pgn_engine
       .rst_n(wtile_rst_n),
       .gemm(gemm_tile),
       .routed(routed_tile),
-      .tile(wtile)
+      .tile(wtile),
+      .idle(units_quiet)
   );
 
 endmodule

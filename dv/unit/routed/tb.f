@@ -22,6 +22,7 @@ rtl/engine/routed/pgn_scatter_checker.sv
 rtl/engine/routed/pgn_scatter_loader_checker.sv
 rtl/engine/routed/pgn_scatter_stage_checker.sv
 rtl/engine/routed/pgn_routed_checker.sv
+rtl/engine/routed/pgn_scalar_table_checker.sv
 dv/unit/routed/tb_routed_model_pkg.sv
 dv/unit/scatter/tb_fbuf_read_model.sv
 dv/unit/routed/tb_routed.sv

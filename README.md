@@ -193,9 +193,8 @@ reason.
   its MSHR.
 - Interrupt coalescing is not built. `IRQ_COAL_COUNT` and `IRQ_COAL_TIMER` hold their
   values and have no effect.
-- Two mutants (M19 and M23 of `dv/mutants/table.tsv`) survive their tests and are
-  pending new tests. Two others (M04 and M10) are waived as equivalent by reasoning,
-  not by an equivalence proof.
+- Two mutants (M04 and M10 of `dv/mutants/table.tsv`) are waived as equivalent by
+  reasoning, not by an equivalence proof.
 - Line and branch coverage, the formal proofs and layout are not set up yet.
 - Each unit testbench was written by the unit's own designer. Only the top-level
   model and tests were written from the specification alone.
