@@ -15,6 +15,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
+import pgn_asm as asm
 import pgn_fixed as fx
 import pgn_gcn as gcn
 from pgn_layout import ceil_div
@@ -24,7 +25,6 @@ NODE_GROUPS = gcn.NODE_GROUPS
 EDGE_VOCABS = gcn.EDGE_VOCABS
 MAX_LAYERS = 5
 EDGE_ROW_WORDS = 20
-SCALAR_BITS = 14
 
 
 @dataclass
@@ -368,8 +368,6 @@ class GinJob:
 
 def place(case, rng, cfg, params=None, table_addr=None):
     """Tables, weights and program of a GIN model in the case's memory."""
-    import pgn_asm as asm
-
     if params is None:
         params = make_params(rng, cfg)
     if table_addr is None:
