@@ -495,8 +495,20 @@ module tb_top;
         "poke":   memory[step.a>>6] = step.data;
         "regw":   reg_write(16'(step.a), 32'(step.b));
         "regr":   reg_check(16'(step.a), 32'(step.b), 32'(step.c));
+        "perf":   report_counters();
         default:  error($sformatf("unknown step %s", step.kind));
       endcase
+    end
+  endtask
+
+  // Print every performance counter, low half first so that the high half is captured
+  task automatic report_counters();
+    logic [31:0] lo;
+    logic [31:0] hi;
+    for (int counter = 0; counter < PERF_COUNTERS; counter++) begin
+      reg_read(REG_PERF_BASE + 16'(8 * counter), lo);
+      reg_read(REG_PERF_BASE + 16'(8 * counter + 4), hi);
+      $display("%s [%0d]: perf %0d %0d", tb_name, cycle, counter, {hi, lo});
     end
   endtask
 

@@ -333,7 +333,7 @@ package tb_top_pkg;
         end else if (kind == "regr") begin
           void'($fscanf(fd, "%h %h %h", step.a, step.b, step.c));
         end else
-        if (kind == "reset") begin
+        if (kind == "reset" || kind == "perf") begin
         end else begin
           $display("ERROR: %s line %0d: unknown record %s", path, lines, kind);
           return -1;

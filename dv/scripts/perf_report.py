@@ -1,0 +1,66 @@
+#!/usr/bin/env python3
+"""Performance figures of a top-level run."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CLOCK_NS = 2.5
+MACS = 8 * 16 * 32
+ENGINES = 8
+NAMES = ("CYCLES", "BUSY", "MAC", "BARRIER_IDLE", "CACHE_LOOKUPS", "CACHE_HITS",
+         "CACHE_MISSES", "CACHE_MERGES", "GRAPHS", "JOBS", "READ_BEATS", "WRITE_BEATS")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("folder", help="run folder holding result and run.log")
+    parser.add_argument("--graphs", type=int, required=True)
+    args = parser.parse_args()
+    folder = Path(args.folder)
+
+    # Refuse a run that did not pass or printed no counters
+    result = (folder / "result").read_text().split() if (folder / "result").exists() else []
+    if not result or result[0] != "PASS":
+        print(f"perf: the run did not pass ({' '.join(result) or 'no result'})")
+        return 1
+    counters = {}
+    for line in (folder / "run.log").read_text().splitlines():
+        match = re.search(r"\]: perf (\d+) (\d+)$", line)
+        if match:
+            counters[int(match.group(1))] = int(match.group(2))
+    if sorted(counters) != list(range(len(NAMES))):
+        print(f"perf: expected {len(NAMES)} counters in run.log, found {len(counters)}")
+        return 1
+    values = dict(zip(NAMES, (counters[index] for index in range(len(NAMES)))))
+    busy = values["BUSY"]
+    if busy == 0:
+        print("perf: BUSY reads 0, so no figure can be given")
+        return 1
+
+    # Figures that counters 0 and 1 give
+    print(f"perf: wall time of the simulation {float(result[1]):.0f} s")
+    print(f"perf: CYCLES {values['CYCLES']}, BUSY {busy}")
+    print(f"perf: {args.graphs} graphs in {busy} busy cycles, {busy / args.graphs:.0f} cycles "
+          f"a graph, {args.graphs / (busy * CLOCK_NS * 1e-9):.0f} graphs/s at {CLOCK_NS} ns")
+
+    # Targets that need the other counters
+    targets = (
+        ("GEMM MAC utilization", ("MAC",), lambda v: v["MAC"] / (MACS * busy), ">= 65%"),
+        ("barrier idle", ("BARRIER_IDLE",),
+         lambda v: v["BARRIER_IDLE"] / (ENGINES * busy), "< 15%"),
+        ("encoding-cache hit rate", ("CACHE_LOOKUPS", "CACHE_HITS"),
+         lambda v: v["CACHE_HITS"] / v["CACHE_LOOKUPS"], ">= 95%"),
+    )
+    for name, needed, figure, target in targets:
+        zero = [counter for counter in needed if values[counter] == 0]
+        if zero:
+            print(f"perf: {name} not measured, {', '.join(zero)} reads 0 (target {target})")
+        else:
+            print(f"perf: {name} {100 * figure(values):.1f}% over the whole job (target {target})")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
