@@ -996,6 +996,11 @@ def regs(seed):
     return built
 
 
+# Cases of other models register here, and import this module by its own name
+sys.modules.setdefault("gen_case", sys.modules[__name__])
+import cases_gin  # noqa: E402,F401
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("case", choices=sorted(CASES))

@@ -22,9 +22,14 @@ TOP_CASES := \
   gcn_edge_saturate \
   gcn_wave_queue \
   gcn_random1 \
-  gcn_random2
+  gcn_random2 \
+  gin_pairs \
+  gin_vn_sum \
+  gin_vn_mean \
+  gin_tables \
+  gin_fused_bn
 
-TOP_TESTS += top_regs $(TOP_CASES) gcn_float model_check
+TOP_TESTS += top_regs $(TOP_CASES) gcn_float gin_float model_check
 
 define top_case
 TB_F_$(1) := dv/top/tb.f
@@ -41,6 +46,10 @@ TB_F_gcn_float := dv/top/tb_model.f
 TB_TOP_gcn_float := tb_model
 TB_DUT_gcn_float := tb_model
 TB_ARGS_gcn_float := +script=dv/model/test_gcn_float.py
+TB_F_gin_float := dv/top/tb_model.f
+TB_TOP_gin_float := tb_model
+TB_DUT_gin_float := tb_model
+TB_ARGS_gin_float := +script=dv/model/test_gin_float.py
 TB_F_model_check := dv/top/tb_model.f
 TB_TOP_model_check := tb_model
 TB_DUT_model_check := tb_model
