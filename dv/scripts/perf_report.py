@@ -40,7 +40,7 @@ def main():
         return 1
 
     # Figures that counters 0 and 1 give
-    print(f"perf: wall time of the simulation {float(result[1]):.0f} s")
+    print(f"perf: wall time of the run, case generation included, {float(result[1]):.0f} s")
     print(f"perf: CYCLES {values['CYCLES']}, BUSY {busy}")
     print(f"perf: {args.graphs} graphs in {busy} busy cycles, {busy / args.graphs:.0f} cycles "
           f"a graph, {args.graphs / (busy * CLOCK_NS * 1e-9):.0f} graphs/s at {CLOCK_NS} ns")
@@ -56,7 +56,8 @@ def main():
     for name, needed, figure, target in targets:
         zero = [counter for counter in needed if values[counter] == 0]
         if zero:
-            print(f"perf: {name} not measured, {', '.join(zero)} reads 0 (target {target})")
+            verb = "reads" if len(zero) == 1 else "read"
+            print(f"perf: {name} not measured, {' and '.join(zero)} {verb} 0 (target {target})")
         else:
             print(f"perf: {name} {100 * figure(values):.1f}% over the whole job (target {target})")
     return 0
