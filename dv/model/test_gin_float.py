@@ -144,12 +144,14 @@ def check(seed, count, model):
         whole = gin.float_model(graph, params, cfg)
         total_worst.lsb = max(total_worst.lsb, float(np.max(np.abs(out - whole.value))) / lsb)
         failures += bool(failed)
+    pool = f" pool shift={cfg.pool_shift}" if cfg.vn_pool == "sum" and cfg.virtual_node else ""
     print(f"test_gin_float: seed {seed}, {model}, Q formats f={cfg.feature_bits} "
-          f"w={cfg.weight_bits} eps={cfg.eps_bits} scale={cfg.scale_bits} "
-          f"pool shift={cfg.pool_shift}, {len(batch)} graphs, {failures} failures")
+          f"w={cfg.weight_bits} eps={cfg.eps_bits} scale={cfg.scale_bits}{pool}, "
+          f"{len(batch)} graphs, {failures} failures")
+    vector = f"virtual node {vector_worst.lsb:.2f} LSB at {vector_worst.ratio:.3f}, " \
+        if cfg.virtual_node else ""
     print(f"  largest layer error {layer_worst.lsb:.2f} LSB at {layer_worst.ratio:.3f} of the "
-          f"bound, virtual node {vector_worst.lsb:.2f} LSB at {vector_worst.ratio:.3f}, "
-          f"readout {readout_worst.lsb:.2f} LSB at {readout_worst.ratio:.3f}, "
+          f"bound, {vector}readout {readout_worst.lsb:.2f} LSB at {readout_worst.ratio:.3f}, "
           f"whole program {total_worst.lsb:.2f} LSB (not bounded)")
     return failures, len(batch)
 
