@@ -54,8 +54,8 @@ yet, and the known issues in the README list it.
      - high
      - A per-graph vector store written by pooling passes and read by the MPUs and the
        GEMM.
-     - routed and GEMM testbenches (pooling, graph-vector input); GIN with a
-       virtual node at the top is planned
+     - routed and GEMM testbenches (pooling, graph-vector input); top-level
+       ``gin_vn_sum`` and ``gin_vn_mean``
    * - DR-7
      - Edge-piece and destination registers were overwritten while MPU queues still
        held older work.

@@ -84,8 +84,9 @@ the GEMM stage counts only below ``out_width``. A GEMM stage reads its input as 
 from ``in_width`` upward.
 
 ``dv/model/pgn_asm.py`` assembles microcode from text (one statement a line, see the
-file's docstring), and ``dv/model/pgn_gcn.py`` holds the GCN program, its parameters and
-the float64 layer.
+file's docstring). ``dv/model/pgn_gcn.py`` holds the GCN program, its parameters and
+the float64 layer, and ``dv/model/pgn_gin.py`` the same for GIN and GIN with a virtual
+node (GIN-VN).
 
 GCN program
 -----------
@@ -124,6 +125,67 @@ so that all four pass kinds run.
 Features are Q7.8, weights and batch-norm scales Q3.12 and scalar values Q1.14. The
 node-level variant stops after pass 3 and writes every node.
 
+GIN programs
+------------
+
+The GIN and GIN-VN programs run five layers of equation 6 of the appendix of "GN-Drive:
+Accelerating GNN Inference for Graph Prediction over Numerous Small Graphs" at width 128.
+At that width a region takes 256 words, so the footprint rule leaves two regions. Node
+features *h* are in region 0 at the start and end of every layer, and a layer runs these
+passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Pass
+     - Kind
+     - Work
+   * - virtual node (GIN-VN)
+     - GEMM with sum or mean pooling, bypass
+     - Pools *h* times W\ :sub:`v1` into the graph vector, and the pooling update applies
+       the batch-norm affine C1, C2 and ReLU.
+   * - virtual node MLP (GIN-VN)
+     - GEMM on the graph vector
+     - W\ :sub:`v2` times the graph vector, written back to the graph vector.
+   * - aggregation
+     - bypass, routed
+     - The message is ReLU(SRC + EDGE), summed. The update is C0 x DST + AGG, with C0
+       holding 1 + eps. With a virtual node, GVEC is added to SRC and to DST first.
+       Region 0 to region 1.
+   * - first linear layer
+     - GEMM, bypass
+     - W\ :sub:`1`, region 1 to region 0.
+   * - batch norm
+     - bypass, bypass
+     - C1 x DST + C2 and ReLU, region 0 to region 1.
+   * - second linear layer (feedback pass)
+     - GEMM, bypass
+     - W\ :sub:`2`, region 1 to region 0. This is the back-to-back GEMM of the MLP, whose
+       input is the previous GEMM's output after the batch norm, with the route stage
+       bypassed.
+
+The interface specification does not name the feedback pass, so the program expresses
+it with the fields it has, as a GEMM pass with ``route_en`` = 0 that reads the region
+the passes before it wrote. The graph-level variant ends with one pass of mean pooling
+of *h* times W\ :sub:`r` into the graph vector, and the node-level variant writes
+region 0. GIN takes 21 passes and GIN-VN 31, the limit. Each GIN layer image holds
+W\ :sub:`1`, W\ :sub:`2` and one constant tile (65 tiles), and a GIN-VN image adds
+W\ :sub:`v1`, W\ :sub:`v2` and a second constant tile (130 tiles). The last layer's
+image also holds W\ :sub:`r`.
+
+The generator draws the weights, tables, eps (from -0.2 to 0.4) and the Q formats per
+seed: 7 or 8 fraction bits for features and edge vectors, 11 to 13 for weights, 12 to 14
+for 1 + eps and 11 to 13 for batch-norm scales. A sum-pooled vector is held with *s*
+fewer fraction bits than the features (``gemm_shift`` is the weight bits plus *s*, with
+*s* from 2 to 4), and the batch-norm multiply shifts by *s* less to return to the
+feature format.
+
+The batch norm could ride in the first linear layer's pass as its bypass update, which
+saves a pass a layer. That update writes region 1, the pass's own GEMM input, and the
+design then gives wrong results (``gin_fused_bn`` below), so the programs keep the batch
+norm in a pass of its own.
+
 Float64 check
 -------------
 
@@ -144,6 +206,46 @@ element must lie within its bound, and no graph may set its overflow flag. The t
 on three seeds of 24 graphs each, in the node-level and the graph-level variant, with
 one node, no edges, isolated nodes, a 64-node star and 64 nodes with 1,024 edges among
 them. The largest error seen is about 3 LSB at node level, at about 0.18 of the bound.
+
+GIN float64 check
+~~~~~~~~~~~~~~~~~
+
+``dv/model/test_gin_float.py`` compares the GIN and GIN-VN programs on the bit-exact
+model with a float64 implementation of equation 6 of the appendix,
+
+   h_v' = W2 ReLU(c1 (W1 x_v) + c2) with x_v = (1 + eps) h_v + sum over u of ReLU(h_u + e_uv),
+
+where products with c1 are per channel. With a virtual node, h is replaced by h + vn in
+every term, with vn = W_v2 ReLU(c_v1 P + c_v2) and P the sum or the mean over the
+graph's nodes of W_v1 h. The readout is the mean over the nodes of W_r h.
+
+The bound follows the rules of the GCN check, with two additions. A ReLU whose argument
+plus its bound is at or below 0 contributes no error, because both results are 0. A mean
+over *n* nodes adds ``|S| |inv(n) / 2^14 - 1/n|`` for the exact sum *S*, because the
+design scales by the rounded reciprocal. Carried through the whole program, the bound
+grows by the row sum of ``|W|`` (about 9 at width 128) at each of the ten GEMMs, to about
+10^9 LSB, so it would check nothing. The check is therefore made layer by layer. Programs
+cut after each layer (node-level output) and after each layer's virtual-node passes
+(graph-vector output) give the model's own fixed-point input to every layer, and the
+float64 layer starts from that input with no error. With *h* half an LSB of the feature
+format, the bound of a GIN layer is built as follows:
+
+* The messages and the sum aggregate are exact, and the multiply by 1 + eps adds *h*.
+* W\ :sub:`1` gives ``e1[k] = sum over m of |W1[k][m]| h + h`` for channel *k*.
+* The batch norm gives ``e2[k] = |c1[k]| e1[k] + h``, or 0 where its ReLU is surely 0.
+* W\ :sub:`2` gives ``sum over k of |W2[j][k]| e2[k] + h`` for output *j*.
+
+The virtual node's bound is the pooling's own rounding (half an LSB of the pooled format,
+plus the reciprocal term for mean pooling), then the batch norm and W\ :sub:`v2` as above.
+A layer with a virtual node takes the model's graph vector as exact too. The readout's
+bound is *h* plus the reciprocal term.
+Every output element must lie within its bound, and no graph may set its overflow flag.
+The test runs on three seeds, for GIN, GIN-VN with sum pooling and GIN-VN with mean
+pooling, each on eight graphs (one node, no edges, isolated nodes, a 64-node star, and
+molecules of 2 to 64 nodes). It prints the error of the whole program as well, which is
+not checked. Graphs with in-degrees above about six saturate within five layers, because
+the sum aggregator and the fixed batch-norm constants let the features grow, so they run
+only in the bit-exact tests, where the overflow flag is compared.
 
 Testbench
 ---------
@@ -323,14 +425,50 @@ test in one simulator, and every top-level case shares one Verilator build of
        nodes) and random widths, on both rings, with random backpressure, latency,
        R-beat interleaving and B delay.
      - pass (``run/sim``)
+   * - ``gin_pairs``
+     - Five-layer GIN at width 128 on ten graphs (eight molecules of 1 to 30 nodes that
+       pair on the engines, one of 31 to 64 nodes, and a dense graph of 20 nodes and
+       200 edges that saturates) with graph-level output on ring 0, six of them with
+       node-level output on ring 1, then two of the graphs alone. Paired and solo results must both be
+       bit-identical to the model, which gives the same words for both.
+     - passes (``run/sim``)
+   * - ``gin_vn_sum``, ``gin_vn_mean``
+     - The same for GIN-VN with sum and with mean pooling.
+     - pass (``run/sim``)
+   * - ``gin_tables``
+     - A GCN job, then every node and edge table row rewritten in place with GIN tables
+       (node width 128, 20 edge words a row) under a new generation and a new table
+       configuration while the cache holds the GCN entries, then two GIN jobs.
+     - passes (``run/sim``)
+   * - ``gin_fused_bn``
+     - Six molecules through GIN with the batch norm in a pass of its own and with the
+       batch norm as the bypass update of the first linear layer's pass, which writes
+       that pass's GEMM input region. Both must give the same words.
+     - fails, see Results
    * - ``gcn_float``
      - The float64 check above.
+     - passes
+   * - ``gin_float``
+     - The GIN float64 check above.
      - passes
    * - ``model_check``
      - The table functions against the function specification's accuracy table, the
        degree scalars' ranges, rounding examples, the pass word against ``pass_t`` in
        the shared package, and four aggregators on a graph worked out by hand.
      - passes
+
+Performance run
+~~~~~~~~~~~~~~~
+
+``gin_batch`` is the five-layer GIN batch on which the utilization, barrier-idle and
+cache-hit targets are specified: 1,024 molecule-like graphs of 10 to 40 nodes, with the
+node and edge attributes of the encoding-cache workload of the interface specification,
+each drawing one value with probability 0.95 and the others uniformly, and a
+graph-level output. Its results are checked against the model like those of every other
+case. ``make perf-gin`` runs it on seed 1, clears the counters before the job, reads all
+twelve after it, and prints the figures with ``dv/scripts/perf_report.py``. Counters 2
+to 11 are not built and read 0, so the script reports the MAC utilization, the barrier
+idle time and the cache hit rate as not measured, and gives only the cycle counts.
 
 Cover points
 ------------
@@ -357,6 +495,10 @@ Cover points
    * - ring full, completion ring full
      - ``top_regs``
      - completion ring full hit, ring full not yet forced
+   * - sum and mean pooling with an update sequence, graph-vector GEMM, ``GVEC`` in
+       message and update sequences, two-region programs at width 128
+     - ``gin_vn_sum``, ``gin_vn_mean``
+     - hit in the simulator
    * - error-log overflow
      - ``top_regs``
      - hit, 4 records dropped
@@ -369,7 +511,8 @@ Results
 
 The runs below used seed 1 in the simulator (``make run/sim/<test>``), from a random
 initial state, on a machine shared with synthesis and other builds, so the times are
-long by up to a factor of four. The Verilator build of ``tb_top`` had not finished
+long by up to a factor of four (the GIN runs by more, with the machine loaded about six
+times over). The Verilator build of ``tb_top`` had not finished
 when this was written, so no top-level test has a Verilator result yet.
 
 .. list-table::
@@ -445,7 +588,36 @@ when this was written, so no top-level test has a Verilator result yet.
    * - ``model_check``
      - 43 s
      - Passes.
+   * - ``gin_pairs``
+     - 2,535 s
+     - Matches, paired and alone, including the overflow flag of the dense graph.
+   * - ``gin_vn_sum``, ``gin_vn_mean``
+     - 2,406 s, 744 s
+     - Match, paired and alone, at both output kinds.
+   * - ``gin_tables``
+     - 542 s
+     - Matches, the GCN job before the tables are rewritten and both GIN jobs after.
+   * - ``gin_fused_bn``
+     - about 800 s
+     - Fails. The job with the batch norm in its own pass matches, and every output word
+       of the job with the fused batch norm differs. In a one-layer cut of the program
+       the first two output chunks of the fused pass were right, and chunk *g* above
+       them equalled the GEMM with the input chunks below *g* - 1 already overwritten
+       by the update's results.
+   * - ``gin_float``
+     - 1,207 s
+     - Passes on three seeds. The largest error of a layer is 1.7 LSB, at 0.12 of its
+       bound, of a virtual-node vector 3.5 LSB at 0.39, and of the readout 0.7 LSB at up
+       to 0.997, where the reciprocal term dominates. The whole program differs from
+       float64 by up to 7.4 LSB, unchecked.
+   * - ``gin_batch`` (``make perf-gin``)
+     - not finished
+     - Started once and stopped unfinished. The case generation alone took 1,110 s on a
+       machine loaded about seven times over, and the simulation had not reached
+       100,000 cycles after six more minutes. The batch needs about three million
+       cycles by estimate (64 waves on each engine), which would have taken hours at that
+       load. No figure was measured.
 
 Tests that take longer than about three minutes on an idle machine are ``gcn_watchdog``,
-whose watchdog bound is about 2.2 million cycles, and probably ``gcn_job_errors`` and
-``gcn_malformed``.
+whose watchdog bound is about 2.2 million cycles, and probably ``gcn_job_errors``,
+``gcn_malformed`` and the five-layer GIN cases, which the Makefile allows an hour each.

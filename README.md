@@ -64,14 +64,21 @@ top-level tests in Verilator, `make mutants` runs the deliberate test bugs of
 (see `syn/README.rst`). `.ci/run` installs what the build needs and runs
 `make lint elab test`.
 
+`make perf-gin` runs the five-layer GIN batch of 1,024 graphs on which the utilization,
+barrier-idle and encoding-cache targets are specified, in the simulator, and prints the
+figures that the performance counters give. It runs far longer than a test should (the
+case generation alone took 18 minutes on a loaded machine), so it is not part of
+`make test`.
+
 ## Status
 
 Every unit is built and connected in `pgn_top`, and the whole top passes `make lint`
 and `make elab`. GCN programs run end to end through the host rings, the memory
 engine, the encoding cache, the weight buffer and all eight engines, using all four
 pass kinds and a mean-pooling readout, and the results are bit-identical to the
-reference model in `dv/model/`. The unit testbenches pass in the simulator and in
-Verilator on fixed seeds. The top-level tests run in the simulator in `make test`;
+reference model in `dv/model/`. So do five-layer GIN and GIN with a virtual node (sum
+and mean pooling) at width 128, whose programs keep the batch norm of the MLP in a pass
+of its own. The unit testbenches pass in the simulator and in Verilator on fixed seeds. The top-level tests run in the simulator in `make test`;
 their Verilator runs (`make test-top-vl`) need a build of the whole top that takes
 longer than a CI run should, so they are not part of it.
 
@@ -94,8 +101,21 @@ reason.
 
 - The system-level targets are not measured yet: GEMM MAC utilization over five-layer
   GIN at width 128 on 1,024 graphs, barrier idle time, the encoding-cache hit rate at
-  the top, and the run with 10% malformed graphs. No GIN, GAT or PNA program has been
-  written for the top level yet.
+  the top, and the run with 10% malformed graphs. `make perf-gin` runs the GIN batch,
+  but counters 2 to 11 are not built and read 0, so it can give only cycle counts, and
+  it has not yet been run to the end (one run was stopped unfinished on a loaded
+  machine). No GAT or PNA program has been written for the top level yet.
+- `gin_fused_bn` fails (see `dv/known_failing.txt`). A bypass update that writes its
+  own pass's GEMM input region overwrites inputs that the GEMM's later column groups
+  still read, because the routed block follows the GEMM column group by column group.
+  The specification allows such a pass, so either the design or the specification must
+  change.
+- The interface specification does not name the feedback pass. The GIN programs
+  express the MLP's second linear layer as a GEMM pass with the route stage bypassed
+  that reads the region the passes before it wrote.
+- The GIN float64 check bounds each layer from the model's own fixed-point input. A
+  bound carried through all five layers is about 10^9 LSB, so the error of the whole
+  program is printed but not checked.
 - One engine misses 2.5 ns in synthesis by about 2.7 ns. The worst paths run from a
   GEMM row register or the reset input through the feature memory's port arbiter, which
   grants six ports in series in the cycle of the requests, back to every client's
