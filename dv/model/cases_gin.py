@@ -140,7 +140,29 @@ def gin_tables(seed):
     return finish(built, 2)
 
 
+@case
+def gin_fused_bn(seed):
+    """GIN with the batch norm in the first linear layer's pass, against the same graphs
+    on the program with a pass of its own for it."""
+    built = new_case("gin_fused_bn", seed)
+    rng = gcn_setup.rng_for(seed, 46)
+    cfg = gin_config(rng, graph_output=False)
+    params = gin.make_params(rng, cfg)
+    split = gin.place(built, rng, cfg, params=params)
+    fused = gin.place(built, rng, replace(cfg, fused_batch_norm=True), params=params,
+                      table_addr=split.table_addr)
+    batch = molecules(rng, 6, 4, 40)
+    built.enable()
+    first = submit(built, split, batch, node_level=True)
+    second = submit(built, fused, batch, node_level=True)
+    for index, graph in enumerate(batch):
+        assert same_words(first.graphs[index], second.graphs[index]), graph.name
+    built.wait(2)
+    return finish(built, 1)
+
+
 # Cache-hit workload of the specification
+
 
 def skewed_codes(rng, count, vocabs, common):
     """Codes that take one value with probability 0.95 and the others uniformly."""
@@ -189,26 +211,4 @@ def gin_batch(seed):
     submit(built, setup, batch)
     built.wait(1)
     built.steps.append("perf")
-    return finish(built, 1)
-
-
-
-@case
-def gin_fused_bn(seed):
-    """GIN with the batch norm in the first linear layer's pass, against the same graphs
-    on the program with a pass of its own for it."""
-    built = new_case("gin_fused_bn", seed)
-    rng = gcn_setup.rng_for(seed, 46)
-    cfg = gin_config(rng, graph_output=False)
-    params = gin.make_params(rng, cfg)
-    split = gin.place(built, rng, cfg, params=params)
-    fused = gin.place(built, rng, replace(cfg, fused_batch_norm=True), params=params,
-                      table_addr=split.table_addr)
-    batch = molecules(rng, 6, 4, 40)
-    built.enable()
-    first = submit(built, split, batch, node_level=True)
-    second = submit(built, fused, batch, node_level=True)
-    for index, graph in enumerate(batch):
-        assert same_words(first.graphs[index], second.graphs[index]), graph.name
-    built.wait(2)
     return finish(built, 1)
