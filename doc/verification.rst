@@ -598,7 +598,7 @@ when this was written, so no top-level test has a Verilator result yet.
      - 542 s
      - Matches, the GCN job before the tables are rewritten and both GIN jobs after.
    * - ``gin_fused_bn``
-     - about 800 s
+     - 165 s
      - Fails. The job with the batch norm in its own pass matches, and every output word
        of the job with the fused batch norm differs. In a one-layer cut of the program
        the first two output chunks of the fused pass were right, and chunk *g* above
