@@ -466,9 +466,14 @@ node and edge attributes of the encoding-cache workload of the interface specifi
 each drawing one value with probability 0.95 and the others uniformly, and a
 graph-level output. Its results are checked against the model like those of every other
 case. ``make perf-gin`` runs it on seed 1, clears the counters before the job, reads all
-twelve after it, and prints the figures with ``dv/scripts/perf_report.py``. Counters 2
-to 11 are not built and read 0, so the script reports the MAC utilization, the barrier
-idle time and the cache hit rate as not measured, and gives only the cycle counts.
+twelve after it, and prints the figures with ``dv/scripts/perf_report.py``. The MAC
+utilization is ``MAC`` / (4,096 x ``BUSY``) over the whole job, readout included, the
+barrier idle time ``BARRIER_IDLE`` / (8 x ``BUSY``), and the hit rate ``CACHE_HITS`` /
+``CACHE_LOOKUPS``. The interface specification says that counters 2 to 11 read 0 until
+their logic is built, so the script reports a figure whose counter reads 0 as not
+measured. In a run of eight graphs of the same workload (not the target batch) the
+counters did count, and ``MAC`` equalled rows x ``in_width`` x ``out_width`` summed over
+every GEMM pass (35,665,920 for 216 nodes).
 
 Cover points
 ------------

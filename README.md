@@ -101,10 +101,14 @@ reason.
 
 - The system-level targets are not measured yet: GEMM MAC utilization over five-layer
   GIN at width 128 on 1,024 graphs, barrier idle time, the encoding-cache hit rate at
-  the top, and the run with 10% malformed graphs. `make perf-gin` runs the GIN batch,
-  but counters 2 to 11 are not built and read 0, so it can give only cycle counts, and
-  it has not yet been run to the end (one run was stopped unfinished on a loaded
-  machine). No GAT or PNA program has been written for the top level yet.
+  the top, and the run with 10% malformed graphs. `make perf-gin` runs the GIN batch
+  and prints these figures from the counters, but it has not yet been run to the end
+  (one run was stopped unfinished on a loaded machine). No GAT or PNA program has been
+  written for the top level yet.
+- The interface specification says that counters 2 to 11 read 0 until their logic is
+  built, but the design counts them. In a run of eight graphs of the GIN batch the
+  MAC counter equalled rows x `in_width` x `out_width` summed over every GEMM pass,
+  and the cache, graph, job and beat counters were not zero.
 - `gin_fused_bn` fails (see `dv/known_failing.txt`). A bypass update that writes its
   own pass's GEMM input region overwrites inputs that the GEMM's later column groups
   still read, because the routed block follows the GEMM column group by column group.
