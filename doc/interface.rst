@@ -191,12 +191,14 @@ Register map
      - ``IRQ_COAL_COUNT``
      - RW
      - 0
-     - Reserved for interrupt coalescing. Holds its value and has no effect.
+     - Unsignalled completion entries that set ``COMPLETION`` (see `Interrupt
+       coalescing`_). 0 and 1 both signal every entry.
    * - 0x08C
      - ``IRQ_COAL_TIMER``
      - RW
      - 0
-     - Reserved for interrupt coalescing. Holds its value and has no effect.
+     - Cycles after the first unsignalled completion entry at which ``COMPLETION`` is
+       set (see `Interrupt coalescing`_). 0 signals at once.
    * - 0x0A0
      - ``ERRLOG_COUNT``
      - RO
@@ -253,6 +255,33 @@ Register map
 clears a status bit in the same cycle as the event that sets it, the bit stays set. The
 ``ERROR`` bit is set whenever a record enters the log, including one that is dropped.
 
+Interrupt coalescing
+~~~~~~~~~~~~~~~~~~~~
+
+The ``COMPLETION`` bit signals completion entries in batches. An entry is unsignalled
+from the cycle in which ``CQ_PROD`` advances past it until the block next sets
+``COMPLETION``. The block sets ``COMPLETION`` when at least one entry is unsignalled and
+either of these holds:
+
+- the number of unsignalled entries is at least ``IRQ_COAL_COUNT``;
+- ``IRQ_COAL_TIMER`` cycles have passed since ``CQ_PROD`` advanced past the first of
+  them.
+
+Every entry is then signalled, and counting starts again from zero. Counting in cycles
+from the first cycle in which ``CQ_PROD`` reads the advanced value, ``IRQ_STATUS`` shows
+the bit one cycle later when the count ends the batch, and ``IRQ_COAL_TIMER`` + 1 cycles
+later when the timer ends it (counted from the first entry of the batch). With both
+registers at 0, the reset value, every entry is signalled one cycle after ``CQ_PROD``
+advances past it. To signal by count only, set ``IRQ_COAL_TIMER`` to 0xFFFFFFFF, which
+is longer than any run.
+
+A write to either register applies at once to the entries already unsignalled, so
+lowering the count to the number waiting sets the bit two cycles after the write is
+accepted. Coalescing works on ``IRQ_STATUS`` and is not affected by ``IRQ_MASK``. A
+masked ``COMPLETION`` bit is set as usual, and ``irq`` rises in the cycle after you
+unmask it. Clearing ``COMPLETION`` by a write of 1 does not change the count of
+unsignalled entries. The ``ERROR`` bit is never coalesced.
+
 The error-log source field takes these values: 0 command processor, 1 edge processor,
 2 memory engine, 3 encoding cache, 4 engine sequencer.
 
@@ -294,9 +323,22 @@ Every counter is 64 bits wide and counts from reset or from the last clear.
    * - 10, 11
      - ``READ_BEATS``, ``WRITE_BEATS``
      - Beats transferred on the memory port.
+   * - 12
+     - ``LAYER_BUSY``
+     - Engine cycles spent in a layer, added up over engines. An engine is in a layer
+       from its request at the layer barrier until it finishes the layer, so
+       ``BARRIER_IDLE`` is part of this count.
+   * - 13
+     - ``CONV_BUSY``
+     - The part of ``LAYER_BUSY`` spent in convolution layers, which are the layers
+       that hold at least one pass with ``route_en`` set.
+   * - 14
+     - ``CONV_MAC``
+     - The part of ``MAC`` done in convolution layers.
 
-Counters 2 to 11 are part of this version's register map, and their logic is not yet
-built. They read 0 until it is. Counters 0 and 1 count.
+The engine and MAC counters lag their events by up to four cycles. GEMM MAC
+utilization over the convolution layers is ``CONV_MAC`` / (512 x ``CONV_BUSY``), and
+the share of barrier idle time is ``BARRIER_IDLE`` / ``LAYER_BUSY``.
 
 Rings
 -----
@@ -674,7 +716,16 @@ Pass semantics
 
 A pass runs a GEMM stage, when ``gemm_en`` is set, and then a route stage. Every
 result depends only on the graph itself, never on the graph that shares its wave, on
-its engine, on its wave or on the order of dispatch.
+its engine, on its wave or on the order of dispatch. A pass sees every result of the
+passes before it. Inside a pass the route stage follows the GEMM stage column group by
+column group, so a pass whose route stage (``route_en``, or a bypass update) writes the
+region that its own GEMM stage reads is refused with ``PROGRAM_FORMAT``.
+
+Back-to-back GEMMs, such as the two linear layers of an MLP, are written as the feedback
+pass: a GEMM pass with ``route_en`` = 0 whose ``gemm_in_region`` is the region that the
+pass before it wrote. Its input stays in the engine's feature memory and is never
+written to or read from host memory, and the batch norm or activation between the two
+GEMMs runs as the first pass's bypass update or as a pass of its own.
 
 **GEMM stage.** The input is the region ``gemm_in_region``, features 0 to ``in_width`` -
 1, or with ``gemm_in_gvec`` each graph's graph vector. Weight tile *t* = *g* x
@@ -1085,8 +1136,10 @@ Error codes
      - Bad magic, version, pass, region or layer count, layer marks, an ``out_kind``
        above 1, a region field not below ``num_regions``, ``msg_len`` above 8,
        ``upd_len`` above 12, an aggregator above 4, pool mode 3, a GEMM pass whose
-       output region is its input region, or a routed pass whose ``out_region`` is its
-       ``src_region`` or ``dst_region``. Job-level.
+       output region is its input region, a routed pass whose ``out_region`` is its
+       ``src_region`` or ``dst_region``, or a pass without pooling or ``gemm_in_gvec``
+       whose GEMM stage reads the region that its route stage (``route_en``, or
+       ``upd_len`` not zero) writes as ``out_region``. Job-level.
    * - 0x43
      - ``FOOTPRINT``
      - command processor

@@ -18,6 +18,10 @@ from pgn_layout import ceil_div
 
 CASES = {}
 
+# Case modules import this one by name, so run as a script it must also be that module
+if __name__ == "__main__":
+    sys.modules.setdefault("gen_case", sys.modules[__name__])
+
 
 def case(function):
     CASES[function.__name__] = function
@@ -996,9 +1000,9 @@ def regs(seed):
     return built
 
 
-# Cases of other models register here, and import this module by its own name
-sys.modules.setdefault("gen_case", sys.modules[__name__])
-import cases_gin  # noqa: E402,F401
+# Cases of their own modules
+import cases_irq  # noqa: E402,F401  pylint: disable=wrong-import-position,unused-import
+import cases_gin  # noqa: E402,F401  pylint: disable=wrong-import-position,unused-import
 
 
 def main():

@@ -318,6 +318,22 @@ module tb_top;
     end
   endtask
 
+  // Poll a register until it shows a value under a mask
+  task automatic poll_register(input logic [15:0] addr, input logic [31:0] want,
+                               input logic [31:0] mask, input longint unsigned limit);
+    logic [31:0] data;
+    longint unsigned start = cycle;
+    reg_read(addr, data);
+    while ((data & mask) !== (want & mask)) begin
+      if (cycle - start > limit) begin
+        error($sformatf("register %h reads %h after %0d cycles, expected %h under mask %h", addr,
+                        data, limit, want, mask));
+        return;
+      end
+      reg_read(addr, data);
+    end
+  endtask
+
   // Ring and completion set-up
 
   task automatic configure_rings();
@@ -496,6 +512,10 @@ module tb_top;
         "regw":   reg_write(16'(step.a), 32'(step.b));
         "regr":   reg_check(16'(step.a), 32'(step.b), 32'(step.c));
         "perf":   report_counters();
+        "until":  poll_register(16'(step.a), 32'(step.b), 32'(step.c), step.d);
+        "irq": begin
+          if (irq !== step.a[0]) error($sformatf("irq is %b, expected %0d", irq, step.a));
+        end
         default:  error($sformatf("unknown step %s", step.kind));
       endcase
     end
@@ -534,6 +554,7 @@ module tb_top;
     reg_check(REG_CQ_PROD, cq_cons, 32'hFFFF_FFFF, "CQ_PROD");
     reg_check(REG_ERRLOG_COUNT, 0, 32'hFFFF_FFFF, "ERRLOG_COUNT");
     foreach (finals[i]) reg_check(16'(finals[i].a), 32'(finals[i].b), 32'(finals[i].c), "final");
+    check_counters();
   endtask
 
   // Case files from the generator
@@ -572,6 +593,7 @@ module tb_top;
   endtask
 
   `include "tb_top_regs.svh"
+  `include "tb_top_perf.svh"
 
   initial begin
     string mode;

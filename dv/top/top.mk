@@ -23,6 +23,11 @@ TOP_CASES := \
   gcn_wave_queue \
   gcn_random1 \
   gcn_random2 \
+  irq_coal_count \
+  irq_coal_timer \
+  irq_coal_both \
+  irq_coal_mask \
+  irq_coal_service \
   gin_pairs \
   gin_vn_sum \
   gin_vn_mean \
