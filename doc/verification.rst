@@ -165,9 +165,8 @@ passes.
        input is the previous GEMM's output after the batch norm, with the route stage
        bypassed.
 
-The interface specification does not name the feedback pass, so the program expresses
-it with the fields it has, as a GEMM pass with ``route_en`` = 0 that reads the region
-the passes before it wrote. The graph-level variant ends with one pass of mean pooling
+The second linear layer is the feedback pass of the interface specification, a GEMM pass
+with ``route_en`` = 0 that reads the region the pass before it wrote. The graph-level variant ends with one pass of mean pooling
 of *h* times W\ :sub:`r` into the graph vector, and the node-level variant writes
 region 0. GIN takes 21 passes and GIN-VN 31, the limit. Each GIN layer image holds
 W\ :sub:`1`, W\ :sub:`2` and one constant tile (65 tiles), and a GIN-VN image adds
@@ -181,10 +180,10 @@ fewer fraction bits than the features (``gemm_shift`` is the weight bits plus *s
 *s* from 2 to 4), and the batch-norm multiply shifts by *s* less to return to the
 feature format.
 
-The batch norm could ride in the first linear layer's pass as its bypass update, which
-saves a pass a layer. That update writes region 1, the pass's own GEMM input, and the
-design then gives wrong results (``gin_fused_bn`` below), so the programs keep the batch
-norm in a pass of its own.
+The batch norm cannot ride in the first linear layer's pass as its bypass update,
+because with two regions that update would write the pass's own GEMM input region, which
+the specification refuses with ``PROGRAM_FORMAT``. The programs therefore give it a pass
+of its own, and ``gin_fused_bn`` checks the refusal.
 
 Float64 check
 -------------
@@ -463,10 +462,10 @@ test in one simulator, and every top-level case shares one Verilator build of
        configuration while the cache holds the GCN entries, then two GIN jobs.
      - passes (``run/sim``)
    * - ``gin_fused_bn``
-     - Six molecules through GIN with the batch norm in a pass of its own and with the
-       batch norm as the bypass update of the first linear layer's pass, which writes
-       that pass's GEMM input region. Both must give the same words.
-     - fails, see Results
+     - Six molecules through GIN, then the program with the batch norm as the bypass
+       update of the first linear layer's pass, which writes that pass's GEMM input
+       region and must be refused with ``PROGRAM_FORMAT``, then the six molecules again.
+     - passes (``run/sim``)
    * - ``gcn_float``
      - The float64 check above.
      - passes
@@ -487,15 +486,10 @@ cache-hit targets are specified: 1,024 molecule-like graphs of 10 to 40 nodes, w
 node and edge attributes of the encoding-cache workload of the interface specification,
 each drawing one value with probability 0.95 and the others uniformly, and a
 graph-level output. Its results are checked against the model like those of every other
-case. ``make perf-gin`` runs it on seed 1, clears the counters before the job, reads all
-twelve after it, and prints the figures with ``dv/scripts/perf_report.py``. The MAC
-utilization is ``MAC`` / (4,096 x ``BUSY``) over the whole job, readout included, the
-barrier idle time ``BARRIER_IDLE`` / (8 x ``BUSY``), and the hit rate ``CACHE_HITS`` /
-``CACHE_LOOKUPS``. The interface specification says that counters 2 to 11 read 0 until
-their logic is built, so the script reports a figure whose counter reads 0 as not
-measured. In a run of eight graphs of the same workload (not the target batch) the
-counters did count, and ``MAC`` equalled rows x ``in_width`` x ``out_width`` summed over
-every GEMM pass (35,665,920 for 216 nodes).
+case. ``make perf-gin`` runs it on seed 1, clears the counters before the job, reads
+every counter after it, and prints the figures with ``dv/scripts/perf_report.py``
+by the formulas of the interface specification. A figure whose counters read 0 is
+reported as not measured.
 
 Cover points
 ------------
@@ -622,15 +616,12 @@ when this was written, so no top-level test has a Verilator result yet.
      - 2,406 s, 744 s
      - Match, paired and alone, at both output kinds.
    * - ``gin_tables``
-     - 542 s
+     - 313 s
      - Matches, the GCN job before the tables are rewritten and both GIN jobs after.
    * - ``gin_fused_bn``
-     - 165 s
-     - Fails. The job with the batch norm in its own pass matches, and every output word
-       of the job with the fused batch norm differs. In a one-layer cut of the program
-       the first two output chunks of the fused pass were right, and chunk *g* above
-       them equalled the GEMM with the input chunks below *g* - 1 already overwritten
-       by the update's results.
+     - 303 s
+     - The fused program is refused with ``PROGRAM_FORMAT``, and the jobs before and
+       after it match.
    * - ``gin_float``
      - 1,207 s
      - Passes on three seeds. The largest error of a layer is 1.7 LSB, at 0.12 of its
@@ -644,6 +635,11 @@ when this was written, so no top-level test has a Verilator result yet.
        100,000 cycles after six more minutes. The batch needs about three million
        cycles by estimate (64 waves on each engine), which would have taken hours at that
        load. No figure was measured.
+
+``gin_pairs``, ``gin_vn_sum``, ``gin_vn_mean`` and ``gin_float`` were run before the
+testbench checked the performance counters at the end of every case and before the
+design refused a pass that writes its own GEMM input region. ``gin_tables`` and
+``gin_fused_bn`` were run after both.
 
 Tests that take longer than about three minutes on an idle machine are ``gcn_watchdog``,
 whose watchdog bound is about 2.2 million cycles, and probably ``gcn_job_errors``,

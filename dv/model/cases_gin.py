@@ -142,8 +142,9 @@ def gin_tables(seed):
 
 @case
 def gin_fused_bn(seed):
-    """GIN with the batch norm in the first linear layer's pass, against the same graphs
-    on the program with a pass of its own for it."""
+    """GIN with the batch norm as the first linear layer's bypass update, which writes the
+    pass's own GEMM input region and must be refused, between two runs of the program
+    with a pass of its own for it."""
     built = new_case("gin_fused_bn", seed)
     rng = gcn_setup.rng_for(seed, 46)
     cfg = gin_config(rng, graph_output=False)
@@ -153,11 +154,11 @@ def gin_fused_bn(seed):
                       table_addr=split.table_addr)
     batch = molecules(rng, 6, 4, 40)
     built.enable()
-    first = submit(built, split, batch, node_level=True)
-    second = submit(built, fused, batch, node_level=True)
-    for index, graph in enumerate(batch):
-        assert same_words(first.graphs[index], second.graphs[index]), graph.name
-    built.wait(2)
+    submit(built, split, batch, node_level=True)
+    refused = submit(built, fused, batch, node_level=True)
+    assert refused.code == lay.ERR_PROGRAM_FORMAT, f"model gives {refused.code:#x}"
+    submit(built, split, list(reversed(batch)), node_level=True)
+    built.wait(3)
     return finish(built, 1)
 
 

@@ -7,10 +7,10 @@ import sys
 from pathlib import Path
 
 CLOCK_NS = 2.5
-MACS = 8 * 16 * 32
-ENGINES = 8
+ENGINE_MACS = 16 * 32
 NAMES = ("CYCLES", "BUSY", "MAC", "BARRIER_IDLE", "CACHE_LOOKUPS", "CACHE_HITS",
-         "CACHE_MISSES", "CACHE_MERGES", "GRAPHS", "JOBS", "READ_BEATS", "WRITE_BEATS")
+         "CACHE_MISSES", "CACHE_MERGES", "GRAPHS", "JOBS", "READ_BEATS", "WRITE_BEATS",
+         "LAYER_BUSY", "CONV_BUSY", "CONV_MAC")
 
 
 def main():
@@ -47,9 +47,10 @@ def main():
 
     # Targets that need the other counters
     targets = (
-        ("GEMM MAC utilization", ("MAC",), lambda v: v["MAC"] / (MACS * busy), ">= 65%"),
-        ("barrier idle", ("BARRIER_IDLE",),
-         lambda v: v["BARRIER_IDLE"] / (ENGINES * busy), "< 15%"),
+        ("GEMM MAC utilization over the convolution layers", ("CONV_MAC", "CONV_BUSY"),
+         lambda v: v["CONV_MAC"] / (ENGINE_MACS * v["CONV_BUSY"]), ">= 65%"),
+        ("barrier idle", ("BARRIER_IDLE", "LAYER_BUSY"),
+         lambda v: v["BARRIER_IDLE"] / v["LAYER_BUSY"], "< 15%"),
         ("encoding-cache hit rate", ("CACHE_LOOKUPS", "CACHE_HITS"),
          lambda v: v["CACHE_HITS"] / v["CACHE_LOOKUPS"], ">= 95%"),
     )
@@ -59,7 +60,7 @@ def main():
             verb = "reads" if len(zero) == 1 else "read"
             print(f"perf: {name} not measured, {' and '.join(zero)} {verb} 0 (target {target})")
         else:
-            print(f"perf: {name} {100 * figure(values):.1f}% over the whole job (target {target})")
+            print(f"perf: {name} {100 * figure(values):.1f}% (target {target})")
     return 0
 
 

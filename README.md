@@ -105,18 +105,6 @@ reason.
   and prints these figures from the counters, but it has not yet been run to the end
   (one run was stopped unfinished on a loaded machine). No GAT or PNA program has been
   written for the top level yet.
-- The interface specification says that counters 2 to 11 read 0 until their logic is
-  built, but the design counts them. In a run of eight graphs of the GIN batch the
-  MAC counter equalled rows x `in_width` x `out_width` summed over every GEMM pass,
-  and the cache, graph, job and beat counters were not zero.
-- `gin_fused_bn` fails (see `dv/known_failing.txt`). A bypass update that writes its
-  own pass's GEMM input region overwrites inputs that the GEMM's later column groups
-  still read, because the routed block follows the GEMM column group by column group.
-  The specification allows such a pass, so either the design or the specification must
-  change.
-- The interface specification does not name the feedback pass. The GIN programs
-  express the MLP's second linear layer as a GEMM pass with the route stage bypassed
-  that reads the region the passes before it wrote.
 - The GIN float64 check bounds each layer from the model's own fixed-point input. A
   bound carried through all five layers is about 10^9 LSB, so the error of the whole
   program is printed but not checked.
