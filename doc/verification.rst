@@ -532,8 +532,8 @@ Results
 
 The runs below used seed 1 in the simulator (``make run/sim/<test>``), from a random
 initial state, on a machine shared with synthesis and other builds, so the times are
-long by up to a factor of four (the GIN runs by more, with the machine loaded about six
-times over). The Verilator build of ``tb_top`` had not finished
+long by up to a factor of four (the earlier GIN runs by more, with the machine loaded about
+six times over). The Verilator build of ``tb_top`` had not finished
 when this was written, so no top-level test has a Verilator result yet.
 
 .. list-table::
@@ -610,10 +610,10 @@ when this was written, so no top-level test has a Verilator result yet.
      - 43 s
      - Passes.
    * - ``gin_pairs``
-     - 2,535 s
+     - 147 s
      - Matches, paired and alone, including the overflow flag of the dense graph.
    * - ``gin_vn_sum``, ``gin_vn_mean``
-     - 2,406 s, 744 s
+     - 2,406 s, 207 s
      - Match, paired and alone, at both output kinds.
    * - ``gin_tables``
      - 313 s
@@ -636,10 +636,9 @@ when this was written, so no top-level test has a Verilator result yet.
        cycles by estimate (64 waves on each engine), which would have taken hours at that
        load. No figure was measured.
 
-``gin_pairs``, ``gin_vn_sum``, ``gin_vn_mean`` and ``gin_float`` were run before the
-testbench checked the performance counters at the end of every case and before the
-design refused a pass that writes its own GEMM input region. ``gin_tables`` and
-``gin_fused_bn`` were run after both.
+``gin_vn_sum`` and ``gin_float`` were run before the testbench checked the performance
+counters at the end of every case and before the design refused a pass that writes its
+own GEMM input region, and the other GIN tests after both.
 
 Tests that take longer than about three minutes on an idle machine are ``gcn_watchdog``,
 whose watchdog bound is about 2.2 million cycles, and probably ``gcn_job_errors``,
