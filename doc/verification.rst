@@ -613,7 +613,7 @@ when this was written, so no top-level test has a Verilator result yet.
      - 147 s
      - Matches, paired and alone, including the overflow flag of the dense graph.
    * - ``gin_vn_sum``, ``gin_vn_mean``
-     - 2,406 s, 207 s
+     - 109 s, 207 s
      - Match, paired and alone, at both output kinds.
    * - ``gin_tables``
      - 313 s
@@ -636,9 +636,9 @@ when this was written, so no top-level test has a Verilator result yet.
        cycles by estimate (64 waves on each engine), which would have taken hours at that
        load. No figure was measured.
 
-``gin_vn_sum`` and ``gin_float`` were run before the testbench checked the performance
-counters at the end of every case and before the design refused a pass that writes its
-own GEMM input region, and the other GIN tests after both.
+``gin_float`` was run before the testbench checked the performance counters at the end
+of every case and before the design refused a pass that writes its own GEMM input
+region, and the other GIN tests after both.
 
 Tests that take longer than about three minutes on an idle machine are ``gcn_watchdog``,
 whose watchdog bound is about 2.2 million cycles, and probably ``gcn_job_errors``,
