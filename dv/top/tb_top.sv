@@ -506,12 +506,24 @@ module tb_top;
         "heal":   heal(step.a, step.b);
         "regw":   reg_write(16'(step.a), 32'(step.b));
         "regr":   reg_check(16'(step.a), 32'(step.b), 32'(step.c));
+        "perf":   report_counters();
         "until":  poll_register(16'(step.a), 32'(step.b), 32'(step.c), step.d);
         "irq": begin
           if (irq !== step.a[0]) error($sformatf("irq is %b, expected %0d", irq, step.a));
         end
         default:  error($sformatf("unknown step %s", step.kind));
       endcase
+    end
+  endtask
+
+  // Print every performance counter, low half first so that the high half is captured
+  task automatic report_counters();
+    logic [31:0] lo;
+    logic [31:0] hi;
+    for (int counter = 0; counter < PERF_COUNTERS; counter++) begin
+      reg_read(REG_PERF_BASE + 16'(8 * counter), lo);
+      reg_read(REG_PERF_BASE + 16'(8 * counter + 4), hi);
+      $display("%s [%0d]: perf %0d %0d", tb_name, cycle, counter, {hi, lo});
     end
   endtask
 

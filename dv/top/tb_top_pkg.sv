@@ -406,7 +406,7 @@ package tb_top_pkg;
         end else if (kind == "irq") begin
           void'($fscanf(fd, "%d", step.a));
         end else
-        if (kind == "reset") begin
+        if (kind == "reset" || kind == "perf") begin
         end else begin
           $display("ERROR: %s line %0d: unknown record %s", path, lines, kind);
           return -1;

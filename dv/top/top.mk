@@ -38,7 +38,12 @@ TOP_CASES := \
   mixed_models \
   wdog_write_response \
   wdog_late_fill \
-  wdog_lost_fill
+  wdog_lost_fill \
+  gin_pairs \
+  gin_vn_sum \
+  gin_vn_mean \
+  gin_tables \
+  gin_fused_bn
 
 # Fault cases: checks, bus errors, the malformed run and the watchdog
 TOP_CASES += \
@@ -84,8 +89,9 @@ $(foreach case,$(TOP_CASES),$(eval $(call top_case,$(case),$(case))))
 $(eval $(call top_case,top_regs,regs))
 
 # Model checks
-PY_TESTS += gcn_float gat_pna_float model_check
+PY_TESTS += gcn_float gin_float gat_pna_float model_check
 PY_SCRIPT_gcn_float := dv/model/test_gcn_float.py
+PY_SCRIPT_gin_float := dv/model/test_gin_float.py
 PY_SCRIPT_gat_pna_float := dv/model/test_gat_pna_float.py
 PY_SCRIPT_model_check := dv/model/test_model.py
 
