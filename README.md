@@ -82,7 +82,6 @@ Every unit is built and connected in `pgn_top`, and the whole top passes `make l
 and `make elab`. GCN programs run end to end through the host rings, the memory
 engine, the encoding cache, the weight buffer and all eight engines, using all four
 pass kinds and a mean-pooling readout, and the results are bit-identical to the
-<<<<<<< HEAD
 reference model in `dv/model/`. GAT (five layers of four heads of 16 features, with a
 three-pass softmax) and PNA (four layers at width 80 with four aggregators and three
 degree scalers) run end to end the same way. GAT is bit-identical to the model in every
@@ -92,13 +91,6 @@ testbenches pass in the simulator and in Verilator on fixed seeds. The top-level
 run in the simulator in `make test`; their Verilator runs (`make test-top-vl`) need a
 build of the whole top that takes longer than a CI run should, so they are not part of
 it.
-=======
-reference model in `dv/model/`. So do five-layer GIN and GIN with a virtual node (sum
-and mean pooling) at width 128, whose programs keep the batch norm of the MLP in a pass
-of its own. The unit testbenches pass in the simulator and in Verilator on fixed seeds. The top-level tests run in the simulator in `make test`;
-their Verilator runs (`make test-top-vl`) need a build of the whole top that takes
-longer than a CI run should, so they are not part of it.
->>>>>>> dv-gin
 
 Measured results:
 
@@ -120,7 +112,6 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 reason.
 
 - The system-level targets are not measured yet: GEMM MAC utilization over five-layer
-<<<<<<< HEAD
   GIN at width 128 on 1,024 graphs, barrier idle time and the encoding-cache hit rate at
   the top. No GIN program has been written for the top level yet.
 - The four `fault_wdog_*` tests fail (see `dv/known_failing.txt`), because they
@@ -199,29 +190,6 @@ reason.
 - The Verilator build of the whole top took 32 minutes with four jobs on a machine
   loaded about seven times over. Its 1,540 s of CPU come to about 7 minutes on four idle
   cores, but it was not timed on an idle machine.
-=======
-  GIN at width 128 on 1,024 graphs, barrier idle time, the encoding-cache hit rate at
-  the top, and the run with 10% malformed graphs. `make perf-gin` runs the GIN batch
-  and prints these figures from the counters, but it has not yet been run to the end
-  (one run was stopped unfinished on a loaded machine). No GAT or PNA program has been
-  written for the top level yet.
-- The GIN float64 check bounds each layer from the model's own fixed-point input. A
-  bound carried through all five layers is about 10^9 LSB, so the error of the whole
-  program is printed but not checked.
-- One engine misses 2.5 ns in synthesis by about 2.7 ns. The worst paths run from a
-  GEMM row register or the reset input through the feature memory's port arbiter, which
-  grants six ports in series in the cycle of the requests, back to every client's
-  accept. The reset input reaches the units' handshake logic through gates. The routed
-  block alone misses by 136 ps (MPU operand select before the multiply, MPU rounding,
-  gather read-modify-write). Layout (`make pnr`), the equivalence check and the
-  gate-level test have not been run.
-- The design is far larger than its budget: one engine is 3.6 M cells and 715 k
-  flops, mostly the MPU rings, which carry 1,400-bit items through 19 stages.
-- The routed block takes about 133 cycles per chunk on a 40-node molecular graph,
-  where the architecture budgets about 60, because destination pieces share the
-  feature-memory read port with the multicast. No staging buffer for GEMM outputs is
-  built, so a GEMM and routed pass shares the feature memory between both stages.
->>>>>>> dv-gin
 - `gcn_watchdog` is cut off after 240 s (see `dv/known_failing.txt`). The watchdog
   bound is generous, about two million cycles for its graph, so the expiry comes too
   late for a test run.
