@@ -465,7 +465,8 @@ module tb_cmd_proc;
       for (int step = 0; step < layer_passes[layer]; step++) begin
         pass_t pass;
         pass = '0;
-        pass.gemm_en = 1'b1;
+        // A routed pass writes region 0, which a GEMM stage of its own would read
+        pass.gemm_en = !step[0];
         pass.route_en = step[0];
         pass.gemm_out_region = 3'd1;
         pass.src_region = 3'd1;
