@@ -92,7 +92,8 @@ tb_vl_timeout = $(or $(TB_TIMEOUT_$(1)),$(TB_VL_TIMEOUT_$(1)),$(TB_TIMEOUT))
 help:
 	@echo "make lint        Verilator and slang lint of every shipped file list"
 	@echo "make elab        synthesis chip-rule lint ($(TOP), or each common cell)"
-	@echo "make test        every testbench in both simulators, and the Python tests"
+	@echo "make test        unit testbenches in both simulators, top-level tests in the simulator"
+	@echo "                 and four of them in Verilator, and the Python tests"
 	@echo "make test-top-vl top-level tests in Verilator only"
 	@echo "make test-unit T=NAME   one testbench in both simulators"
 	@echo "make mutants     deliberate one-line faults against their unit tests"
@@ -127,11 +128,14 @@ elab: tools-check
 PY_TESTS += regs
 PY_SCRIPT_regs := sw/test/check_regs.py
 
-# Top-level tests run in Verilator and in the simulator. The first top-level
+# Top-level tests run in the simulator, and the cases of TOP_VL_TESTS also in
+# Verilator. A Verilator run of the whole top is several times slower than the
+# simulator's, so every case runs there only in make test-top-vl. The first
 # Verilator run is started ahead of the others, because it builds the whole top
 # while the rest wait for that build, and those are started last.
 TOP_SIMS ?= vl sim
-TOP_VL_RUNS := $(if $(filter vl,$(TOP_SIMS)),$(TOP_TESTS:%=vl/%))
+TOP_VL_TESTS ?= gcn_single mpu_operands irq_coal_mask fault_bus_load
+TOP_VL_RUNS := $(if $(filter vl,$(TOP_SIMS)),$(TOP_VL_TESTS:%=vl/%))
 RUNS := $(firstword $(TOP_VL_RUNS)) \
   $(foreach t,$(UNIT_TESTS),$(foreach s,$(SIMS),$(s)/$(t))) \
   $(foreach t,$(TOP_TESTS),$(foreach s,$(filter-out vl,$(TOP_SIMS)),$(s)/$(t))) \
