@@ -962,13 +962,15 @@ Cover points
 Results
 -------
 
-The runs below used seed 1 in the simulator (``make run/sim/<test>``), from a random
-initial state, on a machine shared with synthesis and other builds, so the times are
-long by up to a factor of four. The Verilator runs that have been timed are listed
-under "Running the tests".
-long by up to a factor of four (the earlier GIN runs by more, with the machine loaded about
-six times over). The Verilator build of ``tb_top`` had not finished
-when this was written, so no top-level test has a Verilator result yet.
+On the integrated design every top-level test, every unit testbench and every Python
+check was run once in the simulator at seed 1 (``make run/sim/<test>`` and
+``make run/py/<test>``, eight at a time on an otherwise idle machine of 8 cores). All
+of them passed except ``fault_wdog_compute_pair``, a listed known failure, and the
+command processor testbench, whose own program broke the new rule against a pass
+writing its own GEMM input region and was corrected. The whole set took 16 minutes of
+wall time. The tables below were taken earlier on the separate pieces of work, with
+seed 1 in the simulator on a machine shared with synthesis and other builds, so their
+times are long by a factor of two to eight.
 
 .. list-table::
    :header-rows: 1
