@@ -171,6 +171,7 @@ def main():
             total += count
     print(f"test_gin_float: {time.time() - start:.1f} s")
     print(f"{total - failures} passed, {failures} failed")
+    print(f"RESULT: FAIL ({failures} errors)" if failures else "RESULT: PASS")
     return 1 if failures else 0
 
 
