@@ -968,7 +968,9 @@ check was run once in the simulator at seed 1 (``make run/sim/<test>`` and
 of them passed except ``fault_wdog_compute_pair``, a listed known failure, and the
 command processor testbench, whose own program broke the new rule against a pass
 writing its own GEMM input region and was corrected. The whole set took 16 minutes of
-wall time. The tables below were taken earlier on the separate pieces of work, with
+wall time. In Verilator every unit testbench passed except ``engine_seq`` (a listed
+known failure), and ``gcn_single`` passed on the top after a build of about 17 minutes
+with six jobs on a loaded machine. The tables below were taken earlier on the separate pieces of work, with
 seed 1 in the simulator on a machine shared with synthesis and other builds, so their
 times are long by a factor of two to eight.
 
