@@ -177,7 +177,7 @@ tb_vl_dir = $(or $(TB_VL_DIR_$(1)),$(BUILD)/vl/$(1))
 run/vl/%: FORCE
 	@mkdir -p $(call tb_vl_dir,$*)
 	@dv/scripts/run_tb.sh vl $* $(BUILD)/vl/$* $(call tb_vl_timeout,$*) \
-	  'flock $(call tb_vl_dir,$*)/.lock $(call VL_BUILD,$(call tb_f,$*),$(call tb_top,$*),$(call tb_vl_dir,$*),$(TB_VL_ARGS_$*))' \
+	  'flock $(call tb_vl_dir,$*)/.lock dv/scripts/build_once.sh $(call tb_vl_dir,$*)/V$(call tb_top,$*) $(call VL_BUILD,$(call tb_f,$*),$(call tb_top,$*),$(call tb_vl_dir,$*),$(TB_VL_ARGS_$*))' \
 	  '$(call VL_RUN,$(call tb_top,$*),$(call tb_vl_dir,$*),$(call tb_seed,$*),$(call tb_args,$*))' \
 	  $(TB_BUILD_TIMEOUT)
 
