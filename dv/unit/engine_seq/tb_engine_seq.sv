@@ -7,7 +7,6 @@ module tb_engine_seq;
   localparam int unsigned Waves = 1 << WAVE_W;
   localparam int unsigned OffsetWidth = $clog2(MAX_NODES * MAX_WPN);
   localparam int unsigned CycleLimit = 400000;
-  localparam logic [WDOG_MEM_TERM_W-1:0] WdogMemTerm = 64;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -86,7 +85,7 @@ module tb_engine_seq;
   logic units_rst_n;
 
   pgn_engine_seq #(
-      .WATCHDOG_CHUNK_ITEM_CYCLES(2)
+      .WATCHDOG_CHUNK_ITEM_CYCLES(ChunkItemCycles)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -96,7 +95,7 @@ module tb_engine_seq;
       .gemm_ctrl(gemm_ctrl),
       .route_ctrl(route_ctrl),
       .mac_count(10'd0),
-      .wdog_mem_term(WdogMemTerm),
+      .wdog_mem_term(WDOG_MEM_TERM_W'(WdogMemTerm)),
       .unit_flush(unit_flush),
       .units_quiet(units_quiet),
       .load_start(load_start),
@@ -331,8 +330,8 @@ module tb_engine_seq;
     int unsigned graph;
     graph = 0;
     for (int unsigned g = 0; g < GraphCount; g++) begin
-      graphs[g].nodes = $urandom_range(40, 1);
-      graphs[g].edges = $urandom_range(200, 0);
+      graphs[g].nodes = $urandom_range(MaxGraphNodes, 1);
+      graphs[g].edges = $urandom_range(MaxGraphEdges, 0);
       graphs[g].prog = (g < FirstGraphB) ? 0 : 1;
       graphs[g].done = 0;
       graphs[g].writes_open = 0;

@@ -14,7 +14,6 @@ package tb_seq_plan;
   localparam int unsigned StallWriteCycles = 20000;
   // A graph that faults at load in a wave of its own, so the wave never computes
   localparam int unsigned AloneFaultGraph = 40;
-  localparam int unsigned SlowGemmCycles = 30000;
   localparam int unsigned LongBarrierCycles = 30000;
 
   // Program A (slot 0) and B (slot 1)
@@ -25,6 +24,23 @@ package tb_seq_plan;
   localparam int unsigned RegionsB = 2;
   localparam int unsigned WidthB = 20;
   localparam int unsigned FirstGraphB = 30;
+
+  // Graph sizes
+  localparam int unsigned MaxGraphNodes = 40;
+  localparam int unsigned MaxGraphEdges = 200;
+
+  // Watchdog settings of the sequencer under test. The stand-ins make one feature memory
+  // request at a time, so a routed node takes about 12 cycles a chunk (two reads of 3 cycles'
+  // latency and a write). The bound counts nodes, edges and 64 more items per chunk, so 8
+  // cycles an item still covers a 64-node graph without edges.
+  localparam int unsigned ChunkItemCycles = 8;
+  localparam int unsigned WdogMemTerm = 64;
+
+  // The slow GEMM pass outlasts the largest compute bound of program A, a pair with the most
+  // edges, so its wave always expires in compute
+  localparam int unsigned MaxComputeBound =
+      (2 * MAX_NODES + 2 * MaxGraphEdges) * 3 * 2 * WpnA * ChunkItemCycles + 2 * WdogMemTerm;
+  localparam int unsigned SlowGemmCycles = MaxComputeBound + 10000;
 
   // Graphs of each routing-table buffer, as the edge processor stand-in loaded them
   int table_graph[2][GRAPHS_PER_WAVE];
