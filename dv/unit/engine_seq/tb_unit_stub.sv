@@ -19,6 +19,7 @@ module tb_unit_stub
   int unsigned tiles = 0;
   int unsigned flushes = 0;
   bit aborted = 0;
+  bit running = 0;
 
   // Abandon the pass in flight when a flush resets the unit
   always @(posedge clk) begin
@@ -27,6 +28,15 @@ module tb_unit_stub
       flushes++;
       ctrl.busy = 0;
       ctrl.done = 0;
+    end
+  end
+
+  // A start that the stand-in misses would look like a hung unit
+  always @(posedge clk) begin
+    if (rst_n && ctrl.start && running) begin
+      if (ROUTED) $display("ERROR %0t: routed pass started while the last one runs", $time);
+      else $display("ERROR %0t: GEMM pass started while the last one runs", $time);
+      tb_engine_seq.errors++;
     end
   end
 
@@ -109,6 +119,7 @@ module tb_unit_stub
       context_word = ctrl.ctx;
       #1;
       passes++;
+      running = 1;
       aborted = 0;
       ctrl.busy = 1;
       ctrl.chunks_done = '0;
@@ -146,8 +157,8 @@ module tb_unit_stub
             sum   = '0;
             first = (g == 0) ? 0 : context_word.split;
             last  = (g == 0) ? context_word.split : context_word.num_nodes;
-            if (context_word.graph_live[g]) begin
-              for (int unsigned n = first; n < last; n++) begin
+            if (context_word.graph_live[g] && !aborted) begin
+              for (int unsigned n = first; n < last && !aborted; n++) begin
                 logic [WORD_W-1:0] word;
                 read_word(
                     context_word.gemm_in_base + FEAT_ADDR_W'(n * context_word.wpn + chunk / 2),
@@ -158,12 +169,14 @@ module tb_unit_stub
                   end
                 end
               end
+              if (aborted) break;
               write_chunk(1, FEAT_ADDR_W'({context_word.gvec_buf, 1'(g), 2'(chunk / 2)}), chunk % 2,
                           sum);
             end
           end
         end else begin
-          for (int unsigned n = 0; n < context_word.num_nodes; n++) begin
+          // Stop at the next node once flushed, as the unit in reset issues nothing more
+          for (int unsigned n = 0; n < context_word.num_nodes && !aborted; n++) begin
             logic [WORD_W-1:0] word;
             logic [CHUNK_W-1:0] result;
             logic [WORD_W-1:0] other;
@@ -184,6 +197,7 @@ module tb_unit_stub
               read_word(context_word.src_base + FEAT_ADDR_W'(n * context_word.wpn + chunk / 2),
                         other);
             end
+            if (aborted) break;
             for (int unsigned lane = 0; lane < 16; lane++) begin
               logic [15:0] x;
               int unsigned f;
@@ -220,6 +234,7 @@ module tb_unit_stub
         ctrl.done = 0;
         ctrl.busy = 0;
       end
+      running = 0;
     end
   end
 
