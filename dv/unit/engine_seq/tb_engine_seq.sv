@@ -484,6 +484,7 @@ module tb_engine_seq;
   // Layer barrier
   int unsigned grants = 0;
   int unsigned layer_dones = 0;
+  int unsigned withdrawals = 0;
   bit granted = 0;
   always @(posedge clk) begin
     if (rst_n && barrier.layer_done) begin
@@ -497,6 +498,7 @@ module tb_engine_seq;
     if (rst_n && barrier.req_valid && !barrier.grant) begin
       int unsigned delay;
       int graph;
+      bit withdrawn;
       delay = $urandom_range(30, 1);
       graph = table_graph[dut.table_buf[dut.current]][0];
       if ((graph == LongBarrierGraph || table_graph[dut.table_buf[dut.current]][1] == LongBarrierGraph)
@@ -509,22 +511,34 @@ module tb_engine_seq;
         $display("ERROR %0t: barrier request before the last layer was done", $time);
         errors++;
       end
+      withdrawn = 0;
       repeat (delay) begin
         @(posedge clk);
-        if (!barrier.req_valid || !barrier.waiting) begin
-          $display("ERROR %0t: barrier request dropped while waiting", $time);
+        // A wave left without live graphs withdraws its request, which then gets no grant
+        if (!barrier.req_valid) begin
+          withdrawn = 1;
+          break;
+        end
+        if (!barrier.waiting) begin
+          $display("ERROR %0t: barrier request not waiting", $time);
           errors++;
         end
       end
-      #1;
-      barrier.grant = 1;
-      barrier.grant_image_tile = TILE_W'(100 * barrier.req_layer + 7 * barrier.req_prog_slot);
-      barrier.grant_fault = 0;
-      granted = 1;
-      grants++;
-      @(posedge clk);
-      #1;
-      barrier.grant = 0;
+      if (withdrawn) begin
+        withdrawals++;
+        $display("tb_engine_seq: barrier request of layer %0d withdrawn at cycle %0d",
+                 barrier.req_layer, cycle);
+      end else begin
+        #1;
+        barrier.grant = 1;
+        barrier.grant_image_tile = TILE_W'(100 * barrier.req_layer + 7 * barrier.req_prog_slot);
+        barrier.grant_fault = 0;
+        granted = 1;
+        grants++;
+        @(posedge clk);
+        #1;
+        barrier.grant = 0;
+      end
     end
   end
 
@@ -800,7 +814,8 @@ module tb_engine_seq;
     end
 
     // Check that the slow GEMM pass was flushed and no context stayed behind a lost response
-    $display("tb_engine_seq: %0d GEMM and %0d routed flushes", u_gemm.flushes, u_routed.flushes);
+    $display("tb_engine_seq: %0d GEMM and %0d routed flushes, %0d barrier withdrawals",
+             u_gemm.flushes, u_routed.flushes, withdrawals);
     if (u_gemm.flushes == 0) begin
       $display("ERROR: the slow GEMM pass of graph %0d was not flushed", SlowGemmGraph);
       errors++;

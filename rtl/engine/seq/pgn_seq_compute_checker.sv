@@ -93,5 +93,5 @@ bind pgn_seq_compute pgn_seq_compute_checker u_checker (
     .fetching({slot_state[1] == SLOT_FETCH, slot_state[0] == SLOT_FETCH}),
     .slot_fetch_start(slot_fetch_start),
     .slot_fetch_done(slot_fetch_done),
-    .leaving(state == COMPUTE_LEAVE)
+    .leaving((state == COMPUTE_LEAVE) || ((state == COMPUTE_BARRIER) && dead[current]))
 );
