@@ -1188,9 +1188,11 @@ Error codes
 The edge processor checks each graph's arrays in the order row pointer, column indices,
 node attributes, edge attributes, and reports the first failure met in that order. The
 detail word of a graph error holds the index of the offending node or edge, or the
-failing address bits [37:6] for a bus error. For ``WATCHDOG`` it holds 1 in bit 31,
-30 or 29 when the wave expired in its load, compute or write-back, the pass in bits
-[15:8] and the layer in bits [7:0].
+failing address bits [37:6] for a bus error. Write responses can return out of order,
+so when several writes of one graph fail, the detail word names the write whose error
+response returned first. For ``WATCHDOG`` it holds 1 in bit 31, 30 or 29 when the wave
+expired in its load, compute or write-back, the pass in bits [15:8] and the layer in
+bits [7:0].
 
 A graph that fails on the edge processor is faulted before compute. Its rows are
 cleared, it takes no slot beyond its own range, and the graph that shares its wave runs

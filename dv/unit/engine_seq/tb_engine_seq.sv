@@ -287,6 +287,8 @@ module tb_engine_seq;
     int unsigned watchdog_phase;
     int unsigned writes_open;
     int unsigned beats;
+    bit write_failed;
+    logic [BEAT_ADDR_W-1:0] failed_addr;
   } graph_t;
 
   graph_t graphs[GraphCount];
@@ -336,6 +338,7 @@ module tb_engine_seq;
       graphs[g].done = 0;
       graphs[g].writes_open = 0;
       graphs[g].beats = 0;
+      graphs[g].write_failed = 0;
     end
     // A few large graphs to fill the feature memory
     graphs[5].nodes  = 64;
@@ -596,6 +599,7 @@ module tb_engine_seq;
   } write_t;
   typedef struct {
     int unsigned due;
+    logic [BEAT_ADDR_W-1:0] addr;
     logic [MEM_TAG_W-1:0] tag;
     logic [WAVE_W-1:0] wave;
     axi_resp_e resp;
@@ -673,6 +677,7 @@ module tb_engine_seq;
           item = write_queue.pop_front();
           beat_index = 0;
           done.due = cycle + $urandom_range(400, 1);
+          done.addr = item.addr;
           done.tag = item.tag;
           done.wave = item.wave;
           done.graph = item.graph;
@@ -706,7 +711,16 @@ module tb_engine_seq;
         wr.done_tag   = completions[i].tag;
         wr.done_wave  = completions[i].wave;
         wr.done_resp  = completions[i].resp;
-        if (completions[i].graph >= 0) graphs[completions[i].graph].writes_open--;
+        if (completions[i].graph >= 0) begin
+          int unsigned graph;
+          graph = completions[i].graph;
+          graphs[graph].writes_open--;
+          // Responses return out of order, and the detail word names the first error returned
+          if (completions[i].resp != RESP_OKAY && !graphs[graph].write_failed) begin
+            graphs[graph].write_failed = 1;
+            graphs[graph].failed_addr  = completions[i].addr;
+          end
+        end
         completions.delete(i);
         break;
       end
@@ -747,8 +761,10 @@ module tb_engine_seq;
                  graphs[g].detail, graphs[g].watchdog_phase);
         errors++;
       end
-      if (graphs[g].code == ERR_WRITE_SLVERR && graphs[g].detail != out_addr(g)) begin
-        $display("ERROR: graph %0d write fault detail %h", g, graphs[g].detail);
+      if (graphs[g].code == ERR_WRITE_SLVERR &&
+          graphs[g].detail != 32'(graphs[g].failed_addr)) begin
+        $display("ERROR: graph %0d write fault detail %h, expected %h", g, graphs[g].detail,
+                 graphs[g].failed_addr);
         errors++;
       end
       if (graphs[g].expected inside {ERR_NONE, ERR_WRITE_SLVERR}) begin
