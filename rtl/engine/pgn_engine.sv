@@ -3,7 +3,7 @@
 module pgn_engine
   import pgn_pkg::*;
 #(
-    parameter int unsigned WATCHDOG_CHUNK_ITEM_CYCLES = 16 * (MSG_OPS + UPD_OPS)
+    parameter int unsigned WATCHDOG_CHUNK_ITEM_CYCLES = WDOG_CHUNK_ITEM_CYCLES
 ) (
     input logic                                        clk,
     input logic                                        rst_n,

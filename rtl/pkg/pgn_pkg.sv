@@ -431,6 +431,9 @@ package pgn_pkg;
   localparam int unsigned WDOG_MEM_TERM_W = 20;
   localparam logic [WDOG_MEM_TERM_W-1:0] WDOG_MEM_TERM_RESET = 20'd40960;
 
+  // Watchdog cycles per item and chunk: a message and an update sequence of table ops
+  localparam int unsigned WDOG_CHUNK_ITEM_CYCLES = 16 * (MSG_OPS + UPD_OPS);
+
   // Performance counter indices
   localparam int unsigned PERF_CYCLES = 0;
   localparam int unsigned PERF_BUSY = 1;

@@ -3,7 +3,7 @@
 module pgn_engine_seq
   import pgn_pkg::*;
 #(
-    parameter int unsigned WATCHDOG_CHUNK_ITEM_CYCLES = 16 * (MSG_OPS + UPD_OPS),
+    parameter int unsigned WATCHDOG_CHUNK_ITEM_CYCLES = WDOG_CHUNK_ITEM_CYCLES,
     localparam int unsigned Waves = 1 << WAVE_W,
     localparam int unsigned OffsetWidth = $clog2(MAX_NODES * MAX_WPN)
 ) (

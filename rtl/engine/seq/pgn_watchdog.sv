@@ -4,7 +4,7 @@ module pgn_watchdog
   import pgn_pkg::*;
 #(
     parameter int unsigned CONTEXTS = 4,
-    parameter int unsigned CHUNK_ITEM_CYCLES = 16 * (MSG_OPS + UPD_OPS),
+    parameter int unsigned CHUNK_ITEM_CYCLES = WDOG_CHUNK_ITEM_CYCLES,
     localparam int unsigned ContextWidth = $clog2(CONTEXTS)
 ) (
     input  logic                       clk,
