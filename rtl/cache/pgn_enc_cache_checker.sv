@@ -71,6 +71,20 @@ module pgn_enc_cache_checker
   localparam int unsigned Tags = 2 ** WAITER_TAG_W;
   localparam int unsigned Bases = 2 ** DATA_ADDR_W;
 
+  // Longest phase bound of the watchdog, for a wave of 64 nodes and two graphs of
+  // MAX_EDGES edges, the longest program and the largest memory term
+  localparam longint unsigned WaveItems = 2 * MAX_NODES + 2 * MAX_EDGES;
+  localparam longint unsigned MemTermMax = (64'd1 << WDOG_MEM_TERM_W) - 1;
+  localparam longint unsigned LoadBound = WaveItems * (MemTermMax / 4) + 4 * MemTermMax;
+  localparam longint unsigned ComputeBound =
+      2 * WDOG_CHUNK_ITEM_CYCLES * WaveItems * MAX_PASSES * MAX_WPN + MAX_LAYERS * MemTermMax;
+
+  // A lookup that waits on a table read ends when the read returns or its wave expires.
+  // The wave's count pauses while it waits behind another wave or at the barrier, so the
+  // wait is held to twice the longest bound, not to RESPONSE_LIMIT.
+  localparam longint unsigned FillWaitLimit =
+      2 * ((LoadBound > ComputeBound) ? LoadBound : ComputeBound);
+
   // Engine port handshakes. Antecedents also require rst_n, so that no attempt
   // starts in the last cycle of a reset.
   for (genvar port = 0; port < PORTS; port++) begin : g_port
@@ -259,10 +273,23 @@ module pgn_enc_cache_checker
       lookup_event == (hit_event || miss_event) && !(hit_event && miss_event) &&
       (merge_event -> miss_event));
 
+  // Ports with a waiter on a fill whose table read has not returned
+  logic [PORTS-1:0] fill_wait;
+
+  always_comb begin
+    fill_wait = '0;
+    for (int unsigned mshr = 0; mshr < CACHE_MSHRS; mshr++) begin
+      if (mshr_phase[mshr] == MSHR_FILL) begin
+        fill_wait = fill_wait | mshr_waiting[mshr];
+      end
+    end
+  end
+
   // Requests outstanding on each port and tag, with their epochs
   int unsigned outstanding[PORTS][Tags];
   logic [EPOCH_W-1:0] request_epoch[PORTS][Tags];
   int unsigned quiet_cycles[PORTS];
+  longint unsigned fill_wait_cycles[PORTS];
   int unsigned open_requests[PORTS];
   int unsigned dropped[PORTS][Tags];
 
@@ -273,7 +300,8 @@ module pgn_enc_cache_checker
           outstanding[port][tag] = 0;
           dropped[port][tag] = 0;
         end
-        quiet_cycles[port]  = 0;
+        quiet_cycles[port] = 0;
+        fill_wait_cycles[port] = 0;
         open_requests[port] = 0;
       end
     end else begin
@@ -311,15 +339,24 @@ module pgn_enc_cache_checker
           request_epoch[port][request[port].tag] = request[port].epoch;
         end
 
-        // Progress while requests are open
-        if (rsp_valid[port] || open_requests[port] == 0) begin
+        // Progress while requests are open, with its own limit while one waits on a table read
+        if (rsp_valid[port] || open_requests[port] == 0 || fill_wait[port]) begin
           quiet_cycles[port] = 0;
         end else begin
           quiet_cycles[port]++;
         end
+        if (rsp_valid[port] || open_requests[port] == 0 || !fill_wait[port]) begin
+          fill_wait_cycles[port] = 0;
+        end else begin
+          fill_wait_cycles[port]++;
+        end
         a_progress :
         assert (quiet_cycles[port] < RESPONSE_LIMIT)
         else $error("port %0d has waited %0d cycles for a response", port, quiet_cycles[port]);
+        a_fill_progress :
+        assert (fill_wait_cycles[port] < FillWaitLimit)
+        else
+          $error("port %0d has waited %0d cycles for a table read", port, fill_wait_cycles[port]);
       end
     end
   end
