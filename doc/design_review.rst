@@ -24,8 +24,9 @@ yet, and the known issues in the README list it.
      - Engine traffic is tagged by wave, each wave has its own watchdog over load,
        compute and write-back, and an expiry acts only on its own traffic.
      - engine sequencer testbench (expiry in load, compute and write-back beside
-       other waves), top-level ``gcn_watchdog`` and ``fault_wdog_load``,
-       ``fault_wdog_compute`` and ``fault_wdog_writeback`` (see the known issues)
+       other waves), top-level ``gcn_watchdog``, ``fault_wdog_load``,
+       ``fault_wdog_compute``, ``fault_wdog_compute_pair`` and ``fault_wdog_writeback``
+       (see the known issues)
    * - DR-2
      - A graph that declared fewer slots than it used took its partner's slots.
      - high

@@ -744,6 +744,7 @@ test in one simulator, and every top-level case shares one Verilator build of
      - As ``wdog_late_fill``, but the first read of the row never returns, so its MSHR
        is orphaned and the second job's lookups of the same combination read the row
        again.
+     - passes (``run/sim``)
    * - ``gin_pairs``
      - Five-layer GIN at width 128 on ten graphs (eight molecules of 1 to 30 nodes that
        pair on the engines, one of 31 to 64 nodes, and a dense graph of 20 nodes and
@@ -769,6 +770,7 @@ test in one simulator, and every top-level case shares one Verilator build of
      - passes
    * - ``gat_pna_float``
      - The GAT and PNA float64 check above.
+     - passes
    * - ``gin_float``
      - The GIN float64 check above.
      - passes
@@ -866,23 +868,25 @@ two-layer program of its own).
        one graph and the edge attributes of another are never answered. Both expire in
        their load (detail bit 31), at most one partner each with them, every other
        graph is bit-exact, and a second job runs normally.
-     - fails, known (no ``WDOG_MEM_TERM`` yet)
+     - passes (``run/sim``)
    * - ``fault_wdog_compute``
      - A two-layer program whose first layer uses no edge vectors, so the edge-table row
        that only the held graph uses, which never answers, is needed during compute.
        The held graph has two nodes and declares all 32 slots, so it runs alone and its
        compute bound is about 89,000 cycles. It expires in compute (detail bit 30), the
        other 11 graphs are bit-exact, and the job completes.
-     - fails, known (no ``WDOG_MEM_TERM`` yet)
+     - passes (``run/sim``)
    * - ``fault_wdog_compute_pair``
      - The same with the held graph paired, so that its compute bound is about 160,000
-       cycles.
-     - fails, known (see Results)
+       cycles. The held lookup waits longer than the encoding-cache checker allows a
+       port to go unanswered (100,000 cycles), which the checker accepts only while the
+       lookup waits on a table read.
+     - passes (``run/sim``)
    * - ``fault_wdog_writeback``
      - The write response of one graph's first output burst never returns, for a
        node-level and a graph-level output. The graph expires in its write-back (detail
        bit 29) with part of its output written, and a third job runs normally.
-     - fails, known (no ``WDOG_MEM_TERM`` yet)
+     - passes (``run/sim``)
 Performance run
 ~~~~~~~~~~~~~~~
 
@@ -970,7 +974,23 @@ command processor testbench, whose own program broke the new rule against a pass
 writing its own GEMM input region and was corrected. The whole set took 16 minutes of
 wall time. In Verilator every unit testbench passed except ``engine_seq`` (a listed
 known failure), and ``gcn_single`` passed on the top after a build of about 17 minutes
-with six jobs on a loaded machine. The tables below were taken earlier on the separate pieces of work, with
+with six jobs on a loaded machine.
+
+Both listed failures were fixed later. ``engine_seq`` failed in both simulators on most
+seeds, not in Verilator alone, because the two simulators draw different random
+stimulus from one seed. Its testbench gave the watchdog fewer compute cycles than its
+own unit stand-ins need, its stand-ins went on writing after a flush and missed the
+next pass, its barrier model granted a withdrawn request, and it expected a write
+fault's detail from the first write instead of the first error returned. The sequencer
+checker also rejected the barrier withdrawal one cycle too early. After the fixes
+``engine_seq`` passed in the simulator at seeds 1 to 32 and in Verilator at seeds 1 to
+24. The encoding-cache checker now holds a lookup that waits on a table read to twice
+the longest phase bound that the watchdog can give, and ``fault_wdog_compute_pair``,
+``fault_wdog_load``, ``fault_wdog_compute``, ``fault_wdog_writeback``,
+``wdog_late_fill``, ``wdog_lost_fill``, ``wdog_write_response`` and ``gcn_watchdog``
+then passed in the simulator at seed 1.
+
+The tables below were taken earlier on the separate pieces of work, with
 seed 1 in the simulator on a machine shared with synthesis and other builds, so their
 times are long by a factor of two to eight.
 
@@ -1176,7 +1196,10 @@ were repeated.
        held graph alone faulted), ``fault_wdog_writeback`` passed in 1,511 s (94,635
        cycles, the held graph alone faulted in each job, the third job matched), and
        ``fault_wdog_compute_pair`` stopped at about 104,700 cycles on the encoding-cache
-       checker's assertion that a lookup is answered within 100,000 cycles.
+       checker's assertion that a lookup is answered within 100,000 cycles. That limit
+       no longer applies to a lookup that waits on a table read, and the case then
+       passed (the job completed at 149,651 cycles, the held graph and its partner
+       faulted).
 
 The GAT and PNA runs shared the machine at a load average of about 50 on eight cores,
 so their times are long by more than that, and their cases have a limit of 2,400 s.

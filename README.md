@@ -145,15 +145,6 @@ reason.
 - Only four top-level tests run in Verilator in `make test`. A Verilator run of the
   whole top simulates about 110 cycles per CPU second, so all of them together
   (`make test-top-vl`) need several CPU hours, far over the CI budget.
-- The engine sequencer testbench fails in Verilator (`vl/engine_seq` in
-  `dv/known_failing.txt`): graphs 5 and 7 expire at their watchdog, while the
-  simulator's run of the same seed passes. It was first seen once the reset tree, the
-  queued feature memory and the watchdog flush came together, and it is not yet
-  diagnosed.
-- `fault_wdog_compute_pair` fails (see `dv/known_failing.txt`): the encoding-cache
-  checker asserts that a lookup is answered within 100,000 cycles, and a table read
-  that never returns stops the run before the wave's compute bound of about 160,000
-  cycles has passed.
 - No top-level test makes a wave expire in compute in mid-chunk, so the flush of the
   GEMM unit and the routed block is exercised only in the engine sequencer testbench,
   against stand-ins for both units. `wdog_late_fill` does not force the next wave onto
