@@ -160,7 +160,7 @@ module pgn_enc_cache_checker
   assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       beat_valid |-> mshr_phase[beat_mshr] == MSHR_FILL);
 
-  // Busy MSHRs differ in way, and those that still match lookups in key
+  // Busy MSHRs that are not orphaned differ in way and key
   always @(posedge clk) begin
     if (rst_n) begin
       for (int unsigned first = 0; first < CACHE_MSHRS; first++) begin
@@ -171,9 +171,25 @@ module pgn_enc_cache_checker
                     (mshr_key[first] != mshr_key[second]))
             else $error("MSHRs %0d and %0d hold the same key", first, second);
             a_way_unique :
-            assert (mshr_entry[first] != mshr_entry[second])
+            assert (mshr_orphan[first] || mshr_orphan[second] ||
+                    (mshr_entry[first] != mshr_entry[second]))
             else $error("MSHRs %0d and %0d fill the same way", first, second);
           end
+        end
+      end
+    end
+  end
+
+  // A way given up by an orphan and taken by another fill
+  logic orphan_way_taken;
+
+  always_comb begin
+    orphan_way_taken = 1'b0;
+    for (int unsigned first = 0; first < CACHE_MSHRS; first++) begin
+      for (int unsigned second = 0; second < CACHE_MSHRS; second++) begin
+        if (mshr_busy[first] && mshr_orphan[first] && mshr_busy[second] &&
+            !mshr_orphan[second] && (mshr_entry[first] == mshr_entry[second])) begin
+          orphan_way_taken = 1'b1;
         end
       end
     end
@@ -228,6 +244,9 @@ module pgn_enc_cache_checker
 
   c_orphan :
   cover property (@(posedge clk) disable iff (!rst_n) mshr_orphan != '0);
+
+  c_orphan_way_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) orphan_way_taken);
 
   c_epoch_with_fills :
   cover property (@(posedge clk) disable iff ($sampled(!rst_n)) epoch_start && mshr_busy != '0);

@@ -232,11 +232,11 @@ module pgn_enc_cache_mshr
   assign mshr_waiting = waiting_q;
   assign mshr_waiters = waiters_q;
 
-  // Ways with a fill pending
+  // Ways with a fill pending. An orphan never installs, so its way is free at once.
   always_comb begin
     entry_locked = '0;
     for (int unsigned mshr = 0; mshr < CACHE_MSHRS; mshr++) begin
-      if (mshr_busy[mshr]) begin
+      if (mshr_busy[mshr] && !orphan_q[mshr]) begin
         entry_locked[entry_q[mshr]] = 1'b1;
       end
     end
