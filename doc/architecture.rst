@@ -936,7 +936,11 @@ context only until the wave expires in its write-back.
 **Orphaned fills.** An MSHR in its fill phase whose waiters have all been dropped is
 marked orphaned. It no longer matches lookups, so a later lookup of the same key takes a
 new MSHR and reads the table again, and it is freed without an install when its read
-completes. An orphan whose read never returns keeps its MSHR and its way locked.
+completes. An orphan never installs and sums its beats in its own accumulator, so its
+way is unlocked as soon as it is orphaned and another fill can take it. An orphan whose
+read never returns keeps its MSHR, because the memory tag of a table read is the MSHR
+and row and carries no fill generation, so a late beat would otherwise reach the next
+fill of that MSHR.
 
 Reset
 -----

@@ -743,7 +743,7 @@ test in one simulator, and every top-level case shares one Verilator build of
    * - ``wdog_lost_fill``
      - As ``wdog_late_fill``, but the first read of the row never returns, so its MSHR
        is orphaned and the second job's lookups of the same combination read the row
-       again.
+       again. A later fill takes the way that the orphan gave up.
      - passes (``run/sim``)
    * - ``gin_pairs``
      - Five-layer GIN at width 128 on ten graphs (eight molecules of 1 to 30 nodes that
@@ -933,6 +933,11 @@ Cover points
        message and update sequences, two-region programs at width 128
      - ``gin_vn_sum``, ``gin_vn_mean``
      - hit in the simulator
+   * - an orphaned fill's way taken by another fill (``c_orphan_way_taken`` in the
+       encoding-cache checker)
+     - ``wdog_lost_fill``
+     - hit in the simulator, seen once by probing the checker's signal, because the run
+       does not report cover points
    * - error-log overflow
      - ``top_regs``
      - hit, 4 records dropped

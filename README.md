@@ -149,8 +149,10 @@ reason.
   GEMM unit and the routed block is exercised only in the engine sequencer testbench,
   against stand-ins for both units. `wdog_late_fill` does not force the next wave onto
   the same engine and slot.
-- A cache fill that never returns keeps its MSHR and its way for good once it is
-  orphaned, so the cache runs on with one MSHR fewer for each such fill.
+- A cache fill that never returns keeps its MSHR for good once it is orphaned, so the
+  cache runs on with one MSHR fewer for each such fill (its way is freed). The
+  specification allows freeing the MSHR too, since it fixes only the AXI ID, but the
+  read's memory tag names the MSHR, so a late beat would reach the MSHR's next fill.
 - A response that never returns to command-processor traffic (descriptors, programs,
   tables, layer images, status records, completion entries) stops the job for good, as
   the specification states. Only engine traffic is under a watchdog.
