@@ -84,45 +84,46 @@ module pgn_cmd_fetch
     FETCH_FINISH
   } fetch_state_e;
 
-  fetch_state_e                        state;
-  logic                                ring;
-  job_desc_t                           job_q;
-  axi_resp_e                           desc_resp;
-  program_header_t                     header_q;
-  logic                                next_slot;
-  err_code_e                           fail_code;
-  logic            [             31:0] fail_detail;
-  logic            [              1:0] settle;
+  fetch_state_e                                         state;
+  logic                                                 ring;
+  job_desc_t                                            job_q;
+  axi_resp_e                                            desc_resp;
+  program_header_t                                      header_q;
+  logic                                                 next_slot;
+  err_code_e                                            fail_code;
+  logic            [             31:0]                  fail_detail;
+  logic            [              1:0]                  settle;
 
   // Ring choice, ring 0 first
-  logic            [              1:0] ring_ready;
-  logic                                pick_valid;
-  logic                                pick_ring;
+  logic            [              1:0]                  ring_ready;
+  logic                                                 pick_valid;
+  logic                                                 pick_ring;
+  logic            [              1:0][BEAT_ADDR_W-1:0] ring_entry_addr;
 
   // Program and table checks
-  logic                                header_format_bad;
-  logic                                header_footprint_bad;
-  logic                                header_width_bad;
-  logic                                header_image_bad;
-  logic            [TOTAL_TILES_W-1:0] total_tiles;
-  logic            [       PASS_W-1:0] passes_received;
-  logic            [       PASS_W-1:0] marks_seen;
-  logic                                marks_bad;
-  logic                                pass_width_bad;
-  logic                                pass_bus_bad;
-  logic                                table_last;
-  logic                                table_differs;
-  logic                                table_bus_bad;
-  logic                                table_config_bad;
-  logic                                node_width_bad;
-  logic            [              7:0] node_width;
-  logic            [   MAX_LAYERS-1:0] conv_layers;
-  logic            [             31:0] previous_generation;
-  logic                                previous_valid;
+  logic                                                 header_format_bad;
+  logic                                                 header_footprint_bad;
+  logic                                                 header_width_bad;
+  logic                                                 header_image_bad;
+  logic            [TOTAL_TILES_W-1:0]                  total_tiles;
+  logic            [       PASS_W-1:0]                  passes_received;
+  logic            [       PASS_W-1:0]                  marks_seen;
+  logic                                                 marks_bad;
+  logic                                                 pass_width_bad;
+  logic                                                 pass_bus_bad;
+  logic                                                 table_last;
+  logic                                                 table_differs;
+  logic                                                 table_bus_bad;
+  logic                                                 table_config_bad;
+  logic                                                 node_width_bad;
+  logic            [              7:0]                  node_width;
+  logic            [   MAX_LAYERS-1:0]                  conv_layers;
+  logic            [             31:0]                  previous_generation;
+  logic                                                 previous_valid;
 
-  logic                                epoch_change;
-  logic            [      EPOCH_W-1:0] next_epoch;
-  logic                                handoff_free;
+  logic                                                 epoch_change;
+  logic            [      EPOCH_W-1:0]                  next_epoch;
+  logic                                                 handoff_free;
 
   function automatic logic response_ok(input axi_resp_e resp);
     return (resp == RESP_OKAY) || (resp == RESP_EXOKAY);
@@ -134,7 +135,16 @@ module pgn_cmd_fetch
     assign ring_ready[index] = (ring_size[index] != '0) && (ring_head[index] != ring_tail[index]);
   end
   assign pick_valid = enable && context_available && !job_push && (ring_ready != '0);
-  assign pick_ring = !ring_ready[0];
+  assign pick_ring  = !ring_ready[0];
+
+  // Sum the address of each ring's next entry a register ahead of the pick. A tail
+  // moves two cycles or more before the next pick, and software sets a base before
+  // it writes the head that makes the ring non-empty.
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < 2; index++) begin
+      ring_entry_addr[index] <= ring_base[index][AXI_ADDR_W-1:6] + BEAT_ADDR_W'(ring_tail[index]);
+    end
+  end
 
   // Epoch of the job being accepted
   assign epoch_change = table_differs || !previous_valid ||
@@ -374,7 +384,7 @@ module pgn_cmd_fetch
   always_ff @(posedge clk) begin
     case (state)
       FETCH_IDLE: begin
-        read_addr  <= ring_base[pick_ring][AXI_ADDR_W-1:6] + BEAT_ADDR_W'(ring_tail[pick_ring]);
+        read_addr  <= ring_entry_addr[pick_ring];
         read_beats <= MEM_REQ_BEATS_W'(1);
         read_kind  <= READ_JOB;
       end

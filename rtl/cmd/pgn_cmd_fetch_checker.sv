@@ -4,20 +4,23 @@ module pgn_cmd_fetch_checker
   import pgn_pkg::*;
   import pgn_cmd_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             read_valid,
-    input logic                             read_ready,
-    input logic       [    BEAT_ADDR_W-1:0] read_addr,
-    input logic       [MEM_REQ_BEATS_W-1:0] read_beats,
-    input read_kind_e                       read_kind,
-    input logic       [                1:0] ring_advance,
-    input logic                             epoch_start,
-    input logic       [        EPOCH_W-1:0] epoch,
-    input logic                             job_push,
-    input logic                             accept,
-    input logic                             load_valid,
-    input logic       [     JOB_WORD_W-1:0] load_index
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic                                             read_valid,
+    input logic                                             read_ready,
+    input logic       [    BEAT_ADDR_W-1:0]                 read_addr,
+    input logic       [MEM_REQ_BEATS_W-1:0]                 read_beats,
+    input read_kind_e                                       read_kind,
+    input logic       [                1:0]                 ring_advance,
+    input logic                                             ring,
+    input logic       [                1:0][AXI_ADDR_W-1:0] ring_base,
+    input logic       [                1:0][          15:0] ring_tail,
+    input logic                                             epoch_start,
+    input logic       [        EPOCH_W-1:0]                 epoch,
+    input logic                                             job_push,
+    input logic                                             accept,
+    input logic                                             load_valid,
+    input logic       [     JOB_WORD_W-1:0]                 load_index
 );
 
   // Read requests
@@ -36,6 +39,14 @@ module pgn_cmd_fetch_checker
   assert property (@(posedge clk) disable iff ($sampled(
       !rst_n
   )) read_valid |-> (read_beats != '0) && (read_beats <= MEM_REQ_BEATS_W'(MEM_MAX_REQ_BEATS)));
+
+  // The descriptor read addresses the ring's current entry, although its
+  // address was summed a cycle ahead of the pick
+  a_entry_addr :
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) read_valid && read_kind == READ_JOB |-> read_addr ==
+      ring_base[ring][AXI_ADDR_W-1:6] + BEAT_ADDR_W'(ring_tail[ring]));
 
   // One ring entry at a time
   a_one_advance :
@@ -72,6 +83,9 @@ bind pgn_cmd_fetch pgn_cmd_fetch_checker u_checker (
     .read_beats(read_beats),
     .read_kind(read_kind),
     .ring_advance(ring_advance),
+    .ring(ring),
+    .ring_base(ring_base),
+    .ring_tail(ring_tail),
     .epoch_start(epoch_start),
     .epoch(epoch),
     .job_push(job_push),

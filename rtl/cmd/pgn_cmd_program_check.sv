@@ -61,6 +61,7 @@ module pgn_cmd_program_check
   logic                                         pass_error_a;
   logic       [     MAX_PASSES-1:0]             routed_passes;
   logic       [     MAX_PASSES-1:0]             marked_passes;
+  logic       [     MAX_PASSES-1:0][PASS_W-1:0] marks_before;
   logic                                         pass_valid_b;
   logic                                         pass_width_bad_b;
   logic                                         pass_mark_b;
@@ -193,16 +194,20 @@ module pgn_cmd_program_check
     end
   end
 
+  // Count the marks ahead of each pass in a stage of its own, because the count
+  // and the decode together miss the clock. The layers settle two cycles after the
+  // last pass word, long before the job is handed on.
   always_ff @(posedge clk) begin
-    logic [LAYER_W:0] pass_layer;
+    for (int unsigned pass = 0; pass < MAX_PASSES; pass++) begin
+      marks_before[pass] <= PASS_W'($countones(marked_passes & MAX_PASSES'((64'(1) << pass) - 1)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
     conv_layers <= '0;
     for (int unsigned pass = 0; pass < MAX_PASSES; pass++) begin
-      pass_layer = '0;
-      for (int unsigned earlier = 0; earlier < pass; earlier++) begin
-        pass_layer = pass_layer + (LAYER_W + 1)'(marked_passes[earlier]);
-      end
-      if (routed_passes[pass] && pass_layer < (LAYER_W + 1)'(MAX_LAYERS)) begin
-        conv_layers[pass_layer[LAYER_W-1:0]] <= 1'b1;
+      if (routed_passes[pass] && marks_before[pass] < PASS_W'(MAX_LAYERS)) begin
+        conv_layers[marks_before[pass][LAYER_W-1:0]] <= 1'b1;
       end
     end
   end

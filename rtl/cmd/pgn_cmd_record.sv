@@ -137,6 +137,7 @@ module pgn_cmd_record
   logic                                                  stage_take;
   status_record_t                                        status;
   write_entry_t                                          record_write;
+  logic            [ JOB_CONTEXTS-1:0][ BEAT_ADDR_W-1:0] context_record_addr;
   logic                                                  graph_error_ready;
   logic                                                  queue_in_ready;
   logic                                                  queue_valid;
@@ -268,8 +269,14 @@ module pgn_cmd_record
     status.graph_index = stage_record.graph_index;
   end
 
-  assign record_write.addr = context_status_base[stage_record.ctx] +
-      BEAT_ADDR_W'(stage_record.graph_index[31:PositionW]);
+  // Add the record offset to every context's status base and then select one, so
+  // that no context select sits in front of the adder
+  for (genvar ctx = 0; ctx < JOB_CONTEXTS; ctx++) begin : g_record_addr
+    assign context_record_addr[ctx] = context_status_base[ctx] +
+        BEAT_ADDR_W'(stage_record.graph_index[31:PositionW]);
+  end
+
+  assign record_write.addr = context_record_addr[stage_record.ctx];
   assign record_write.payload = status;
   assign record_write.position = stage_record.graph_index[PositionW-1:0];
   assign record_write.ctx = stage_record.ctx;
