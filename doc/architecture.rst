@@ -202,9 +202,10 @@ high), so a record that arrives while the log is full is dropped and counted.
 Interrupt coalescing keeps a saturating count of unsignalled completion entries and a
 saturating cycle count from the first of them, and compares both with their registers
 in the cycle after they change, so the status bit is set two cycles after the event.
-The top level registers every engine's MAC count, barrier wait and layer activity, adds
-the eight engines up in the next stage and registers the sums into ``perf_add``, so no
-counter adds more than one registered value a cycle. The layer activity comes from the
+The top level registers every engine's MAC count, barrier wait and layer activity and
+adds the eight engines up into ``perf_add`` in the next stage. The host interface
+registers ``perf_add`` before its counters add it, so no counter adds more than one
+registered value a cycle. The layer activity comes from the
 barrier, which keeps the convolution layers (those with a routed pass) of each program
 slot. The program check collects the routed passes and layer marks by pass index as the
 words arrive in any order and derives the convolution layers from them.

@@ -34,7 +34,7 @@ module pgn_host_if
     pgn_host_cmd_if.host cmd,
     output logic [WDOG_MEM_TERM_W-1:0] wdog_mem_term,
 
-    // Performance events, added to counters 2 to 11 every cycle
+    // Performance events, registered and then added to their counters
     input logic [PERF_COUNTERS-1:0][PERF_ADD_W-1:0] perf_add
 );
 
@@ -67,6 +67,7 @@ module pgn_host_if
   logic    [              31:0]                   coal_elapsed;
   logic                                           coal_fire;
   logic    [ PERF_COUNTERS-1:0][            63:0] perf_count;
+  logic    [ PERF_COUNTERS-1:0][  PERF_ADD_W-1:0] perf_add_q;
   logic    [              31:0]                   perf_high;
 
   // Write channel state
@@ -302,6 +303,15 @@ module pgn_host_if
       .count(errlog_count)
   );
 
+  // Register the event sums, so that a counter's 64-bit add starts at a flop
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      perf_add_q <= '0;
+    end else begin
+      perf_add_q <= perf_add;
+    end
+  end
+
   // Performance counters
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -320,7 +330,7 @@ module pgn_host_if
         end else if (counter == PERF_JOBS) begin
           perf_count[counter] <= perf_count[counter] + 64'(cmd.job_event);
         end else begin
-          perf_count[counter] <= perf_count[counter] + 64'(perf_add[counter]);
+          perf_count[counter] <= perf_count[counter] + 64'(perf_add_q[counter]);
         end
       end
     end

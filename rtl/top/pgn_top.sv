@@ -320,23 +320,20 @@ module pgn_top
     return sum;
   endfunction
 
-  always_ff @(posedge clk) begin
-    if (!rst_n_sync) begin
-      perf_add <= '0;
-    end else begin
-      perf_add <= '0;
-      perf_add[PERF_MAC_ACTIVE] <= PERF_ADD_W'(add_macs(mac_q));
-      perf_add[PERF_CONV_MAC] <= PERF_ADD_W'(add_macs(conv_mac_q));
-      perf_add[PERF_BARRIER_IDLE] <= PERF_ADD_W'($countones(barrier_idle_q));
-      perf_add[PERF_LAYER_BUSY] <= PERF_ADD_W'($countones(layer_active_q));
-      perf_add[PERF_CONV_BUSY] <= PERF_ADD_W'($countones(conv_active_q));
-      perf_add[PERF_CACHE_LOOKUPS] <= PERF_ADD_W'(cache_lookup);
-      perf_add[PERF_CACHE_HITS] <= PERF_ADD_W'(cache_hit);
-      perf_add[PERF_CACHE_MISSES] <= PERF_ADD_W'(cache_miss);
-      perf_add[PERF_CACHE_MERGES] <= PERF_ADD_W'(cache_merge);
-      perf_add[PERF_READ_BEATS] <= PERF_ADD_W'(read_beat);
-      perf_add[PERF_WRITE_BEATS] <= PERF_ADD_W'(write_beat);
-    end
+  // The host interface registers these sums before its counters add them
+  always_comb begin
+    perf_add = '0;
+    perf_add[PERF_MAC_ACTIVE] = PERF_ADD_W'(add_macs(mac_q));
+    perf_add[PERF_CONV_MAC] = PERF_ADD_W'(add_macs(conv_mac_q));
+    perf_add[PERF_BARRIER_IDLE] = PERF_ADD_W'($countones(barrier_idle_q));
+    perf_add[PERF_LAYER_BUSY] = PERF_ADD_W'($countones(layer_active_q));
+    perf_add[PERF_CONV_BUSY] = PERF_ADD_W'($countones(conv_active_q));
+    perf_add[PERF_CACHE_LOOKUPS] = PERF_ADD_W'(cache_lookup);
+    perf_add[PERF_CACHE_HITS] = PERF_ADD_W'(cache_hit);
+    perf_add[PERF_CACHE_MISSES] = PERF_ADD_W'(cache_miss);
+    perf_add[PERF_CACHE_MERGES] = PERF_ADD_W'(cache_merge);
+    perf_add[PERF_READ_BEATS] = PERF_ADD_W'(read_beat);
+    perf_add[PERF_WRITE_BEATS] = PERF_ADD_W'(write_beat);
   end
 
 endmodule
