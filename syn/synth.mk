@@ -30,6 +30,8 @@ SYN_SOURCES_pgn_feature_buf := rtl/engine/seq/pgn_feature_buf_queue.sv rtl/engin
 SYN_SOURCES_pgn_enc_cache := rtl/cache.f
 SYN_SOURCES_pgn_cmd_proc := rtl/cmd.f
 SYN_SOURCES_pgn_mem_engine := rtl/mem.f
+SYN_SOURCES_pgn_weight_buf := rtl/wbuf/pgn_weight_buf.sv
+SYN_SOURCES_pgn_host_if := rtl/host/pgn_host_if.sv
 
 .PHONY: synth synth-unit
 

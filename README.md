@@ -110,6 +110,10 @@ Measured results:
 | Routed block at 2.5 ns, MPUs and gathers built once | 2.07 M cells, 399 k registers, -801 ps (-19 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
 | Feature memory at 2.5 ns | +173 ps (+40 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
 | Scatter at 2.5 ns | +80 ps (+65 ps layout estimate) | met | `make synth-unit U=pgn_scatter` |
+| Encoding cache at 2.5 ns | -1,328 ps (+39 ps layout estimate) | met | `make synth-unit U=pgn_enc_cache` |
+| Command processor at 2.5 ns | -1 ps (+54 ps layout estimate) | met | `make synth-unit U=pgn_cmd_proc` |
+| Weight buffer at 2.5 ns | +141 ps (+69 ps layout estimate), 128 macros | met | `make synth-unit U=pgn_weight_buf` |
+| Host interface at 2.5 ns | -62 ps (+7 ps layout estimate) | met | `make synth-unit U=pgn_host_if` |
 | GEMM unit at 2.5 ns | +175 ps worst slack, before the feature-memory rework | met | `make synth-unit U=pgn_gemm` |
 | One engine at 2.5 ns, before the rework | -2,698 ps, 3.62 M cells | met, within 2.3 M cells | `make synth-unit U=pgn_engine` |
 | Whole top at 2.5 ns, before the rework | -2,074 ps, 29.5 M cells, 730 macros | met | `make synth` |
@@ -132,6 +136,12 @@ reason.
   pipeline registers (9 stages of 1,758-bit items). Its flat synthesis ran out of
   memory. Layout (`make pnr`), the equivalence check and the gate-level test have not
   been run.
+- The encoding cache, the command processor and the host interface meet 2.5 ns in the
+  layout estimate but not in the ideal-clock timing of `make synth-unit`. The cache
+  misses by 1,328 ps where its data RAM address drives the 1,280 overflow flags from
+  one full adder without repair, the command processor by 1 ps in the add of a status
+  record's address, and the host interface by 62 ps in the 64-bit counter adds, which
+  synthesis builds as ripple chains. `syn/README.rst` describes each path.
 - The routed stage takes 88.9 cycles per chunk on the 40-node molecule. This meets the
   review's cost bound (115) but not the architecture's estimate of about 1.5N plus a
   small overhead (about 80).
