@@ -421,6 +421,8 @@ module tb_top;
         record.detail  = value;
         record.matched = 0;
         popped.push_back(record);
+        $display("%s [%0d]: error log job %0h graph %0d code %02h source %0d detail %08h", tb_name,
+                 cycle, record.job_id, record.graph, record.code, record.source, record.detail);
         reg_write(REG_ERRLOG_POP, 0);
         reg_read(REG_ERRLOG_COUNT, count);
       end

@@ -72,4 +72,15 @@ task automatic check_counters();
                     value[PERF_CONV_BUSY]));
   if (records != 0 && value[PERF_MAC_ACTIVE] == 0 && value[PERF_LAYER_BUSY] != 0)
     error("MAC counted nothing over a run with layers");
+
+  // Ranges that the case gives
+  foreach (counter_ranges[i]) begin
+    int index = int'(counter_ranges[i].a);
+    if (index >= PERF_COUNTERS) begin
+      error($sformatf("counter range for counter %0d, which does not exist", index));
+    end else if (value[index] < counter_ranges[i].b || value[index] > counter_ranges[i].c) begin
+      error($sformatf("counter %0d reads %0d, expected %0d to %0d", index, value[index],
+                      counter_ranges[i].b, counter_ranges[i].c));
+    end
+  end
 endtask

@@ -234,6 +234,13 @@ package tb_top_pkg;
 
   Step steps[$];
   Step finals[$];
+
+  // Performance counters that must end inside a range: index in a, low in b, high in c
+  Step counter_ranges[$];
+
+  // Jobs in which at least b graphs must take an alternative outcome, by job index in a
+  Step optional_minimums[$];
+
   addr_t ring_base[2];
   int unsigned ring_size[2];
   int submits = 0;
@@ -374,6 +381,16 @@ package tb_top_pkg;
         step.kind = kind;
         void'($fscanf(fd, "%h %h %h", step.a, step.b, step.c));
         finals.push_back(step);
+      end else if (kind == "counter") begin
+        Step step = new;
+        step.kind = kind;
+        void'($fscanf(fd, "%d %d %d", step.a, step.b, step.c));
+        counter_ranges.push_back(step);
+      end else if (kind == "optional") begin
+        Step step = new;
+        step.kind = kind;
+        void'($fscanf(fd, "%d %d", step.a, step.b));
+        optional_minimums.push_back(step);
       end else if (kind == "end") begin
         break;
       end else begin
@@ -955,6 +972,16 @@ package tb_top_pkg;
               optional_faults,
               job.max_optional
               ));
+      end
+      foreach (optional_minimums[i]) begin
+        if (optional_minimums[i].a == j && optional_faults < optional_minimums[i].b) begin
+          error($sformatf(
+                "job %0h: %0d graphs took an alternative outcome, at least %0d required",
+                job.job_id,
+                optional_faults,
+                optional_minimums[i].b
+                ));
+        end
       end
     end
     check_same();
