@@ -61,6 +61,11 @@ TOP_CASES += \
   fault_wdog_compute_pair \
   fault_wdog_writeback
 
+# Expiries in mid-pass and late fills after an expiry
+TOP_CASES += \
+  wdog_compute_mid_chunk \
+  wdog_late_fill_same_slot
+
 # The malformed run models and simulates 600 graphs
 TB_TIMEOUT_fault_malformed ?= 3600
 
@@ -75,6 +80,8 @@ TOP_VL_TIMEOUT ?= 3600
 TB_TIMEOUT_wdog_write_response ?= 1800
 TB_TIMEOUT_wdog_late_fill ?= 1800
 TB_TIMEOUT_wdog_lost_fill ?= 1800
+TB_TIMEOUT_wdog_compute_mid_chunk ?= 1800
+TB_TIMEOUT_wdog_late_fill_same_slot ?= 1800
 
 define top_case
 TB_F_$(1) := dv/top/tb.f

@@ -1,0 +1,223 @@
+"""Top-level cases of watchdog expiries in mid-pass and of late fills after an expiry."""
+
+import numpy as np
+
+import gcn_setup
+import pgn_asm as asm
+import pgn_gcn as gcn
+import pgn_layout as lay
+import pgn_model as model
+from cases_fault import EXPIRED_IN_COMPUTE, EXPIRED_IN_LOAD
+from cases_watchdog import TERM, _table_row
+from gen_case import case, finish, new_case, place_gcn
+
+PERF_MAC = 2
+PERF_CONV_MAC = 14
+
+# Layer 0 reads no edge vectors, so a held edge row stalls the wave before layer 1. Layer
+# 1 projects and routes in one pass whose sequences are chains of 16-lane table ops,
+# which keeps each routed chunk busy for hundreds of cycles.
+MID_CHUNK_PROGRAM = """\
+program regions=4 wpn=1 out_kind=node out_region=3 out_width=32
+layer image_offset={offset0} image_tiles={tiles0} edge_word_offset=0 edge_words=0
+pass gemm gemm_in=0 gemm_out=1 in_width=32 tile=0 shift=12 out_width=32
+layer image_offset={offset1} image_tiles={tiles1} edge_word_offset=0 edge_words=1
+pass gemm route gemm_in=1 gemm_out=2 in_width=32 tile=0 shift=12 out_width=32 src=2 dst=1 out=3 edge_chunk=0 agg=sum
+    msg SQRT T0, SRC
+    msg EXP T1, T0
+    msg LOG T2, T1
+    msg RECIP T3, T2
+    msg SQRT T1, T3
+    msg EXP T2, T1
+    msg ADD T3, SRC, EDGE
+    msg ADD T0, T3, T2
+    upd SQRT T1, AGG
+    upd EXP T2, T1
+    upd LOG T3, T2
+    upd RECIP T1, T3
+    upd SQRT T2, T1
+    upd EXP T3, T2
+    upd LOG T1, T3
+    upd RECIP T2, T1
+    upd SQRT T3, T2
+    upd EXP T1, T3
+    upd ADD T2, AGG, DST
+    upd ADD T0, T2, T1
+"""
+
+MID_CHUNK_WIDTH = 32
+MID_CHUNK_TERM = 512
+
+# Edge rows held for the stalled graphs, one (attribute, code) each
+HELD_EDGE_ROWS = ((0, 4), (0, 3), (1, 5), (1, 4))
+
+# Release cycles of the held rows. With the rows never answered, seed 1 logged the
+# expiries at about 99,500, 100,130, 99,480 and 100,450 cycles. Each release lies 300,
+# 800, 1,300 and 3,000 cycles before its expiry, so that the first three expire inside the
+# last pass and the fourth can finish.
+MID_CHUNK_RELEASE = (99_200, 99_330, 98_180, 97_450)
+
+
+def _clear_codes(graph, rows):
+    """Move a graph's edges off the held rows."""
+    graph.edge_codes = graph.edge_codes.copy()
+    for attr, code in rows:
+        column = graph.edge_codes[:, attr]
+        graph.edge_codes[:, attr] = np.where(column == code, 0, column)
+
+
+def _gemm_macs(graph):
+    """Multiply-accumulates of each GEMM pass of the mid-chunk program."""
+    return graph.nodes * MID_CHUNK_WIDTH * MID_CHUNK_WIDTH
+
+
+@case
+def wdog_compute_mid_chunk(seed):
+    """Waves that stall on an edge row at the start of layer 1 and are released shortly
+    before their compute bound, so that they expire while the pass projects and routes."""
+    built = new_case("wdog_compute_mid_chunk", seed)
+    built.settings["latency_max"] = 200
+    built.settings["max_cycles"] = 600_000
+    rng = gcn_setup.rng_for(seed, 120)
+    cfg = gcn.GcnConfig(node_width=MID_CHUNK_WIDTH, hidden=MID_CHUNK_WIDTH, graph_output=False)
+    params = gcn.make_params(rng, cfg)
+    table_addr, _, edge_refs = built.tables(params["node_tables"], params["edge_tables"],
+                                            cfg.node_width, gcn.EDGE_ROW_WORDS, gcn.NODE_GROUPS)
+    w0 = gcn.gemm_tiles(rng, params["w0"])
+    w1 = gcn.gemm_tiles(rng, params["w1"])
+    images = [{"data": w0}, {"data": w1}]
+    weight_base, offsets = built.weights(images)
+    program, _ = asm.assemble(MID_CHUNK_PROGRAM.format(
+        offset0=offsets[0], tiles0=len(w0) // 1024, offset1=offsets[1], tiles1=len(w1) // 1024))
+    program_addr = built.program(program)
+    stride = 64 * 64
+
+    # Stars into node 0, so every message goes to one MPU, that declare all 32 slots and
+    # pair with no graph
+    stalled = []
+    for index, (attr, code) in enumerate(HELD_EDGE_ROWS):
+        graph = gcn_setup.star(rng, 6, 0, name=f"stalled {index}")
+        _clear_codes(graph, HELD_EDGE_ROWS)
+        graph.edge_codes[0, attr] = code
+        graph.num_slots = 32
+        stalled.append(graph)
+    others = [gcn_setup.molecule(rng, int(rng.integers(4, 12)), name=f"molecule {i}")
+              for i in range(8)]
+    after = [gcn_setup.molecule(rng, int(rng.integers(33, 41)), name=f"after {i}")
+             for i in range(16)]
+    for graph in others + after:
+        _clear_codes(graph, HELD_EDGE_ROWS)
+        graph.num_slots = graph.slots_used(3)
+
+    # Hold each stalled graph's row until its release
+    row_bytes = 64 * gcn.EDGE_ROW_WORDS
+    for (attr, code), release in zip(HELD_EDGE_ROWS, MID_CHUNK_RELEASE):
+        low = edge_refs[attr][0] + code * row_bytes
+        built.hold_reads(low, low + row_bytes, count=1, until=release)
+
+    built.reg_write(lay.REG_WDOG_MEM_TERM, MID_CHUNK_TERM)
+    built.enable()
+    first = built.submit(built.job(program_addr, table_addr, weight_base, stalled + others,
+                                   stride))
+    second = built.submit(built.job(program_addr, table_addr, weight_base, after, stride))
+
+    # Let a stalled graph finish or expire in layer 1, and require one expiry
+    for index in range(len(stalled)):
+        result = first.graphs[index]
+        result.outcomes.append(model.Outcome(code=lay.ERR_WATCHDOG))
+        first.log.append(model.LogExpect(graph=index, code=lay.ERR_WATCHDOG,
+                                         sources=model.ALL_SOURCES,
+                                         detail=EXPIRED_IN_COMPUTE | (0xFF << 32) | 1,
+                                         required=False))
+    first.max_optional_faults = len(stalled)
+    built.raw_lines.append("optional 0 1")
+
+    # Bound the GEMM counters by the stalled graphs' layer 1 GEMM, run or not
+    settled = sum(2 * _gemm_macs(graph) for graph in others + after)
+    layer0 = sum(_gemm_macs(graph) for graph in stalled)
+    settled_conv = sum(_gemm_macs(graph) for graph in others + after)
+    built.raw_lines.append(f"counter {PERF_MAC} {settled + layer0} {settled + 2 * layer0}")
+    built.raw_lines.append(f"counter {PERF_CONV_MAC} {settled_conv} {settled_conv + layer0}")
+    for result in second.graphs:
+        assert [outcome.code for outcome in result.outcomes] == [lay.ERR_NONE]
+    built.wait(2)
+    return finish(built, 1)
+
+
+# Late fills onto the same engine and wave context
+
+# Release cycles of the late fills. Seed 1 logged the expiries at 37,752 and 98,501
+# cycles, and the job between the second expiry and its loads ended at 108,166.
+LATE_FIRST = 50_000
+LATE_SECOND = 125_000
+LOAD_HOLD = 4_000
+
+
+def _node_code(graph_list, attr, code, replacement):
+    for graph in graph_list:
+        graph.node_codes = graph.node_codes.copy()
+        column = graph.node_codes[:, attr]
+        graph.node_codes[:, attr] = np.where(column == code, replacement, column)
+
+
+def _expire_in_load(expect, index):
+    expect.graphs[index].outcomes = [model.Outcome(code=lay.ERR_WATCHDOG)]
+    expect.graphs[index].words = {}
+    expect.log.append(model.LogExpect(graph=index, code=lay.ERR_WATCHDOG,
+                                      sources=model.ALL_SOURCES, detail=EXPIRED_IN_LOAD))
+
+
+@case
+def wdog_late_fill_same_slot(seed):
+    """A late node-table fill of an expired wave arrives while every engine loads a new wave."""
+    built = new_case("wdog_late_fill_same_slot", seed)
+    rng = gcn_setup.rng_for(seed, 121)
+    setup = place_gcn(built, rng, gcn.GcnConfig(graph_output=False))
+    built.reg_write(lay.REG_WDOG_MEM_TERM, TERM)
+
+    # Reserve codes for the expired graphs and for each loading job
+    late = (gcn.NODE_VOCABS[0] - 1, gcn.NODE_VOCABS[0] - 2)
+    waiting = (gcn.NODE_VOCABS[3] - 1, gcn.NODE_VOCABS[3] - 2)
+
+    def alone(name, nodes):
+        graph = gcn_setup.molecule(rng, nodes, name=name)
+        graph.num_slots = 32
+        return graph
+
+    expired = [alone("expired 0", 20), alone("expired 1", 20)]
+    loading = [[alone(f"loading {j} {i}", int(rng.integers(33, 41))) for i in range(8)]
+               for j in range(2)]
+    between = [alone(f"between {i}", int(rng.integers(8, 13))) for i in range(8)]
+    every = expired + loading[0] + loading[1] + between
+    _node_code(every, 0, late[0], 0)
+    _node_code(every, 0, late[1], 0)
+    _node_code(every, 3, waiting[0], 0)
+    _node_code(every, 3, waiting[1], 0)
+    for graph, code in zip(expired, late):
+        graph.node_codes[0, 0] = code
+    for graph_list, code in zip(loading, waiting):
+        for graph in graph_list:
+            graph.node_codes[0, 3] = code
+
+    # Return the expired graph's row late and the loading jobs' rows after it
+    releases = (LATE_FIRST, LATE_SECOND)
+    for code, release in zip(late, releases):
+        low, high = _table_row(built, setup, 0, code)
+        built.hold_reads(low, high, count=1, until=release)
+    for code, release in zip(waiting, releases):
+        low, high = _table_row(built, setup, 3, code)
+        built.hold_reads(low, high, count=1, until=release + LOAD_HOLD)
+
+    # Run each expiry in a job of its own. A wave context reused lowest first meets the
+    # first late fill in its next load and the second in the load after next.
+    built.enable()
+    done = 0
+    jobs = ((expired[:1], True), (loading[0], False), (expired[1:], True), (between, False),
+            (loading[1], False))
+    for graph_list, expires in jobs:
+        expect, _ = gcn_setup.submit(built, setup, graph_list)
+        if expires:
+            _expire_in_load(expect, 0)
+        done += 1
+        built.wait(done)
+    return finish(built, 1)
