@@ -167,11 +167,22 @@ def gin_fused_bn(seed):
 
 def skewed_codes(rng, count, vocabs, common):
     """Codes that take one value with probability 0.95 and the others uniformly."""
+    if count == 1:
+        return [_skewed_code(rng, vocabs, common)]
     codes = np.zeros((count, len(vocabs)), dtype=np.int64)
     for attr, vocab in enumerate(vocabs):
         others = (common[attr] + rng.integers(1, vocab, size=count)) % vocab
         codes[:, attr] = np.where(rng.random(count) < 0.95, common[attr], others)
     return codes
+
+
+def _skewed_code(rng, vocabs, common):
+    """One row of skewed_codes, with the same draws in the same order."""
+    row = []
+    for attr, vocab in enumerate(vocabs):
+        other = (common[attr] + int(rng.integers(1, vocab, size=1)[0])) % vocab
+        row.append(common[attr] if rng.random(1)[0] < 0.95 else other)
+    return row
 
 
 def workload_graph(rng, nodes, node_common, edge_common, name):

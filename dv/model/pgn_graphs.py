@@ -30,8 +30,9 @@ class Graph:
         return result
 
     def slots_used(self, edge_attr_count):
-        keys = {tuple(self.edge_codes[e, :edge_attr_count]) for e in range(self.edges)}
-        return len(keys)
+        if self.edges == 0:
+            return 0
+        return len(np.unique(self.edge_codes[:self.edges, :edge_attr_count], axis=0))
 
 
 def from_edges(nodes, edges):

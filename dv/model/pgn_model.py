@@ -1,6 +1,9 @@
 """Perugia-GNN bit-exact transaction-level model."""
 
+import multiprocessing
+import os
 from dataclasses import dataclass, field
+from functools import lru_cache
 
 import numpy as np
 
@@ -31,6 +34,7 @@ class Memory:
         self.read_errors = []
         self.write_errors = []
         self.withheld = []
+        self.cache = {}
 
     def copy(self):
         other = Memory()
@@ -41,6 +45,7 @@ class Memory:
         return other
 
     def write(self, addr, data):
+        self.cache.clear()
         data = bytes(data)
         offset = 0
         while offset < len(data):
@@ -74,6 +79,19 @@ class Memory:
         if count == 0:
             return np.zeros(0, dtype=np.int64)
         return np.frombuffer(self.read(addr, 2 * count), dtype="<i2").astype(np.int64)
+
+    def cached_i16(self, addr, count):
+        """INT16 values that stay cached until the next write, as a read-only array."""
+        values = self.cache.get((addr, count))
+        if values is None:
+            values = self.read_i16(addr, count)
+            values.setflags(write=False)
+            self.cache[(addr, count)] = values
+        return values
+
+    def tile_i16(self, addr):
+        """A weight tile as 16 rows of 32 INT16 values."""
+        return self.cached_i16(addr, lay.TILE_BYTES // 2).reshape(LANES, 32)
 
     @staticmethod
     def _span(addr, length):
@@ -176,7 +194,7 @@ def shift_rne(values, shift):
 
 
 def saturate(values):
-    clipped = np.clip(values, fx.INT16_MIN, fx.INT16_MAX)
+    clipped = np.minimum(np.maximum(values, fx.INT16_MIN), fx.INT16_MAX)
     return clipped, clipped != values
 
 
@@ -203,6 +221,11 @@ def apply_function(func, values):
 # Graph state and pass execution
 
 
+@lru_cache(maxsize=None)
+def _degree_scalars(degree):
+    return tuple(fx.degree_scalars(degree))
+
+
 class GraphRun:
     """One graph going through the program."""
 
@@ -217,13 +240,13 @@ class GraphRun:
         self.degree = np.bincount(self.targets, minlength=nodes).astype(np.int64)
         self.regions = {0: encodings}
         self.widths = {0: MAX_FEATURES}
-        initial = np.array([fx.degree_scalars(int(d)) for d in self.degree], dtype=np.int64)
+        initial = np.array([_degree_scalars(int(d)) for d in self.degree], dtype=np.int64)
         self.scalars = np.repeat(initial[:, None, :], CHUNKS, axis=1)
         self.gvec = None
         self.flag = False
 
     def note(self, flags):
-        if np.any(flags):
+        if not self.flag and np.asarray(flags).any():
             self.flag = True
 
     def region(self, index, width):
@@ -242,22 +265,25 @@ class GraphRun:
         self.widths[index] = width
 
 
-def run_sequence(run, ops, kind, chunk, operand, scalar):
-    """Run an op sequence on all items of one chunk and return T0.
+def run_sequence(run, ops, kind, chunks, operand, scalar):
+    """Run an op sequence on all items of several chunks at once and return T0.
 
-    Saturations in every lane set the overflow flag, those at and beyond out_width
-    included. Scalar operands come from scalar(), which reads the values as they were
-    when the sequence started.
+    Operands hold the chunks side by side, 16 lanes each. Saturations in every lane set the
+    overflow flag, those at and beyond out_width included. Scalar operands come from
+    scalar(), which gives one value per item and chunk as they were when the sequence
+    started. No op mixes chunks, so running them together equals running them in turn.
     """
+    count = len(chunks)
     items = operand("ZERO").shape[0]
-    temps = [np.zeros((items, LANES), dtype=np.int64) for _ in range(4)]
+    temps = [np.zeros((items, count * LANES), dtype=np.int64) for _ in range(4)]
 
     def fetch(code, imm):
         if code < 4:
             return temps[code]
         name = lay.OPERAND_NAMES[code]
         if name in ("SSC", "DSC"):
-            return np.broadcast_to(scalar(name, imm & 3)[:, None], (items, LANES))
+            values = scalar(name, imm & 3)
+            return np.repeat(values, LANES, axis=1)
         return operand(name)
 
     for op in ops:
@@ -287,7 +313,8 @@ def run_sequence(run, ops, kind, chunk, operand, scalar):
         elif opcode == lay.OP_MAX:
             result = np.maximum(a, b)
         elif opcode == lay.OP_BCAST:
-            result = np.repeat(a[:, imm & 15][:, None], LANES, axis=1)
+            lane = np.asarray(a).reshape(items, count, LANES)[:, :, imm & 15]
+            result = np.repeat(lane, LANES, axis=1)
         elif opcode == lay.OP_SHR:
             result, flags = round_saturate(a, imm)
         elif opcode == lay.OP_SHL:
@@ -303,7 +330,8 @@ def run_sequence(run, ops, kind, chunk, operand, scalar):
                 continue
             if kind not in ("update", "bypass"):
                 raise Ambiguous(f"SCW in a {kind} sequence")
-            run.scalars[:, chunk, imm & 3] = np.asarray(a)[:, (imm >> 2) & 15]
+            lane = np.asarray(a).reshape(items, count, LANES)[:, :, (imm >> 2) & 15]
+            run.scalars[:, list(chunks), imm & 3] = lane
             continue
         else:
             raise Ambiguous(f"opcode {opcode}")
@@ -348,10 +376,8 @@ def _weights(memory, program, layer, word, groups, steps):
             tile = word["weight_tile"] + group * steps + step
             if tile >= image_tiles:
                 raise Ambiguous("weight tile beyond the layer image")
-            tile_addr = base + lay.TILE_BYTES * tile
-            for row in range(LANES):
-                values = memory.read_i16(tile_addr + 64 * row, 32)
-                weights[LANES * group + row, 32 * step:32 * step + 32] = values
+            rows = memory.tile_i16(base + lay.TILE_BYTES * tile)
+            weights[LANES * group:LANES * group + LANES, 32 * step:32 * step + 32] = rows
     return weights
 
 
@@ -361,10 +387,9 @@ def _constants(memory, program, layer, word):
         return constants
     if word["const_tile"] >= program.header["layers"][layer]["image_tiles"]:
         raise Ambiguous("constant tile beyond the layer image")
-    tile_addr = program.image_base(layer) + lay.TILE_BYTES * word["const_tile"]
-    for row in range(LANES):
-        values = memory.read_i16(tile_addr + 64 * row, 32)
-        constants[row // 4, 32 * (row % 4):32 * (row % 4) + 32] = values
+    # Word r of the tile holds features 32 (r mod 4) onwards of vector r / 4
+    tile = memory.tile_i16(program.image_base(layer) + lay.TILE_BYTES * word["const_tile"])
+    constants[:, :] = tile.reshape(4, MAX_FEATURES)
     return constants
 
 
@@ -460,47 +485,61 @@ def _pool_update(run, word, constants, pooled):
             raise Ambiguous(f"{name} in a pooling update")
 
         def scalar(name, value):
-            return np.zeros(1, dtype=np.int64)
+            return np.zeros((1, 1), dtype=np.int64)
 
-        result[lanes] = run_sequence(run, ops, "pool", chunk, operand, scalar)[0]
+        result[lanes] = run_sequence(run, ops, "pool", [chunk], operand, scalar)[0]
     result[out_width:] = 0
     return result
 
 
 def _bypass_update(run, program, word, constants):
     out_width = word["out_width"]
-    chunks = ceil_div(out_width, LANES)
+    chunks = range(ceil_div(out_width, LANES))
+    width = len(chunks) * LANES
     nodes = run.nodes
     if word["out_region"] == word["dst_region"]:
         raise Ambiguous("bypass update writes its own input region")
     source = run.region(word["dst_region"], out_width)
     result = np.zeros((nodes, MAX_FEATURES), dtype=np.int64)
     ops = word["upd_ops"][:word["upd_len"]]
-    for chunk in range(chunks):
-        lanes = slice(LANES * chunk, LANES * chunk + LANES)
-        start = run.scalars[:, chunk, :].copy()
+    start = run.scalars[:, :len(chunks), :].copy()
 
-        def operand(name, lanes=lanes):
-            if name in ("DST", "SRC"):
-                return source[:, lanes]
-            if name in ("ZERO", "AGG", "EDGE"):
-                return np.zeros((nodes, LANES), dtype=np.int64)
-            if name == "GVEC":
-                return np.broadcast_to(_gvec_rows(run, nodes)[lanes], (nodes, LANES))
-            if name.startswith("C"):
-                return np.broadcast_to(constants[int(name[1]), lanes], (nodes, LANES))
-            raise Ambiguous(f"{name} in a bypass update")
+    def operand(name):
+        if name in ("DST", "SRC"):
+            return source[:, :width]
+        if name in ("ZERO", "AGG", "EDGE"):
+            return np.zeros((nodes, width), dtype=np.int64)
+        if name == "GVEC":
+            return np.broadcast_to(_gvec_rows(run, nodes)[:width], (nodes, width))
+        if name.startswith("C"):
+            return np.broadcast_to(constants[int(name[1]), :width], (nodes, width))
+        raise Ambiguous(f"{name} in a bypass update")
 
-        def scalar(name, value, start=start):
-            return start[:, value]
+    def scalar(name, value):
+        return start[:, :, value]
 
-        result[:, lanes] = run_sequence(run, ops, "bypass", chunk, operand, scalar)
+    result[:, :width] = run_sequence(run, ops, "bypass", chunks, operand, scalar)
     run.write_region(word["out_region"], result, out_width)
+
+
+def _edge_pieces(run, layer, window, first_chunk, count):
+    """EDGE of every edge for chunks first_chunk onwards, zero beyond the layer's window."""
+    edges = len(run.sources)
+    pieces = np.zeros((edges, count * LANES), dtype=np.int64)
+    if edges == 0:
+        return pieces
+    vectors = run.slot_vectors[layer][run.slot_of_edge]
+    for index in range(count):
+        start = LANES * (first_chunk + index)
+        if start < window:
+            pieces[:, LANES * index:LANES * index + LANES] = vectors[:, start:start + LANES]
+    return pieces
 
 
 def _routed(run, memory, program, word, layer, constants):
     out_width = word["out_width"]
-    chunks = ceil_div(out_width, LANES)
+    chunks = range(ceil_div(out_width, LANES))
+    width = len(chunks) * LANES
     nodes = run.nodes
     sources = run.sources
     targets = run.targets
@@ -516,93 +555,86 @@ def _routed(run, memory, program, word, layer, constants):
     msg_ops = word["msg_ops"][:word["msg_len"]]
     upd_ops = word["upd_ops"][:word["upd_len"]]
 
-    for chunk in range(chunks):
-        lanes = slice(LANES * chunk, LANES * chunk + LANES)
-        edge_chunk = word["edge_chunk"] + chunk
+    # Every chunk at once, since each chunk's messages and update touch only that chunk
+    def message_operand(name):
+        if name == "SRC":
+            return src_rows[sources][:, :width]
+        if name == "DST":
+            return dst_rows[targets][:, :width]
+        if name == "EDGE":
+            return _edge_pieces(run, layer, window, word["edge_chunk"], len(chunks))
+        if name == "ZERO":
+            return np.zeros((edges, width), dtype=np.int64)
+        if name == "GVEC":
+            return np.broadcast_to(_gvec_rows(run, edges)[:width], (edges, width))
+        if name.startswith("C"):
+            return np.broadcast_to(constants[int(name[1]), :width], (edges, width))
+        raise Ambiguous(f"{name} in a message sequence")
 
-        def message_operand(name, lanes=lanes, edge_chunk=edge_chunk):
-            if name == "SRC":
-                return src_rows[sources][:, lanes]
-            if name == "DST":
-                return dst_rows[targets][:, lanes]
-            if name == "EDGE":
-                if LANES * edge_chunk >= window or edges == 0:
-                    return np.zeros((edges, LANES), dtype=np.int64)
-                start = LANES * edge_chunk
-                vectors = run.slot_vectors[layer]
-                return vectors[run.slot_of_edge][:, start:start + LANES]
-            if name == "ZERO":
-                return np.zeros((edges, LANES), dtype=np.int64)
+    def message_scalar(name, value):
+        nodes_of = sources if name == "SSC" else targets
+        return run.scalars[nodes_of, :len(chunks), value]
+
+    messages = run_sequence(run, msg_ops, "message", chunks, message_operand, message_scalar)
+
+    # Aggregate exactly at each destination
+    total = np.zeros((nodes, width), dtype=np.int64)
+    np.add.at(total, targets, messages)
+    aggregator = word["aggregator"]
+    if aggregator == lay.AGG_SUM:
+        agg, flags = saturate(total)
+        run.note(flags)
+    elif aggregator in (lay.AGG_MIN, lay.AGG_MAX):
+        fill = np.iinfo(np.int64).max if aggregator == lay.AGG_MIN else np.iinfo(np.int64).min
+        agg = np.full((nodes, width), fill, dtype=np.int64)
+        if aggregator == lay.AGG_MIN:
+            np.minimum.at(agg, targets, messages)
+        else:
+            np.maximum.at(agg, targets, messages)
+        agg[degree == 0] = 0
+    elif aggregator == lay.AGG_MEAN:
+        inverse = np.array([fx.inverse_count(int(d)) for d in degree], dtype=np.int64)
+        agg, flags = round_saturate(total * inverse[:, None], 14)
+        run.note(flags)
+    elif aggregator == lay.AGG_STD:
+        inverse = np.array([fx.inverse_count(int(d)) for d in degree], dtype=np.int64)
+        squares = np.zeros((nodes, width), dtype=np.int64)
+        np.add.at(squares, targets, messages * messages)
+        mean = shift_rne(total * inverse[:, None], 14)
+        mean_square = shift_rne(squares * inverse[:, None], 14)
+        variance = np.maximum(mean_square - mean * mean, 0)
+        scaled, flags = round_saturate(variance, word["agg_shift"])
+        run.note(flags)
+        agg, flags = apply_function(fx.FUNC_SQRT, scaled)
+        run.note(flags)
+    else:
+        raise Ambiguous(f"aggregator {aggregator}")
+    agg = np.where((degree == 0)[:, None], 0, agg)
+
+    # Update each node, with SRC the destination's chunk and both scalars its own
+    if not upd_ops:
+        piece = agg
+    else:
+        start = run.scalars[:, :len(chunks), :].copy()
+
+        def update_operand(name):
+            if name == "AGG":
+                return agg
+            if name in ("DST", "SRC"):
+                return dst_rows[:, :width]
+            if name in ("ZERO", "EDGE"):
+                return np.zeros((nodes, width), dtype=np.int64)
             if name == "GVEC":
-                return np.broadcast_to(_gvec_rows(run, edges)[lanes], (edges, LANES))
+                return np.broadcast_to(_gvec_rows(run, nodes)[:width], (nodes, width))
             if name.startswith("C"):
-                return np.broadcast_to(constants[int(name[1]), lanes], (edges, LANES))
-            raise Ambiguous(f"{name} in a message sequence")
+                return np.broadcast_to(constants[int(name[1]), :width], (nodes, width))
+            raise Ambiguous(f"{name} in an update sequence")
 
-        def message_scalar(name, value, chunk=chunk):
-            nodes_of = sources if name == "SSC" else targets
-            return run.scalars[nodes_of, chunk, value]
+        def update_scalar(name, value):
+            return start[:, :, value]
 
-        messages = run_sequence(run, msg_ops, "message", chunk, message_operand, message_scalar)
-
-        # Aggregate exactly at each destination
-        total = np.zeros((nodes, LANES), dtype=np.int64)
-        np.add.at(total, targets, messages)
-        aggregator = word["aggregator"]
-        if aggregator == lay.AGG_SUM:
-            agg, flags = saturate(total)
-            run.note(flags)
-        elif aggregator in (lay.AGG_MIN, lay.AGG_MAX):
-            fill = np.iinfo(np.int64).max if aggregator == lay.AGG_MIN else np.iinfo(np.int64).min
-            agg = np.full((nodes, LANES), fill, dtype=np.int64)
-            if aggregator == lay.AGG_MIN:
-                np.minimum.at(agg, targets, messages)
-            else:
-                np.maximum.at(agg, targets, messages)
-            agg[degree == 0] = 0
-        elif aggregator == lay.AGG_MEAN:
-            inverse = np.array([fx.inverse_count(int(d)) for d in degree], dtype=np.int64)
-            agg, flags = round_saturate(total * inverse[:, None], 14)
-            run.note(flags)
-        elif aggregator == lay.AGG_STD:
-            inverse = np.array([fx.inverse_count(int(d)) for d in degree], dtype=np.int64)
-            squares = np.zeros((nodes, LANES), dtype=np.int64)
-            np.add.at(squares, targets, messages * messages)
-            mean = shift_rne(total * inverse[:, None], 14)
-            mean_square = shift_rne(squares * inverse[:, None], 14)
-            variance = np.maximum(mean_square - mean * mean, 0)
-            scaled, flags = round_saturate(variance, word["agg_shift"])
-            run.note(flags)
-            agg, flags = apply_function(fx.FUNC_SQRT, scaled)
-            run.note(flags)
-        else:
-            raise Ambiguous(f"aggregator {aggregator}")
-        agg = np.where((degree == 0)[:, None], 0, agg)
-
-        # Update each node, with SRC the destination's chunk and both scalars its own
-        if not upd_ops:
-            piece = agg
-        else:
-            start = run.scalars[:, chunk, :].copy()
-
-            def update_operand(name, lanes=lanes, agg=agg):
-                if name == "AGG":
-                    return agg
-                if name in ("DST", "SRC"):
-                    return dst_rows[:, lanes]
-                if name in ("ZERO", "EDGE"):
-                    return np.zeros((nodes, LANES), dtype=np.int64)
-                if name == "GVEC":
-                    return np.broadcast_to(_gvec_rows(run, nodes)[lanes], (nodes, LANES))
-                if name.startswith("C"):
-                    return np.broadcast_to(constants[int(name[1]), lanes], (nodes, LANES))
-                raise Ambiguous(f"{name} in an update sequence")
-
-            def update_scalar(name, value, start=start):
-                return start[:, value]
-
-            piece = run_sequence(run, upd_ops, "update", chunk, update_operand, update_scalar)
-        result[:, lanes] = piece
+        piece = run_sequence(run, upd_ops, "update", chunks, update_operand, update_scalar)
+    result[:, :width] = piece
     run.write_region(word["out_region"], result, out_width)
 
 
@@ -786,9 +818,9 @@ def _load_graph(memory, program, desc):
                 if len(combinations) >= desc["num_slots"]:
                     raise GraphFault(lay.ERR_SLOT_OVERFLOW, edge)
                 combinations[key] = len(combinations)
-        for node, target, edge in edges:
+        for position, (_, _, edge) in enumerate(edges):
             key = tuple(int(code) for code in edge_codes[edge, :edge_attr_count])
-            slot_of_edge[edges.index((node, target, edge))] = combinations[key]
+            slot_of_edge[position] = combinations[key]
     return edges, node_codes, combinations, slot_of_edge
 
 
@@ -812,7 +844,7 @@ def _encode_nodes(memory, program, nodes, node_codes, run_flags):
                 if kind is not None:
                     raise GraphFault(_bus_code(kind, lay.ERR_FILL_SLVERR, lay.ERR_FILL_DECERR),
                                      None, lay.SRC_CACHE)
-                total[node] += memory.read_i16(addr, width)
+                total[node] += memory.cached_i16(addr, width)
     values, flags = saturate(total)
     if np.any(flags):
         run_flags.append(True)
@@ -836,7 +868,7 @@ def _slot_vectors(memory, program, combinations, run_flags):
             if kind is not None:
                 raise GraphFault(_bus_code(kind, lay.ERR_FILL_SLVERR, lay.ERR_FILL_DECERR),
                                  None, lay.SRC_CACHE)
-            total += memory.read_i16(addr, row_features)
+            total += memory.cached_i16(addr, row_features)
         values, flags = saturate(total)
         windows = np.zeros(row_features, dtype=bool)
         for layer in range(header["num_layers"]):
@@ -980,9 +1012,10 @@ class Block:
             if kind is not None:
                 desc_faults.append(index)
 
+        results = _run_graphs(memory, program, job, desc_faults)
         for index in range(job["graph_count"]):
             graph_expect = self._graph(memory, program, job, index, desc_faults,
-                                       weight_fault is not None, expect)
+                                       weight_fault is not None, expect, results.get(index))
 
             # List a neighbour's optional DESC_BUS after its own outcome
             outcomes = graph_expect.outcomes
@@ -991,7 +1024,8 @@ class Block:
             expect.graphs.append(graph_expect)
         return expect
 
-    def _graph(self, memory, program, job, index, desc_faults, weight_fault, expect):
+    def _graph(self, memory, program, job, index, desc_faults, weight_fault, expect,
+               result=None):
         status_addr = job["status_base"] + 16 * index
         slot_addr = job["output_base"] + index * job["output_stride"]
         desc_addr = job["graph_desc_addr"] + 64 * index
@@ -1026,7 +1060,10 @@ class Block:
             weight_alternative()
             return graph_expect
         try:
-            rows, flag, _ = run_graph(memory, program, desc)
+            if result is None:
+                rows, flag, _ = run_graph(memory, program, desc)
+            else:
+                rows, flag = _replay(result)
         except GraphFault as error:
             sources = (error.source,) if error.source is not None else LOAD_SOURCES
             if error.code == lay.ERR_WATCHDOG:
@@ -1054,6 +1091,67 @@ class Block:
                                         code=_bus_code(kind, lay.ERR_WRITE_SLVERR,
                                                        lay.ERR_WRITE_DECERR)))
         return graph_expect
+
+
+# Parallel graph runs
+
+# A job of at least this many graphs is modelled in worker processes, one graph at a time,
+# which is exact because no graph's result depends on another graph
+PARALLEL_GRAPHS = 64
+
+# Memory, program and job of the job being modelled, inherited by forked workers
+_worker_job = None
+
+
+def _worker_count():
+    setting = os.environ.get("PGN_MODEL_WORKERS")
+    if setting:
+        return max(int(setting), 1)
+    return len(os.sched_getaffinity(0))
+
+
+def _graph_worker(index):
+    memory, program, job, desc_faults = _worker_job
+    if index in desc_faults:
+        return index, None
+    try:
+        desc = lay.decode_graph(memory.read(job["graph_desc_addr"] + 64 * index, 64))
+        if _graph_checks(memory, program, desc, index) is not None:
+            return index, None
+        rows, flag, _ = run_graph(memory, program, desc)
+    except GraphFault as error:
+        return index, ("fault", error.code, error.detail, error.source)
+    except Ambiguous as error:
+        return index, ("ambiguous", str(error))
+    except Exception:  # noqa: BLE001
+        # Left to the parent, which runs the graph again and raises the error itself
+        return index, None
+    return index, ("done", rows, flag)
+
+
+def _run_graphs(memory, program, job, desc_faults):
+    """Results of run_graph for a large job, by graph index, from worker processes."""
+    global _worker_job
+    count = job["graph_count"]
+    workers = min(_worker_count(), count)
+    if count < PARALLEL_GRAPHS or workers < 2:
+        return {}
+    _worker_job = (memory, program, job, set(desc_faults))
+    try:
+        with multiprocessing.get_context("fork").Pool(workers) as pool:
+            results = dict(pool.imap_unordered(_graph_worker, range(count), chunksize=8))
+    finally:
+        _worker_job = None
+    return {index: result for index, result in results.items() if result is not None}
+
+
+def _replay(result):
+    """The outcome of run_graph from a worker's result."""
+    if result[0] == "fault":
+        raise GraphFault(result[1], result[2], result[3])
+    if result[0] == "ambiguous":
+        raise Ambiguous(result[1])
+    return result[1], result[2]
 
 
 ALL_SOURCES = (lay.SRC_COMMAND, lay.SRC_EDGE, lay.SRC_MEMORY, lay.SRC_CACHE, lay.SRC_ENGINE)
