@@ -1136,6 +1136,10 @@ def _run_graphs(memory, program, job, desc_faults):
     workers = min(_worker_count(), count)
     if count < PARALLEL_GRAPHS or workers < 2:
         return {}
+
+    # A caller that wraps run_pass to trace layers sees only what runs in its own process
+    if run_pass is not _RUN_PASS:
+        return {}
     _worker_job = (memory, program, job, set(desc_faults))
     try:
         with multiprocessing.get_context("fork").Pool(workers) as pool:
@@ -1143,6 +1147,9 @@ def _run_graphs(memory, program, job, desc_faults):
     finally:
         _worker_job = None
     return {index: result for index, result in results.items() if result is not None}
+
+
+_RUN_PASS = run_pass
 
 
 def _replay(result):
