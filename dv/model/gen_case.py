@@ -2,10 +2,15 @@
 """Write the files of one top-level test case: memory image, host steps, expected results."""
 
 import argparse
+import os
 import sys
 import time
 
-import numpy as np
+# Keep the matrix library to one thread before it loads. The model's products are small,
+# and its large jobs run in worker processes of their own.
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+
+import numpy as np  # noqa: E402
 
 import gcn_setup
 import pgn_asm as asm

@@ -381,6 +381,15 @@ def _weights(memory, program, layer, word, groups, steps):
     return weights
 
 
+def _exact_product(left, right):
+    """Integer matrix product, in float64 where every sum is an integer below 2^53."""
+    inner = left.shape[1]
+    limit = max(int(np.abs(left).max(initial=0)), int(np.abs(right).max(initial=0)))
+    if inner == 0 or limit * limit * inner >= 1 << 53:
+        return left @ right
+    return (left.astype(np.float64) @ right.astype(np.float64)).astype(np.int64)
+
+
 def _constants(memory, program, layer, word):
     constants = np.zeros((4, MAX_FEATURES), dtype=np.int64)
     if word["const_tile"] == lay.NO_CONST_TILE:
@@ -415,7 +424,7 @@ def run_pass(run, memory, program, index):
             inputs = run.region(word["gemm_in_region"], in_width).copy()
         inputs[:, in_width:] = 0
         weights = _weights(memory, program, layer, word, groups, steps)
-        acc = inputs[:, :steps * 32] @ weights.T
+        acc = _exact_product(inputs[:, :steps * 32], weights.T)
         inside = np.arange(groups * LANES) < out_width
 
         # Saturations at and beyond out_width never count in the GEMM stage
