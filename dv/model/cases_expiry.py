@@ -28,7 +28,7 @@ pass gemm route gemm_in=1 gemm_out=2 in_width=32 tile=0 shift=12 out_width=32 sr
     msg LOG T2, T1
     msg RECIP T3, T2
     msg SQRT T1, T3
-    msg EXP T2, T1
+    msg SHR T2, T1, 8
     msg ADD T3, SRC, EDGE
     msg ADD T0, T3, T2
     upd SQRT T1, AGG
@@ -40,7 +40,7 @@ pass gemm route gemm_in=1 gemm_out=2 in_width=32 tile=0 shift=12 out_width=32 sr
     upd LOG T1, T3
     upd RECIP T2, T1
     upd SQRT T3, T2
-    upd EXP T1, T3
+    upd SHR T1, T3, 8
     upd ADD T2, AGG, DST
     upd ADD T0, T2, T1
 """
