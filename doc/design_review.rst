@@ -25,7 +25,10 @@ yet, and the known issues in the README list it.
        compute and write-back, and an expiry acts only on its own traffic.
      - engine sequencer testbench (expiry in load, compute and write-back beside
        other waves), top-level ``gcn_watchdog`` and ``fault_wdog_load``,
-       ``fault_wdog_compute`` and ``fault_wdog_writeback`` (see the known issues)
+       ``fault_wdog_compute`` and ``fault_wdog_writeback`` (see the known issues),
+       ``wdog_compute_mid_chunk`` (expiries inside a pass that projects and routes,
+       with the engine's next wave loaded during the stall and bit-exact after the
+       flush)
    * - DR-2
      - A graph that declared fewer slots than it used took its partner's slots.
      - high
@@ -234,7 +237,9 @@ yet, and the known issues in the README list it.
      - Cache waiters and responses carry the wave, the edge processor drops a
        delivery for a wave that is no longer loading or fetching, and the cache drops
        the waiters of an expired wave.
-     - top-level ``wdog_late_fill``
+     - top-level ``wdog_late_fill``, ``wdog_late_fill_same_slot`` (the late fill
+       arrives while every engine loads a new wave, once right after the expiry and
+       once after a wave in between)
    * - RR-4
      - A fill that never returned kept taking merges, so nearly every later graph with
        the same combination faulted.

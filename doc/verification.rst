@@ -151,9 +151,12 @@ edge slots, the GEMM and route stages of every pass kind, sum and mean pooling, 
 vector input, every element-wise op, the scalar values and their writes, every
 aggregator, the overflow flag, the output slot, the status record and the error log.
 Because a graph's result never depends on its partner, engine, wave or dispatch order,
-the model works graph by graph. The table functions follow the arithmetic of the
-function specification exactly. Over all 65,536 inputs they reproduce its accuracy
-table (for example 176 low, 15 high and 65,345 exact results for EXP).
+the model works graph by graph. A job of 64 graphs or more is modelled in worker
+processes, one for each processor that the generator may use unless
+``PGN_MODEL_WORKERS`` gives their number (1 runs every graph in the generator's own
+process), and the case files are the same either way. The table functions follow the
+arithmetic of the function specification exactly. Over all 65,536 inputs they reproduce
+its accuracy table (for example 176 low, 15 high and 65,345 exact results for EXP).
 
 Where the specification leaves an outcome open, the model either lists every outcome it
 allows or raises ``Ambiguous``, and the generator never builds such a case. The graphs
@@ -552,6 +555,9 @@ The scoreboard checks these.
   malformed run) have equal outputs in memory, word for word.
 * A detail word that the case gives with a mask in its upper half is compared under
   that mask only, so a ``WATCHDOG`` record is checked for its phase bits.
+* A performance counter that the case gives a range for (``counter`` in the case file)
+  ends inside it, and a job for which the case gives a minimum (``optional``) has at
+  least that many graphs that took an alternative outcome.
 * After the last job, ``STATUS`` is idle, ``TAIL`` equals ``HEAD``, ``CQ_PROD`` equals
   ``CQ_CONS``, the error log is empty and ``GENERATION`` is the last job's.
 
@@ -744,6 +750,36 @@ test in one simulator, and every top-level case shares one Verilator build of
      - As ``wdog_late_fill``, but the first read of the row never returns, so its MSHR
        is orphaned and the second job's lookups of the same combination read the row
        again.
+     - passes (``run/sim``)
+   * - ``wdog_compute_mid_chunk``
+     - Four stars of six nodes, each alone in its wave and with every edge into node 0,
+       run a two-layer program at width 32 whose second layer projects and routes in
+       one pass, with five 16-lane table ops in the message sequence and nine in the
+       update. One edge-table row of each star is held when the star fetches its layer
+       1 slot vectors and released 300, 800, 1,300 and 3,000 cycles before the expiry
+       that a run with the rows never answered gave (seed 1). ``WDOG_MEM_TERM`` is 512,
+       so the compute bound is 97,024 cycles and every held lookup is answered within
+       the encoding-cache checker's 100,000 cycles. A star may finish bit-exact or
+       carry ``WATCHDOG`` with the compute bit and layer 1 in its detail word, and at
+       least one must expire. Eight molecules share the job, and a second job of 16
+       graphs that pair with none is submitted at once, so every engine takes a wave
+       after the expiry, some of them loaded during the stall. Every other graph must
+       be bit-exact, and ``MAC`` and ``CONV_MAC`` must lie between the counts without
+       and with the stars' layer 1 GEMM.
+     - passes (``run/sim``)
+   * - ``wdog_late_fill_same_slot``
+     - GCN with ``WDOG_MEM_TERM`` at 1,024, in five jobs. A graph alone in its job
+       expires in its load while its node 0 waits for a node-table row of group 0,
+       which returns at cycle 50,000. The next job puts a graph on every engine (eight
+       graphs of 33 to 40 nodes that declare all 32 slots), each with node 0's group 0
+       answered and its group 3 waiting for a row that returns 4,000 cycles after the
+       late fill, so the expired wave's engine is loading a new wave when the late data
+       arrives. The sequence is repeated with a job of eight small graphs between the
+       expiry and the loads, and a late fill at cycle 125,000, so that a wave context
+       reused lowest first has been loaded twice since the expiry and its load bit
+       matches the expired wave's again. Both expired graphs carry ``WATCHDOG`` with the
+       load bit, and every other graph must be bit-exact.
+     - passes (``run/sim``)
    * - ``gin_pairs``
      - Five-layer GIN at width 128 on ten graphs (eight molecules of 1 to 30 nodes that
        pair on the engines, one of 31 to 64 nodes, and a dense graph of 20 nodes and
@@ -779,7 +815,8 @@ test in one simulator, and every top-level case shares one Verilator build of
      - passes
 
 Each run also prints, for every job with records, how many of its graphs were
-bit-exact, how many faulted with an expected code, and how many did neither.
+bit-exact, how many faulted with an expected code, and how many did neither. Every
+error-log record is printed with the cycle at which the host popped it.
 
 Fault tests
 ~~~~~~~~~~~
@@ -1085,6 +1122,20 @@ times are long by a factor of two to eight.
      - 804 s, with the machine loaded about seven times over
      - The held graph faults in its load, and the second job, with two copies of the
        graph, completes at 62,606 cycles and matches.
+   * - ``wdog_compute_mid_chunk``
+     - 135 s, with the machine loaded about three times over
+     - Stars 0, 1 and 2 expire with detail 0x40000101 (compute, pass 1, layer 1) and
+       star 3 finishes bit-exact. ``MAC`` reads 1,384,448, the count with every star's
+       layer 1 GEMM, so the three stars expired after their last pass had started. The
+       first job completes at 100,183 cycles and the second at 106,606, and both match.
+   * - ``wdog_late_fill_same_slot``
+     - 134 s, with the machine loaded about four times over
+     - The two expired graphs log ``WATCHDOG`` at 37,752 and 98,501 cycles. The loading
+       jobs complete at 60,652 and 135,855 cycles and the job between them at 108,166,
+       so both late fills arrive while a wave loads on every engine. All 24 other
+       graphs match. The second expiry's detail word is 0x80000402, whose pass 4 and
+       layer 2 are one past the end of the GCN program that the engines ran before (see
+       the known issues in the README).
    * - ``gcn_float``
      - 61 s
      - Passes.
@@ -1120,6 +1171,11 @@ times are long by a factor of two to eight.
        100,000 cycles after six more minutes. The batch needs about three million
        cycles by estimate (64 waves on each engine), which would have taken hours at that
        load. No figure was measured.
+       The reference model was sped up afterwards. Run alone
+       (``PGN_MODEL_WORKERS=1 python3 -B dv/model/gen_case.py gin_batch --seed 1``), the
+       generator took 9 s of CPU against 41 s before, with the machine loaded about
+       four times over, and wrote the same files. With its worker processes it took
+       18 s of wall time at that load.
 
 ``gin_float`` was run before the testbench checked the performance counters at the end
 of every case and before the design refused a pass that writes its own GEMM input

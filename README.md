@@ -154,10 +154,23 @@ reason.
   checker asserts that a lookup is answered within 100,000 cycles, and a table read
   that never returns stops the run before the wave's compute bound of about 160,000
   cycles has passed.
-- No top-level test makes a wave expire in compute in mid-chunk, so the flush of the
-  GEMM unit and the routed block is exercised only in the engine sequencer testbench,
-  against stand-ins for both units. `wdog_late_fill` does not force the next wave onto
-  the same engine and slot.
+- `wdog_compute_mid_chunk` places its expiries inside a pass by releasing held edge
+  rows at cycles taken from a run of the design at seed 1, because no port can stall a
+  wave inside a chunk and the compute bound keeps a pass that is not stalled far from
+  expiring. A change of the design's timing before the release can move the expiries
+  out of the pass without failing the case, which fails only when none of its four
+  stalled graphs expires. `MAC` shows that an expired graph had started its last pass,
+  but no port shows whether the GEMM unit or the routed block held part of a chunk at
+  the flush.
+- `wdog_late_fill_same_slot` cannot choose the engine or the wave context of a wave,
+  because the specification does not say which one takes it. The case makes every
+  engine load a new wave when the late fill returns, and its second half relies on wave
+  contexts being reused lowest first. Its release cycles (50,000 and 125,000) also come
+  from a run at seed 1.
+- The specification does not say what pass and layer the `WATCHDOG` detail word holds
+  for a wave that expires in its load. The design gives pass 4 and layer 2
+  (0x80000402 in `wdog_late_fill_same_slot`), one past the end of the program that the
+  engine ran before, so the tests compare only the phase bits of a load expiry.
 - A cache fill that never returns keeps its MSHR and its way for good once it is
   orphaned, so the cache runs on with one MSHR fewer for each such fill.
 - A response that never returns to command-processor traffic (descriptors, programs,
