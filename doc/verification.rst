@@ -756,10 +756,11 @@ test in one simulator, and every top-level case shares one Verilator build of
        run a two-layer program at width 32 whose second layer projects and routes in
        one pass, with five 16-lane table ops in the message sequence and nine in the
        update. One edge-table row of each star is held when the star fetches its layer
-       1 slot vectors and released 300, 800, 1,300 and 3,000 cycles before the expiry
-       that a run with the rows never answered gave (seed 1). ``WDOG_MEM_TERM`` is 512,
-       so the compute bound is 97,024 cycles and every held lookup is answered within
-       the encoding-cache checker's 100,000 cycles. A star may finish bit-exact or
+       1 slot vectors. Three rows are released 300, 800 and 1,300 cycles before the
+       expiry that a run with the rows never answered gave (seed 1), and the fourth is
+       never answered. ``WDOG_MEM_TERM`` is 512, so the compute bound is 97,024 cycles
+       and every held lookup is answered or dropped within the encoding-cache checker's
+       100,000 cycles. A star may finish bit-exact or
        carry ``WATCHDOG`` with the compute bit and layer 1 in its detail word, and at
        least one must expire. Eight molecules share the job, and a second job of 16
        graphs that pair with none is submitted at once, so every engine takes a wave
@@ -1123,11 +1124,12 @@ times are long by a factor of two to eight.
      - The held graph faults in its load, and the second job, with two copies of the
        graph, completes at 62,606 cycles and matches.
    * - ``wdog_compute_mid_chunk``
-     - 135 s, with the machine loaded about three times over
-     - Stars 0, 1 and 2 expire with detail 0x40000101 (compute, pass 1, layer 1) and
-       star 3 finishes bit-exact. ``MAC`` reads 1,384,448, the count with every star's
-       layer 1 GEMM, so the three stars expired after their last pass had started. The
-       first job completes at 100,183 cycles and the second at 106,606, and both match.
+     - 45 s
+     - All four stars expire with detail 0x40000101 (compute, pass 1, layer 1). ``MAC``
+       reads 1,378,304, the count with the layer 1 GEMM of the three released stars and
+       without that of the fourth, so the released stars expired after their last pass
+       had started. The first job completes at 100,507 cycles and the second at
+       106,864, and every other graph matches.
    * - ``wdog_late_fill_same_slot``
      - 134 s, with the machine loaded about four times over
      - The two expired graphs log ``WATCHDOG`` at 37,752 and 98,501 cycles. The loading

@@ -52,10 +52,10 @@ MID_CHUNK_TERM = 512
 HELD_EDGE_ROWS = ((0, 4), (0, 3), (1, 5), (1, 4))
 
 # Release cycles of the held rows. With the rows never answered, seed 1 logged the
-# expiries at about 99,500, 100,130, 99,480 and 100,450 cycles. Each release lies 300,
-# 800, 1,300 and 3,000 cycles before its expiry, so that the first three expire inside the
-# last pass and the fourth can finish.
-MID_CHUNK_RELEASE = (99_200, 99_330, 98_180, 97_450)
+# expiries at about 99,500, 100,130 and 99,480 cycles, and each release lies 300, 800 and
+# 1,300 cycles before its expiry, so that these graphs expire inside the last pass. The
+# fourth row is never answered, so that one graph expires at any seed.
+MID_CHUNK_RELEASE = (99_200, 99_330, 98_180, 0)
 
 
 def _clear_codes(graph, rows):

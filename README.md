@@ -157,11 +157,11 @@ reason.
 - `wdog_compute_mid_chunk` places its expiries inside a pass by releasing held edge
   rows at cycles taken from a run of the design at seed 1, because no port can stall a
   wave inside a chunk and the compute bound keeps a pass that is not stalled far from
-  expiring. A change of the design's timing before the release can move the expiries
-  out of the pass without failing the case, which fails only when none of its four
-  stalled graphs expires. `MAC` shows that an expired graph had started its last pass,
-  but no port shows whether the GEMM unit or the routed block held part of a chunk at
-  the flush.
+  expiring. A change of the design's timing before the release, or another seed, can
+  move the three expiries out of the pass without failing the case, whose fourth row
+  never returns. `MAC` shows that an expired graph had started its last pass, but no
+  port shows whether the GEMM unit or the routed block held part of a chunk at the
+  flush.
 - `wdog_late_fill_same_slot` cannot choose the engine or the wave context of a wave,
   because the specification does not say which one takes it. The case makes every
   engine load a new wave when the late fill returns, and its second half relies on wave
