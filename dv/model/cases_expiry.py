@@ -22,7 +22,8 @@ program regions=4 wpn=1 out_kind=node out_region=3 out_width=32
 layer image_offset={offset0} image_tiles={tiles0} edge_word_offset=0 edge_words=0
 pass gemm gemm_in=0 gemm_out=1 in_width=32 tile=0 shift=12 out_width=32
 layer image_offset={offset1} image_tiles={tiles1} edge_word_offset=0 edge_words=1
-pass gemm route gemm_in=1 gemm_out=2 in_width=32 tile=0 shift=12 out_width=32 src=2 dst=1 out=3 edge_chunk=0 agg=sum
+pass gemm route gemm_in=1 gemm_out=2 in_width=32 tile=0 shift=12 out_width=32
+    src=2 dst=1 out=3 edge_chunk=0 agg=sum
     msg SQRT T0, SRC
     msg EXP T1, T0
     msg LOG T2, T1
