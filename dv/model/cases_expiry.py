@@ -74,8 +74,8 @@ def _gemm_macs(graph):
 
 @case
 def wdog_compute_mid_chunk(seed):
-    """Waves that stall on an edge row at the start of layer 1 and are released shortly
-    before their compute bound, so that they expire while the pass projects and routes."""
+    """Waves that stall on an edge row before layer 1, three of them released shortly
+    before their compute bound so that they expire while the pass projects and routes."""
     built = new_case("wdog_compute_mid_chunk", seed)
     built.settings["latency_max"] = 200
     built.settings["max_cycles"] = 600_000
