@@ -2,10 +2,15 @@
 """Write the files of one top-level test case: memory image, host steps, expected results."""
 
 import argparse
+import os
 import sys
 import time
 
-import numpy as np
+# Keep the matrix library to one thread before it loads. The model's products are small,
+# and its large jobs run in worker processes of their own.
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+
+import numpy as np  # noqa: E402
 
 import gcn_setup
 import pgn_asm as asm
@@ -1010,6 +1015,7 @@ import cases_fault  # noqa: E402,F401
 import cases_gat_pna  # noqa: E402,F401
 import cases_watchdog  # noqa: E402,F401
 import cases_gin  # noqa: E402,F401
+import cases_expiry  # noqa: E402,F401
 
 
 def main():
