@@ -202,9 +202,10 @@ high), so a record that arrives while the log is full is dropped and counted.
 Interrupt coalescing keeps a saturating count of unsignalled completion entries and a
 saturating cycle count from the first of them, and compares both with their registers
 in the cycle after they change, so the status bit is set two cycles after the event.
-The top level registers every engine's MAC count, barrier wait and layer activity, adds
-the eight engines up in the next stage and registers the sums into ``perf_add``, so no
-counter adds more than one registered value a cycle. The layer activity comes from the
+The top level registers every engine's MAC count, barrier wait and layer activity and
+adds the eight engines up into ``perf_add`` in the next stage. The host interface
+registers ``perf_add`` before its counters add it, so no counter adds more than one
+registered value a cycle. The layer activity comes from the
 barrier, which keeps the convolution layers (those with a routed pass) of each program
 slot. The program check collects the routed passes and layer marks by pass index as the
 words arrive in any order and derives the convolution layers from them.
@@ -740,12 +741,14 @@ L2     Compare 4 ways and 8 MSHRs, pick victim    72-bit equality compares, then
        and MSHR, decide                           and the tag, valid and age updates
                                                   (*unverified*)
 M1     Pick an MSHR to read a row                 8-way arbiter
-M2     Row offset                                 16 x 5-bit multiply
-M3     Row address into the request register      42-bit add
+M2     Row code, base and size of the MSHR        32-to-1 multiplexer of 16-bit codes
+M3     Row offset                                 16 x 5-bit multiply
+M4     Row address into the request register      42-bit add
 P0     Register the table beat, read the          Register
        partial sum
 P1     Accumulator RAM                            RAM access, then register
-P2     Add the row, lane by lane                  Forwarding multiplexer and an 18-bit add
+P2     Add the row, lane by lane                  Forwarding multiplexer, its selects decided
+                                                  in P1 and copied per lane, and an 18-bit add
 P3     Write the partial sum                      Register
 D0     Entry word address                         11-bit add into the macro
 D1     Data RAM                                   RAM access, then register

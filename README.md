@@ -110,6 +110,10 @@ Measured results:
 | Routed block at 2.5 ns, MPUs and gathers built once | 2.07 M cells, 399 k registers, -801 ps (-19 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
 | Feature memory at 2.5 ns | +173 ps (+40 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
 | Scatter at 2.5 ns | +80 ps (+65 ps layout estimate) | met | `make synth-unit U=pgn_scatter` |
+| Encoding cache at 2.5 ns | -1,328 ps (+39 ps layout estimate) | met | `make synth-unit U=pgn_enc_cache` |
+| Command processor at 2.5 ns | -1 ps (+54 ps layout estimate) | met | `make synth-unit U=pgn_cmd_proc` |
+| Weight buffer at 2.5 ns | +141 ps (+69 ps layout estimate), 128 macros | met | `make synth-unit U=pgn_weight_buf` |
+| Host interface at 2.5 ns | -62 ps (+7 ps layout estimate) | met | `make synth-unit U=pgn_host_if` |
 | GEMM unit at 2.5 ns | +175 ps worst slack, before the feature-memory rework | met | `make synth-unit U=pgn_gemm` |
 | One engine at 2.5 ns, before the rework | -2,698 ps, 3.62 M cells | met, within 2.3 M cells | `make synth-unit U=pgn_engine` |
 | Whole top at 2.5 ns, before the rework | -2,074 ps, 29.5 M cells, 730 macros | met | `make synth` |
@@ -132,6 +136,12 @@ reason.
   pipeline registers (9 stages of 1,758-bit items). Its flat synthesis ran out of
   memory. Layout (`make pnr`), the equivalence check and the gate-level test have not
   been run.
+- The encoding cache, the command processor and the host interface meet 2.5 ns in the
+  layout estimate but not in the ideal-clock timing of `make synth-unit`. The cache
+  misses by 1,328 ps where its data RAM address drives the 1,280 overflow flags from
+  one full adder without repair, the command processor by 1 ps in the add of a status
+  record's address, and the host interface by 62 ps in the 64-bit counter adds, which
+  synthesis builds as ripple chains. `syn/README.rst` describes each path.
 - The routed stage takes 88.9 cycles per chunk on the 40-node molecule. This meets the
   review's cost bound (115) but not the architecture's estimate of about 1.5N plus a
   small overhead (about 80).
@@ -145,10 +155,23 @@ reason.
 - Only four top-level tests run in Verilator in `make test`. A Verilator run of the
   whole top simulates about 110 cycles per CPU second, so all of them together
   (`make test-top-vl`) need several CPU hours, far over the CI budget.
-- No top-level test makes a wave expire in compute in mid-chunk, so the flush of the
-  GEMM unit and the routed block is exercised only in the engine sequencer testbench,
-  against stand-ins for both units. `wdog_late_fill` does not force the next wave onto
-  the same engine and slot.
+- `wdog_compute_mid_chunk` places its expiries inside a pass by releasing held edge
+  rows at cycles taken from a run of the design at seed 1, because no port can stall a
+  wave inside a chunk and the compute bound keeps a pass that is not stalled far from
+  expiring. A change of the design's timing before the release, or another seed, can
+  move the three expiries out of the pass without failing the case, whose fourth row
+  never returns. `MAC` shows that an expired graph had started its last pass, but no
+  port shows whether the GEMM unit or the routed block held part of a chunk at the
+  flush.
+- `wdog_late_fill_same_slot` cannot choose the engine or the wave context of a wave,
+  because the specification does not say which one takes it. The case makes every
+  engine load a new wave when the late fill returns, and its second half relies on wave
+  contexts being reused lowest first. Its release cycles (50,000 and 125,000) also come
+  from a run at seed 1.
+- The specification does not say what pass and layer the `WATCHDOG` detail word holds
+  for a wave that expires in its load. The design gives pass 4 and layer 2
+  (0x80000402 in `wdog_late_fill_same_slot`), one past the end of the program that the
+  engine ran before, so the tests compare only the phase bits of a load expiry.
 - A cache fill that never returns keeps its MSHR for good once it is orphaned, so the
   cache runs on with one MSHR fewer for each such fill (its way is freed). The
   specification allows freeing the MSHR too, since it fixes only the AXI ID, but the
