@@ -1191,8 +1191,9 @@ detail word of a graph error holds the index of the offending node or edge, or t
 failing address bits [37:6] for a bus error. Write responses can return out of order,
 so when several writes of one graph fail, the detail word names the write whose error
 response returned first. For ``WATCHDOG`` it holds 1 in bit 31, 30 or 29 when the wave
-expired in its load, compute or write-back, the pass in bits [15:8] and the layer in
-bits [7:0].
+expired in its load, compute or write-back. A wave that expired in compute gives its
+pass in bits [15:8] and its layer in bits [7:0], and the other phases leave both fields
+zero.
 
 A graph that fails on the edge processor is faulted before compute. Its rows are
 cleared, it takes no slot beyond its own range, and the graph that shares its wave runs

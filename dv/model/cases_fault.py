@@ -736,10 +736,10 @@ def fault_malformed(seed):
 REG_WDOG_MEM_TERM = 0x090
 SHORT_MEM_TERM = 1024
 
-# Detail words of an expiry in each phase, with the mask of the phase bits above them
-EXPIRED_IN_LOAD = (0xE0000000 << 32) | 0x80000000
+# Detail words of an expiry in each phase, with the mask of the bits compared above them
+EXPIRED_IN_LOAD = (0xE000FFFF << 32) | 0x80000000
 EXPIRED_IN_COMPUTE = (0xE0000000 << 32) | 0x40000000
-EXPIRED_IN_WRITEBACK = (0xE0000000 << 32) | 0x20000000
+EXPIRED_IN_WRITEBACK = (0xE000FFFF << 32) | 0x20000000
 
 
 def _watchdog_case(name, seed, max_cycles=400_000):

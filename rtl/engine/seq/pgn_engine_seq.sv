@@ -532,8 +532,8 @@ module pgn_engine_seq
             state[c] == CTX_COMPUTE,
             (state[c] == CTX_DRAIN) || (state[c] == CTX_RETIRE),
             13'd0,
-            8'(pass_index),
-            8'(layer)
+            state[c] == CTX_COMPUTE ? 8'(pass_index) : 8'd0,
+            state[c] == CTX_COMPUTE ? 8'(layer) : 8'd0
           };
         end else if (load_end && (load_context == ContextWidth'(c)) &&
                      (load_code[g] != ERR_NONE)) begin

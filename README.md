@@ -168,10 +168,10 @@ reason.
   engine load a new wave when the late fill returns, and its second half relies on wave
   contexts being reused lowest first. Its release cycles (50,000 and 125,000) also come
   from a run at seed 1.
-- The specification does not say what pass and layer the `WATCHDOG` detail word holds
-  for a wave that expires in its load. The design gives pass 4 and layer 2
-  (0x80000402 in `wdog_late_fill_same_slot`), one past the end of the program that the
-  engine ran before, so the tests compare only the phase bits of a load expiry.
+- The tests compare the pass and layer of a `WATCHDOG` detail word only for expiries
+  in load and write-back, where both fields are zero. The model does not know which
+  pass a wave in compute had reached, so only the phase bit of a compute expiry is
+  checked.
 - A cache fill that never returns keeps its MSHR for good once it is orphaned, so the
   cache runs on with one MSHR fewer for each such fill (its way is freed). The
   specification allows freeing the MSHR too, since it fixes only the AXI ID, but the
