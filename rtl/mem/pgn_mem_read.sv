@@ -86,7 +86,7 @@ module pgn_mem_read
 
   // Address channel
   logic                            ar_valid;
-  logic                            ar_in_ready;
+  logic                            ar_full;
   logic      [        ArWidth-1:0] ar_in_data;
   logic      [        ArWidth-1:0] ar_out_data;
   logic      [    BEAT_ADDR_W-1:0] ar_beat_addr;
@@ -170,7 +170,7 @@ module pgn_mem_read
     end
   end
 
-  assign issue_ok = id_available && ar_in_ready;
+  assign issue_ok = id_available && !ar_full;
 
   pgn_rr_arb #(
       .N(RD_CLIENTS)
@@ -232,18 +232,35 @@ module pgn_mem_read
   // Register the read address channel
   assign ar_in_data = {free_id, issue_addr, LenWidth'(issue_beats - 1'b1)};
 
+  // Copy the skid's full flag, so the grant waits on registers only. The skid's ready also
+  // carries the reset input, which arrives too late for the arbiter and the ID pool. An issue
+  // during reset is harmless, because every register it changes is reset or rewritten first.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_full <= 1'b0;
+    end else if (ar_full) begin
+      if (m_axi_arready) begin
+        ar_full <= 1'b0;
+      end
+    end else if (ar_valid && !m_axi_arready) begin
+      ar_full <= issue;
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
   pgn_skid #(
       .WIDTH(ArWidth)
   ) u_ar (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(issue),
-      .in_ready(ar_in_ready),
+      .in_ready(),
       .in_data(ar_in_data),
       .out_valid(ar_valid),
       .out_ready(m_axi_arready),
       .out_data(ar_out_data)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Drive no valid or ready while in reset
   assign m_axi_arvalid = ar_valid && rst_n;
