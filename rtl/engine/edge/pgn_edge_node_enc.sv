@@ -41,6 +41,7 @@ module pgn_edge_node_enc
   localparam int unsigned WriteCountW = $clog2(WriteDepth + 1);
   localparam int unsigned DoneDepth = NODE_SLOTS;
   localparam int unsigned ChunkW = $clog2(MAX_CHUNKS);
+  localparam int unsigned LowSumWidth = ENC_SUM_W / 2;
   localparam logic signed [ENC_SUM_W-1:0] SumMax = ENC_SUM_W'(32767);
   localparam logic signed [ENC_SUM_W-1:0] SumMin = -ENC_SUM_W'(32768);
 
@@ -55,6 +56,14 @@ module pgn_edge_node_enc
     logic [NODE_W-1:0] wave_node;
     logic              graph;
   } done_t;
+
+  // Source of the partial sum that a response adds to
+  typedef struct packed {
+    logic first;
+    logic newest;
+    logic older;
+    logic oldest;
+  } base_select_t;
 
   // Word for the feature memory
   typedef struct packed {
@@ -110,12 +119,9 @@ module pgn_edge_node_enc
   logic          [      GROUP_W-1:0]                   stage3_group;
   logic          [   ENC_WORD_W-1:0]                   stage3_word;
   cache_status_e                                       stage3_status;
-  logic                                                stage3_first;
   logic                                                stage3_last;
   logic          [       WORD_W-1:0]                   stage3_data;
-  logic                                                stage3_forward1;
-  logic                                                stage3_forward2;
-  logic                                                stage3_forward3;
+  base_select_t                                        stage2_select;
   logic                                                stage4_write;
   acc_addr_t                                           stage4_address;
   acc_word_t                                           stage4_sum;
@@ -285,39 +291,70 @@ module pgn_edge_node_enc
       stage2_data   <= rsp_data;
     end
     if (stage2_valid) begin
-      stage3_slot     <= stage2_slot;
-      stage3_group    <= stage2_group;
-      stage3_word     <= stage2_word;
-      stage3_status   <= stage2_status;
-      stage3_first    <= stage2_first;
-      stage3_last     <= stage2_last;
-      stage3_data     <= stage2_data;
-      stage3_forward1 <= stage3_write && (stage3_address == {stage2_slot, stage2_word});
-      stage3_forward2 <= stage4_write && (stage4_address == {stage2_slot, stage2_word});
-      stage3_forward3 <= history1_valid && (history1_address == {stage2_slot, stage2_word});
+      stage3_slot   <= stage2_slot;
+      stage3_group  <= stage2_group;
+      stage3_word   <= stage2_word;
+      stage3_status <= stage2_status;
+      stage3_last   <= stage2_last;
+      stage3_data   <= stage2_data;
     end
   end
 
+  // Pick the base a stage early: a first word, else the newest write in flight to the word,
+  // else the RAM
+  assign stage2_select = '{
+          first: stage2_first,
+          newest: stage3_write && (stage3_address == {stage2_slot, stage2_word}),
+          older: stage4_write && (stage4_address == {stage2_slot, stage2_word}),
+          oldest: history1_valid && (history1_address == {stage2_slot, stage2_word})
+      };
+
   // Stage 3: add the group's sums, taking the words that the RAM read missed from the writes
   // still in flight, newest first
-  assign stage3_write   = stage3_valid && (stage3_status == CACHE_OK);
+  assign stage3_write = stage3_valid && (stage3_status == CACHE_OK);
   assign stage3_address = {stage3_slot, stage3_word};
 
-  always_comb begin
-    if (stage3_first) begin
-      stage3_base = '0;
-    end else if (stage3_forward1) begin
-      stage3_base = stage4_sum;
-    end else if (stage3_forward2) begin
-      stage3_base = history1_data;
-    end else if (stage3_forward3) begin
-      stage3_base = history2_data;
-    end else begin
-      stage3_base = ram_data;
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    (* keep *)
+    base_select_t select;
+
+    // Register the choice in each lane and keep synthesis from merging the copies. One
+    // register driving the multiplexers of all lanes leaves too little of the cycle for the add.
+    always_ff @(posedge clk) begin
+      if (stage2_valid) begin
+        select <= stage2_select;
+      end
     end
-    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
-      stage3_sum[lane] = stage3_base[lane] + ENC_SUM_W'(signed'(stage3_data[SUM_W*lane+:SUM_W]));
+
+    always_comb begin
+      if (select.first) begin
+        stage3_base[lane] = '0;
+      end else if (select.newest) begin
+        stage3_base[lane] = stage4_sum[lane];
+      end else if (select.older) begin
+        stage3_base[lane] = history1_data[lane];
+      end else if (select.oldest) begin
+        stage3_base[lane] = history2_data[lane];
+      end else begin
+        stage3_base[lane] = ram_data[lane];
+      end
     end
+
+    // Add in two halves, the upper one for both carries, so that no carry chain spans the
+    // lane. Synthesis builds a full-width add as one ripple chain that misses the clock.
+    logic [ENC_SUM_W-1:0] addend;
+    logic [LowSumWidth:0] low_sum;
+    logic [ENC_SUM_W-LowSumWidth-1:0] high_sum;
+    logic [ENC_SUM_W-LowSumWidth-1:0] high_sum_carry;
+
+    assign addend = ENC_SUM_W'(signed'(stage3_data[SUM_W*lane+:SUM_W]));
+    assign low_sum = {1'b0, stage3_base[lane][LowSumWidth-1:0]} + {1'b0, addend[LowSumWidth-1:0]};
+    assign high_sum = stage3_base[lane][ENC_SUM_W-1:LowSumWidth] + addend[ENC_SUM_W-1:LowSumWidth];
+    assign high_sum_carry = stage3_base[lane][ENC_SUM_W-1:LowSumWidth] +
+        addend[ENC_SUM_W-1:LowSumWidth] + 1'b1;
+    assign stage3_sum[lane] = {
+      low_sum[LowSumWidth] ? high_sum_carry : high_sum, low_sum[LowSumWidth-1:0]
+    };
   end
 
   // Stage 4: write the sum, and keep the last two writes
