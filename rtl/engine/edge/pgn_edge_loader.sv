@@ -185,8 +185,9 @@ module pgn_edge_loader
         request_offset  <= '0;
         request_address <= base[first_present(present, 32'(request_array)+1)];
       end else begin
-        request_offset  <= request_offset + request_beats;
-        request_address <= request_address + BEAT_ADDR_W'(request_beats);
+        // Only a full request leaves its array unfinished, so step by the constant
+        request_offset  <= request_offset + MaxRequest;
+        request_address <= request_address + BEAT_ADDR_W'(MaxRequest);
       end
     end
   end
