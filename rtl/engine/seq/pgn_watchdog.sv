@@ -43,13 +43,17 @@ module pgn_watchdog
   localparam int unsigned ItemWidth = EDGE_COUNT_W + 1;
   localparam int unsigned PerItemWidth = 24;
   localparam int unsigned Stages = 4;
+  localparam int unsigned LowItemWidth = ItemWidth / 2;
+  localparam int unsigned PartWidth = ItemWidth - LowItemWidth + WDOG_MEM_TERM_W - 2;
 
   logic                       stage_valid   [  Stages];
   logic [   ContextWidth-1:0] stage_context [  Stages];
   logic [      ItemWidth-1:0] items         [       2];
   logic [                7:0] pass_chunks;
   logic [   PerItemWidth-1:0] pass_cycles;
-  logic [WDOG_MEM_TERM_W-3:0] quarter       [       2];
+  logic [WDOG_MEM_TERM_W-3:0] quarter;
+  logic [      PartWidth-1:0] memory_low;
+  logic [      PartWidth-1:0] memory_high;
   logic [     BoundWidth-1:0] trips         [       3];
   logic [     BoundWidth-1:0] layer_term    [       3];
   logic [     BoundWidth-1:0] compute_items;
@@ -65,16 +69,17 @@ module pgn_watchdog
   always_ff @(posedge clk) begin
     items[0]      <= ItemWidth'(arm_nodes) + ItemWidth'(arm_edges) + ItemWidth'(MAX_NODES);
     pass_chunks   <= 8'(arm_passes) * 8'({arm_wpn, 1'b0});
-    quarter[0]    <= mem_term[WDOG_MEM_TERM_W-1:2];
+    quarter       <= mem_term[WDOG_MEM_TERM_W-1:2];
     trips[0]      <= BoundWidth'(mem_term) << 2;
     layer_term[0] <= BoundWidth'(arm_layers) * BoundWidth'(mem_term);
   end
 
-  // Stage 2: cycles per item and pass
+  // Stage 2: cycles per item and pass, and the memory product of each half of the items
   always_ff @(posedge clk) begin
     pass_cycles   <= PerItemWidth'(pass_chunks) * PerItemWidth'(CHUNK_ITEM_CYCLES);
+    memory_low    <= PartWidth'(items[0][LowItemWidth-1:0]) * PartWidth'(quarter);
+    memory_high   <= PartWidth'(items[0][ItemWidth-1:LowItemWidth]) * PartWidth'(quarter);
     items[1]      <= items[0];
-    quarter[1]    <= quarter[0];
     trips[1]      <= trips[0];
     layer_term[1] <= layer_term[0];
   end
@@ -82,7 +87,7 @@ module pgn_watchdog
   // Stage 3: item products
   always_ff @(posedge clk) begin
     compute_items <= BoundWidth'(items[1]) * BoundWidth'(pass_cycles);
-    memory_items  <= BoundWidth'(items[1]) * BoundWidth'(quarter[1]);
+    memory_items  <= BoundWidth'(memory_low) + (BoundWidth'(memory_high) << LowItemWidth);
     trips[2]      <= trips[1];
     layer_term[2] <= layer_term[1];
   end
