@@ -75,6 +75,8 @@ module pgn_writeback
   // Request side
   request_state_e                                                                  request_state;
   logic                                                                            request_graph;
+  (* keep *)
+  logic                                                                            address_graph;
   logic           [     TotalWidth-1:0]                                            request_offset;
   logic           [    BEAT_ADDR_W-1:0]                                            request_addr;
   logic           [    BEAT_ADDR_W-1:0]                                            request_end;
@@ -102,6 +104,7 @@ module pgn_writeback
   logic           [      LaneWidth-1:0]                                            read_lanes;
   logic           [                8:0]                                            lanes_left;
   logic                                                                            flight_push;
+  logic           [      LaneWidth+1:0]                                            flight_entry;
   logic                                                                            flight_valid;
   logic                                                                            flight_response;
   logic                                                                            flight_last;
@@ -157,10 +160,12 @@ module pgn_writeback
     end
   end
 
-  // Requests of at most MEM_MAX_REQ_BEATS, graph by graph
-  assign request_left = total[request_graph] - request_offset;
-  assign in_bounds = (request_addr >= out_addr[request_graph]) &&
-      (request_end <= slot_end[request_graph]) && (request_end > request_addr);
+  // Requests of at most MEM_MAX_REQ_BEATS, graph by graph. The address datapath selects its
+  // graph by its own copy of request_graph, kept apart from the tag and the per-graph state,
+  // because one register driving both leaves too little of the cycle for the address add.
+  assign request_left = total[address_graph] - request_offset;
+  assign in_bounds = (request_addr >= out_addr[address_graph]) &&
+      (request_end <= slot_end[address_graph]) && (request_end > request_addr);
   assign issue = (request_state == REQ_ISSUE) && in_bounds;
   assign refuse = (request_state == REQ_ISSUE) && !in_bounds;
 
@@ -168,6 +173,7 @@ module pgn_writeback
     if (!rst_n) begin
       request_state  <= REQ_IDLE;
       request_graph  <= 1'b0;
+      address_graph  <= 1'b0;
       request_offset <= '0;
       request_closed <= '0;
       requested      <= '0;
@@ -179,6 +185,7 @@ module pgn_writeback
           if (start) begin
             request_state  <= REQ_SETUP;
             request_graph  <= 1'b0;
+            address_graph  <= 1'b0;
             request_offset <= '0;
             request_closed <= '0;
             requested      <= '0;
@@ -187,8 +194,8 @@ module pgn_writeback
         REQ_SETUP: request_state <= REQ_SLOT;
         REQ_SLOT:  request_state <= REQ_FORM;
         REQ_FORM: begin
-          if (live[request_graph] && !stop && (request_offset != total[request_graph])) begin
-            request_addr  <= out_addr[request_graph] + BEAT_ADDR_W'(request_offset);
+          if (live[request_graph] && !stop && (request_offset != total[address_graph])) begin
+            request_addr  <= out_addr[address_graph] + BEAT_ADDR_W'(request_offset);
             request_beats <= (request_left > MaxRequest) ? MaxRequest : request_left;
             request_state <= REQ_CHECK;
           end else begin
@@ -199,6 +206,7 @@ module pgn_writeback
               request_state <= REQ_DONE;
             end else begin
               request_graph <= request_graph + 1'b1;
+              address_graph <= address_graph + 1'b1;
             end
           end
         end
@@ -216,6 +224,7 @@ module pgn_writeback
               request_state <= REQ_DONE;
             end else begin
               request_graph <= request_graph + 1'b1;
+              address_graph <= address_graph + 1'b1;
               request_state <= REQ_FORM;
             end
           end else if (wr.req_ready) begin
@@ -244,7 +253,7 @@ module pgn_writeback
   assign beat_ready = (data_offset != requested[data_graph]);
   assign graph_read = request_closed[data_graph] && !beat_ready;
   assign read_valid = active && (request_state != REQ_SETUP) && (request_state != REQ_SLOT) &&
-      beat_ready && (32'(fifo_count) + 32'(flight_count) < FifoDepth);
+      beat_ready && (32'(fifo_count) + 32'(flight_count) + 32'(flight_push) < FifoDepth);
   assign read_accept = graph_out ? gvec_rd.req_ready : fbuf_rd.req_ready;
   assign lanes_left = 9'(out_width) - {2'b0, data_word, 5'b0};
   assign read_lanes = (lanes_left > 9'(WORD_FEATURES)) ? LaneWidth'(WORD_FEATURES) :
@@ -301,8 +310,21 @@ module pgn_writeback
   end
 
   // Follow reads in flight to their response, which the feature memory returns in order
-  // after a varying number of cycles
-  assign flight_push = read_valid && read_accept;
+  // after a varying number of cycles. Each read enters the queue a cycle after its grant,
+  // because the grant comes late in the cycle. No response comes sooner than two cycles
+  // after the grant, so the entry is always at the head in time.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flight_push <= 1'b0;
+    end else begin
+      flight_push <= read_valid && read_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flight_entry <= {read_last, read_lanes, graph_out};
+  end
+
   assign flight_response = fbuf_rd.rsp_valid || gvec_rd.rsp_valid;
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -314,7 +336,7 @@ module pgn_writeback
       .rst_n(rst_n),
       .in_valid(flight_push),
       .in_ready(),
-      .in_data({read_last, read_lanes, graph_out}),
+      .in_data(flight_entry),
       .out_valid(flight_valid),
       .out_ready(flight_response),
       .out_data({flight_last, flight_lanes, flight_gvec}),
@@ -352,7 +374,7 @@ module pgn_writeback
 
   // The wave is finished once every requested beat has left
   assign data_done = active && (request_state == REQ_DONE) && data_finished &&
-      !flight_valid && !wr.data_valid;
+      !flight_push && !flight_valid && !wr.data_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -29,8 +29,14 @@ module pgn_writeback_checker
     input logic                                                                   done_valid,
     input logic [         WAVE_W-1:0]                                             done_wave,
     input logic                                                                   done_graph,
-    input logic [          WAVES-1:0][GRAPHS_PER_WAVE-1:0][OUTSTANDING_WIDTH-1:0] outstanding
+    input logic [          WAVES-1:0][GRAPHS_PER_WAVE-1:0][OUTSTANDING_WIDTH-1:0] outstanding,
+    input logic                                                                   request_graph,
+    input logic                                                                   address_graph
 );
+
+  // The address datapath's copy of the request graph
+  a_address_graph :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) address_graph == request_graph);
 
   // Requests and data hold while they wait
   a_request_held :
@@ -108,5 +114,7 @@ bind pgn_writeback pgn_writeback_checker #(
     .done_valid(wr.done_valid && (done_life == life[wr.done_wave])),
     .done_wave(wr.done_wave),
     .done_graph(done_graph),
-    .outstanding(outstanding)
+    .outstanding(outstanding),
+    .request_graph(request_graph),
+    .address_graph(address_graph)
 );
