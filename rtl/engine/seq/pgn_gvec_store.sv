@@ -34,6 +34,9 @@ module pgn_gvec_store
   // Arbitration state
   logic [PortWidth-1:0]                    rotation;
   logic [   Halves-1:0]                    taken;
+  logic [    PORTS-1:0]                    order_valid;
+  logic [    PORTS-1:0][       Halves-1:0] order_need;
+  logic [    PORTS-1:0]                    order_accept;
 
   // Bank halves
   logic [   Halves-1:0][        PORTS-1:0] owner;
@@ -41,9 +44,11 @@ module pgn_gvec_store
   logic [   Halves-1:0]                    half_we;
   logic [   Halves-1:0][BankAddrWidth-1:0] half_addr;
   logic [   Halves-1:0][    HalfWidth-1:0] half_wdata;
-  logic [   Halves-1:0][    HalfWidth-1:0] half_rdata;
+  logic [   Halves-1:0]                    access_en;
+  logic [   Halves-1:0]                    access_we;
+  logic [   Halves-1:0][BankAddrWidth-1:0] access_addr;
+  logic [   Halves-1:0][    HalfWidth-1:0] access_wdata;
   logic [   Halves-1:0][    HalfWidth-1:0] half_data;
-  logic [   Halves-1:0]                    half_read;
 
   // Read pipeline per port
   logic [    PORTS-1:0]                    read_first;
@@ -81,20 +86,37 @@ module pgn_gvec_store
 
   // Grant in rotating order a request whose halves are all still free. The port at the
   // head of the rotation always wins, so every request waits at most PORTS - 1 cycles.
+  // Turn the requests into rotation order first, so that the chain of half checks is short.
   always_comb begin
-    logic [PortWidth:0] index;
-    accept = '0;
-    taken  = '0;
-    for (int unsigned step = 0; step < PORTS; step++) begin
-      index = {1'b0, rotation} + (PortWidth + 1)'(step);
-      if (index >= (PortWidth + 1)'(PORTS)) begin
-        index = index - (PortWidth + 1)'(PORTS);
+    order_valid = '0;
+    order_need  = '0;
+    for (int unsigned position = 0; position < PORTS; position++) begin
+      for (int unsigned start = 0; start < PORTS; start++) begin
+        if (rotation == PortWidth'(start)) begin
+          order_valid[position] = req_valid[(start+position)%PORTS];
+          order_need[position]  = req_need[(start+position)%PORTS];
+        end
       end
-      for (int unsigned p = 0; p < PORTS; p++) begin
-        if ((index == (PortWidth + 1)'(p)) && rst_n && req_valid[p] &&
-            ((req_need[p] & taken) == '0)) begin
-          accept[p] = 1'b1;
-          taken = taken | req_need[p];
+    end
+  end
+
+  always_comb begin
+    taken = '0;
+    for (int unsigned position = 0; position < PORTS; position++) begin
+      order_accept[position] = order_valid[position] && ((order_need[position] & taken) == '0);
+      if (order_accept[position]) begin
+        taken = taken | order_need[position];
+      end
+    end
+  end
+
+  // Return the grants to port order
+  always_comb begin
+    accept = '0;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      for (int unsigned start = 0; start < PORTS; start++) begin
+        if (rotation == PortWidth'(start)) begin
+          accept[p] = rst_n && order_accept[(p+PORTS-start)%PORTS];
         end
       end
     end
@@ -126,6 +148,23 @@ module pgn_gvec_store
     end
   end
 
+  // Register the granted access in front of the RAM, whose output register then drives the
+  // ports. Every access moves by the same cycle, so reads and writes keep their order and a
+  // read still answers two cycles after its grant.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      access_en <= '0;
+    end else begin
+      access_en <= half_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    access_we    <= half_we;
+    access_addr  <= half_addr;
+    access_wdata <= half_wdata;
+  end
+
   // Bank half RAMs
   for (genvar h = 0; h < Halves; h++) begin : g_half
     pgn_ram_sp #(
@@ -134,29 +173,20 @@ module pgn_gvec_store
     ) u_ram (
         .clk(clk),
         .rst_n(rst_n),
-        .en(half_en[h]),
-        .we(half_we[h]),
-        .addr(half_addr[h]),
-        .wdata(half_wdata[h]),
-        .rdata(half_rdata[h])
+        .en(access_en[h]),
+        .we(access_we[h]),
+        .addr(access_addr[h]),
+        .wdata(access_wdata[h]),
+        .rdata(half_data[h])
     );
-
-    // Register the RAM output before the port multiplexers
-    always_ff @(posedge clk) begin
-      if (half_read[h]) begin
-        half_data[h] <= half_rdata[h];
-      end
-    end
   end
 
   // Track reads to their response cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      half_read   <= '0;
       read_first  <= '0;
       read_second <= '0;
     end else begin
-      half_read   <= half_en & ~half_we;
       read_first  <= accept & ~req_write;
       read_second <= read_first;
     end
