@@ -381,13 +381,17 @@ Scatter loader        The loader has a port of its own and keeps up to eight
                       destination-piece reads in flight, taken in order on
                       ``rsp_valid``.
 Write-back            Last-beat flag, lane count and store of each read wait in a
-``fbuf_rd``           4-entry queue.
+``fbuf_rd``           4-entry queue, which each read enters one cycle after its
+                      acceptance.
 ====================  ==========================================================
 
 ``pgn_gvec_store`` holds 16 words in one bank of two halves, addressed {buffer, graph,
 word}, with five ports. It keeps the grant in the request cycle and returns reads
 ``FBUF_LATENCY`` (2) cycles after acceptance, because it is small and the scatter loader
-pipelines graph vector reads on that latency.
+pipelines graph vector reads on that latency. The requests are put into rotation order
+before the half checks, and the granted access is registered in front of the RAM, whose
+own output register drives the ports. A client's request therefore reaches no RAM
+multiplexer in its request cycle.
 
 Edge processor
 ~~~~~~~~~~~~~~
@@ -721,7 +725,8 @@ S2     Combination against the graph's slots,     32 compares of 64 bits, then t
        allocate a slot
 S3     Edge into the tables                       6-bit add of the node base
 E1     Registered cache word, sum RAM read        Register
-E2     Sum RAM, write-history compare             RAM access, then register
+E2     Sum RAM, write-history compare, base       RAM access, then register, and the select
+       select copied per lane                     registered once per lane
 E3     Add the group's partial sums, write back   Four-way forwarding multiplexer and a 35-bit
                                                   add
 O1     Write-out read                             Register
@@ -770,7 +775,10 @@ Stage  Work                                       Limiting element
 =====  =========================================  ================================================
 R0     Request into the splitter, first burst     6-bit page offset subtract and compares
        sized
-R1     Grant, free ID, splitter steps             11-way arbiter and a 42-bit address add
+R1     Grant, free ID, splitter steps             11-way arbiter and a 42-bit address add. The
+                                                  grant takes the AR skid's room from a copy of
+                                                  its full flag, not from its ready, which
+                                                  carries the reset input
 R2     AR skid register to ``m_axi_ar*``          Register
 D1     R beat registered                          Register
 D2     Route by ID, beat index, one valid per     32-to-1 multiplexer and a 6-bit add
@@ -796,8 +804,10 @@ Stage  Work                                       Limiting element
 Stage  Work                                       Limiting element
 =====  =========================================  ================================================
 1      Items, chunk passes, layer memory term     8-bit product, 5 x 20-bit multiply
-2      Cycles per item from the chunk passes      Multiply by a constant
-3      Items times cycles per item and per trip   12 x 24-bit multiply (*unverified*)
+2      Cycles per item from the chunk passes,     Multiply by a constant, two 6 x 18-bit
+       memory product of each half of the items   multiplies
+3      Items times cycles per item, memory        12 x 24-bit multiply (*unverified*)
+       halves joined
 4      Add the memory terms                       32-bit add, 1.1 ns
 5      Phase bound into the wave's counter        Register select
 =====  =========================================  ================================================
