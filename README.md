@@ -110,8 +110,11 @@ Measured results:
 | Routed block at 2.5 ns, MPUs and gathers built once | 2.07 M cells, 399 k registers, -801 ps (-19 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
 | Feature memory at 2.5 ns | +173 ps (+40 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
 | Scatter at 2.5 ns | +80 ps (+65 ps layout estimate) | met | `make synth-unit U=pgn_scatter` |
-| GEMM unit at 2.5 ns | +175 ps worst slack, before the feature-memory rework | met | `make synth-unit U=pgn_gemm` |
-| One engine at 2.5 ns, before the rework | -2,698 ps, 3.62 M cells | met, within 2.3 M cells | `make synth-unit U=pgn_engine` |
+| GEMM unit at 2.5 ns | +172 ps (+77 ps layout estimate) | met | `make synth-unit U=pgn_gemm` |
+| Edge processor at 2.5 ns | -193 ps (+8 ps layout estimate) | met | `make synth-unit U=pgn_edge_proc` |
+| Engine sequencer at 2.5 ns | +374 ps (+7 ps layout estimate) | met | `make synth-unit U=pgn_engine_seq` |
+| Memory engine at 2.5 ns | +239 ps (+269 ps layout estimate) | met | `make synth-unit U=pgn_mem_engine` |
+| One engine at 2.5 ns, MPUs, gathers and trees built once | 2.85 M cells, -833 ps (-143 ps layout estimate) | met, within 2.3 M cells | `make synth-unit U=pgn_engine SYN_UNIT_KEEP="pgn_mpu pgn_gather pgn_gemm_tree"` |
 | Whole top at 2.5 ns, before the rework | -2,074 ps, 29.5 M cells, 730 macros | met | `make synth` |
 
 ## Known issues
@@ -124,14 +127,23 @@ reason.
   measured. `make perf-gin` exists but has not been run to its end, because the batch
   needs about three million cycles, hours in the simulator. Small GIN cases gave 25%
   to 33% utilization and 9% to 21% barrier idle, which are not the target batch.
-- The engine and the whole top have not been synthesized since the rework, so their
-  rows above describe the design before it. The routed block misses its budget of
-  1.5 M cells and misses 2.5 ns by 801 ps in the ideal-clock timing (19 ps in the
-  layout estimate). Its worst paths start at pass settings and shared constant vectors
-  that fan out unbuffered to all eight MPUs and gathers, and most of its cells are MPU
-  pipeline registers (9 stages of 1,758-bit items). Its flat synthesis ran out of
-  memory. Layout (`make pnr`), the equivalence check and the gate-level test have not
-  been run.
+- One engine, synthesized with its MPUs, gathers and reduction trees built once, has
+  2.85 M cells against its budget of 2.3 M and misses 2.5 ns by 833 ps in the
+  ideal-clock timing (143 ps in the layout estimate). Its worst paths lie in the routed
+  block, and two more cross into the engine's other units: the scatter's edge-piece
+  request drives the address pins of the edge processor's 16 slot-store macros from
+  one adder cell (-398 ps), and synthesis shares the write-back's request-end adder
+  with its per-graph beat counts (-65 ps). The edge processor alone meets the layout
+  estimate but misses by 193 ps in the ideal-clock timing, through unbuffered fan-out
+  of the loader's ring pointer and the node encoder's partial-sum add (see
+  `syn/README.rst`). The whole top has not been synthesized since the rework, so its
+  row above describes the design before it.
+- The routed block misses its budget of 1.5 M cells and misses 2.5 ns by 801 ps in the
+  ideal-clock timing (19 ps in the layout estimate). Its worst paths start at pass
+  settings and shared constant vectors that fan out unbuffered to all eight MPUs and
+  gathers, and most of its cells are MPU pipeline registers (9 stages of 1,758-bit
+  items). Its flat synthesis ran out of memory. Layout (`make pnr`), the equivalence
+  check and the gate-level test have not been run.
 - The routed stage takes 88.9 cycles per chunk on the 40-node molecule. This meets the
   review's cost bound (115) but not the architecture's estimate of about 1.5N plus a
   small overhead (about 80).
