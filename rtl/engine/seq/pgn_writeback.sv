@@ -228,8 +228,10 @@ module pgn_writeback
               request_state <= REQ_FORM;
             end
           end else if (wr.req_ready) begin
+            // The current graph's count equals request_offset. Taking the same sum keeps
+            // synthesis from sharing one adder with request_end behind request_graph.
             request_offset           <= request_offset + request_beats;
-            requested[request_graph] <= requested[request_graph] + request_beats;
+            requested[request_graph] <= request_offset + request_beats;
             request_state            <= REQ_FORM;
           end
         end

@@ -31,8 +31,14 @@ module pgn_writeback_checker
     input logic                                                                   done_graph,
     input logic [          WAVES-1:0][GRAPHS_PER_WAVE-1:0][OUTSTANDING_WIDTH-1:0] outstanding,
     input logic                                                                   request_graph,
-    input logic                                                                   address_graph
+    input logic                                                                   address_graph,
+    input logic                                                                   requesting,
+    input logic                                                                   count_current
 );
+
+  // The current graph's count of requested beats follows the request offset
+  a_count_current :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) requesting |-> count_current);
 
   // The address datapath's copy of the request graph
   a_address_graph :
@@ -116,5 +122,7 @@ bind pgn_writeback pgn_writeback_checker #(
     .done_graph(done_graph),
     .outstanding(outstanding),
     .request_graph(request_graph),
-    .address_graph(address_graph)
+    .address_graph(address_graph),
+    .requesting(request_state inside {REQ_FORM, REQ_CHECK, REQ_ISSUE}),
+    .count_current(requested[request_graph] == request_offset)
 );
