@@ -132,8 +132,8 @@ reason.
   ideal-clock timing (143 ps in the layout estimate). Its worst paths lie in the routed
   block, and two more cross into the engine's other units: the scatter's edge-piece
   request drives the address pins of the edge processor's 16 slot-store macros from
-  one adder cell (-398 ps), and synthesis shares the write-back's request-end adder
-  with its per-graph beat counts (-65 ps). The edge processor alone meets the layout
+  one adder cell (-398 ps), and synthesis shared the write-back's request-end adder
+  with its per-graph beat counts (-65 ps, changed since and not synthesized again). The edge processor alone meets the layout
   estimate but misses by 193 ps in the ideal-clock timing, through unbuffered fan-out
   of the loader's ring pointer and the node encoder's partial-sum add (see
   `syn/README.rst`). The whole top has not been synthesized since the rework, so its
