@@ -25,41 +25,41 @@ module pgn_ram_1r1w #(
   localparam int unsigned Macros = 3;
 
   // Macro shapes, with the area each takes inside its placement halo (0.01 um^2)
-  function automatic int unsigned macro_words(int unsigned index);
-    case (index)
+  function automatic int unsigned macro_words(int unsigned shape);
+    case (shape)
       0: return 128;
       1: return 64;
       default: return 32;
     endcase
   endfunction
 
-  function automatic int unsigned macro_width(int unsigned index);
-    case (index)
+  function automatic int unsigned macro_width(int unsigned shape);
+    case (shape)
       0: return 64;
       1: return 64;
       default: return 46;
     endcase
   endfunction
 
-  function automatic int unsigned macro_area(int unsigned index);
-    case (index)
+  function automatic int unsigned macro_area(int unsigned shape);
+    case (shape)
       0: return 46474;
       1: return 39552;
       default: return 20966;
     endcase
   endfunction
 
-  function automatic int unsigned tiles(int unsigned index);
-    return ((WORDS + macro_words(index) - 1) / macro_words(index)) *
-        ((WIDTH + macro_width(index) - 1) / macro_width(index));
+  function automatic int unsigned tiles(int unsigned shape);
+    return ((WORDS + macro_words(shape) - 1) / macro_words(shape)) *
+        ((WIDTH + macro_width(shape) - 1) / macro_width(shape));
   endfunction
 
   // Pick the macro that covers the shape in the least area
   function automatic int unsigned pick_macro();
     int unsigned best = 0;
-    for (int unsigned index = 1; index < Macros; index++) begin
-      if (tiles(index) * macro_area(index) < tiles(best) * macro_area(best)) begin
-        best = index;
+    for (int unsigned shape = 1; shape < Macros; shape++) begin
+      if (tiles(shape) * macro_area(shape) < tiles(best) * macro_area(best)) begin
+        best = shape;
       end
     end
     return best;
