@@ -26,19 +26,19 @@ module pgn_mpu_alu
   logic      [  CHUNK_W-1:0]            operand_a;
   logic      [  CHUNK_W-1:0]            operand_b;
   logic      [NUM_LANES-1:0][RAW_W-1:0] raw_next;
-  logic      [NUM_LANES-1:0]            round_next;
+  logic      [NUM_LANES-1:0]            pass_next;
+  logic      [          5:0]            shift_next;
   mpu_item_t                            fetched;
 
   // Compute stage register
   logic                                 compute_valid;
   mpu_item_t                            compute_data;
   mpu_item_t                            compute_item;
-  logic                                 compute_execute;
-  opcode_e                              compute_opcode;
+  logic                                 compute_write;
   logic      [          1:0]            compute_dst;
-  logic      [          5:0]            compute_imm;
+  logic      [          5:0]            compute_shift;
   logic      [NUM_LANES-1:0][RAW_W-1:0] compute_raw;
-  logic      [NUM_LANES-1:0]            compute_round;
+  logic      [NUM_LANES-1:0]            compute_pass;
 
   // Writeback
   logic      [NUM_LANES-1:0][ DATA_W:0] result;
@@ -58,30 +58,64 @@ module pgn_mpu_alu
 
   // Raw lane values
   always_comb begin
-    logic signed [DATA_W-1:0] a;
-    logic signed [DATA_W-1:0] b;
-    logic signed [DATA_W-1:0] picked;
+    logic signed [  DATA_W-1:0] a;
+    logic signed [  DATA_W-1:0] b;
+    logic signed [  DATA_W-1:0] picked;
+    logic signed [    DATA_W:0] sum;
+    logic signed [    DATA_W:0] difference;
+    logic signed [2*DATA_W-1:0] product;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       a = operand_a[DATA_W*lane+:DATA_W];
       b = operand_b[DATA_W*lane+:DATA_W];
       picked = operand_a[DATA_W*op.imm[3:0]+:DATA_W];
-      round_next[lane] = 1'b0;
+      sum = a + b;
+      difference = a - b;
+      product = a * b;
+      pass_next[lane] = 1'b0;
       case (op.opcode)
-        OP_ADD:   raw_next[lane] = RAW_W'(a) + RAW_W'(b);
-        OP_SUB:   raw_next[lane] = RAW_W'(a) - RAW_W'(b);
-        OP_MUL:   raw_next[lane] = RAW_W'(a * b);
-        OP_LRELU: begin
-          round_next[lane] = a[DATA_W-1];
-          raw_next[lane]   = a[DATA_W-1] ? RAW_W'(a * b) : RAW_W'(a);
+        OP_ADD:   raw_next[lane] = RAW_W'(sum);
+        OP_SUB:   raw_next[lane] = RAW_W'(difference);
+        OP_MUL:   raw_next[lane] = RAW_W'(product);
+        OP_SHR:   raw_next[lane] = RAW_W'(a);
+        OP_SHL: begin
+          if (op.imm >= 6'd16) begin
+            raw_next[lane] = (a == 0) ? '0 : {a[DATA_W-1], {(RAW_W - 1) {~a[DATA_W-1]}}};
+          end else begin
+            raw_next[lane] = RAW_W'(a) <<< op.imm;
+          end
         end
-        OP_RELU:  raw_next[lane] = a[DATA_W-1] ? '0 : RAW_W'(a);
-        OP_MIN:   raw_next[lane] = (a < b) ? RAW_W'(a) : RAW_W'(b);
-        OP_MAX:   raw_next[lane] = (a > b) ? RAW_W'(a) : RAW_W'(b);
-        OP_BCAST: raw_next[lane] = RAW_W'(picked);
-        default:  raw_next[lane] = RAW_W'(a);
+        OP_LRELU: begin
+          pass_next[lane] = !a[DATA_W-1];
+          raw_next[lane]  = a[DATA_W-1] ? RAW_W'(product) : RAW_W'(a);
+        end
+        OP_RELU: begin
+          pass_next[lane] = 1'b1;
+          raw_next[lane]  = a[DATA_W-1] ? '0 : RAW_W'(a);
+        end
+        OP_MIN: begin
+          pass_next[lane] = 1'b1;
+          raw_next[lane]  = (a < b) ? RAW_W'(a) : RAW_W'(b);
+        end
+        OP_MAX: begin
+          pass_next[lane] = 1'b1;
+          raw_next[lane]  = (a > b) ? RAW_W'(a) : RAW_W'(b);
+        end
+        OP_BCAST: begin
+          pass_next[lane] = 1'b1;
+          raw_next[lane]  = RAW_W'(picked);
+        end
+        default: begin
+          pass_next[lane] = 1'b1;
+          raw_next[lane]  = RAW_W'(a);
+        end
       endcase
     end
   end
+
+  // Products and right shifts round at the op's shift. Sums and left shifts only
+  // saturate, which is rounding at a shift of zero.
+  assign shift_next = ((op.opcode == OP_MUL) || (op.opcode == OP_SHR) ||
+                       (op.opcode == OP_LRELU)) ? op.imm : '0;
 
   // Advance the program counter and capture scalar writes
   always_comb begin
@@ -109,12 +143,11 @@ module pgn_mpu_alu
 
   always_ff @(posedge clk) begin
     compute_data <= fetched;
-    compute_execute <= execute;
-    compute_opcode <= op.opcode;
+    compute_write <= execute && op_writes_temp(op.opcode);
     compute_dst <= op.dst;
-    compute_imm <= op.imm;
+    compute_shift <= shift_next;
     compute_raw <= raw_next;
-    compute_round <= round_next;
+    compute_pass <= pass_next;
   end
 
   always_comb begin
@@ -122,30 +155,14 @@ module pgn_mpu_alu
     compute_item.valid = compute_valid;
   end
 
-  // Round, saturate or shift each lane
+  // Round and saturate each lane, or pass it
   always_comb begin
-    logic signed [ RAW_W-1:0] shifted;
-    logic signed [DATA_W-1:0] value;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      value = compute_raw[lane][DATA_W-1:0];
-      if (compute_imm >= 6'd16) begin
-        shifted = (value == 0) ? '0 : {value[DATA_W-1], {(RAW_W - 1) {~value[DATA_W-1]}}};
+      if (compute_pass[lane]) begin
+        result[lane] = {1'b0, compute_raw[lane][DATA_W-1:0]};
       end else begin
-        shifted = RAW_W'(value) <<< compute_imm;
+        result[lane] = round_sat(compute_raw[lane], compute_shift);
       end
-      case (compute_opcode)
-        OP_MUL, OP_SHR: result[lane] = round_sat(compute_raw[lane], compute_imm);
-        OP_LRELU: begin
-          if (compute_round[lane]) begin
-            result[lane] = round_sat(compute_raw[lane], compute_imm);
-          end else begin
-            result[lane] = {1'b0, value};
-          end
-        end
-        OP_ADD, OP_SUB: result[lane] = saturate(compute_raw[lane]);
-        OP_SHL: result[lane] = saturate(shifted);
-        default: result[lane] = {1'b0, value};
-      endcase
     end
   end
 
@@ -160,7 +177,7 @@ module pgn_mpu_alu
   // Write the destination temporary, and look up the next slot's op
   always_comb begin
     written = with_op(compute_item, msg_ops, msg_len, upd_ops, upd_len);
-    if (compute_execute && op_writes_temp(compute_opcode)) begin
+    if (compute_write) begin
       for (int temp = 0; temp < 4; temp++) begin
         if (compute_dst == 2'(temp)) written.temps[temp] = result_vector;
       end

@@ -172,45 +172,59 @@ package pgn_routed_pkg;
   endfunction
 
   // Round half to even of value >> shift and saturate to INT16, with the overflow flag
-  // in the top bit. Shifts past RAW_W give the same result as RAW_W + 1. The limits are
-  // compared before the increment, and only the low 16 bits are incremented, so the
-  // carry chain after the shift stays short.
+  // in the top bit. Shifts past RAW_W give the same result as RAW_W + 1. Only the low
+  // 16 bits of the shifted value are formed. The range check asks whether the bits above
+  // them all equal the sign, with masks that depend on the shift alone, so that lanes
+  // sharing a shift share the masks.
   function automatic logic [DATA_W:0] round_sat(input logic signed [RAW_W-1:0] value,
                                                 input logic [5:0] shift);
-    localparam logic signed [RAW_W:0] Top = 32767;
-    localparam logic signed [RAW_W:0] Bottom = -32769;
-    logic        [       5:0] clamped;
-    logic signed [   RAW_W:0] extended;
-    logic signed [   RAW_W:0] shifted;
-    logic        [   RAW_W:0] half;
-    logic        [   RAW_W:0] below;
-    logic                     round_bit;
-    logic                     sticky;
-    logic                     increment;
-    logic        [DATA_W-1:0] low;
+    logic [5:0] clamped;
+    logic signed [RAW_W:0] extended;
+    logic [RAW_W:0] half;
+    logic [RAW_W:0] below;
+    logic [RAW_W:0] above;
+    logic [DATA_W-1:0] window;
+    logic sign;
+    logic upper_uniform;
+    logic round_bit;
+    logic sticky;
+    logic increment;
+    logic low_full;
+    logic [DATA_W-1:0] low;
     clamped = (shift > 6'(RAW_W)) ? 6'(RAW_W + 1) : shift;
     extended = (RAW_W + 1)'(value);
-    shifted = extended >>> clamped;
+    sign = extended[RAW_W];
+
+    // Masks of the shift
     half = (clamped == 0) ? '0 : (RAW_W + 1)'(1) << (clamped - 1'b1);
     below = (clamped == 0) ? '0 : half - 1'b1;
+    above = {(RAW_W + 1) {1'b1}} << (clamped + 7'(DATA_W));
+
+    // Low bits of the result and the rounding increment
+    window = DATA_W'(extended >>> clamped);
+    upper_uniform = ~|((extended ^ {(RAW_W + 1) {sign}}) & above);
     round_bit = |(extended & half);
     sticky = |(extended & below);
-    increment = round_bit && (sticky || shifted[0]);
-    low = shifted[DATA_W-1:0] + DATA_W'(increment);
-    if (shifted > Top || (shifted == Top && increment)) begin
+    increment = round_bit && (sticky || window[0]);
+    low_full = &window[DATA_W-2:0];
+    low = window + DATA_W'(increment);
+
+    // Saturate
+    if (!sign && (!upper_uniform || window[DATA_W-1] || (low_full && increment))) begin
       return {1'b1, 16'h7fff};
-    end else if (shifted < Bottom || (shifted == Bottom && !increment)) begin
+    end else if (sign && (!upper_uniform || (!window[DATA_W-1] && !(low_full && increment)))) begin
       return {1'b1, 16'h8000};
     end
     return {1'b0, low};
   endfunction
 
-  // Saturate a raw value to INT16, with the overflow flag in the top bit
+  // Saturate a raw value to INT16, with the overflow flag in the top bit. The value fits
+  // when every bit from bit 15 up equals the sign.
   function automatic logic [DATA_W:0] saturate(input logic signed [RAW_W-1:0] value);
-    if (value > RAW_W'(32767)) begin
-      return {1'b1, 16'h7fff};
-    end else if (value < -RAW_W'(32768)) begin
-      return {1'b1, 16'h8000};
+    logic [RAW_W-DATA_W:0] upper;
+    upper = value[RAW_W-1:DATA_W-1];
+    if ((upper != '0) && (upper != '1)) begin
+      return value[RAW_W-1] ? {1'b1, 16'h8000} : {1'b1, 16'h7fff};
     end
     return {1'b0, value[DATA_W-1:0]};
   endfunction
@@ -277,6 +291,7 @@ package pgn_routed_pkg;
   function automatic logic [CHUNK_W-1:0] operand_value(
       input mpu_item_t item, input logic [SELECTS-1:0] select, input operand_bank_t bank);
     logic [CHUNK_W-1:0] value;
+    logic [ DATA_W-1:0] word;
     value = '0;
     for (int temp = 0; temp < 4; temp++) begin
       value |= select[SEL_T0+temp] ? item.temps[temp] : '0;
@@ -286,10 +301,14 @@ package pgn_routed_pkg;
     for (int round = 0; round < 2; round++) begin
       value |= select[SEL_EDGE+round] ? bank.edge_piece[round] : '0;
     end
+
+    // Pick the scalar word once and broadcast it, rather than select it in every lane
+    word = '0;
     for (int scalar = 0; scalar < SCALARS; scalar++) begin
-      value |= select[SEL_SCALAR+scalar] ? {NUM_LANES{item.scalar[DATA_W*scalar+:DATA_W]}} : '0;
-      value |= select[SEL_DSC+scalar] ? {NUM_LANES{item.dsc[DATA_W*scalar+:DATA_W]}} : '0;
+      word |= select[SEL_SCALAR+scalar] ? item.scalar[DATA_W*scalar+:DATA_W] : '0;
+      word |= select[SEL_DSC+scalar] ? item.dsc[DATA_W*scalar+:DATA_W] : '0;
     end
+    value |= {NUM_LANES{word}};
     for (int parity = 0; parity < 2; parity++) begin
       for (int graph = 0; graph < GRAPHS_PER_WAVE; graph++) begin
         value |= select[SEL_GVEC+2*parity+graph] ? bank.gvec[parity][graph] : '0;
