@@ -27,24 +27,37 @@ module pgn_mpu
   localparam int unsigned PendingWidth = LOCAL_W + 2;
   localparam int unsigned SerialLimit = 2;
 
+  // Node operand words are given the full depth of the narrowest register file macro,
+  // because the RAM wrapper indexes a tile with as many address bits as the tile has
+  localparam int unsigned NodeWords = 32;
+  localparam int unsigned NodeAddrWidth = $clog2(NodeWords);
+
   typedef struct packed {
     logic                   parity;
     logic [LOCAL_NODES-1:0] nodes;
   } marker_t;
 
+  typedef struct packed {
+    logic [SCALAR_WORD_W-1:0] scalar;
+    logic [CHUNK_W-1:0]       piece;
+  } node_operand_t;
+
+  // Own copies of the pass settings and shared operands
+  mpu_cfg_t local_cfg;
+  logic [1:0][GRAPHS_PER_WAVE-1:0][CHUNK_W-1:0] local_gvec;
+  logic [1:0][CONST_VECTORS-1:0][CHUNK_W-1:0] local_consts;
+
   // Registers loaded by the scatter
-  logic [1:0][LOCAL_NODES-1:0][CHUNK_W-1:0] dst_piece;
-  logic [1:0][LOCAL_NODES-1:0][SCALAR_WORD_W-1:0] dst_scalar;
   logic [1:0][LOCAL_NODES-1:0][DATA_W-1:0] dst_inv;
   logic [1:0][CHUNK_W-1:0] edge_piece;
   operand_bank_t bank;
   logic pool;
 
-  // Node operands read at entry
-  logic [LOCAL_NODES-1:0] read_onehot;
+  // Node operands, read as the item enters and merged at the ring register
+  logic [LOCAL_W-1:0] read_node;
   logic read_parity;
-  logic [CHUNK_W-1:0] read_dst;
-  logic [SCALAR_WORD_W-1:0] read_dsc;
+  node_operand_t node_read;
+  logic ring_entered;
 
   // Input queue and target expansion
   logic queue_valid;
@@ -159,22 +172,45 @@ module pgn_mpu
     return NODE_COUNT_W'({node, unit}) >= split;
   endfunction
 
+  // Copy the pass settings, constants and graph vectors. The copies follow the shared
+  // registers a cycle late. This is safe because the scatter loads a chunk's constants
+  // and graph vectors before it delivers the chunk's last destination piece, and no item
+  // of the chunk enters until that delivery, while items of older chunks of the same
+  // parity have all retired before the load.
+  always_ff @(posedge clk) begin
+    local_cfg    <= cfg;
+    local_gvec   <= gvec;
+    local_consts <= consts;
+  end
+
   // Load destination pieces, scalar words and edge pieces
+  pgn_ram_1r1w #(
+      .WORDS(NodeWords),
+      .WIDTH($bits(node_operand_t))
+  ) u_node_operands (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ren  (1'b1),
+      .raddr(NodeAddrWidth'({read_parity, read_node})),
+      .rdata(node_read),
+      .wen  (mcast.dst_valid),
+      .waddr(NodeAddrWidth'({mcast.dst_parity, mcast.dst_node})),
+      .wdata({mcast.dst_scalar, mcast.dst_data})
+  );
+
   always_ff @(posedge clk) begin
     if (mcast.dst_valid) begin
-      dst_piece[mcast.dst_parity][mcast.dst_node]  <= mcast.dst_data;
-      dst_scalar[mcast.dst_parity][mcast.dst_node] <= mcast.dst_scalar;
-      dst_inv[mcast.dst_parity][mcast.dst_node]    <= mcast.dst_inv;
+      dst_inv[mcast.dst_parity][mcast.dst_node] <= mcast.dst_inv;
     end
     if (mcast.edge_valid) begin
       edge_piece[mcast.edge_round] <= mcast.edge_data;
     end
   end
 
-  assign pool = (cfg.mode == MODE_POOL);
+  assign pool = (local_cfg.mode == MODE_POOL);
   assign bank.edge_piece = edge_piece;
-  assign bank.gvec = gvec;
-  assign bank.consts = consts;
+  assign bank.gvec = local_gvec;
+  assign bank.consts = local_consts;
 
   // Queue the scatter's entries. The scatter sends only against a credit.
   /* verilator lint_off PINCONNECTEMPTY */
@@ -262,8 +298,8 @@ module pgn_mpu
   end
 
   // Issue the nodes of the oldest finished chunk
-  assign routed = (cfg.mode == MODE_ROUTED);
-  assign serial = (cfg.aggregator == AGG_MEAN) || (cfg.aggregator == AGG_STD);
+  assign routed = (local_cfg.mode == MODE_ROUTED);
+  assign serial = (local_cfg.aggregator == AGG_MEAN) || (local_cfg.aggregator == AGG_STD);
   assign pending_nodes = marker.nodes & ~issued;
   assign node_onehot = pending_nodes & (~pending_nodes + 1'b1);
   assign node_index = encode(node_onehot);
@@ -375,10 +411,10 @@ module pgn_mpu
     msg_table = 1'b0;
     upd_table = 1'b0;
     for (int pc = 0; pc < MSG_OPS; pc++) begin
-      msg_table |= (PC_W'(pc) < cfg.msg_len) && op_is_table(cfg.msg_ops[pc].opcode);
+      msg_table |= (PC_W'(pc) < local_cfg.msg_len) && op_is_table(local_cfg.msg_ops[pc].opcode);
     end
     for (int pc = 0; pc < UPD_OPS; pc++) begin
-      upd_table |= (PC_W'(pc) < cfg.upd_len) && op_is_table(cfg.upd_ops[pc].opcode);
+      upd_table |= (PC_W'(pc) < local_cfg.upd_len) && op_is_table(local_cfg.upd_ops[pc].opcode);
     end
   end
 
@@ -423,19 +459,8 @@ module pgn_mpu
 
   // Read the node operands of the item that may enter. The read does not wait for the
   // exit decision, which keeps it off the loop-back path.
-  assign read_onehot = update_allowed ? LOCAL_NODES'(1) << update_head.node : target_onehot;
+  assign read_node   = update_allowed ? update_head.node : target_index;
   assign read_parity = update_allowed ? update_head.parity : head.parity;
-
-  always_comb begin
-    read_dst = '0;
-    read_dsc = '0;
-    for (int node = 0; node < LOCAL_NODES; node++) begin
-      if (read_onehot[node]) begin
-        read_dst |= dst_piece[read_parity][node];
-        read_dsc |= dst_scalar[read_parity][node];
-      end
-    end
-  end
 
   // Form a new item at program counter 0
   always_comb begin
@@ -446,36 +471,35 @@ module pgn_mpu
       entering.update   = 1'b1;
       entering.node     = update_head.node;
       entering.parity   = update_head.parity;
-      entering.graph    = graph_of(update_head.node, index, cfg.mode, cfg.split);
+      entering.graph    = graph_of(update_head.node, index, local_cfg.mode, local_cfg.split);
       entering.sqrt     = update_head.sqrt;
       entering.overflow = update_head.overflow;
       entering.credit   = update_needs_side;
-      entering.scalar   = read_dsc;
       entering.x        = update_head.agg;
     end else begin
       entering.valid  = message_allowed;
       entering.node   = target_index;
       entering.parity = head.parity;
       entering.round  = head.round;
-      entering.graph  = graph_of(target_index, index, cfg.mode, cfg.split);
+      entering.graph  = graph_of(target_index, index, local_cfg.mode, local_cfg.split);
       entering.credit = message_needs_side;
       entering.scalar = head.ssc;
       entering.x      = head.src;
     end
     entering.pool = pool;
-    entering.dsc = read_dsc;
-    entering.dst = read_dst;
-    new_item = with_op(entering, cfg.msg_ops, cfg.msg_len, cfg.upd_ops, cfg.upd_len);
+    new_item = with_op(entering, local_cfg.msg_ops, local_cfg.msg_len, local_cfg.upd_ops, local_cfg.upd_len);
   end
 
-  assign loop_item = with_op(exit_item, cfg.msg_ops, cfg.msg_len, cfg.upd_ops, cfg.upd_len);
+  assign loop_item = with_op(exit_item, local_cfg.msg_ops, local_cfg.msg_len, local_cfg.upd_ops, local_cfg.upd_len);
   assign ring_next = loop_back ? loop_item : new_item;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ring_valid <= 1'b0;
+      ring_valid   <= 1'b0;
+      ring_entered <= 1'b0;
     end else begin
-      ring_valid <= ring_next.valid;
+      ring_valid   <= ring_next.valid;
+      ring_entered <= !loop_back;
     end
   end
 
@@ -483,9 +507,17 @@ module pgn_mpu
     ring_data <= ring_next;
   end
 
+  // A new item takes its node operands from the read, and an update item its scalar word
   always_comb begin
     ring_in = ring_data;
     ring_in.valid = ring_valid;
+    if (ring_entered) begin
+      ring_in.dst = node_read.piece;
+      ring_in.dsc = node_read.scalar;
+      if (ring_data.update) begin
+        ring_in.scalar = node_read.scalar;
+      end
+    end
   end
 
   // ALU slots
@@ -495,10 +527,10 @@ module pgn_mpu
     pgn_mpu_alu u_alu (
         .clk(clk),
         .rst_n(rst_n),
-        .msg_ops(cfg.msg_ops),
-        .msg_len(cfg.msg_len),
-        .upd_ops(cfg.upd_ops),
-        .upd_len(cfg.upd_len),
+        .msg_ops(local_cfg.msg_ops),
+        .msg_len(local_cfg.msg_len),
+        .upd_ops(local_cfg.upd_ops),
+        .upd_len(local_cfg.upd_len),
         .bank(bank),
         .in_item(slot_in[slot]),
         .out_item(slot_in[slot+1])
@@ -520,8 +552,8 @@ module pgn_mpu
   pgn_mpu_func u_func (
       .clk(clk),
       .rst_n(rst_n),
-      .msg_uniform(cfg.msg_uniform),
-      .upd_uniform(cfg.upd_uniform),
+      .msg_uniform(local_cfg.msg_uniform),
+      .upd_uniform(local_cfg.upd_uniform),
       .bank(bank),
       .in_item(side_in),
       .out_valid(side_valid),
@@ -556,10 +588,10 @@ module pgn_mpu
   endfunction
 
   assign bypass_done = finished(
-      last_item.sqrt, last_item.update, last_item.pc, cfg.msg_len, cfg.upd_len
+      last_item.sqrt, last_item.update, last_item.pc, local_cfg.msg_len, local_cfg.upd_len
   );
   assign side_done = finished(
-      side_item.sqrt, side_item.update, side_item.pc, cfg.msg_len, cfg.upd_len
+      side_item.sqrt, side_item.update, side_item.pc, local_cfg.msg_len, local_cfg.upd_len
   );
   assign exit_done = bypass_valid ? bypass_done : side_valid && side_done;
   assign loop_back = bypass_valid ? !bypass_done : side_valid && !side_done;
@@ -586,9 +618,9 @@ module pgn_mpu
   assign exit_node  = pool ? NODE_W'(exit_item.graph) : {exit_item.node, index};
 
   always_comb begin
-    exit_result = (cfg.upd_len == '0) ? exit_item.x : exit_item.temps[0];
+    exit_result = (local_cfg.upd_len == '0) ? exit_item.x : exit_item.temps[0];
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if ({1'b0, exit_chunk, LANE_W'(lane)} >= cfg.out_width) begin
+      if ({1'b0, exit_chunk, LANE_W'(lane)} >= local_cfg.out_width) begin
         exit_result[DATA_W*lane+:DATA_W] = '0;
       end
     end
@@ -603,9 +635,9 @@ module pgn_mpu
     out_next.data   = exit_result;
     out_next.scalar = exit_item.scalar;
     if (pool) begin
-      out_next.addr = FEAT_ADDR_W'({cfg.gvec_buf, exit_item.graph, exit_chunk[CHUNK_IDX_W-1:1]});
+      out_next.addr = FEAT_ADDR_W'({local_cfg.gvec_buf, exit_item.graph, exit_chunk[CHUNK_IDX_W-1:1]});
     end else begin
-      out_next.addr = cfg.out_base + FEAT_ADDR_W'(exit_node * cfg.wpn) +
+      out_next.addr = local_cfg.out_base + FEAT_ADDR_W'(exit_node * local_cfg.wpn) +
           FEAT_ADDR_W'(exit_chunk[CHUNK_IDX_W-1:1]);
     end
   end
