@@ -28,6 +28,10 @@ module pgn_gather
 
   typedef logic [EntryWidth-1:0] entry_t;
 
+  // Own copies of the pass settings
+  agg_e                                             local_aggregator;
+  logic   [          5:0]                           local_shift;
+
   // Entries in use
   logic   [  Entries-1:0]                           occupied;
 
@@ -85,11 +89,8 @@ module pgn_gather
   logic   [NUM_LANES-1:0][           HighWidth-1:0] high_last;
 
   // Finished aggregate
-  logic                                             done_valid;
-  entry_t                                           done_entry;
-  logic   [NUM_LANES-1:0][               SUM_W-1:0] done_sum;
-  logic   [NUM_LANES-1:0][             SUMSQ_W-1:0] done_sumsq;
-  logic   [   DATA_W-1:0]                           done_inv;
+  logic                                             finished;
+  logic   [NUM_LANES-1:0][             SUMSQ_W-1:0] finished_sumsq;
 
   // Finish
   logic                                             serial_mode;
@@ -103,7 +104,13 @@ module pgn_gather
   logic   [  CHUNK_W-1:0]                           direct_data;
   logic                                             direct_overflow;
 
-  assign serial_mode = (aggregator == AGG_MEAN) || (aggregator == AGG_STD);
+  // Copy the pass settings, which change only between passes while the gather is empty
+  always_ff @(posedge clk) begin
+    local_aggregator <= aggregator;
+    local_shift      <= agg_shift;
+  end
+
+  assign serial_mode = (local_aggregator == AGG_MEAN) || (local_aggregator == AGG_STD);
 
   // Take a message or a finish request
   always_ff @(posedge clk) begin
@@ -227,7 +234,7 @@ module pgn_gather
       if (sum_first) begin
         sum_next[lane] = SUM_W'(message);
       end else begin
-        case (aggregator)
+        case (local_aggregator)
           AGG_MIN: sum_next[lane] = (SUM_W'(message) < held) ? SUM_W'(message) : held;
           AGG_MAX: sum_next[lane] = (SUM_W'(message) > held) ? SUM_W'(message) : held;
           default: sum_next[lane] = held + SUM_W'(message);
@@ -324,69 +331,57 @@ module pgn_gather
     high_last <= high_next;
   end
 
-  // Capture a finished entry
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      done_valid <= 1'b0;
-    end else begin
-      done_valid <= high_valid && high_finish;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (high_valid && high_finish) begin
-      done_entry <= high_entry;
-      done_sum   <= high_sum;
-      done_inv   <= high_inv;
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        done_sumsq[lane] <= {high_held[lane], high_low[lane]};
-      end
-    end
-  end
-
   // Sum, minimum and maximum finish at once
+  assign finished = high_valid && high_finish;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       direct_valid <= 1'b0;
     end else begin
-      direct_valid <= done_valid && !serial_mode;
+      direct_valid <= finished && !serial_mode;
     end
   end
 
   always_ff @(posedge clk) begin
     logic [DATA_W:0] lane_result;
     logic            overflow;
-    if (done_valid && !serial_mode) begin
+    if (finished && !serial_mode) begin
       overflow = 1'b0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (aggregator == AGG_SUM) begin
-          lane_result = saturate(RAW_W'($signed(done_sum[lane])));
+        if (local_aggregator == AGG_SUM) begin
+          lane_result = saturate(RAW_W'($signed(high_sum[lane])));
         end else begin
-          lane_result = {1'b0, done_sum[lane][DATA_W-1:0]};
+          lane_result = {1'b0, high_sum[lane][DATA_W-1:0]};
         end
         direct_data[DATA_W*lane+:DATA_W] <= lane_result[DATA_W-1:0];
         overflow |= lane_result[DATA_W];
       end
-      direct_entry    <= done_entry;
+      direct_entry    <= high_entry;
       direct_overflow <= overflow;
     end
   end
 
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      finished_sumsq[lane] = {high_held[lane], high_low[lane]};
+    end
+  end
+
   // Mean and standard deviation finish one lane a cycle
-  assign serial_in_valid = done_valid && serial_mode;
+  assign serial_in_valid = finished && serial_mode;
 
   pgn_gather_finish #(
       .DEPTH(SerialDepth)
   ) u_finish (
       .clk(clk),
       .rst_n(rst_n),
-      .deviation(aggregator == AGG_STD),
-      .agg_shift(agg_shift),
+      .deviation(local_aggregator == AGG_STD),
+      .agg_shift(local_shift),
       .in_valid(serial_in_valid),
-      .in_entry(done_entry),
-      .in_inv(done_inv),
-      .in_sum(done_sum),
-      .in_sumsq(done_sumsq),
+      .in_entry(high_entry),
+      .in_inv(high_inv),
+      .in_sum(high_sum),
+      .in_sumsq(finished_sumsq),
       .out_valid(serial_rsp_valid),
       .out_entry(serial_rsp_entry),
       .out_data(serial_rsp_data),
@@ -399,6 +394,6 @@ module pgn_gather
   assign agg.rsp_parity = direct_valid ? direct_entry[LOCAL_W] : serial_rsp_entry[LOCAL_W];
   assign agg.rsp_data = direct_valid ? direct_data : serial_rsp_data;
   assign agg.rsp_overflow = direct_valid ? direct_overflow : serial_rsp_overflow;
-  assign agg.rsp_sqrt = !direct_valid && (aggregator == AGG_STD);
+  assign agg.rsp_sqrt = !direct_valid && (local_aggregator == AGG_STD);
 
 endmodule
