@@ -81,7 +81,7 @@ module pgn_func_unit
 
   // Scale and decode the special inputs
   logic                             scale_negate_next;
-  logic signed [  FUNC_SCALE_W-1:0] scale_factor;
+  logic signed [FUNC_PRODUCT_W-1:0] scale_next;
   special_e                         scale_special_next;
   logic                             scale_overflow_next;
 
@@ -95,14 +95,18 @@ module pgn_func_unit
 
   assign scale_negate_next = (capture_func == FUNC_RECIP) && capture_x[DATA_W-1];
 
-  // Scale negative RECIP inputs by -1, so the normalizer sees a magnitude
+  // Scale negative RECIP inputs by -1, so the normalizer sees a magnitude. The product
+  // by the EXP constant is formed beside the negation and picked after it, so that the
+  // input's sign does not run through the multiplier.
   always_comb begin
+    logic signed [FUNC_PRODUCT_W-1:0] exp_product;
+    exp_product = FUNC_PRODUCT_W'(capture_x * EXP_SCALE);
     if (capture_func == FUNC_EXP) begin
-      scale_factor = EXP_SCALE;
+      scale_next = exp_product;
     end else if (scale_negate_next) begin
-      scale_factor = -FUNC_SCALE_W'(1);
+      scale_next = -FUNC_PRODUCT_W'(capture_x);
     end else begin
-      scale_factor = FUNC_SCALE_W'(1);
+      scale_next = FUNC_PRODUCT_W'(capture_x);
     end
   end
 
@@ -152,7 +156,7 @@ module pgn_func_unit
     if (advance && capture_valid) begin
       scale_func     <= capture_func;
       scale_tag      <= capture_tag;
-      scale_product  <= FUNC_PRODUCT_W'(capture_x * scale_factor);
+      scale_product  <= scale_next;
       scale_negate   <= scale_negate_next;
       scale_special  <= scale_special_next;
       scale_overflow <= scale_overflow_next;
