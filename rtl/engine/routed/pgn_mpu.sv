@@ -96,6 +96,8 @@ module pgn_mpu
   logic done_any;
 
   // Aggregates and bypass nodes waiting for the ring
+  logic response_valid;
+  update_entry_t response;
   logic update_push;
   // Read by the checker only, since credits keep the queue from filling
   /* verilator lint_off UNUSEDSIGNAL */
@@ -208,6 +210,8 @@ module pgn_mpu
   end
 
   assign pool = (local_cfg.mode == MODE_POOL);
+  assign bank.node_piece = '0;
+  assign bank.node_scalar = '0;
   assign bank.edge_piece = edge_piece;
   assign bank.gvec = local_gvec;
   assign bank.consts = local_consts;
@@ -328,7 +332,7 @@ module pgn_mpu
     if (!rst_n) begin
       fin_outstanding <= '0;
     end else begin
-      fin_outstanding <= fin_outstanding + 2'(agg.fin_valid) - 2'(agg.rsp_valid);
+      fin_outstanding <= fin_outstanding + 2'(agg.fin_valid) - 2'(response_valid);
     end
   end
 
@@ -346,16 +350,30 @@ module pgn_mpu
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Aggregates from the gather, or empty aggregates of a bypass pass
-  assign update_push = agg.rsp_valid || (issue && !routed);
+  // Register the gather's response before it is queued, because it arrives late from the
+  // gather's own output logic
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      response_valid <= 1'b0;
+    end else begin
+      response_valid <= agg.rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    response.node     <= agg.rsp_node;
+    response.parity   <= agg.rsp_parity;
+    response.sqrt     <= agg.rsp_sqrt;
+    response.overflow <= agg.rsp_overflow;
+    response.agg      <= agg.rsp_data;
+  end
+
+  assign update_push = response_valid || (issue && !routed);
 
   always_comb begin
     update_in = '0;
-    if (agg.rsp_valid) begin
-      update_in.node     = agg.rsp_node;
-      update_in.parity   = agg.rsp_parity;
-      update_in.sqrt     = agg.rsp_sqrt;
-      update_in.overflow = agg.rsp_overflow;
-      update_in.agg      = agg.rsp_data;
+    if (response_valid) begin
+      update_in = response;
     end else begin
       update_in.node   = node_index;
       update_in.parity = marker.parity;
@@ -488,6 +506,8 @@ module pgn_mpu
     end
     entering.pool = pool;
     new_item = with_op(entering, local_cfg.msg_ops, local_cfg.msg_len, local_cfg.upd_ops, local_cfg.upd_len);
+    new_item.select_a = entry_select(new_item.select_a);
+    new_item.select_b = entry_select(new_item.select_b);
   end
 
   assign loop_item = with_op(exit_item, local_cfg.msg_ops, local_cfg.msg_len, local_cfg.upd_ops, local_cfg.upd_len);
@@ -507,22 +527,15 @@ module pgn_mpu
     ring_data <= ring_next;
   end
 
-  // A new item takes its node operands from the read, and an update item its scalar word
   always_comb begin
     ring_in = ring_data;
     ring_in.valid = ring_valid;
-    if (ring_entered) begin
-      ring_in.dst = node_read.piece;
-      ring_in.dsc = node_read.scalar;
-      if (ring_data.update) begin
-        ring_in.scalar = node_read.scalar;
-      end
-    end
   end
 
   // ALU slots
   assign slot_in[0] = ring_in;
 
+  // The first slot takes a new item's node operands from the register file read
   for (genvar slot = 0; slot < OP_SLOTS; slot++) begin : g_slot
     pgn_mpu_alu u_alu (
         .clk(clk),
@@ -532,6 +545,9 @@ module pgn_mpu
         .upd_ops(local_cfg.upd_ops),
         .upd_len(local_cfg.upd_len),
         .bank(bank),
+        .node_valid((slot == 0) && ring_entered),
+        .node_piece((slot == 0) ? node_read.piece : '0),
+        .node_scalar((slot == 0) ? node_read.scalar : '0),
         .in_item(slot_in[slot]),
         .out_item(slot_in[slot+1])
     );

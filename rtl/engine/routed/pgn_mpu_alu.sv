@@ -11,6 +11,9 @@ module pgn_mpu_alu
     input  op_t           [UPD_OPS-1:0] upd_ops,
     input  logic          [   PC_W-1:0] upd_len,
     input  operand_bank_t               bank,
+    input  logic                        node_valid,
+    input  logic          [CHUNK_W-1:0] node_piece,
+    input  logic    [SCALAR_WORD_W-1:0] node_scalar,
     input  mpu_item_t                   in_item,
     output mpu_item_t                   out_item
 );
@@ -29,6 +32,8 @@ module pgn_mpu_alu
   logic      [NUM_LANES-1:0]            pass_next;
   logic      [          5:0]            shift_next;
   mpu_item_t                            fetched;
+  operand_bank_t                        slot_bank;
+  mpu_item_t                            entered;
 
   // Compute stage register
   logic                                 compute_valid;
@@ -53,8 +58,27 @@ module pgn_mpu_alu
   // Execute ALU ops only, leaving table ops for the function stage
   assign execute = in_item.valid && !in_item.sqrt && in_item.active && !op_is_table(op.opcode);
 
-  assign operand_a = operand_value(in_item, in_item.select_a, bank);
-  assign operand_b = operand_value(in_item, in_item.select_b, bank);
+  // Select operands, with the node operands of a new item as the register file returns them
+  always_comb begin
+    slot_bank = bank;
+    slot_bank.node_piece = node_piece;
+    slot_bank.node_scalar = node_scalar;
+  end
+
+  assign operand_a = operand_value(in_item, in_item.select_a, slot_bank);
+  assign operand_b = operand_value(in_item, in_item.select_b, slot_bank);
+
+  // A new item keeps its node operands from here on, and an update item its scalar word
+  always_comb begin
+    entered = in_item;
+    if (node_valid) begin
+      entered.dst = node_piece;
+      entered.dsc = node_scalar;
+      if (in_item.update) begin
+        entered.scalar = node_scalar;
+      end
+    end
+  end
 
   // Raw lane values
   always_comb begin
@@ -119,7 +143,7 @@ module pgn_mpu_alu
 
   // Advance the program counter and capture scalar writes
   always_comb begin
-    fetched = in_item;
+    fetched = entered;
     if (execute) begin
       fetched.pc = in_item.pc + 1'b1;
       if (op.opcode == OP_SCW && in_item.update && !in_item.pool) begin

@@ -25,8 +25,10 @@ package pgn_routed_pkg;
 
   // One-hot operand selects. An item carries them decoded for its next op, with the
   // parity, round and graph already applied, so that an ALU slot starts its operand
-  // multiplexer at registers. No bit set selects zero.
-  localparam int unsigned SELECTS = 28;
+  // multiplexer at registers. No bit set selects zero. An item that has just entered
+  // selects its node operands as the register file returns them (SEL_NODE_DST and
+  // SEL_NODE_DSC) rather than from its own fields.
+  localparam int unsigned SELECTS = 33;
   localparam int unsigned SEL_T0 = 0;
   localparam int unsigned SEL_X = 4;
   localparam int unsigned SEL_DST = 5;
@@ -35,6 +37,8 @@ package pgn_routed_pkg;
   localparam int unsigned SEL_DSC = 12;
   localparam int unsigned SEL_GVEC = 16;
   localparam int unsigned SEL_CONST = 20;
+  localparam int unsigned SEL_NODE_DST = 28;
+  localparam int unsigned SEL_NODE_DSC = 29;
 
   // Route stage kinds
   typedef enum logic [1:0] {
@@ -144,6 +148,8 @@ package pgn_routed_pkg;
 
   // Operands shared by every item: edge pieces by round, graph vectors and constants
   typedef struct packed {
+    logic [CHUNK_W-1:0]                           node_piece;
+    logic [SCALAR_WORD_W-1:0]                     node_scalar;
     logic [1:0][CHUNK_W-1:0]                      edge_piece;
     logic [1:0][GRAPHS_PER_WAVE-1:0][CHUNK_W-1:0] gvec;
     logic [1:0][CONST_VECTORS-1:0][CHUNK_W-1:0]   consts;
@@ -285,6 +291,19 @@ package pgn_routed_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Move the node operand selects of an item that has just entered to the read data
+  function automatic logic [SELECTS-1:0] entry_select(input logic [SELECTS-1:0] select);
+    logic [SELECTS-1:0] moved;
+    moved = select;
+    moved[SEL_DST] = 1'b0;
+    moved[SEL_NODE_DST] = select[SEL_DST];
+    for (int scalar = 0; scalar < SCALARS; scalar++) begin
+      moved[SEL_DSC+scalar] = 1'b0;
+      moved[SEL_NODE_DSC+scalar] = select[SEL_DSC+scalar];
+    end
+    return moved;
+  endfunction
+
   // Operand value of a one-hot select, as an AND-OR over the item's fields and the shared
   // vectors. The item is passed whole although its control fields are not read.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -298,6 +317,7 @@ package pgn_routed_pkg;
     end
     value |= select[SEL_X] ? item.x : '0;
     value |= select[SEL_DST] ? item.dst : '0;
+    value |= select[SEL_NODE_DST] ? bank.node_piece : '0;
     for (int round = 0; round < 2; round++) begin
       value |= select[SEL_EDGE+round] ? bank.edge_piece[round] : '0;
     end
@@ -307,6 +327,7 @@ package pgn_routed_pkg;
     for (int scalar = 0; scalar < SCALARS; scalar++) begin
       word |= select[SEL_SCALAR+scalar] ? item.scalar[DATA_W*scalar+:DATA_W] : '0;
       word |= select[SEL_DSC+scalar] ? item.dsc[DATA_W*scalar+:DATA_W] : '0;
+      word |= select[SEL_NODE_DSC+scalar] ? bank.node_scalar[DATA_W*scalar+:DATA_W] : '0;
     end
     value |= {NUM_LANES{word}};
     for (int parity = 0; parity < 2; parity++) begin
