@@ -559,14 +559,26 @@ executes up to four ALU ops and then at most one table op. An item goes round ag
 until its sequence ends. Looping items take the entry before aggregates, which take it
 before new messages.
 
-When an item enters, it reads its node's destination piece and scalar word from the
-MPU's registers (two parities of 8 local nodes) and carries them to its last trip. An
-ALU slot therefore selects its operands among the item's own fields (source or
-aggregate, temporaries, destination piece and scalar words), the edge piece of the
-item's round, the chunk's four constant vectors and the two graph vectors. The item
-also carries the operand selects of its next op, decoded one-hot with its parity,
-round and graph applied, so the select is an AND-OR that starts at registers. These shared
-registers are written only when no item that reads them is in flight.
+When an item enters, it reads its node's destination piece and scalar word from a
+register-file RAM of the MPU (two parities of 8 local nodes, 320 bits a word) and
+carries them to its last trip. The read is issued in the cycle in which the item is
+chosen. On the item's first trip the first ALU slot selects the read data in place of
+the item's own fields, by operand selects that the entry moves to the read data, and
+writes the data into the item, so a looping item keeps the operands it carries. An ALU
+slot therefore selects its operands among the item's own fields (source or aggregate,
+temporaries, destination piece and scalar words), the edge piece of the item's round,
+the chunk's four constant vectors and the two graph vectors. The item also carries the
+operand selects of its next op, decoded one-hot with its parity, round and graph
+applied, so the select is an AND-OR that starts at registers. These shared registers
+are written only when no item that reads them is in flight.
+
+Each MPU and each gather unit keeps its own copy of the pass settings, and each MPU
+also its own copy of the constant vectors and graph vectors, so that no register drives
+more than one unit. A copy follows the shared register one cycle late. The lag is never
+seen, because the scatter loads a chunk's constants and graph vectors before it delivers
+the chunk's last destination piece, no item of the chunk enters before that delivery,
+and every item of an older chunk of the same parity has left before the load. The pass
+settings change only between passes, when the MPUs and gathers are empty.
 
 An item enters only when its exit is reserved, so nothing downstream can hold a stage:
 
@@ -588,7 +600,8 @@ exit, new items are held at the entry until it leaves, so the bubble they leave 
 the exit within one trip.
 
 After a chunk's marker has passed and its messages have left the MPU, the MPU asks its
-gather unit for each node's aggregate and runs the update sequence.
+gather unit for each node's aggregate and runs the update sequence. The MPU registers
+each aggregate as it arrives, before it enters the aggregate queue.
 
 A gather unit keeps 16 entries (8 local nodes, 2 parities) of 16 lanes with a 32-bit sum
 and a 48-bit sum of squares, in three register-file RAMs (sum, low 24 bits and high 24
@@ -657,14 +670,17 @@ Stage  Work                                       Limiting element
 =====  =========================================  ================================================
 Stage  Work                                       Limiting element
 =====  =========================================  ================================================
-E      Pick a looping item, an aggregate or a     Credit checks and the one-hot read of 16 node
-       message, read its node operands, look up   registers of 320 bits, then the op lookup
-       its first op
-A      Operand select, per-lane multiply, add,    AND-OR over 28 one-hot selects in front of
-       min, max or broadcast                      one 16x16 multiply
-B      Round or saturate, write the temporary,    Variable shift of 34 bits, then a 16-bit
-       look up the next op and decode its         increment beside the limit compares
-       operand selects
+E      Pick a looping item, an aggregate or a     Credit checks, then the op lookup. The node
+       message, issue the read of its node        operand RAM is addressed beside them.
+       operands, look up its first op
+A      Operand select, with the node operands of  RAM output (218 ps) into an AND-OR over 33
+       a new item taken from the RAM, per-lane    one-hot selects in front of one 16x16
+       multiply, add, min, max, broadcast or      multiply. A RAM output is not registered
+       left shift                                 here, so the stage is *unverified*.
+B      Round half to even at the op's shift,      Variable shift of 34 bits to the low 16, the
+       which is zero for a sum or a left shift,   range check by the sign bits above them and
+       write the temporary, look up the next op   a 16-bit increment
+       and decode its operand selects
 X      Pass to the exit or push into the side     One-hot operand select of the table
        queue, then loop back, send the message    operand, or the exit multiplexer and the
        or queue the result                        output address (node x wpn plus base)
@@ -686,8 +702,7 @@ G3     Sum, minimum or maximum into the entry,    RAM output, bypass select and 
 G4     Low 24 bits of the sum of squares, read    RAM output, bypass select and a 24-bit add
        the high RAM
 G5     High 24 bits with the carry                RAM output, bypass select and a 24-bit add
-G6     Capture a finished entry                   Register
-G7     Saturate a sum, or queue for the finish    Compare
+G6     Saturate a sum, or queue for the finish    Sign-bit compare, or the queue write
 F1     Sum and squares times inv(*d*)             17 x 16-bit multiplies in parallel
 F2     First carry-propagating adds               34-bit add
 F3     Mean rounded, upper squares added          35-bit add and a 68-bit increment
@@ -833,11 +848,12 @@ Code matrix                  128 x 384       fakeregfile_128x64   6      2,788
 GEMM accumulators            64 x 752        fakeregfile_64x64    12     4,746
 Gather sums                  8 x 32x512      fakeregfile_32x46    96     20,127
 Gather squares, low, high    16 x 32x384     fakeregfile_32x46    144    30,191
-**Per engine, total**                                             315    115,517
-**Block, total**                                                  2,682  1,386,123
+MPU node operands            8 x 32x320      fakeregfile_32x46    56     11,741
+**Per engine, total**                                             371    127,258
+**Block, total**                                                  3,130  1,480,051
 ===========================  ==============  ===================  =====  =========
 
-The macros hold 1,123 KiB in the shared units and 170 KiB in each engine. The
+The macros hold 1,123 KiB in the shared units and 180 KiB in each engine. The
 arrays below are built from flops. Their sizes are counted from the declarations, and
 synthesis may trim bits that are never read.
 
@@ -846,7 +862,9 @@ Array                                           Unit           Bits
 ==============================================  =============  =================
 MPU pipeline registers, 9 items of 1,758 bits,  Engine         about 210,000
 ALU results and 4 side-queue entries, 8 MPUs
-MPU destination pieces, scalars, edge pieces    Engine         47,104
+MPU inverse degrees and edge pieces             Engine         6,144
+MPU and gather copies of the pass settings,     Engine         about 28,000
+constants and graph vectors
 GEMM tiles (3) and graph-vector copy            Engine         28,672
 Graph vector store                              Engine         8,192
 Routed constants and graph-vector chunks        Engine         11,264
