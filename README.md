@@ -107,7 +107,7 @@ Measured results:
 | GEMM MAC utilization, five-layer GIN, 1,024 graphs | not measured | at least 65% | `make perf-gin` |
 | Barrier idle time, same batch | not measured | under 15% | `make perf-gin` |
 | Encoding-cache hit rate at the top, same batch | not measured | at least 95% | `make perf-gin` |
-| Routed block at 2.5 ns, MPUs and gathers built once | 2.07 M cells, 399 k registers, -801 ps (-19 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
+| Routed block at 2.5 ns, MPUs and gathers built once | 2.02 M cells, 385 k registers, -380 ps (-34 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
 | Feature memory at 2.5 ns | +173 ps (+40 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
 | Scatter at 2.5 ns | +80 ps (+65 ps layout estimate) | met | `make synth-unit U=pgn_scatter` |
 | GEMM unit at 2.5 ns | +175 ps worst slack, before the feature-memory rework | met | `make synth-unit U=pgn_gemm` |
@@ -125,13 +125,14 @@ reason.
   needs about three million cycles, hours in the simulator. Small GIN cases gave 25%
   to 33% utilization and 9% to 21% barrier idle, which are not the target batch.
 - The engine and the whole top have not been synthesized since the rework, so their
-  rows above describe the design before it. The routed block misses its budget of
-  1.5 M cells and misses 2.5 ns by 801 ps in the ideal-clock timing (19 ps in the
-  layout estimate). Its worst paths start at pass settings and shared constant vectors
-  that fan out unbuffered to all eight MPUs and gathers, and most of its cells are MPU
-  pipeline registers (9 stages of 1,758-bit items). Its flat synthesis ran out of
-  memory. Layout (`make pnr`), the equivalence check and the gate-level test have not
-  been run.
+  rows above describe the design before it. Layout (`make pnr`), the equivalence check
+  and the gate-level test have not been run.
+- The routed block misses its budget of 1.5 M cells by about a third (2.02 M) and
+  misses 2.5 ns by 34 ps in the layout estimate (380 ps in the ideal-clock timing). Its
+  registers are within budget. Each MPU takes about 206,000 cells, mostly four ALU
+  slots and a side queue that hold whole items, whose fields can all be read on a later
+  trip. The failing paths and their reasons are listed in the synthesis guide, section Results. Its flat
+  synthesis ran out of memory, so its MPUs and gathers are built once.
 - The routed stage takes 88.9 cycles per chunk on the 40-node molecule. This meets the
   review's cost bound (115) but not the architecture's estimate of about 1.5N plus a
   small overhead (about 80).
