@@ -505,12 +505,15 @@ module pgn_mpu
       entering.x      = head.src;
     end
     entering.pool = pool;
-    new_item = with_op(entering, local_cfg.msg_ops, local_cfg.msg_len, local_cfg.upd_ops, local_cfg.upd_len);
+    new_item = with_op(entering, local_cfg.msg_ops, local_cfg.msg_len, local_cfg.upd_ops,
+                       local_cfg.upd_len);
     new_item.select_a = entry_select(new_item.select_a);
     new_item.select_b = entry_select(new_item.select_b);
   end
 
-  assign loop_item = with_op(exit_item, local_cfg.msg_ops, local_cfg.msg_len, local_cfg.upd_ops, local_cfg.upd_len);
+  assign loop_item = with_op(
+      exit_item, local_cfg.msg_ops, local_cfg.msg_len, local_cfg.upd_ops, local_cfg.upd_len
+  );
   assign ring_next = loop_back ? loop_item : new_item;
 
   always_ff @(posedge clk) begin
@@ -651,7 +654,9 @@ module pgn_mpu
     out_next.data   = exit_result;
     out_next.scalar = exit_item.scalar;
     if (pool) begin
-      out_next.addr = FEAT_ADDR_W'({local_cfg.gvec_buf, exit_item.graph, exit_chunk[CHUNK_IDX_W-1:1]});
+      out_next.addr = FEAT_ADDR_W'({
+        local_cfg.gvec_buf, exit_item.graph, exit_chunk[CHUNK_IDX_W-1:1]
+      });
     end else begin
       out_next.addr = local_cfg.out_base + FEAT_ADDR_W'(exit_node * local_cfg.wpn) +
           FEAT_ADDR_W'(exit_chunk[CHUNK_IDX_W-1:1]);

@@ -4,18 +4,18 @@ module pgn_mpu_alu
   import pgn_pkg::*;
   import pgn_routed_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  op_t           [MSG_OPS-1:0] msg_ops,
-    input  logic          [   PC_W-1:0] msg_len,
-    input  op_t           [UPD_OPS-1:0] upd_ops,
-    input  logic          [   PC_W-1:0] upd_len,
-    input  operand_bank_t               bank,
-    input  logic                        node_valid,
-    input  logic          [CHUNK_W-1:0] node_piece,
-    input  logic    [SCALAR_WORD_W-1:0] node_scalar,
-    input  mpu_item_t                   in_item,
-    output mpu_item_t                   out_item
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  op_t           [      MSG_OPS-1:0] msg_ops,
+    input  logic          [         PC_W-1:0] msg_len,
+    input  op_t           [      UPD_OPS-1:0] upd_ops,
+    input  logic          [         PC_W-1:0] upd_len,
+    input  operand_bank_t                     bank,
+    input  logic                              node_valid,
+    input  logic          [      CHUNK_W-1:0] node_piece,
+    input  logic          [SCALAR_WORD_W-1:0] node_scalar,
+    input  mpu_item_t                         in_item,
+    output mpu_item_t                         out_item
 );
 
   // Kept as one model for all instances, which shortens simulator builds
@@ -23,35 +23,35 @@ module pgn_mpu_alu
 
   // Operand fetch and the multiply. The operand fields of the op arrive decoded.
   /* verilator lint_off UNUSEDSIGNAL */
-  op_t                                  op;
+  op_t                                      op;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                 execute;
-  logic      [  CHUNK_W-1:0]            operand_a;
-  logic      [  CHUNK_W-1:0]            operand_b;
-  logic      [NUM_LANES-1:0][RAW_W-1:0] raw_next;
-  logic      [NUM_LANES-1:0]            pass_next;
-  logic      [          5:0]            shift_next;
-  mpu_item_t                            fetched;
-  operand_bank_t                        slot_bank;
-  mpu_item_t                            entered;
+  logic                                     execute;
+  logic          [  CHUNK_W-1:0]            operand_a;
+  logic          [  CHUNK_W-1:0]            operand_b;
+  logic          [NUM_LANES-1:0][RAW_W-1:0] raw_next;
+  logic          [NUM_LANES-1:0]            pass_next;
+  logic          [          5:0]            shift_next;
+  mpu_item_t                                fetched;
+  operand_bank_t                            slot_bank;
+  mpu_item_t                                entered;
 
   // Compute stage register
-  logic                                 compute_valid;
-  mpu_item_t                            compute_data;
-  mpu_item_t                            compute_item;
-  logic                                 compute_write;
-  logic      [          1:0]            compute_dst;
-  logic      [          5:0]            compute_shift;
-  logic      [NUM_LANES-1:0][RAW_W-1:0] compute_raw;
-  logic      [NUM_LANES-1:0]            compute_pass;
+  logic                                     compute_valid;
+  mpu_item_t                                compute_data;
+  mpu_item_t                                compute_item;
+  logic                                     compute_write;
+  logic          [          1:0]            compute_dst;
+  logic          [          5:0]            compute_shift;
+  logic          [NUM_LANES-1:0][RAW_W-1:0] compute_raw;
+  logic          [NUM_LANES-1:0]            compute_pass;
 
   // Writeback
-  logic      [NUM_LANES-1:0][ DATA_W:0] result;
-  logic      [  CHUNK_W-1:0]            result_vector;
-  logic                                 result_overflow;
-  mpu_item_t                            written;
-  logic                                 out_valid;
-  mpu_item_t                            out_data;
+  logic          [NUM_LANES-1:0][ DATA_W:0] result;
+  logic          [  CHUNK_W-1:0]            result_vector;
+  logic                                     result_overflow;
+  mpu_item_t                                written;
+  logic                                     out_valid;
+  mpu_item_t                                out_data;
 
   assign op = in_item.op;
 
@@ -97,10 +97,10 @@ module pgn_mpu_alu
       product = a * b;
       pass_next[lane] = 1'b0;
       case (op.opcode)
-        OP_ADD:   raw_next[lane] = RAW_W'(sum);
-        OP_SUB:   raw_next[lane] = RAW_W'(difference);
-        OP_MUL:   raw_next[lane] = RAW_W'(product);
-        OP_SHR:   raw_next[lane] = RAW_W'(a);
+        OP_ADD: raw_next[lane] = RAW_W'(sum);
+        OP_SUB: raw_next[lane] = RAW_W'(difference);
+        OP_MUL: raw_next[lane] = RAW_W'(product);
+        OP_SHR: raw_next[lane] = RAW_W'(a);
         OP_SHL: begin
           if (op.imm >= 6'd16) begin
             raw_next[lane] = (a == 0) ? '0 : {a[DATA_W-1], {(RAW_W - 1) {~a[DATA_W-1]}}};
@@ -166,12 +166,12 @@ module pgn_mpu_alu
   end
 
   always_ff @(posedge clk) begin
-    compute_data <= fetched;
+    compute_data  <= fetched;
     compute_write <= execute && op_writes_temp(op.opcode);
-    compute_dst <= op.dst;
+    compute_dst   <= op.dst;
     compute_shift <= shift_next;
-    compute_raw <= raw_next;
-    compute_pass <= pass_next;
+    compute_raw   <= raw_next;
+    compute_pass  <= pass_next;
   end
 
   always_comb begin

@@ -208,7 +208,7 @@ package pgn_routed_pkg;
 
     // Low bits of the result and the rounding increment
     window = DATA_W'(extended >>> clamped);
-    upper_uniform = ~|((extended ^ {(RAW_W + 1) {sign}}) & above);
+    upper_uniform = ~|((extended ^{(RAW_W + 1) {sign}}) & above);
     round_bit = |(extended & half);
     sticky = |(extended & below);
     increment = round_bit && (sticky || window[0]);
