@@ -4,40 +4,42 @@ module pgn_mpu_checker
   import pgn_pkg::*;
   import pgn_routed_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   item_valid,
-    input logic                   item_marker,
-    input logic [LOCAL_NODES-1:0] item_targets,
-    input logic                   item_round,
-    input logic                   item_parity,
-    input logic                   credit,
-    input logic                   edge_valid,
-    input logic                   edge_round,
-    input logic                   dst_valid,
-    input logic                   dst_parity,
-    input logic                   retire,
-    input logic                   retire_round,
-    input logic                   message_parity,
-    input logic                   chunk_done,
-    input logic                   chunk_done_parity,
-    input logic                   msg_valid,
-    input logic                   fin_valid,
-    input logic                   update_push,
-    input logic                   update_ready,
-    input logic                   out_take,
-    input logic                   out_available,
-    input logic                   side_take,
-    input logic                   side_available,
-    input logic                   update_exit,
-    input logic                   out_ready_in,
-    input logic                   loop_back,
-    input logic                   take_update,
-    input logic                   take_message,
-    input logic                   side_valid,
-    input logic                   side_ready,
-    input logic                   out_valid,
-    input logic                   out_ready
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic                                                     item_valid,
+    input logic                                                     item_marker,
+    input logic [LOCAL_NODES-1:0]                                   item_targets,
+    input logic                                                     item_round,
+    input logic                                                     item_parity,
+    input logic                                                     credit,
+    input logic                                                     edge_valid,
+    input logic                                                     edge_round,
+    input logic                                                     dst_valid,
+    input logic                                                     dst_parity,
+    input logic                                                     retire,
+    input logic                                                     retire_round,
+    input logic                                                     message_parity,
+    input logic                                                     chunk_done,
+    input logic                                                     chunk_done_parity,
+    input logic                                                     msg_valid,
+    input logic                                                     fin_valid,
+    input logic                                                     update_push,
+    input logic                                                     update_ready,
+    input logic                                                     out_take,
+    input logic                                                     out_available,
+    input logic                                                     side_take,
+    input logic                                                     side_available,
+    input logic                                                     update_exit,
+    input logic                                                     out_ready_in,
+    input logic                                                     loop_back,
+    input logic                                                     take_update,
+    input logic                                                     take_message,
+    input logic                                                     side_valid,
+    input logic                                                     side_ready,
+    input logic                                                     out_valid,
+    input logic                                                     out_ready,
+    input logic [            1:0][  CONST_VECTORS-1:0][CHUNK_W-1:0] consts,
+    input logic [            1:0][GRAPHS_PER_WAVE-1:0][CHUNK_W-1:0] gvec
 );
 
   localparam int unsigned QueueWidth = $clog2(MPU_QUEUE_DEPTH + 1);
@@ -94,6 +96,19 @@ module pgn_mpu_checker
   assert property (@(posedge clk) disable iff ($sampled(
       !rst_n
   )) dst_valid |-> parity_live[dst_parity] == '0 && !marker_live[dst_parity]);
+
+  // Constants and graph vectors of a parity change only while no item of it is open, so
+  // the MPU's copies, which follow a cycle late, hold the value that every item reads
+  for (genvar parity = 0; parity < 2; parity++) begin : g_operands
+    a_operands_free :
+    assert property (@(posedge clk) disable iff ($sampled(
+        !rst_n
+    )) (consts[parity] != $past(
+        consts[parity]
+    )) || (gvec[parity] != $past(
+        gvec[parity]
+    )) |-> parity_live[parity] == '0 && !marker_live[parity]);
+  end
 
   // Credits bound the queue
   a_queue_credit :
@@ -184,5 +199,7 @@ bind pgn_mpu pgn_mpu_checker u_checker (
     .side_valid(side_valid),
     .side_ready(side_ready),
     .out_valid(out_valid),
-    .out_ready(out_ready)
+    .out_ready(out_ready),
+    .consts(consts),
+    .gvec(gvec)
 );
