@@ -130,6 +130,7 @@ module pgn_scatter
   logic                                                                          piece_held;
   logic         [       NODE_W-1:0]                                              piece_node;
   logic         [  CHUNK_IDX_W-1:0]                                              piece_chunk;
+  logic         [  CHUNK_IDX_W-1:0]                                              edge_chunk;
   logic                                                                          piece_accept;
   logic                                                                          piece_ready;
   logic                                                                          piece_rsp_valid;
@@ -306,7 +307,6 @@ module pgn_scatter
   // Walker: one round per slot present, one multicast per source of the slot, and a marker
   // at the end of each chunk. Pairs and markers enter one queue, so the walker goes on to
   // the next round and chunk without waiting for the queue to drain.
-  assign edge_in_range = ({1'b0, cfg.edge_chunk} + 7'(walk_chunk)) < 7'(SLOT_PIECE_CHUNKS);
   assign slot = lowest_slot(slot_mask);
   assign source = lowest_node(source_mask);
   assign room = reserved < CountWidth'(Depth);
@@ -398,11 +398,24 @@ module pgn_scatter
     end
   end
 
+  // Register the edge-piece chunk, which drives the address of every slot-store macro.
+  // The walker changes its chunk at least a cycle before it starts the chunk's first
+  // slot, so the registered sum is current whenever a piece is requested.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      edge_in_range <= 1'b0;
+      edge_chunk    <= '0;
+    end else begin
+      edge_in_range <= ({1'b0, cfg.edge_chunk} + 7'(walk_chunk)) < 7'(SLOT_PIECE_CHUNKS);
+      edge_chunk    <= CHUNK_IDX_W'(cfg.edge_chunk + 6'(walk_chunk));
+    end
+  end
+
   // Edge piece of the round, and the code row and scalar word of each source
   assign route.piece_req_valid = slot_start && edge_in_range;
   assign route.piece_req_buf   = cfg.slot_buf;
   assign route.piece_req_slot  = slot;
-  assign route.piece_req_chunk = CHUNK_IDX_W'(cfg.edge_chunk + 6'(walk_chunk));
+  assign route.piece_req_chunk = edge_chunk;
   assign route.row_req_valid   = walk_take;
   assign route.row_req_buf     = cfg.table_buf;
   assign route.row_req_node    = source;
