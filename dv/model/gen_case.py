@@ -1010,6 +1010,7 @@ import cases_fault  # noqa: E402,F401
 import cases_gat_pna  # noqa: E402,F401
 import cases_watchdog  # noqa: E402,F401
 import cases_gin  # noqa: E402,F401
+import cases_gin_perf  # noqa: E402,F401
 
 
 def main():

@@ -13,9 +13,23 @@ TB_TIMEOUT_gin_float ?= 1800
 $(eval $(call top_case,gin_batch,gin_batch))
 TB_TIMEOUT_gin_batch ?= 43200
 
-.PHONY: perf-gin
+# The batch runs with the GEMM activity probe, which prints where each engine's layer
+# cycles go. gin_batch_128 runs the first 128 graphs of the same workload.
+$(eval $(call top_case,gin_batch_128,gin_batch_128))
+TB_TIMEOUT_gin_batch_128 ?= 3600
+TB_F_gin_batch := dv/top/tb_probe.f
+TB_F_gin_batch_128 := dv/top/tb_probe.f
+TB_ARGS_gin_batch += +gemm_probe
+TB_ARGS_gin_batch_128 += +gemm_probe
+
+.PHONY: perf-gin perf-gin-128
 
 perf-gin: tools-check
 	@echo "perf-gin: five-layer GIN on 1,024 graphs, seed $(call tb_seed,gin_batch)"
 	@$(MAKE) run/sim/gin_batch
 	@dv/scripts/perf_report.py --graphs 1024 $(BUILD)/sim/gin_batch
+
+perf-gin-128: tools-check
+	@echo "perf-gin-128: five-layer GIN on 128 graphs, seed $(call tb_seed,gin_batch_128)"
+	@$(MAKE) run/sim/gin_batch_128
+	@dv/scripts/perf_report.py --graphs 128 $(BUILD)/sim/gin_batch_128

@@ -1,0 +1,2 @@
+-f dv/top/tb.f
+dv/top/tb_gemm_probe.sv
