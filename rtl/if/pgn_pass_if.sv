@@ -9,6 +9,7 @@ interface pgn_pass_if;
   logic                            busy;
   logic                            done;
   logic      [      CHUNK_IDX_W:0] chunks_done;
+  logic      [      CHUNK_IDX_W:0] chunks_written;
   logic      [GRAPHS_PER_WAVE-1:0] overflow;
 
   modport sequencer(
@@ -18,6 +19,7 @@ interface pgn_pass_if;
       input busy,
       input done,
       input chunks_done,
+      input chunks_written,
       input overflow
   );
 
@@ -28,6 +30,7 @@ interface pgn_pass_if;
       output busy,
       output done,
       output chunks_done,
+      output chunks_written,
       output overflow
   );
 
@@ -38,6 +41,7 @@ interface pgn_pass_if;
       input busy,
       input done,
       input chunks_done,
+      input chunks_written,
       input overflow
   );
 endinterface

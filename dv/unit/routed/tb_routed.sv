@@ -61,6 +61,8 @@ module tb_routed;
 
   // Checking
   logic [CHUNK_W-1:0] expected_out[string];
+  int expected_out_chunk[string];
+  int last_written = 0;
   logic [CHUNK_W-1:0] expected_gvec[string];
   int errors = 0;
   int writes_checked = 0;
@@ -178,6 +180,27 @@ module tb_routed;
       fmem[addr][CHUNK_W*index+:CHUNK_W] = chunk;
     end
   endtask
+
+  // A chunk counts as written only once every result of it and of the chunks before it
+  // has been taken
+  always @(posedge clk) begin
+    if (!rst_n || ctrl.start) begin
+      last_written = 0;
+    end else if (int'(ctrl.chunks_written) != last_written) begin
+      if (int'(ctrl.chunks_written) < last_written) begin
+        $display("ERROR: chunks_written fell from %0d to %0d", last_written, ctrl.chunks_written);
+        errors++;
+      end
+      foreach (expected_out[name]) begin
+        if (expected_out_chunk[name] < int'(ctrl.chunks_written)) begin
+          $display("ERROR: chunks_written %0d while result %s of chunk %0d is pending",
+                   ctrl.chunks_written, name, expected_out_chunk[name]);
+          errors++;
+        end
+      end
+      last_written = int'(ctrl.chunks_written);
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && out_wr.req_valid && out_wr.req_ready) begin
@@ -766,6 +789,7 @@ module tb_routed;
         end else begin
           addr = (int'(plan.out_base) + node * int'(plan.wpn) + chunk / 2) % FEAT_WORDS;
           expected_out[key(addr, chunk%2)] = pack_lanes(out);
+          expected_out_chunk[key(addr, chunk%2)] = chunk;
           if (result.scw) scalar_model[table_buf][node][chunk] = result.scalar;
         end
       end
@@ -849,6 +873,7 @@ module tb_routed;
     longint start_cycle;
     int chunks;
     int upstream;
+    int out_results;
     bit staged;
     ctx = '0;
     ctx.pass = plan.pass;
@@ -872,6 +897,7 @@ module tb_routed;
           plan.src_base : plan.dst_base;
     end
     model_pass(plan);
+    out_results = expected_out.size();
     chunks = (int'(plan.pass.out_width) + 15) / 16;
     staged = plan.pass.gemm_en && !pass_staged(ctx) && ($urandom_range(1) == 0);
     upstream = staged ? 0 : MAX_CHUNKS;
@@ -921,6 +947,12 @@ module tb_routed;
     writer_stop = 1;
     while (writer_busy) @(negedge clk);
     last_pass_cycles = int'(cycle - start_cycle);
+    repeat (2) @(negedge clk);
+    if (out_results != 0 && int'(ctrl.chunks_written) != chunks) begin
+      $display("ERROR: pass %0d: chunks_written %0d at the end, expected %0d", pass_count,
+               ctrl.chunks_written, chunks);
+      errors++;
+    end
     if (expected_out.size() != 0 || expected_gvec.size() != 0) begin
       $display("ERROR: pass %0d: %0d results never written", pass_count,
                expected_out.size() + expected_gvec.size());

@@ -68,6 +68,14 @@ module pgn_routed
   logic         [GRAPHS_PER_WAVE-1:0]                                   overflow;
   logic         [GRAPHS_PER_WAVE-1:0]                                   overflow_now;
 
+  // Result chunks written
+  logic                                                                 chunk_write;
+  logic         [    CHUNK_IDX_W-1:0]                                   chunk_write_index;
+  logic         [     NODE_COUNT_W-1:0]                                 chunk_writes     [MAX_CHUNKS];
+  logic         [     NODE_COUNT_W-1:0]                                 live_nodes;
+  logic         [      CHUNK_IDX_W:0]                                   chunks_written;
+  logic                                                                 next_written;
+
   // Staging buffer
   logic         [      CHUNK_IDX_W:0]                                   stage_complete;
   logic                                                                 stage_release;
@@ -132,6 +140,34 @@ module pgn_routed
 
   assign ctrl.overflow = overflow;
   assign ctrl.chunks_done = chunks_released;
+
+  // Count the result writes of each chunk. A GEMM pass that reads this pass's output region
+  // may start once the sequencer sees the chunks it needs complete, so a chunk counts only
+  // when every live node has written it, and chunks are counted in order.
+  assign next_written = (chunks_written < scatter_cfg.num_chunks) && (live_nodes != '0) &&
+      (chunk_writes[chunks_written[CHUNK_IDX_W-1:0]] == live_nodes);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl.start) begin
+      live_nodes     <= '0;
+      chunks_written <= '0;
+      for (int chunk = 0; chunk < MAX_CHUNKS; chunk++) begin
+        chunk_writes[chunk] <= '0;
+      end
+    end else begin
+      if (config_ready) begin
+        live_nodes <= NODE_COUNT_W'($countones(scatter_cfg.node_live));
+      end
+      if (chunk_write) begin
+        chunk_writes[chunk_write_index] <= chunk_writes[chunk_write_index] + 1'b1;
+      end
+      if (next_written) begin
+        chunks_written <= chunks_written + 1'b1;
+      end
+    end
+  end
+
+  assign ctrl.chunks_written = chunks_written;
 
   pgn_routed_const u_const (
       .clk(clk),
@@ -267,7 +303,9 @@ module pgn_routed
       .scalar_ready(scalar_write_ready),
       .scalar_chunk(scalar_write_chunk),
       .scalar_node(scalar_write_node),
-      .scalar_word(scalar_write_word)
+      .scalar_word(scalar_write_word),
+      .chunk_write(chunk_write),
+      .chunk_write_index(chunk_write_index)
   );
 
 endmodule

@@ -15,7 +15,10 @@ module pgn_routed_output
     input  logic                                  scalar_ready,
     output logic              [  CHUNK_IDX_W-1:0] scalar_chunk,
     output logic              [       NODE_W-1:0] scalar_node,
-    output logic              [SCALAR_WORD_W-1:0] scalar_word
+    output logic              [SCALAR_WORD_W-1:0] scalar_word,
+    // Result chunks taken by the feature memory
+    output logic                                  chunk_write,
+    output logic              [  CHUNK_IDX_W-1:0] chunk_write_index
 );
 
   logic       [NUM_MPUS-1:0] request;
@@ -75,6 +78,9 @@ module pgn_routed_output
   assign gvec_wr.req_addr = entry.addr;
   assign gvec_wr.req_half = entry.chunk[0] ? 2'b10 : 2'b01;
   assign gvec_wr.req_wdata = {entry.data, entry.data};
+
+  assign chunk_write = accept && !entry.pool;
+  assign chunk_write_index = entry.chunk;
 
   assign scalar_valid = accept && entry.scw && !entry.pool;
   assign scalar_chunk = entry.chunk;
