@@ -34,6 +34,7 @@ module tb_unit_stub
     ctrl.busy = 0;
     ctrl.done = 0;
     ctrl.chunks_done = '0;
+    ctrl.chunks_written = '0;
     ctrl.overflow = '0;
     in_rd.req_valid = 0;
     in_rd.req_write = 0;
@@ -112,6 +113,7 @@ module tb_unit_stub
       aborted = 0;
       ctrl.busy = 1;
       ctrl.chunks_done = '0;
+      ctrl.chunks_written = '0;
       ctrl.overflow = '0;
       chunks = (context_word.pass.out_width + 15) / 16;
       slow = 0;
@@ -122,6 +124,13 @@ module tb_unit_stub
           ctrl.overflow[g] = 1;
         end
         if (!ROUTED && graph == SlowGemmGraph) slow = 1;
+      end
+
+      // A GEMM started while the pass before it runs waits for that pass to end, which
+      // keeps the stand-in simple
+      if (!ROUTED) begin
+        while (ctrl.upstream_chunks != (CHUNK_IDX_W + 1)'(MAX_CHUNKS) && !aborted) @(posedge clk);
+        #1;
       end
 
       // Weights or constants
@@ -202,7 +211,10 @@ module tb_unit_stub
                         result);
           end
         end
-        if (!aborted) ctrl.chunks_done = ctrl.chunks_done + 1'b1;
+        if (!aborted) begin
+          ctrl.chunks_done = ctrl.chunks_done + 1'b1;
+          ctrl.chunks_written = ctrl.chunks_written + 1'b1;
+        end
       end
       if (slow) begin
         for (

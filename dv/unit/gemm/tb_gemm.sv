@@ -74,6 +74,8 @@ module tb_gemm;
   longint unsigned              monitor_cycle = 0;
   int unsigned                  done_pulses;
   int unsigned                  last_chunks;
+  bit                           upstream_ramp = 1'b0;
+  int unsigned                  ramp_passes = 0;
 
   always #5 clk = ~clk;
 
@@ -464,6 +466,31 @@ module tb_gemm;
     end
   endtask
 
+  // Rows read only the chunks an upstream pass has written, and nothing is written
+  // before that pass is over
+  always @(posedge clk) begin
+    if (monitoring && rst_n && !pass_context.pass.gemm_in_gvec) begin
+      if (in_rd.req_valid && in_rd.req_ready) begin
+        int unsigned kstep;
+        int unsigned needed;
+        kstep  = (int'(in_rd.req_addr) - int'(pass_context.gemm_in_base)) % int'(pass_context.wpn);
+        needed = 2 * kstep + 2;
+        if (needed > (pass_context.pass.in_width + 15) / 16) begin
+          needed = (pass_context.pass.in_width + 15) / 16;
+        end
+        if (ctrl.upstream_chunks < needed) begin
+          error($sformatf("k-step %0d read with %0d upstream chunks written", kstep,
+                          ctrl.upstream_chunks));
+        end
+      end
+    end
+    if (monitoring && rst_n && (ctrl.upstream_chunks != MAX_CHUNKS) &&
+        ((out_wr.req_valid && out_wr.req_ready) || (gvec_wr.req_valid && gvec_wr.req_ready) ||
+         (stage.wr_valid && stage.wr_ready))) begin
+      error($sformatf("output written with %0d upstream chunks", ctrl.upstream_chunks));
+    end
+  end
+
   // Watch the pass control and count MACs
   always @(posedge clk) begin
     monitor_cycle++;
@@ -690,12 +717,18 @@ module tb_gemm;
     pass_context = make_ctx(cfg);
     ctrl.ctx    = pass_context;
     ctrl.start  = 1'b1;
+    ctrl.upstream_chunks = upstream_ramp ? '0 : (CHUNK_IDX_W + 1)'(MAX_CHUNKS);
     @(negedge clk);
     ctrl.start = 1'b0;
     ctrl.ctx   = 'x;
     for (int unsigned cycle = 0; cycle < PassTimeout && !ctrl.done; cycle++) begin
+      // Raise the upstream count now and then, as a route stage before this pass would
+      if ((ctrl.upstream_chunks != MAX_CHUNKS) && ($urandom_range(24) == 0)) begin
+        ctrl.upstream_chunks = ctrl.upstream_chunks + 1'b1;
+      end
       @(negedge clk);
     end
+    ctrl.upstream_chunks = (CHUNK_IDX_W + 1)'(MAX_CHUNKS);
     if (!ctrl.done) begin
       error($sformatf("%s: no done after %0d cycles", cfg.name, PassTimeout));
     end
@@ -965,7 +998,7 @@ module tb_gemm;
     void'($urandom(seed));
     ctrl.start = 1'b0;
     ctrl.ctx = '0;
-    ctrl.upstream_chunks = '0;
+    ctrl.upstream_chunks = (CHUNK_IDX_W + 1)'(MAX_CHUNKS);
     build_plan();
     $display("tb_gemm: seed %0d, %0d passes", seed, plan.size());
 
@@ -984,6 +1017,11 @@ module tb_gemm;
         continue;
       end
       build_expected(cfg);
+
+      // Let one checked pass in four follow a pass that is still writing its input
+      upstream_ramp = (plan[index].kind != KIND_UTILIZATION) && !cfg.gvec &&
+          ($urandom_range(3) == 0);
+      if (upstream_ramp) ramp_passes++;
       run_pass(cfg);
       $display(
           "tb_gemm: %s: nodes %0d split %0d live %b in %0d out %0d shift %0d pool %0d gvec %0d: %0d cycles, %s",
@@ -997,7 +1035,8 @@ module tb_gemm;
     // Verdict
     report_cover();
     errors += feat.errors + gstore.errors + staging.errors;
-    $display("tb_gemm: %0d passes run, %0d of them staged", passes_run, staged_passes);
+    $display("tb_gemm: %0d passes run, %0d of them staged, %0d behind a rising upstream count",
+             passes_run, staged_passes, ramp_passes);
     if (errors == 0) begin
       $display("RESULT: PASS");
     end else begin

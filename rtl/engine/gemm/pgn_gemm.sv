@@ -109,6 +109,7 @@ module pgn_gemm
   logic [GroupCountW-1:0] groups;
   logic [CHUNK_IDX_W-1:0] last_group;
   logic [KStepW-1:0] last_kstep;
+  logic [GroupCountW-1:0] in_chunks;
   logic [TileCountW-1:0] tile_count;
   logic [NODE_W-1:0] graph_first[GRAPHS_PER_WAVE];
   logic [NODE_W-1:0] graph_last[GRAPHS_PER_WAVE];
@@ -142,6 +143,8 @@ module pgn_gemm
   logic last_of_graph;
   item_t issue_item;
   logic tile_ready;
+  logic [GroupCountW-1:0] kstep_chunks;
+  logic upstream_ready;
   logic issue_valid;
   logic accept;
   logic [FEAT_ADDR_W-1:0] row_offset;
@@ -311,6 +314,7 @@ module pgn_gemm
       groups      <= '0;
       last_group  <= '0;
       last_kstep  <= '0;
+      in_chunks   <= '0;
       tile_count  <= '0;
       row_first   <= '0;
       row_last    <= '0;
@@ -326,6 +330,7 @@ module pgn_gemm
       groups <= setup_groups;
       last_group <= CHUNK_IDX_W'(setup_groups - 1'b1);
       last_kstep <= KStepW'(setup_ksteps - 1'b1);
+      in_chunks <= GroupCountW'((9'(pass_in_width) + 9'd15) >> 4);
       tile_count <= TileCountW'(setup_groups) * TileCountW'(setup_ksteps);
       row_first <= setup_live[0] ? setup_first[0] : setup_first[1];
       row_last <= setup_live[1] ? setup_last[1] : setup_last[0];
@@ -466,9 +471,18 @@ module pgn_gemm
     issue_item.group_last    = kstep_is_last && row_is_last;
   end
 
-  // Issue one row a cycle once its tile is in and its output has room
+  // Rows of k-step c read chunks 2c and 2c + 1, which a pass still running before this one
+  // may be writing. Rows that emit also wait until that pass is over, because it may still
+  // read the output region.
+  assign kstep_chunks = ({1'b0, kstep, 1'b1} + 1'b1 < in_chunks) ? {1'b0, kstep, 1'b1} + 1'b1 :
+      in_chunks;
+  assign upstream_ready = (ctrl.upstream_chunks >= kstep_chunks) &&
+      (!issue_item.emit || (ctrl.upstream_chunks == GroupCountW'(MAX_CHUNKS)));
+
+  // Issue one row a cycle once its tile and input are in and its output has room
   assign tile_ready = tiles_received > tile;
-  assign issue_valid = (state == STATE_RUN) && tile_ready && (!issue_item.emit || credit_available);
+  assign issue_valid = (state == STATE_RUN) && tile_ready && upstream_ready &&
+      (!issue_item.emit || credit_available);
   assign in_req_valid = issue_valid && !pass_gvec;
   assign in_req_addr = pass_in_base + row_offset + FEAT_ADDR_W'(kstep);
   assign accept = issue_valid && (pass_gvec || in_req_ready);
@@ -767,6 +781,7 @@ module pgn_gemm
   assign ctrl.busy         = busy;
   assign ctrl.done         = done;
   assign ctrl.chunks_done  = groups_written;
+  assign ctrl.chunks_written = groups_written;
   assign ctrl.overflow     = overflow;
 
   assign in_rd.req_valid   = in_req_valid;

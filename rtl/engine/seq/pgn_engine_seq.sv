@@ -142,6 +142,7 @@ module pgn_engine_seq
   logic pass_read_ready;
   logic pass_slot;
   logic [PASS_W-1:0] pass_index;
+  logic [PASS_W-1:0] pass_read_index;
   logic pass_valid;
   pass_t pass_word;
 
@@ -216,7 +217,7 @@ module pgn_engine_seq
       .read_valid(pass_read),
       .read_ready(pass_read_ready),
       .read_slot(pass_slot),
-      .read_pass(pass_index),
+      .read_pass(pass_read_index),
       .pass_valid(pass_valid),
       .pass_word(pass_word)
   );
@@ -285,6 +286,7 @@ module pgn_engine_seq
       .pass_read(pass_read),
       .pass_slot(pass_slot),
       .pass_index(pass_index),
+      .pass_read_index(pass_read_index),
       .pass_read_ready(pass_read_ready),
       .pass_valid(pass_valid),
       .pass_word(pass_word),

@@ -30,6 +30,7 @@ module pgn_seq_compute
     output logic pass_read,
     output logic pass_slot,
     output logic [PASS_W-1:0] pass_index,
+    output logic [PASS_W-1:0] pass_read_index,
     input logic pass_read_ready,
     input logic pass_valid,
     input pass_t pass_word,
@@ -86,6 +87,17 @@ module pgn_seq_compute
     COMPUTE_FLUSH
   } compute_state_e;
 
+  // Read of the next pass word while a pass runs
+  typedef enum logic [2:0] {
+    AHEAD_IDLE,
+    AHEAD_READ,
+    AHEAD_WAIT,
+    AHEAD_CHECK,
+    AHEAD_START,
+    AHEAD_HELD,
+    AHEAD_GEMM
+  } ahead_state_e;
+
   typedef enum logic [1:0] {
     SLOT_FREE,
     SLOT_FETCH,
@@ -107,6 +119,14 @@ module pgn_seq_compute
   logic                                 route_finished;
   logic           [                1:0] gemm_settle;
   pass_ctx_t                            context_word;
+  pass_ctx_t                            gemm_context;
+  ahead_state_e                         ahead;
+  pass_t                                next_pass;
+  logic                                 ahead_busy;
+  logic                                 ahead_ready;
+  logic                                 early_fit;
+  logic                                 gemm_early;
+  logic                                 upstream_running;
   logic           [          Waves-1:0] dead;
   logic                                 slot;
   logic           [         REGION_W:0] regions;
@@ -135,6 +155,8 @@ module pgn_seq_compute
   assign regions = num_regions[slot];
   assign last_pass = (pass_index + 1'b1 == num_passes[slot]);
   assign layer_closes = pass.layer_end || dead[current] || last_pass;
+  assign ahead_busy = (ahead != AHEAD_IDLE) && (ahead != AHEAD_HELD) && (ahead != AHEAD_GEMM);
+  assign ahead_ready = (ahead == AHEAD_HELD) || (ahead == AHEAD_GEMM);
   assign current_active = (state != COMPUTE_IDLE) && (state != COMPUTE_FINISH);
 
   // Take the next loaded wave
@@ -155,6 +177,34 @@ module pgn_seq_compute
     return FEAT_ADDR_W'(region_unit[current][index]) << UnitShift;
   endfunction
 
+  // Context of a pass of the computing wave
+  function automatic pass_ctx_t pass_context(input pass_t word);
+    pass_ctx_t result;
+    result.pass          = word;
+    result.layer         = layer;
+    result.gemm_in_base  = region_base(word.gemm_in_region);
+    result.gemm_out_base = region_base(word.gemm_out_region);
+    result.src_base      = region_base(word.src_region);
+    result.dst_base      = region_base(word.dst_region);
+    result.out_base      = region_base(word.out_region);
+    result.wpn           = region_wpn[slot];
+    result.num_nodes     = wave_nodes[current];
+    result.split         = wave_split[current];
+    result.graph_live    = live[current];
+    result.image_tile    = image_tile;
+    result.table_buf     = table_buf[current];
+    result.slot_buf      = layer_slot;
+    result.gvec_buf      = gvec_buf[current];
+    return result;
+  endfunction
+
+  // A GEMM-only pass that reads the output region of the route-only pass before it starts
+  // while that pass runs, and follows its written chunks
+  assign early_fit = next_pass.gemm_en && !next_pass.route_en && (next_pass.upd_len == '0) &&
+      (next_pass.pool == POOL_NONE) && !next_pass.gemm_in_gvec &&
+      (next_pass.gemm_in_region == pass.out_region) && (pass.pool == POOL_NONE) &&
+      !gemm_ctrl.busy;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state          <= COMPUTE_IDLE;
@@ -167,6 +217,8 @@ module pgn_seq_compute
       gemm_finished  <= 1'b0;
       route_finished <= 1'b0;
       gemm_settle    <= '0;
+      gemm_early     <= 1'b0;
+      ahead          <= AHEAD_IDLE;
       layer_granted  <= 1'b0;
       layer_slot     <= 1'b0;
       image_tile     <= '0;
@@ -235,9 +287,11 @@ module pgn_seq_compute
         COMPUTE_SETUP: begin
           gemm_run       <= pass.gemm_en;
           route_run      <= pass.route_en || (pass.upd_len != '0);
-          gemm_finished  <= !pass.gemm_en;
           route_finished <= !(pass.route_en || (pass.upd_len != '0));
           state          <= COMPUTE_START;
+          if (!gemm_early) begin
+            gemm_finished <= !pass.gemm_en;
+          end
         end
         COMPUTE_START: begin
           gemm_settle <= 2'b01;
@@ -248,14 +302,12 @@ module pgn_seq_compute
             flush_count <= '0;
             state       <= COMPUTE_FLUSH;
           end
-          if (gemm_run && gemm_ctrl.done) begin
-            gemm_finished <= 1'b1;
-          end
           if (route_run && route_ctrl.done) begin
             route_finished <= 1'b1;
           end
-          if ((gemm_finished || (gemm_run && gemm_ctrl.done)) &&
-              (route_finished || (route_run && route_ctrl.done)) && !dead[current]) begin
+          if ((!gemm_run || gemm_finished || gemm_ctrl.done) &&
+              (route_finished || (route_run && route_ctrl.done)) && !dead[current] &&
+              !ahead_busy) begin
             state <= COMPUTE_END;
           end
         end
@@ -272,6 +324,7 @@ module pgn_seq_compute
           gemm_run   <= 1'b0;
           route_run  <= 1'b0;
           pass_index <= pass_index + 1'b1;
+          gemm_early <= (ahead == AHEAD_GEMM) && !dead[current];
           if (layer_closes) begin
             layer_granted <= 1'b0;
             layer         <= layer + 1'b1;
@@ -281,6 +334,9 @@ module pgn_seq_compute
             state <= COMPUTE_FINISH;
           end else if (pass.layer_end) begin
             state <= COMPUTE_LAYER;
+          end else if (ahead_ready) begin
+            pass  <= next_pass;
+            state <= COMPUTE_SETUP;
           end else begin
             state <= COMPUTE_READ;
           end
@@ -288,10 +344,53 @@ module pgn_seq_compute
         COMPUTE_FINISH: state <= COMPUTE_IDLE;
         default: state <= COMPUTE_IDLE;
       endcase
+
+      // Read the next pass word while a route-only pass runs, and start its GEMM early
+      // when it reads that pass's output
+      case (ahead)
+        AHEAD_IDLE: begin
+          if ((state == COMPUTE_RUN) && !gemm_run && route_run && !route_finished &&
+              !route_ctrl.done && !pass.layer_end && !last_pass && !dead[current]) begin
+            ahead <= AHEAD_READ;
+          end
+        end
+        AHEAD_READ: begin
+          if (pass_read_ready) begin
+            ahead <= AHEAD_WAIT;
+          end
+        end
+        AHEAD_WAIT: begin
+          if (pass_valid) begin
+            next_pass <= pass_word;
+            ahead     <= AHEAD_CHECK;
+          end
+        end
+        AHEAD_CHECK: begin
+          ahead <= early_fit ? AHEAD_START : AHEAD_HELD;
+        end
+        AHEAD_START: begin
+          gemm_early    <= 1'b1;
+          gemm_finished <= 1'b0;
+          ahead         <= AHEAD_GEMM;
+        end
+        default: ;
+      endcase
+      if ((state == COMPUTE_END) || (state == COMPUTE_FLUSH) || (state == COMPUTE_IDLE)) begin
+        ahead <= AHEAD_IDLE;
+      end
+      if ((state == COMPUTE_FLUSH) || (state == COMPUTE_IDLE)) begin
+        gemm_early <= 1'b0;
+      end
+
+      // An early GEMM may finish before its pass is set up
+      if (gemm_ctrl.done) begin
+        gemm_finished <= 1'b1;
+      end
     end
   end
 
-  assign pass_read = (state == COMPUTE_READ);
+  assign pass_read = (state == COMPUTE_READ) || (ahead == AHEAD_READ);
+  assign pass_read_index = (ahead == AHEAD_READ) ? pass_index + 1'b1 : pass_index;
   assign pass_slot = slot;
 
   // Barrier
@@ -302,32 +401,35 @@ module pgn_seq_compute
   assign weight_fault = (state == COMPUTE_BARRIER) && barrier.grant && barrier.grant_fault;
   assign barrier.layer_done = (state == COMPUTE_END) && layer_granted && layer_closes;
 
-  // Pass context, fixed while the pass runs
+  // Pass context, fixed while the pass runs. The GEMM keeps its own, because an early
+  // start takes it during the pass before.
   always_ff @(posedge clk) begin
     if (state == COMPUTE_SETUP) begin
-      context_word.pass          <= pass;
-      context_word.layer         <= layer;
-      context_word.gemm_in_base  <= region_base(pass.gemm_in_region);
-      context_word.gemm_out_base <= region_base(pass.gemm_out_region);
-      context_word.src_base      <= region_base(pass.src_region);
-      context_word.dst_base      <= region_base(pass.dst_region);
-      context_word.out_base      <= region_base(pass.out_region);
-      context_word.wpn           <= region_wpn[slot];
-      context_word.num_nodes     <= wave_nodes[current];
-      context_word.split         <= wave_split[current];
-      context_word.graph_live    <= live[current];
-      context_word.image_tile    <= image_tile;
-      context_word.table_buf     <= table_buf[current];
-      context_word.slot_buf      <= layer_slot;
-      context_word.gvec_buf      <= gvec_buf[current];
+      context_word <= pass_context(pass);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ahead == AHEAD_CHECK) begin
+      gemm_context <= pass_context(next_pass);
+    end else if ((state == COMPUTE_SETUP) && !gemm_early) begin
+      gemm_context <= pass_context(pass);
     end
   end
 
   assign unit_flush = (state == COMPUTE_FLUSH);
 
-  assign gemm_ctrl.start = (state == COMPUTE_START) && gemm_run;
-  assign gemm_ctrl.ctx = context_word;
-  assign gemm_ctrl.upstream_chunks = '0;
+  assign gemm_ctrl.start = ((state == COMPUTE_START) && gemm_run && !gemm_early) ||
+      (ahead == AHEAD_START);
+  assign gemm_ctrl.ctx = gemm_context;
+
+  // An early GEMM sees the route stage's written chunks, short of the last, until that
+  // pass is done, since its emitting rows wait for the whole count
+  assign upstream_running = (ahead == AHEAD_GEMM) && route_run && !route_finished &&
+      !route_ctrl.done;
+  assign gemm_ctrl.upstream_chunks = !upstream_running ? (CHUNK_IDX_W + 1)'(MAX_CHUNKS) :
+      (route_ctrl.chunks_written < (CHUNK_IDX_W + 1)'(MAX_CHUNKS)) ?
+      route_ctrl.chunks_written : (CHUNK_IDX_W + 1)'(MAX_CHUNKS - 1);
   assign route_ctrl.start = (state == COMPUTE_START) && route_run;
   assign route_ctrl.ctx = context_word;
 

@@ -16,6 +16,7 @@ module pgn_seq_compute_checker
     input logic               gemm_busy,
     input logic               gemm_done,
     input logic               gemm_run,
+    input logic               gemm_early,
     input logic               gemm_finished,
     input logic               route_start,
     input logic               route_busy,
@@ -53,7 +54,7 @@ module pgn_seq_compute_checker
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) route_start |-> !route_busy);
 
   a_gemm_done_expected :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) gemm_done |-> gemm_run && !gemm_finished);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) gemm_done |-> (gemm_run || gemm_early) && !gemm_finished);
 
   a_route_done_expected :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) route_done |-> route_run && !route_finished);
@@ -84,6 +85,7 @@ bind pgn_seq_compute pgn_seq_compute_checker u_checker (
     .gemm_busy(gemm_ctrl.busy),
     .gemm_done(gemm_ctrl.done),
     .gemm_run(gemm_run),
+    .gemm_early(gemm_early),
     .gemm_finished(gemm_finished),
     .route_start(route_ctrl.start),
     .route_busy(route_ctrl.busy),
