@@ -48,7 +48,7 @@ module pgn_gemm
   localparam int unsigned ReadsInFlight = 4;
 
   // Output queue, deep enough to cover the credit loop at one chunk a cycle
-  localparam int unsigned OutCredits = 15;
+  localparam int unsigned OutCredits = 20;
   localparam int unsigned OutCreditW = $clog2(OutCredits + 1);
 
   typedef enum logic [2:0] {
