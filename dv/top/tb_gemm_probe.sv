@@ -20,6 +20,8 @@ module tb_gemm_probe
 );
 
   // State encodings of pgn_seq_compute and pgn_gemm, which keep their enums local
+  localparam logic [3:0] ComputeIdle = 4'd0;
+  localparam logic [3:0] ComputeLayer = 4'd3;
   localparam logic [3:0] ComputeBarrier = 4'd4;
   localparam logic [3:0] ComputeRun = 4'd9;
   localparam logic [3:0] ComputeLeave = 4'd12;
@@ -60,6 +62,9 @@ module tb_gemm_probe
   logic in_layer;
   longint unsigned cycles[SHARES];
   longint unsigned layer_cycles;
+  longint unsigned outside_idle;
+  longint unsigned outside_slot;
+  longint unsigned outside_other;
   longint unsigned useful_macs;
   longint unsigned rows;
   longint unsigned routed_passes;
@@ -99,6 +104,9 @@ module tb_gemm_probe
     if (!rst_n) begin
       in_layer      <= 1'b0;
       layer_cycles  <= 0;
+      outside_idle  <= 0;
+      outside_slot  <= 0;
+      outside_other <= 0;
       useful_macs   <= 0;
       rows          <= 0;
       routed_passes <= 0;
@@ -116,6 +124,12 @@ module tb_gemm_probe
       if (in_layer || layer_request) begin
         layer_cycles  <= layer_cycles + 1;
         cycles[share] <= cycles[share] + 1;
+      end else if (compute_state == ComputeIdle) begin
+        outside_idle <= outside_idle + 1;
+      end else if (compute_state == ComputeLayer) begin
+        outside_slot <= outside_slot + 1;
+      end else begin
+        outside_other <= outside_other + 1;
       end
       useful_macs <= useful_macs + longint'(mac_count);
       if (accept) rows <= rows + 1;
@@ -141,6 +155,8 @@ module tb_gemm_probe
     if ($test$plusargs("gemm_probe")) begin
       $display("probe %m: layer cycles %0d, rows %0d, useful MACs %0d of %0d issued", layer_cycles,
                rows, useful_macs, rows * 512);
+      $display("probe %m: outside layers %0d cycles without a computing wave, %0d waiting for slot vectors, %0d other",
+               outside_idle, outside_slot, outside_other);
       $display("probe %m: passes GEMM %0d (%0d nodes), routed %0d (%0d nodes), update %0d (%0d nodes)",
                gemm_passes, gemm_nodes, routed_passes, routed_nodes, update_passes,
                update_nodes);
