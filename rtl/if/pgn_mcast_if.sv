@@ -10,7 +10,7 @@ interface pgn_mcast_if;
   logic                     item_valid;
   logic                     item_marker;
   logic [   LocalNodes-1:0] item_targets;
-  logic                     item_round;
+  logic [ EDGE_ROUND_W-1:0] item_round;
   logic                     item_parity;
   logic [  CHUNK_IDX_W-1:0] item_chunk;
   logic [      CHUNK_W-1:0] item_src;
@@ -19,7 +19,7 @@ interface pgn_mcast_if;
 
   // Edge piece of a round
   logic                     edge_valid;
-  logic                     edge_round;
+  logic [ EDGE_ROUND_W-1:0] edge_round;
   logic [      CHUNK_W-1:0] edge_data;
 
   // Destination piece and scalar word of a node
@@ -32,7 +32,7 @@ interface pgn_mcast_if;
 
   // Progress reported back
   logic                     retire;
-  logic                     retire_round;
+  logic [ EDGE_ROUND_W-1:0] retire_round;
   logic                     chunk_done;
   logic                     chunk_done_parity;
 

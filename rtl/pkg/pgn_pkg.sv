@@ -517,6 +517,8 @@ package pgn_pkg;
   // Engine-internal constants
   localparam int unsigned FBUF_LATENCY = 2;
   localparam int unsigned ROUTE_LATENCY = 2;
+  localparam int unsigned EDGE_ROUNDS = 4;
+  localparam int unsigned EDGE_ROUND_W = $clog2(EDGE_ROUNDS);
   localparam int unsigned CODE_ENTRY_W = SLOT_W + 1;
   localparam int unsigned SLOT_PIECE_CHUNKS = MAX_CHUNKS;
 

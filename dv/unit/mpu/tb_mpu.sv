@@ -66,8 +66,8 @@ module tb_mpu;
   int errors = 0;
   int outputs_seen = 0;
   int credits = Credits;
-  int sent[2];
-  int retired[2];
+  int sent[EDGE_ROUNDS];
+  int retired[EDGE_ROUNDS];
   int chunks_done[2];
   bit overflow_seen[GRAPHS_PER_WAVE];
   bit overflow_model[GRAPHS_PER_WAVE];
@@ -178,7 +178,8 @@ module tb_mpu;
     repeat (count) @(negedge clk);
   endtask
 
-  task automatic send_item(input bit marker, input logic [LOCAL_NODES-1:0] targets, input bit round,
+  task automatic send_item(input bit marker, input logic [LOCAL_NODES-1:0] targets,
+                           input logic [EDGE_ROUND_W-1:0] round,
                            input bit parity, input int chunk, input logic [CHUNK_W-1:0] src,
                            input logic [SCALAR_WORD_W-1:0] ssc);
     while (credits == 0) @(negedge clk);
@@ -258,7 +259,7 @@ module tb_mpu;
     scalars_t dsc_words[2][LOCAL_NODES];
     lanes_t gvec_lanes[2][GRAPHS_PER_WAVE];
     lanes_t const_lanes[2][CONST_VECTORS];
-    lanes_t edge_lanes[2];
+    lanes_t edge_lanes[EDGE_ROUNDS];
     lanes_t messages[LOCAL_NODES][$];
     int degree[LOCAL_NODES];
     logic [UPD_OPS-1:0] flags;
@@ -443,14 +444,14 @@ module tb_mpu;
         if ($urandom_range(3) == 0) wait_cycles($urandom_range(3));
       end
 
-      // Rounds of multicasts, each round waiting for the one two back
+      // Rounds of multicasts, each round waiting for the one four back
       for (int r = 0; r < rounds; r++) begin
         int q;
-        q = round % 2;
+        q = round % EDGE_ROUNDS;
         while (retired[q] < sent[q]) @(negedge clk);
         random_vector(edge_lanes[q]);
         mcast.edge_valid = 1'b1;
-        mcast.edge_round = q[0];
+        mcast.edge_round = EDGE_ROUND_W'(q);
         mcast.edge_data  = pack_lanes(edge_lanes[q]);
         @(negedge clk);
         mcast.edge_valid = 1'b0;
@@ -473,7 +474,7 @@ module tb_mpu;
             if (result.overflow) overflow_model[graph] = 1;
             sent[q]++;
           end
-          send_item(0, targets[m], q[0], parity[0], chunk, pack_lanes(sources[m]), pack_scalars(
+          send_item(0, targets[m], EDGE_ROUND_W'(q), parity[0], chunk, pack_lanes(sources[m]), pack_scalars(
                     source_scalars[m]));
           if ($urandom_range(2) == 0 && style == StyleRandom) wait_cycles($urandom_range(4));
         end

@@ -311,7 +311,7 @@ module tb_scatter;
   typedef struct {
     bit marker;
     logic [LOCAL_NODES-1:0] targets;
-    bit round;
+    logic [EDGE_ROUND_W-1:0] round;
     bit parity;
     int chunk;
     logic [CHUNK_W-1:0] src;
@@ -320,7 +320,7 @@ module tb_scatter;
 
   typedef struct {
     int due;
-    bit round;
+    logic [EDGE_ROUND_W-1:0] round;
     bit parity;
   } flight_t;
 
@@ -331,13 +331,13 @@ module tb_scatter;
     flight_t flights[$];
     entry_t markers[$];
     logic [LOCAL_NODES-1:0] taken;
-    logic [CHUNK_W-1:0] edge_register[2];
+    logic [CHUNK_W-1:0] edge_register[EDGE_ROUNDS];
     logic [CHUNK_W-1:0] dst_register[2][LOCAL_NODES];
     logic [SCALAR_WORD_W-1:0] dsc_register[2][LOCAL_NODES];
     bit dst_loaded[2][LOCAL_NODES];
     int marker_due;
 
-    function automatic int live_items(input bit by_round, input bit value);
+    function automatic int live_items(input bit by_round, input logic [EDGE_ROUND_W-1:0] value);
       int count;
       count = 0;
       foreach (queue[index]) begin

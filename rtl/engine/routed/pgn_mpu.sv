@@ -36,7 +36,7 @@ module pgn_mpu
   logic [1:0][LOCAL_NODES-1:0][CHUNK_W-1:0] dst_piece;
   logic [1:0][LOCAL_NODES-1:0][SCALAR_WORD_W-1:0] dst_scalar;
   logic [1:0][LOCAL_NODES-1:0][DATA_W-1:0] dst_inv;
-  logic [1:0][CHUNK_W-1:0] edge_piece;
+  logic [EDGE_ROUNDS-1:0][CHUNK_W-1:0] edge_piece;
   operand_bank_t bank;
   logic pool;
 

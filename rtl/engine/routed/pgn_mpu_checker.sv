@@ -9,15 +9,15 @@ module pgn_mpu_checker
     input logic                   item_valid,
     input logic                   item_marker,
     input logic [LOCAL_NODES-1:0] item_targets,
-    input logic                   item_round,
+    input logic [EDGE_ROUND_W-1:0] item_round,
     input logic                   item_parity,
     input logic                   credit,
     input logic                   edge_valid,
-    input logic                   edge_round,
+    input logic [EDGE_ROUND_W-1:0] edge_round,
     input logic                   dst_valid,
     input logic                   dst_parity,
     input logic                   retire,
-    input logic                   retire_round,
+    input logic [EDGE_ROUND_W-1:0] retire_round,
     input logic                   message_parity,
     input logic                   chunk_done,
     input logic                   chunk_done_parity,
@@ -44,7 +44,7 @@ module pgn_mpu_checker
   localparam int unsigned LiveWidth = OUTSTANDING_W + 2;
 
   logic [QueueWidth-1:0]                queued;
-  logic [           1:0][LiveWidth-1:0] round_live;
+  logic [EDGE_ROUNDS-1:0][LiveWidth-1:0] round_live;
   logic [           1:0][LiveWidth-1:0] parity_live;
   logic [           1:0]                marker_live;
 
@@ -57,7 +57,7 @@ module pgn_mpu_checker
     return count;
   endfunction
 
-  // Messages not yet retired, by round parity and by chunk parity, and open chunks
+  // Messages not yet retired, by round set and by chunk parity, and open chunks
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queued      <= '0;
@@ -66,11 +66,13 @@ module pgn_mpu_checker
       marker_live <= '0;
     end else begin
       queued <= queued + QueueWidth'(item_valid) - QueueWidth'(credit);
-      for (int parity = 0; parity < 2; parity++) begin
-        round_live[parity] <= round_live[parity] +
-            ((item_valid && !item_marker && item_round == parity[0]) ? targets(
+      for (int index = 0; index < EDGE_ROUNDS; index++) begin
+        round_live[index] <= round_live[index] +
+            ((item_valid && !item_marker && item_round == EDGE_ROUND_W'(index)) ? targets(
             item_targets
-        ) : '0) - LiveWidth'(retire && retire_round == parity[0]);
+        ) : '0) - LiveWidth'(retire && retire_round == EDGE_ROUND_W'(index));
+      end
+      for (int parity = 0; parity < 2; parity++) begin
         parity_live[parity] <= parity_live[parity] +
             ((item_valid && !item_marker && item_parity == parity[0]) ? targets(
             item_targets

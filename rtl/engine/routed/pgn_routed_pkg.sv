@@ -26,15 +26,15 @@ package pgn_routed_pkg;
   // One-hot operand selects. An item carries them decoded for its next op, with the
   // parity, round and graph already applied, so that an ALU slot starts its operand
   // multiplexer at registers. No bit set selects zero.
-  localparam int unsigned SELECTS = 28;
+  localparam int unsigned SELECTS = 26 + EDGE_ROUNDS;
   localparam int unsigned SEL_T0 = 0;
   localparam int unsigned SEL_X = 4;
   localparam int unsigned SEL_DST = 5;
   localparam int unsigned SEL_EDGE = 6;
-  localparam int unsigned SEL_SCALAR = 8;
-  localparam int unsigned SEL_DSC = 12;
-  localparam int unsigned SEL_GVEC = 16;
-  localparam int unsigned SEL_CONST = 20;
+  localparam int unsigned SEL_SCALAR = SEL_EDGE + EDGE_ROUNDS;
+  localparam int unsigned SEL_DSC = SEL_SCALAR + 4;
+  localparam int unsigned SEL_GVEC = SEL_DSC + 4;
+  localparam int unsigned SEL_CONST = SEL_GVEC + 4;
 
   // Route stage kinds
   typedef enum logic [1:0] {
@@ -87,7 +87,7 @@ package pgn_routed_pkg;
   typedef struct packed {
     logic                     marker;
     logic [LOCAL_NODES-1:0]   targets;
-    logic                     round;
+    logic [EDGE_ROUND_W-1:0]  round;
     logic                     parity;
     logic [CHUNK_IDX_W-1:0]   chunk;
     logic [CHUNK_W-1:0]       src;
@@ -102,7 +102,7 @@ package pgn_routed_pkg;
     logic                     update;
     logic [LOCAL_W-1:0]       node;
     logic                     parity;
-    logic                     round;
+    logic [EDGE_ROUND_W-1:0]  round;
     logic                     graph;
     logic [PC_W-1:0]          pc;
     logic                     active;
@@ -144,7 +144,7 @@ package pgn_routed_pkg;
 
   // Operands shared by every item: edge pieces by round, graph vectors and constants
   typedef struct packed {
-    logic [1:0][CHUNK_W-1:0]                      edge_piece;
+    logic [EDGE_ROUNDS-1:0][CHUNK_W-1:0]          edge_piece;
     logic [1:0][GRAPHS_PER_WAVE-1:0][CHUNK_W-1:0] gvec;
     logic [1:0][CONST_VECTORS-1:0][CHUNK_W-1:0]   consts;
   } operand_bank_t;
@@ -283,7 +283,7 @@ package pgn_routed_pkg;
     end
     value |= select[SEL_X] ? item.x : '0;
     value |= select[SEL_DST] ? item.dst : '0;
-    for (int round = 0; round < 2; round++) begin
+    for (int round = 0; round < EDGE_ROUNDS; round++) begin
       value |= select[SEL_EDGE+round] ? bank.edge_piece[round] : '0;
     end
     for (int scalar = 0; scalar < SCALARS; scalar++) begin

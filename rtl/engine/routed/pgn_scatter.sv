@@ -60,7 +60,7 @@ module pgn_scatter
     logic                   piece;
     logic                   scalar;
     logic [SLOT_W-1:0]      slot;
-    logic                   round;
+    logic [EDGE_ROUND_W-1:0] round;
     logic                   parity;
     logic [CHUNK_IDX_W-1:0] chunk;
   } walk_flight_t;
@@ -70,7 +70,7 @@ module pgn_scatter
     logic                     marker;
     logic                     piece;
     logic [MAX_NODES-1:0]     targets;
-    logic                     round;
+    logic [EDGE_ROUND_W-1:0]  round;
     logic                     parity;
     logic [CHUNK_IDX_W-1:0]   chunk;
     logic [SCALAR_WORD_W-1:0] ssc;
@@ -110,8 +110,8 @@ module pgn_scatter
   logic         [    MAX_NODES-1:0]                                              source_mask;
   logic         [    MAX_NODES-1:0]                                              source_rest;
   logic         [       NODE_W-1:0]                                              source;
-  logic                                                                          round;
-  logic                                                                          walk_round;
+  logic         [     EDGE_ROUND_W-1:0]                                          round;
+  logic         [     EDGE_ROUND_W-1:0]                                          walk_round;
   logic                                                                          round_clear;
   logic                                                                          slot_start;
   logic                                                                          room;
@@ -122,8 +122,8 @@ module pgn_scatter
   logic         [      Latency-1:0][$bits(walk_flight_t)-1:0]                    walk_line;
   walk_flight_t                                                                  walk_next;
   walk_flight_t                                                                  walk_arrive;
-  logic         [      Latency-1:0][                     2:0]                    edge_line;
-  logic         [              1:0][        PendingWidth-1:0]                    pending;
+  logic         [      Latency-1:0][          EDGE_ROUND_W+1:0]                    edge_line;
+  logic         [  EDGE_ROUNDS-1:0][        PendingWidth-1:0]                    pending;
   logic         [   CountWidth-1:0]                                              reserved;
 
   // Source piece reads, from the feature memory or the staging slot
@@ -161,10 +161,10 @@ module pgn_scatter
   logic                                                                          marker;
   logic         [     NUM_MPUS-1:0][         LOCAL_NODES-1:0]                    marker_nodes;
   logic         [     NUM_MPUS-1:0]                                              retire;
-  logic         [     NUM_MPUS-1:0]                                              retire_round;
+  logic         [     NUM_MPUS-1:0][     EDGE_ROUND_W-1:0]                          retire_round;
   logic         [     NUM_MPUS-1:0]                                              chunk_done;
   logic         [     NUM_MPUS-1:0]                                              chunk_done_parity;
-  logic         [     NUM_MPUS-1:0][                     1:0][OUTSTANDING_W-1:0] outstanding;
+  logic         [     NUM_MPUS-1:0][      EDGE_ROUNDS-1:0][OUTSTANDING_W-1:0] outstanding;
 
   function automatic logic [NODE_W-1:0] lowest_node(input logic [MAX_NODES-1:0] mask);
     logic [NODE_W-1:0] index;
@@ -311,7 +311,7 @@ module pgn_scatter
   assign source = lowest_node(source_mask);
   assign room = reserved < CountWidth'(Depth);
 
-  // Round r + 2 starts only when round r has left the queue and every MPU retired it
+  // Round r + 4 starts only when round r has left the queue and every MPU retired it
   always_comb begin
     round_clear = (pending[round] == '0);
     for (int unit = 0; unit < NUM_MPUS; unit++) begin
@@ -337,15 +337,15 @@ module pgn_scatter
       walk_chunk  <= '0;
       slot_mask   <= '0;
       source_mask <= '0;
-      round       <= 1'b0;
-      walk_round  <= 1'b0;
+      round       <= '0;
+      walk_round  <= '0;
     end else if (start) begin
       walk_state <= WALK_WAIT;
       walk_chunk <= '0;
-      round      <= 1'b0;
+      round      <= '0;
     end else begin
       if (slot_start) begin
-        round      <= !round;
+        round      <= round + 1'b1;
         walk_round <= round;
       end
       case (walk_state)
@@ -516,10 +516,11 @@ module pgn_scatter
       pending  <= '0;
     end else begin
       reserved <= reserved + CountWidth'(walk_take || marker_take) - CountWidth'(buffer_pop);
-      for (int parity = 0; parity < 2; parity++) begin
-        pending[parity] <= pending[parity] +
-            PendingWidth'(walk_take && (walk_round == parity[0])) -
-            PendingWidth'(buffer_pop && !buffer_head.marker && (buffer_head.round == parity[0]));
+      for (int index = 0; index < EDGE_ROUNDS; index++) begin
+        pending[index] <= pending[index] +
+            PendingWidth'(walk_take && (walk_round == EDGE_ROUND_W'(index))) -
+            PendingWidth'(buffer_pop && !buffer_head.marker &&
+                          (buffer_head.round == EDGE_ROUND_W'(index)));
       end
     end
   end
@@ -614,9 +615,9 @@ module pgn_scatter
     assign mcast[unit].item_src = buffer_head.piece ? source_head : '0;
     assign mcast[unit].item_ssc = buffer_head.ssc;
 
-    assign mcast[unit].edge_valid = edge_line[Latency-1][2];
-    assign mcast[unit].edge_round = edge_line[Latency-1][0];
-    assign mcast[unit].edge_data = edge_line[Latency-1][1] ? '0 : route.piece_rsp_data;
+    assign mcast[unit].edge_valid = edge_line[Latency-1][EDGE_ROUND_W+1];
+    assign mcast[unit].edge_round = edge_line[Latency-1][EDGE_ROUND_W-1:0];
+    assign mcast[unit].edge_data = edge_line[Latency-1][EDGE_ROUND_W] ? '0 : route.piece_rsp_data;
 
     assign mcast[unit].dst_valid = dst_valid && (dst_node[MPU_W-1:0] == MPU_W'(unit));
     assign mcast[unit].dst_parity = dst_parity;
@@ -625,16 +626,16 @@ module pgn_scatter
     assign mcast[unit].dst_inv = dst_inv;
     assign mcast[unit].dst_data = dst_data;
 
-    // Items of each round parity not yet retired by this MPU
+    // Items of each round set not yet retired by this MPU
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         outstanding[unit] <= '0;
       end else begin
-        for (int parity = 0; parity < 2; parity++) begin
-          outstanding[unit][parity] <= outstanding[unit][parity] +
-              ((multicast && (buffer_head.round == parity[0])) ?
+        for (int index = 0; index < EDGE_ROUNDS; index++) begin
+          outstanding[unit][index] <= outstanding[unit][index] +
+              ((multicast && (buffer_head.round == EDGE_ROUND_W'(index))) ?
               OUTSTANDING_W'(count_targets(mpu_targets[unit])) : '0) -
-              OUTSTANDING_W'(retire[unit] && (retire_round[unit] == parity[0]));
+              OUTSTANDING_W'(retire[unit] && (retire_round[unit] == EDGE_ROUND_W'(index)));
         end
       end
     end

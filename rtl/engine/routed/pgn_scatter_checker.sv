@@ -11,9 +11,9 @@ module pgn_scatter_checker
     input logic                                                     clk,
     input logic                                                     rst_n,
     input logic                                                     slot_start,
-    input logic                                                     round,
-    input logic [            1:0][PENDING_W-1:0]                    pending,
-    input logic [   NUM_MPUS-1:0][          1:0][OUTSTANDING_W-1:0] outstanding,
+    input logic [EDGE_ROUND_W-1:0]                                  round,
+    input logic [ EDGE_ROUNDS-1:0][PENDING_W-1:0]                   pending,
+    input logic [   NUM_MPUS-1:0][EDGE_ROUNDS-1:0][OUTSTANDING_W-1:0] outstanding,
     input logic [    COUNT_W-1:0]                                   reserved,
     input logic                                                     pair_arrives,
     input logic                                                     edge_arrives,
@@ -54,7 +54,7 @@ module pgn_scatter_checker
     $error("pgn_scatter expects ROUTE_LATENCY = 2, the scalar table's latency");
   end
 
-  // Round r + 2 reuses round r's edge piece register only after every MPU retired round r
+  // Round r + 4 reuses round r's edge piece register only after every MPU retired round r
   a_round_retired :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) slot_start |-> round_idle);
 
@@ -117,7 +117,8 @@ bind pgn_scatter pgn_scatter_checker #(
     .outstanding(outstanding),
     .reserved(reserved),
     .pair_arrives(walk_arrive.valid && !walk_arrive.marker),
-    .edge_arrives(edge_line[ROUTE_LATENCY-1][2] && !edge_line[ROUTE_LATENCY-1][1]),
+    .edge_arrives(edge_line[ROUTE_LATENCY-1][EDGE_ROUND_W+1] &&
+                  !edge_line[ROUTE_LATENCY-1][EDGE_ROUND_W]),
     .row_rsp_valid(route.row_rsp_valid),
     .edge_rsp_valid(route.piece_rsp_valid),
     .buffer_push(buffer_push),
