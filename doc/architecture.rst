@@ -329,7 +329,12 @@ sequencer contains the following modules.
   wave's current phase.
 - ``pgn_seq_compute`` sequences the passes, handles the barrier, forms the pass context
   (``pass_ctx_t``) and schedules the slot fetch one layer ahead into one of two
-  slot-store buffers.
+  slot-store buffers. While a pass without a GEMM stage runs a route stage, it reads
+  the next pass word of the same layer. When that pass has only a GEMM stage, reads
+  neither pooled nor graph vectors, and takes its input from the running pass's output
+  region, the GEMM unit is started at once with a context of its own and follows the
+  route stage's ``chunks_written``. Otherwise the word is kept, so the next pass starts
+  without a read.
 - ``pgn_seq_done`` sends one graph completion a cycle on ``dispatch``.
 
 Two routing-table buffers (taken at dispatch, freed at the end of compute) and two
@@ -436,9 +441,10 @@ past, one row a cycle. A row multiplies a 32-feature k-slice by 16 rows of 32 we
 as three 15-bit parts with their carries (752 bits a row),
 indexed by node, or by graph in a pooling pass. The first contribution to an entry
 writes it without reading, and the last sends the sum to rounding instead of the
-register file. Each emitted row gives one 16-lane chunk, queued (15 entries, reserved
-by credit at issue) for the feature memory or the graph vector store, and
-``chunks_done`` counts finished column groups. A queue entry holds the node and group
+register file. Each emitted row gives one 16-lane chunk, queued for the feature memory
+or the graph vector store in 20 entries, which are reserved by credit at issue and cover
+the loop from issue to write at one chunk a cycle, and ``chunks_done`` counts finished
+column groups. A queue entry holds the node and group
 rather than the address, which is formed at the head. In a staged pass (see the routed
 block) the head is also written to the scatter's staging buffer, and it leaves the queue
 when both writes are taken. In a pass with ``gemm_in_gvec`` the graph vectors are first copied into flops,
@@ -447,6 +453,14 @@ because the outputs may overwrite them.
 ``pgn_gemm_tiles`` holds the tile in use and two prefetched tiles. With fewer rows in the
 wave than the tile round trip, the unit waits for tiles. ``mac_count`` reports the
 useful MACs of each accepted row.
+
+A GEMM pass may start while the pass before it still writes the GEMM's input region.
+The sequencer then drives ``upstream_chunks`` with the chunks that pass has written, and
+a row of k-step *c* is issued only when chunks 2 *c* and 2 *c* + 1 (or every input
+chunk, for a narrower input) are written. A row that emits waits until
+``upstream_chunks`` reaches 8 (``MAX_CHUNKS``), which the sequencer shows only once the
+pass before has ended, because that pass may still read the region that the GEMM
+writes. In every other pass ``upstream_chunks`` is 8 from the start.
 
 Routed block
 ~~~~~~~~~~~~
@@ -465,18 +479,20 @@ Routed block
 - ``pgn_scatter`` and ``pgn_scatter_loader`` work chunk by chunk. The loader sends each
   live destination node's piece, scalar word and inverse degree, as far as the pass uses
   them, to its MPU. The walker runs one round per slot present. A round loads the slot's
-  edge piece into each MPU's register of the round parity, then reads the code row,
-  source piece and source scalar word of each source of the slot and multicasts them to
-  the destinations whose code names the slot. A multicast is sent only when each
-  targeted MPU holds a credit (8-entry queues), and round *r* + 2 starts only after
-  all MPUs have retired round *r*.
+  edge piece into each MPU's register for round *r* mod 4 (``EDGE_ROUNDS``), then reads
+  the code row, source piece and source scalar word of each source of the slot and
+  multicasts them to the destinations whose code names the slot. A multicast is sent
+  only when each targeted MPU holds a credit (8-entry queues), and round *r* + 4 starts
+  only after all MPUs have retired round *r*.
 - ``pgn_scatter_stage`` is the staging buffer, two chunk slots of source and
   destination pieces for 64 nodes.
 - Eight ``pgn_mpu`` units, each with four ``pgn_mpu_alu`` slots and ``pgn_mpu_func``
   around one ``pgn_func_unit``, and eight ``pgn_gather`` units with
   ``pgn_gather_finish``.
 - ``pgn_routed_output`` writes one result chunk a cycle to the feature memory or the
-  graph vector store and queues scalar writes.
+  graph vector store and queues scalar writes. The block counts the writes of each chunk
+  and reports on ``chunks_written`` how many chunks, from the first on, have been
+  written for every live node.
 
 The walker reads source pieces through ``piece_rd`` and the loader reads destination
 pieces through ``dst_rd``, so neither waits for the other. Every read is followed by its
@@ -531,25 +547,26 @@ The cycles per chunk of a routed pass are at most the largest of three terms plu
   chunk.
 
 The round trip is the time from a pair's take to its retirement by an idle MPU, which
-limits a round *r* + 2 that waits for round *r*. The routed testbench reports each term
-and the measured cycles per chunk (the interval between chunk releases over a pass of
-eight chunks). These are the results at seed 1 (``make test-unit T=routed``), with a
-round trip of 25 cycles.
+limits a round *r* + 4 that waits for round *r*. The bound keeps one round trip for
+every two rounds, because the star below needs that margin. The routed testbench
+reports each term and the measured cycles per chunk (the interval between chunk releases
+over a pass of eight chunks). These are the results at seed 1
+(``make test-unit T=routed``), with a round trip of 15 cycles.
 
 =======================  ========  =====  ======  =====  =====  ========
 Graph                    Targets   Pairs  Rounds  Loads  Bound  Measured
 =======================  ========  =====  ======  =====  =====  ========
-Molecule, 40 nodes       12        65     3       40     135    103.4
-Star, 63 sources         63        63     3       64     133    112.7
-No edges, 64 nodes       0         0      0       64     84     81.9
-32 single-source slots   8         32     32      64     452    442.6
+Molecule, 40 nodes       12        65     3       40     115    86.0
+Star, 63 sources         63        63     3       64     113    106.6
+No edges, 64 nodes       0         0      0       64     84     78.0
+32 single-source slots   8         32     32      64     292    139.1
 =======================  ========  =====  ======  =====  =====  ========
 
 The molecule took 133 cycles per chunk when the loader and the walker shared one port.
 A staged pass with the GEMM stand-in writing one chunk a cycle gives the same figures,
 because the GEMM fills a group of 40 or 64 nodes faster than the scatter routes a chunk.
 Note that the update sequences of the current MPUs limit the graph without edges, which
-releases a chunk every 82 cycles while its loader needs about 66.
+releases a chunk every 78 cycles while its loader needs about 66.
 
 An MPU expands each multicast into one message a cycle and runs it through a pipeline
 without a shared stall. Every stage carries a valid bit and moves on every cycle. An
