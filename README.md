@@ -77,7 +77,11 @@ each one runs are listed in `tools/README.rst`.
 `make perf-gin` runs the five-layer GIN batch of 1,024 graphs on which the utilization,
 barrier-idle and encoding-cache targets are specified, in the simulator, and prints the
 figures that the performance counters give. It runs for hours, so it is not part of
-`make test`.
+`make test`. `make perf-gin-128` runs the first 128 graphs of the same batch in a
+fraction of that time. Both runs also print, for every engine, where its layer cycles
+went (MAC issue, weight-tile and feature waits, GEMM setup and drain, routed and
+update-only passes without a GEMM, pass switches and the barrier), as counted by a
+probe that the testbench binds into each engine.
 
 ## Status
 
@@ -100,13 +104,16 @@ Measured results:
 | --- | --- | --- | --- |
 | Table functions, worst error over all 65,536 inputs | 1 LSB for each of exp, log, sqrt and reciprocal | 1 LSB | `make test-unit T=func` |
 | Memory engine read and write rate at 200 cycles of latency | 1.000 beat per cycle each | one beat per cycle | `make test-unit T=mem_engine` |
-| GEMM MAC utilization of one 64-node pass, width 128 | 98.8% | (unit figure) | `make test-unit T=gemm` |
+| GEMM MAC utilization of one 64-node pass, width 128 | 98.7% | (unit figure) | `make test-unit T=gemm` |
 | Encoding-cache hit rate on the specified workload, unit testbench | 97.8% (seed 1) | 95% | `make test-unit T=enc_cache` |
-| Routed stage on a 40-node molecular graph | 88.9 cycles per chunk | at most 115 (the review's cost bound for this graph) | `make test-unit T=routed` |
+| Routed stage on a 40-node molecular graph | 86.0 cycles per chunk | at most 115 (the review's cost bound for this graph) | `make test-unit T=routed` |
 | Malformed run, 300 graphs with 30 malformed (15 kinds, twice each), seed 1 | 270 of 270 valid graphs bit-identical to the clean run, 30 of 30 malformed graphs with the right code | every valid graph identical, every malformed graph with its code | `make run/sim/fault_malformed` |
-| GEMM MAC utilization, five-layer GIN, 1,024 graphs | not measured | at least 65% | `make perf-gin` |
-| Barrier idle time, same batch | not measured | under 15% | `make perf-gin` |
-| Encoding-cache hit rate at the top, same batch | not measured | at least 95% | `make perf-gin` |
+| GEMM MAC utilization, five-layer GIN, 1,024 graphs | not measured since the early GEMM start and the four edge-piece registers, 59.0% before them | at least 65% | `make perf-gin` |
+| Barrier idle time, same batch | not measured since those changes, 8.0% before them | under 15% | `make perf-gin` |
+| Encoding-cache hit rate at the top, same batch | not measured since those changes, 98.0% before them | at least 95% | `make perf-gin` |
+| GEMM MAC utilization, first 128 graphs of the same batch | 64.6% (61.0% before the changes) | (no target on this subset) | `make perf-gin-128` |
+| Barrier idle time, first 128 graphs | 8.5% (4.7% before the changes) | (no target on this subset) | `make perf-gin-128` |
+| Encoding-cache hit rate at the top, first 128 graphs | 97.8% | (no target on this subset) | `make perf-gin-128` |
 | Routed block at 2.5 ns, MPUs and gathers built once | 2.07 M cells, 399 k registers, -801 ps (-19 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
 | Feature memory at 2.5 ns | +173 ps (+40 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
 | Scatter at 2.5 ns | +80 ps (+65 ps layout estimate) | met | `make synth-unit U=pgn_scatter` |
@@ -119,11 +126,26 @@ Measured results:
 Each line is a failing test, a missed target or a feature not yet built, with its
 reason.
 
-- The system-level targets (GEMM MAC utilization, barrier idle time and the
-  encoding-cache hit rate on the five-layer GIN batch of 1,024 graphs) are not
-  measured. `make perf-gin` exists but has not been run to its end, because the batch
-  needs about three million cycles, hours in the simulator. Small GIN cases gave 25%
-  to 33% utilization and 9% to 21% barrier idle, which are not the target batch.
+- GEMM MAC utilization on the GIN batch misses its target of 65%. The last complete
+  `make perf-gin` run, before the early GEMM start and the four edge-piece registers,
+  gave 59.0% utilization, 8.0% barrier idle and a 98.0% hit rate. The batch has not
+  been run to its end since, so the design's figure on it is not known. On its first
+  128 graphs (`make perf-gin-128`) the two changes raised utilization from 61.0% to
+  64.6%. In that run the engines spent 64.9% of their layer cycles issuing GEMM rows,
+  15.5% in routed passes and 10.1% in update-only passes (the batch norm) with the
+  GEMM idle, 8.5% at the barrier and 1.1% in GEMM drain, pass switches and tile waits.
+  The GEMM cannot overlap the rest of a routed or update-only pass, because that pass
+  writes the region that the GEMM pass before it reads. The 1,024-word feature memory
+  holds the program's two regions, the load region and the drain region at 256 words
+  each, so a third program region does not fit. Useful MACs are 99.5% of the MACs
+  issued, so padding costs almost nothing. Each engine that gets faster waits longer at the
+  barrier (4.7% before the changes), because the slowest engine of each layer sets the
+  pace.
+- The early GEMM start, the written-chunk count of the routed block and the four
+  edge-piece registers have not been through the design review, and no unit has been
+  synthesized with them. The edge-piece registers add 512 flops to each MPU and two
+  inputs to each ALU operand select, against a routed block that is already over its
+  cell budget.
 - The engine and the whole top have not been synthesized since the rework, so their
   rows above describe the design before it. The routed block misses its budget of
   1.5 M cells and misses 2.5 ns by 801 ps in the ideal-clock timing (19 ps in the
@@ -132,7 +154,7 @@ reason.
   pipeline registers (9 stages of 1,758-bit items). Its flat synthesis ran out of
   memory. Layout (`make pnr`), the equivalence check and the gate-level test have not
   been run.
-- The routed stage takes 88.9 cycles per chunk on the 40-node molecule. This meets the
+- The routed stage takes 86.0 cycles per chunk on the 40-node molecule. This meets the
   review's cost bound (115) but not the architecture's estimate of about 1.5N plus a
   small overhead (about 80).
 - An MPU item whose sequence has a table op holds one of 4 side-queue credits from
