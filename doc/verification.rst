@@ -894,7 +894,12 @@ graph-level output. Its results are checked against the model like those of ever
 case. ``make perf-gin`` runs it on seed 1, clears the counters before the job, reads
 every counter after it, and prints the figures with ``dv/scripts/perf_report.py``
 by the formulas of the interface specification. A figure whose counters read 0 is
-reported as not measured.
+reported as not measured. ``make perf-gin-128`` runs ``gin_batch_128``, the first 128
+graphs of the same workload. Both runs bind a probe (``tb_gemm_probe``) into every
+engine, which sorts each cycle of a layer into MAC issue, weight-tile wait, full output
+queue, feature read wait, GEMM setup, GEMM drain, routed pass, update-only pass, pass
+switch and barrier, and prints the counts at the end. It also counts useful against
+issued MACs and the cycles outside layers.
 
 Cover points
 ------------
@@ -1114,12 +1119,14 @@ times are long by a factor of two to eight.
        to 0.997, where the reciprocal term dominates. The whole program differs from
        float64 by up to 7.4 LSB, unchecked.
    * - ``gin_batch`` (``make perf-gin``)
-     - not finished
-     - Started once and stopped unfinished. The case generation alone took 1,110 s on a
-       machine loaded about seven times over, and the simulation had not reached
-       100,000 cycles after six more minutes. The batch needs about three million
-       cycles by estimate (64 waves on each engine), which would have taken hours at that
-       load. No figure was measured.
+     - 754 s
+     - Passes. 62.2% utilization, 11.9% barrier idle and a 98.0% hit rate in 1,851,829
+       busy cycles. The run before the early GEMM start and the four edge-piece
+       registers gave 59.0%, 8.0% and 98.0%.
+   * - ``gin_batch_128`` (``make perf-gin-128``)
+     - 785 s
+     - Passes. 64.6% utilization, 8.5% barrier idle and a 97.8% hit rate, on a loaded
+       machine.
 
 ``gin_float`` was run before the testbench checked the performance counters at the end
 of every case and before the design refused a pass that writes its own GEMM input

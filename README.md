@@ -108,9 +108,9 @@ Measured results:
 | Encoding-cache hit rate on the specified workload, unit testbench | 97.8% (seed 1) | 95% | `make test-unit T=enc_cache` |
 | Routed stage on a 40-node molecular graph | 86.0 cycles per chunk | at most 115 (the review's cost bound for this graph) | `make test-unit T=routed` |
 | Malformed run, 300 graphs with 30 malformed (15 kinds, twice each), seed 1 | 270 of 270 valid graphs bit-identical to the clean run, 30 of 30 malformed graphs with the right code | every valid graph identical, every malformed graph with its code | `make run/sim/fault_malformed` |
-| GEMM MAC utilization, five-layer GIN, 1,024 graphs | not measured since the early GEMM start and the four edge-piece registers, 59.0% before them | at least 65% | `make perf-gin` |
-| Barrier idle time, same batch | not measured since those changes, 8.0% before them | under 15% | `make perf-gin` |
-| Encoding-cache hit rate at the top, same batch | not measured since those changes, 98.0% before them | at least 95% | `make perf-gin` |
+| GEMM MAC utilization, five-layer GIN, 1,024 graphs | 62.2% | at least 65% | `make perf-gin` |
+| Barrier idle time, same batch | 11.9% | under 15% | `make perf-gin` |
+| Encoding-cache hit rate at the top, same batch | 98.0% | at least 95% | `make perf-gin` |
 | GEMM MAC utilization, first 128 graphs of the same batch | 64.6% (61.0% before the changes) | (no target on this subset) | `make perf-gin-128` |
 | Barrier idle time, first 128 graphs | 8.5% (4.7% before the changes) | (no target on this subset) | `make perf-gin-128` |
 | Encoding-cache hit rate at the top, first 128 graphs | 97.8% | (no target on this subset) | `make perf-gin-128` |
@@ -126,21 +126,19 @@ Measured results:
 Each line is a failing test, a missed target or a feature not yet built, with its
 reason.
 
-- GEMM MAC utilization on the GIN batch misses its target of 65%. The last complete
-  `make perf-gin` run, before the early GEMM start and the four edge-piece registers,
-  gave 59.0% utilization, 8.0% barrier idle and a 98.0% hit rate. The batch has not
-  been run to its end since, so the design's figure on it is not known. On its first
-  128 graphs (`make perf-gin-128`) the two changes raised utilization from 61.0% to
-  64.6%. In that run the engines spent 64.9% of their layer cycles issuing GEMM rows,
-  15.5% in routed passes and 10.1% in update-only passes (the batch norm) with the
-  GEMM idle, 8.5% at the barrier and 1.1% in GEMM drain, pass switches and tile waits.
-  The GEMM cannot overlap the rest of a routed or update-only pass, because that pass
-  writes the region that the GEMM pass before it reads. The 1,024-word feature memory
-  holds the program's two regions, the load region and the drain region at 256 words
-  each, so a third program region does not fit. Useful MACs are 99.5% of the MACs
-  issued, so padding costs almost nothing. Each engine that gets faster waits longer at the
-  barrier (4.7% before the changes), because the slowest engine of each layer sets the
-  pace.
+- GEMM MAC utilization on the GIN batch misses its target of 65%, at 62.2%
+  (`make perf-gin`). The early GEMM start and the four edge-piece registers raised it
+  from 59.0%, and barrier idle rose from 8.0% to 11.9%, so the batch took 1,851,829
+  busy cycles against 1,874,221 before. Of the engines' layer cycles, 62.5% issued
+  GEMM rows, 14.9% went to routed passes and 9.7% to update-only passes (the batch
+  norm) while the GEMM was idle, 11.9% to the barrier, and 1.0% to GEMM drain, pass
+  switches and tile waits. Without the barrier the engines would reach 71%, so the
+  slowest engine of each layer, which sets the pace for the others, is now the largest
+  loss after the two passes without a GEMM. The GEMM cannot overlap the rest of a
+  routed or update-only pass, because that pass writes the region that the GEMM pass
+  before it reads. The 1,024-word feature memory holds the program's two regions, the
+  load region and the drain region at 256 words each, so a third program region does
+  not fit. Useful MACs are 99.5% of the MACs issued, so padding costs almost nothing.
 - The early GEMM start, the written-chunk count of the routed block and the four
   edge-piece registers have not been through the design review, and no unit has been
   synthesized with them. The edge-piece registers add 512 flops to each MPU and two
