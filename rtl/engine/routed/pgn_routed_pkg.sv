@@ -28,17 +28,17 @@ package pgn_routed_pkg;
   // multiplexer at registers. No bit set selects zero. An item that has just entered
   // selects its node operands as the register file returns them (SEL_NODE_DST and
   // SEL_NODE_DSC) rather than from its own fields.
-  localparam int unsigned SELECTS = 33;
+  localparam int unsigned SELECTS = 31 + EDGE_ROUNDS;
   localparam int unsigned SEL_T0 = 0;
   localparam int unsigned SEL_X = 4;
   localparam int unsigned SEL_DST = 5;
   localparam int unsigned SEL_EDGE = 6;
-  localparam int unsigned SEL_SCALAR = 8;
-  localparam int unsigned SEL_DSC = 12;
-  localparam int unsigned SEL_GVEC = 16;
-  localparam int unsigned SEL_CONST = 20;
-  localparam int unsigned SEL_NODE_DST = 28;
-  localparam int unsigned SEL_NODE_DSC = 29;
+  localparam int unsigned SEL_SCALAR = SEL_EDGE + EDGE_ROUNDS;
+  localparam int unsigned SEL_DSC = SEL_SCALAR + 4;
+  localparam int unsigned SEL_GVEC = SEL_DSC + 4;
+  localparam int unsigned SEL_CONST = SEL_GVEC + 4;
+  localparam int unsigned SEL_NODE_DST = SEL_CONST + 8;
+  localparam int unsigned SEL_NODE_DSC = SEL_NODE_DST + 1;
 
   // Route stage kinds
   typedef enum logic [1:0] {
@@ -91,7 +91,7 @@ package pgn_routed_pkg;
   typedef struct packed {
     logic                     marker;
     logic [LOCAL_NODES-1:0]   targets;
-    logic                     round;
+    logic [EDGE_ROUND_W-1:0]  round;
     logic                     parity;
     logic [CHUNK_IDX_W-1:0]   chunk;
     logic [CHUNK_W-1:0]       src;
@@ -106,7 +106,7 @@ package pgn_routed_pkg;
     logic                     update;
     logic [LOCAL_W-1:0]       node;
     logic                     parity;
-    logic                     round;
+    logic [EDGE_ROUND_W-1:0]  round;
     logic                     graph;
     logic [PC_W-1:0]          pc;
     logic                     active;
@@ -150,7 +150,7 @@ package pgn_routed_pkg;
   typedef struct packed {
     logic [CHUNK_W-1:0]                           node_piece;
     logic [SCALAR_WORD_W-1:0]                     node_scalar;
-    logic [1:0][CHUNK_W-1:0]                      edge_piece;
+    logic [EDGE_ROUNDS-1:0][CHUNK_W-1:0]          edge_piece;
     logic [1:0][GRAPHS_PER_WAVE-1:0][CHUNK_W-1:0] gvec;
     logic [1:0][CONST_VECTORS-1:0][CHUNK_W-1:0]   consts;
   } operand_bank_t;
@@ -318,7 +318,7 @@ package pgn_routed_pkg;
     value |= select[SEL_X] ? item.x : '0;
     value |= select[SEL_DST] ? item.dst : '0;
     value |= select[SEL_NODE_DST] ? bank.node_piece : '0;
-    for (int round = 0; round < 2; round++) begin
+    for (int round = 0; round < EDGE_ROUNDS; round++) begin
       value |= select[SEL_EDGE+round] ? bank.edge_piece[round] : '0;
     end
 
