@@ -767,7 +767,7 @@ package tb_top_pkg;
                   entry.sources
                   ));
           end
-          if (entry.detail >= 0 && !detail_matches(popped[i].detail, entry.detail)) begin
+          if (entry.detail != -1 && !detail_matches(popped[i].detail, entry.detail)) begin
             error($sformatf(
                   "error log: job %0h graph %0h code %02h has detail %0h, expected %0h (mask in the upper half)",
                   job_id,
