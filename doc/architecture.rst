@@ -472,9 +472,9 @@ Routed block
   all MPUs have retired round *r*.
 - ``pgn_scatter_stage`` is the staging buffer, two chunk slots of source and
   destination pieces for 64 nodes.
-- Eight ``pgn_mpu`` units, each with four ``pgn_mpu_alu`` slots and ``pgn_mpu_func``
-  around one ``pgn_func_unit``, and eight ``pgn_gather`` units with
-  ``pgn_gather_finish``.
+- Eight ``pgn_mpu`` units, each with four ``pgn_mpu_alu`` slots in series (grouped
+  in ``pgn_mpu_slots``) and ``pgn_mpu_func`` around one ``pgn_func_unit``, and eight
+  ``pgn_gather`` units with ``pgn_gather_finish``.
 - ``pgn_routed_output`` writes one result chunk a cycle to the feature memory or the
   graph vector store and queues scalar writes.
 

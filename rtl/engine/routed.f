@@ -1,5 +1,6 @@
 rtl/engine/routed/pgn_routed_pkg.sv
 rtl/engine/routed/pgn_mpu_alu.sv
+rtl/engine/routed/pgn_mpu_slots.sv
 rtl/engine/routed/pgn_mpu_func.sv
 rtl/engine/routed/pgn_mpu.sv
 rtl/engine/routed/pgn_gather_finish.sv

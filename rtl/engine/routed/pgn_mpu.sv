@@ -3,9 +3,7 @@
 module pgn_mpu
   import pgn_pkg::*;
   import pgn_routed_pkg::*;
-#(
-    parameter int unsigned OP_SLOTS = 4
-) (
+(
     input  logic                                                                    clk,
     input  logic                                                                    rst_n,
     input  logic            [          MPU_W-1:0]                                   index,
@@ -116,7 +114,6 @@ module pgn_mpu
   mpu_item_t ring_next;
   mpu_item_t new_item;
   mpu_item_t loop_item;
-  mpu_item_t slot_in[OP_SLOTS+1];
   mpu_item_t last_item;
   logic to_side;
   mpu_item_t side_in;
@@ -489,24 +486,19 @@ module pgn_mpu
   end
 
   // ALU slots
-  assign slot_in[0] = ring_in;
-
-  for (genvar slot = 0; slot < OP_SLOTS; slot++) begin : g_slot
-    pgn_mpu_alu u_alu (
-        .clk(clk),
-        .rst_n(rst_n),
-        .msg_ops(cfg.msg_ops),
-        .msg_len(cfg.msg_len),
-        .upd_ops(cfg.upd_ops),
-        .upd_len(cfg.upd_len),
-        .bank(bank),
-        .in_item(slot_in[slot]),
-        .out_item(slot_in[slot+1])
-    );
-  end
+  pgn_mpu_slots u_slots (
+      .clk(clk),
+      .rst_n(rst_n),
+      .msg_ops(cfg.msg_ops),
+      .msg_len(cfg.msg_len),
+      .upd_ops(cfg.upd_ops),
+      .upd_len(cfg.upd_len),
+      .bank(bank),
+      .in_item(ring_in),
+      .out_item(last_item)
+  );
 
   // Items with a table op or a square root go to the side queue, the others pass it
-  assign last_item = slot_in[OP_SLOTS];
   assign to_side = last_item.valid && (last_item.sqrt || (last_item.active && op_is_table(
       last_item.op.opcode
   )));

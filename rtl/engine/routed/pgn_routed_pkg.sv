@@ -8,6 +8,9 @@ package pgn_routed_pkg;
   localparam int unsigned LOCAL_W = $clog2(LOCAL_NODES);
   localparam int unsigned MPU_W = $clog2(NUM_MPUS);
 
+  // ALU slots in series in each MPU
+  localparam int unsigned OP_SLOTS = 4;
+
   // Queues and counters
   localparam int unsigned MPU_QUEUE_DEPTH = 8;
   localparam int unsigned UPDATE_DEPTH = 8;
