@@ -1,7 +1,9 @@
 `verilator_config
 
-// Build the MPU ALU slot once as a library of its own. Verilated flat, the code
-// of each of its 256 instances is emitted apart, three quarters of the C++ of
-// the top. Only modules without parameters, interface ports or bound checkers
-// are split off this way, because Verilator 5.052 keeps the others flat.
-hier_block -module "pgn_mpu_alu"
+// Build the four ALU slots of an MPU once as a library of their own. Verilated flat,
+// the code of each of the 256 ALU slots is emitted apart, three quarters of the C++ of
+// the top. Each call into the library costs about as much as the slots' own logic, so
+// the slots of an MPU are grouped, which calls it 64 times a cycle instead of 256. Only
+// modules without parameters, interface ports or bound checkers are split off this way,
+// because Verilator 5.052 keeps the others flat.
+hier_block -module "pgn_mpu_slots"
