@@ -92,8 +92,8 @@ tb_vl_timeout = $(or $(TB_TIMEOUT_$(1)),$(TB_VL_TIMEOUT_$(1)),$(TB_TIMEOUT))
 help:
 	@echo "make lint        Verilator and slang lint of every shipped file list"
 	@echo "make elab        synthesis chip-rule lint ($(TOP), or each common cell)"
-	@echo "make test        unit testbenches in both simulators, top-level tests in the simulator"
-	@echo "                 and four of them in Verilator, and the Python tests"
+	@echo "make test        unit testbenches and top-level tests in both simulators, and the"
+	@echo "                 Python tests"
 	@echo "make test-top-vl top-level tests in Verilator only"
 	@echo "make test-unit T=NAME   one testbench in both simulators"
 	@echo "make mutants     deliberate one-line faults against their unit tests"
@@ -128,19 +128,18 @@ elab: tools-check
 PY_TESTS += regs
 PY_SCRIPT_regs := sw/test/check_regs.py
 
-# Top-level tests run in the simulator, and the cases of TOP_VL_TESTS also in
-# Verilator. A Verilator run of the whole top is several times slower than the
-# simulator's, so every case runs there only in make test-top-vl. The first
-# Verilator run is started ahead of the others, because it builds the whole top
-# while the rest wait for that build, and those are started last.
+# Top-level tests run in the simulator and in Verilator, the longest cases
+# (TOP_LONGEST) first, so that the last runs to finish are short ones. The Verilator
+# runs wait for their one shared build (below). Make starts every other run while it
+# builds, and comes back to them once the last of those has started.
 TOP_SIMS ?= vl sim
-TOP_VL_TESTS ?= gcn_single mpu_operands irq_coal_mask fault_bus_load
-TOP_VL_RUNS := $(if $(filter vl,$(TOP_SIMS)),$(TOP_VL_TESTS:%=vl/%))
-RUNS := $(firstword $(TOP_VL_RUNS)) \
+TOP_VL_TESTS ?= $(TOP_TESTS)
+longest_first = $(foreach t,$(TOP_LONGEST),$(filter $(t),$(1))) $(filter-out $(TOP_LONGEST),$(1))
+TOP_VL_RUNS := $(if $(filter vl,$(TOP_SIMS)),$(addprefix vl/,$(call longest_first,$(TOP_VL_TESTS))))
+RUNS := $(TOP_VL_RUNS) \
+  $(foreach t,$(call longest_first,$(TOP_TESTS)),$(foreach s,$(filter-out vl,$(TOP_SIMS)),$(s)/$(t))) \
   $(foreach t,$(UNIT_TESTS),$(foreach s,$(SIMS),$(s)/$(t))) \
-  $(foreach t,$(TOP_TESTS),$(foreach s,$(filter-out vl,$(TOP_SIMS)),$(s)/$(t))) \
-  $(PY_TESTS:%=py/%) \
-  $(wordlist 2,$(words $(TOP_VL_RUNS)),$(TOP_VL_RUNS))
+  $(PY_TESTS:%=py/%)
 
 # A build's limit includes the wait for a shared build, and is kept apart
 # from the run's own limit
@@ -155,7 +154,7 @@ test: tools-check
 test-top-vl: tools-check
 	@echo "test-top-vl: $(words $(TOP_TESTS)) runs, $(JOBS) jobs, seed $(SEED)"
 	@rm -f $(TOP_TESTS:%=$(BUILD)/vl/%/result)
-	@$(MAKE) -k -j$(JOBS) $(TOP_TESTS:%=run/vl/%) || true
+	@$(MAKE) -k -j$(JOBS) $(addprefix run/vl/,$(call longest_first,$(TOP_TESTS))) || true
 	@dv/scripts/summarize.sh $(BUILD) $(KNOWN_FAILING) $(TOP_TESTS:%=vl/%)
 
 test-unit: tools-check
@@ -180,6 +179,18 @@ run/vl/%: FORCE
 	  'flock $(call tb_vl_dir,$*)/.lock dv/scripts/build_once.sh $(call tb_vl_dir,$*)/V$(call tb_top,$*) $(call VL_BUILD,$(call tb_f,$*),$(call tb_top,$*),$(call tb_vl_dir,$*),$(TB_VL_ARGS_$*))' \
 	  '$(call VL_RUN,$(call tb_top,$*),$(call tb_vl_dir,$*),$(call tb_seed,$*),$(call tb_args,$*))' \
 	  $(TB_BUILD_TIMEOUT)
+
+# The top-level cases build their shared model as a target of their own. A run still
+# calls the build itself, which then finds it up to date or, after a failed build,
+# fails with the build's log.
+$(TOP_TESTS:%=run/vl/%): vl-build/$(firstword $(TOP_TESTS))
+
+vl-build/%: FORCE
+	@mkdir -p $(call tb_vl_dir,$*) $(BUILD)/vl-build
+	@echo "  build $(call tb_vl_dir,$*)/V$(call tb_top,$*)"
+	@timeout $(TB_BUILD_TIMEOUT) flock $(call tb_vl_dir,$*)/.lock dv/scripts/build_once.sh $(call tb_vl_dir,$*)/V$(call tb_top,$*) $(call VL_BUILD,$(call tb_f,$*),$(call tb_top,$*),$(call tb_vl_dir,$*),$(TB_VL_ARGS_$*)) \
+	  > $(BUILD)/vl-build/$*.log 2>&1 \
+	  && echo "  built $(call tb_vl_dir,$*)/V$(call tb_top,$*)" || echo "  build of $(call tb_vl_dir,$*)/V$(call tb_top,$*) failed, log $(BUILD)/vl-build/$*.log"
 
 run/py/%: FORCE
 	@dv/scripts/run_tb.sh py $* $(BUILD)/py/$* $(TB_TIMEOUT) '' 'python3 -B $(PY_SCRIPT_$*)'
