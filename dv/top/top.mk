@@ -67,27 +67,27 @@ TB_TIMEOUT_fault_malformed ?= 3600
 
 TOP_TESTS += top_regs $(TOP_CASES)
 
-# The longest runs, longest first, which make test starts ahead of the others
+# The longest runs, longest first, which make test starts ahead of the others. The
+# order follows the cycles that each case ran, and the simulator's time for the last six.
 TOP_LONGEST := \
   fault_malformed \
   gat_hub \
-  gcn_job_errors \
-  fault_wdog_load \
+  gcn_malformed \
   mixed_models \
   gcn_random1 \
-  fault_bus_weight \
+  pna_hub \
   fault_wdog_compute_pair \
   gat_molecules \
   wdog_write_response \
   fault_wdog_writeback \
   fault_wdog_compute \
   pna_molecules \
-  pna_hub \
-  fault_bus_fill \
-  gcn_malformed \
   gin_tables \
   gin_fused_bn \
-  top_regs
+  top_regs \
+  gcn_random2 \
+  pna_empty \
+  pna_star_layer
 
 # A Verilator run of the whole top takes several times as long as a run in the
 # simulator, so it has a limit of its own
