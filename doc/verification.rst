@@ -27,56 +27,83 @@ the memory image and the expected results of its case into ``build/top/vl/<case>
 unless the Makefile says otherwise), so a run can be repeated exactly. Every run prints
 its progress and ends with ``RESULT: PASS`` or ``RESULT: FAIL (<n> errors)``.
 
-All top-level cases share one Verilator build of ``tb_top`` in ``build/vl/tb_top``. The
-first run that needs it builds it while holding a lock, and the others wait for the
-lock and then find the build up to date. The MPU ALU slot is verilated once as a
-hierarchical block (``dv/top/tb_top.vlt``), because a flat build emits its code once for
-each of its 256 instances. Verilator 5.052 built the GEMM adder trees, the GEMM
-rounding stage and the MPU function stage as hierarchical blocks too, but kept them
-flat in the top because they have parameters or a bound checker, so they are not
-listed. A build, including the wait for the lock, may take ``TB_BUILD_TIMEOUT`` seconds
-(3,600). The run that follows has a limit of its own, ``TOP_VL_TIMEOUT`` (3,600 s) in
-Verilator and ``TB_TIMEOUT`` (900 s) in the simulator, unless ``TB_TIMEOUT_<test>``
-sets one for both.
+All top-level cases share one Verilator build of ``tb_top`` in ``build/vl/tb_top``.
+``make test`` builds it as a target of its own (``vl-build/top_regs``, logged in
+``build/vl-build/``) and runs the simulator tests and the unit testbenches while it
+builds. The Verilator runs of the top-level cases wait for that target, and each of them
+then calls the build under a lock and finds it up to date. A failed build leaves a
+``.failed`` mark in the build folder, and every later run fails at once until a source
+changes or you delete the mark. Both lists of top-level runs start with the longest
+cases (``TOP_LONGEST`` in ``dv/top/top.mk``), so the runs that finish last are short.
+Make starts every other run before it comes back to the Verilator runs that waited for
+the build.
 
-The figures below were measured with the commands that ``make run/vl/<case>`` runs,
-with four build jobs (``VL_BUILD_JOBS=4``) on a machine that other builds loaded about
-seven times over, so the wall times are long by about that factor. The CPU time
-includes the time that the kernel spent on the compilers' behalf.
+The four ALU slots of each MPU (``pgn_mpu_slots``) are verilated once as a hierarchical
+block (``dv/top/tb_top.vlt``), because a flat build emits the code of each of the 256
+slots apart. Verilator 5.052 built the GEMM adder trees, the GEMM rounding stage and the
+MPU function stage as hierarchical blocks too, but kept them flat in the top because
+they have parameters or a bound checker, so they are not listed. A build, including the
+wait for the lock, may take ``TB_BUILD_TIMEOUT`` seconds (3,600). The run that follows
+has a limit of its own, ``TOP_VL_TIMEOUT`` (3,600 s) in Verilator and ``TB_TIMEOUT``
+(900 s) in the simulator, unless ``TB_TIMEOUT_<test>`` sets one for both.
+
+Verilator speed
+~~~~~~~~~~~~~~~
+
+A profile of ``gcn_single`` (``perf record`` at 499 samples a second on the model that
+``make run/vl/gcn_single`` builds) put 34% of the time in calls into the library of the
+ALU slot, when each of the 256 slots was a hierarchical block of its own. Every call
+copies 5,742 input bits and 1,758 output bits in four-state form and evaluates the
+library, and the wrapper that Verilator writes calls it on both clock edges. With the
+four slots of an MPU in one block these calls take about 7%. The rest of the time is the
+design's own logic: the engines (mostly the GEMM trees) 26%, the MPUs 17%, the ALU slots
+14%, the gathers 12%, the MPU function stages 9% and the sampling for assertions 4%. The
+testbench takes less than 1%.
+
+The table compares the models on ``gcn_window`` (44,300 cycles, seed 1), run side by
+side with the command that ``make run/vl/gcn_window`` runs, on a machine that other
+work loaded four to five times over. The CPU time is the run's own, as Verilator
+reports it, and excludes the case generator.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 36 36
+   :widths: 40 20 20 20
 
-   * - Step
-     - Flat build
-     - ALU slot as a hierarchical block
-   * - Verilation
-     - 283 s, 5.2 GB of memory
-     - 170 s, including the ALU library
-   * - C++ written
-     - 687 MB in 823 files, 517 MB of it for the ALU slot
-     - 211 MB in 326 files, and 0.5 MB for the ALU library
-   * - C++ compiled at ``-O1``
-     - not finished, stopped after 10 minutes without one of its eight units done
-     - 29 minutes, 1,540 s of CPU
-   * - Whole build
-     - not measured
-     - 31 minutes 53 seconds
+   * - Model
+     - Build, CPU
+     - Run, CPU
+     - Cycles per CPU second
+   * - Each ALU slot a block, ``-O1``
+     - 1,224 s
+     - 211 s
+     - 210
+   * - Four slots a block, ``-O1``
+     - 1,362 s
+     - 173 s
+     - 256
+   * - Four slots a block, ``-O2`` (``-O0`` for the start-up code)
+     - 2,490 s
+     - 215 s, against 227 s for ``-O1`` run beside it
+     - 206, against 195
 
-In the hierarchical build the engine takes 47% of the compile time, the MPU function
-stage 16%, the MPU 11%, the top module 11% and the gather units 7%. Each of these has
-interface ports or a bound checker, so none can be split off in the same way. At
-``-O0`` one of the engine's files compiled in 8.8 s of CPU against 17.7 s at ``-O1``.
-The build stays at ``-O1``, because the runs take far longer than the build and their
-speed at ``-O0`` has not been measured.
+The model stays at ``-O1``, because ``-O2`` saved 5% of a run for 83% more build time.
+Several copies of a run share the machine in ``make test``, so a model with more than
+one thread (``--threads``) would not shorten it. The ALU slots would cost less in a flat
+build, but it did not finish in an earlier attempt, where it wrote 687 MB of C++.
 
-A top-level run in Verilator simulates about 110 clock cycles per CPU second. The call
-into the ALU library takes about 45% of that time, which a flat build would save at the
-cost of its longer build. The cases below passed in Verilator from this build, with
-seed 1. Their CPU time is user time, because the kernel time of the first runs grew by
-up to 30% while other builds ran the machine short of memory. The other cases, and so
-the whole top-level Verilator run, have not been timed yet.
+Time of make test
+~~~~~~~~~~~~~~~~~
+
+The 55 top-level cases ran about 4.4 million cycles in all. The cycles of 30 of them
+were measured in Verilator or by earlier runs, and those of the other 25 were estimated
+from the simulator's time at 430 cycles per second, the median of the cases with both
+figures. At 200 to 260 cycles per CPU second the Verilator runs take 285 to 365 CPU
+minutes. The simulator's runs of every test took 16 minutes on 8 cores (Results), the
+unit testbenches in Verilator take about 2 CPU minutes each (the MPU's did), and the
+top's model takes 23 CPU minutes to build. On 8 cores ``make test`` should therefore
+take 60 to 70 minutes. The longest case, ``fault_malformed`` (334,000 cycles), starts once the
+model is built, and takes about 25 minutes in Verilator. This estimate has not been
+checked by a run of the whole ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -85,55 +112,42 @@ the whole top-level Verilator run, have not been timed yet.
    * - Test
      - Clock cycles
      - CPU time
-     - Simulator, wall time (Results)
-   * - ``gcn_single``
-     - 16,900
-     - 139 s
-     - 39 s
-   * - ``mpu_operands``
-     - 24,800
-     - 226 s
-     - 32 s
-   * - ``gcn_tables``
-     - 28,300
-     - 261 s
-     - 35 s
-   * - ``gcn_empty``
-     - 35,000
-     - 321 s
-     - 52 s
-   * - ``gcn_order``
-     - 30,700
-     - 275 s
-     - 82 s
-   * - ``mpu_ops``
-     - 30,200
-     - 280 s
-     - 76 s
+     - Result in Verilator
    * - ``gcn_window``
-     - 47,300
-     - 396 s
-     - 82 s
-   * - ``gcn_graph_errors``
-     - 51,300
-     - 459 s
-     - 86 s
-   * - ``gcn_star``
-     - 64,900
-     - 624 s
-     - 109 s
-   * - ``gcn_random1``
-     - 116,100
-     - 1,040 s
-     - 188 s
-   * - ``gcn_desc_bus``
-     - 19,800
-     - 169 s
-     - 106 s
-   * - ``gcn_full``
-     - 69,500
-     - 597 s
-     - 117 s
+     - 44,300
+     - 173 s
+     - passes
+   * - ``gcn_job_errors``
+     - 41,900
+     - 182 s
+     - passes
+   * - ``fault_bus_fill``
+     - 54,300
+     - 319 s
+     - passes
+   * - ``pna_hub``
+     - 105,900
+     - 602 s
+     - passes
+   * - ``fault_bus_weight``
+     - 70,800
+     - about 330 s
+     - fails, listed in ``dv/known_failing.txt``
+   * - ``fault_wdog_load``
+     - 55,500
+     - about 250 s
+     - fails, listed in ``dv/known_failing.txt``
+
+The CPU times were taken on a loaded machine, which is why they vary from 170 to 260
+cycles a second. Both failures are Verilator's alone, because the simulator's runs of
+the same seed pass. ``fault_bus_weight`` completes the job after the one whose weight
+load takes a bus error without a status record for any of its graphs, and fails the
+same way with another Verilator seed and on the model with one block per ALU slot.
+``fault_wdog_load`` reports the detail words ``80000402`` and ``80000000`` in two
+``WATCHDOG`` records, which the case's phase mask refuses. The memory model draws its
+latencies from ``$urandom``, whose stream differs between the two simulators, so a
+Verilator run sees other timing than the simulator's. The other cases have not been
+run in Verilator since the slots were grouped.
 
 The float64 check and the model check are Python tests. ``make run/py/gcn_float`` and
 ``make run/py/model_check`` run them, and ``make test`` runs them too.

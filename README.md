@@ -61,11 +61,11 @@ make lint elab test mutants
 This is the command that `.ci/run` runs after it has installed the Debian packages
 that the build needs. `make lint` runs Verilator `-Wall` and slang on the shipped file
 lists, and `make elab` runs the synthesis tool's chip-rule lint on the whole top.
-`make test` runs every unit testbench in Verilator and in the simulator, every
-top-level test in the simulator, four top-level tests (`TOP_VL_TESTS` in the
-Makefile) in Verilator, and the Python checks of the register header and the reference
-model. It ends with a `test: N passed, M failed` line. The top-level Verilator runs
-share one build of `tb_top`, which the first of them makes while the others wait.
+`make test` runs every unit testbench and every top-level test in Verilator and in
+the simulator, and the Python checks of the register header and the reference model.
+It ends with a `test: N passed, M failed` line. The top-level Verilator runs share one
+build of `tb_top`, which make starts first and runs the other tests while it builds.
+The longest top-level cases (`TOP_LONGEST` in `dv/top/top.mk`) start first.
 `make mutants` runs the deliberate test bugs of `dv/mutants/table.tsv`, and
 `make synth` and `make synth-unit U=MODULE` run synthesis (see `syn/README.rst`).
 
@@ -142,9 +142,17 @@ reason.
   layout must place. `pgn_ram_1r1w` addresses a tile with the tile's own address
   width, so a shape with fewer words than its macro would read beyond the address
   port; the gather pads its stores to 32 words to avoid it.
-- Only four top-level tests run in Verilator in `make test`. A Verilator run of the
-  whole top simulates about 110 cycles per CPU second, so all of them together
-  (`make test-top-vl`) need several CPU hours, far over the CI budget.
+- `make test` is estimated at 60 to 70 minutes on 8 cores, over the aim of about 30
+  minutes but inside the CI limit of 120. Its 55 top-level Verilator runs need about
+  4.4 million cycles in all, and the Verilator model of the top simulates 200 to 260
+  cycles per CPU second (see "Verilator speed" in the verification document). Not
+  every top-level case has been run in Verilator yet, and the whole `make test` has
+  not been run.
+- `fault_bus_weight` and `fault_wdog_load` fail in Verilator (listed in
+  `dv/known_failing.txt`), while the simulator's runs pass. In the first, the job after
+  the one whose weight load takes a bus error writes its completion entry without a
+  status record for any of its graphs. In the second, two `WATCHDOG` records carry
+  detail words that the case's phase mask refuses. Neither is diagnosed yet.
 - The engine sequencer testbench fails in Verilator (`vl/engine_seq` in
   `dv/known_failing.txt`): graphs 5 and 7 expire at their watchdog, while the
   simulator's run of the same seed passes. It was first seen once the reset tree, the
