@@ -26,7 +26,8 @@ VL_BUILD_JOBS ?= $(shell nproc)
 VL_TB_CONFIG := dv/scripts/tb_waivers.vlt
 
 #   $(call VL_BUILD,file list,top,build folder,more options)
-# The C++ of the whole top is large, so it is compiled at a low optimisation level
+# The C++ of the whole top is large, so it is compiled at a low optimisation level.
+# At -O2 a top-level run took 5% less CPU time and the build 83% more.
 VL_OPT ?= -O1
 VL_BUILD = $(VL) --binary --timing --assert \
   --x-assign unique --x-initial unique \
