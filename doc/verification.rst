@@ -62,8 +62,11 @@ testbench takes less than 1%.
 
 The table compares the models on ``gcn_window`` (44,300 cycles, seed 1), run side by
 side with the command that ``make run/vl/gcn_window`` runs, on a machine that other
-work loaded four to five times over. The CPU time is the run's own, as Verilator
-reports it, and excludes the case generator.
+work loaded four to five times over. The CPU time of a run is its own, as Verilator
+reports it, and excludes the case generator. The CPU time of a build is that of the
+command that ``make run/vl/gcn_single`` runs with four jobs, the kernel's share
+included. Its wall time (545 s, 1,067 s and 3,377 s) grew mostly with the load of the
+machine, which rose from about 10 to about 35 over the three builds.
 
 .. list-table::
    :header-rows: 1
@@ -74,11 +77,11 @@ reports it, and excludes the case generator.
      - Run, CPU
      - Cycles per CPU second
    * - Each ALU slot a block, ``-O1``
-     - 1,224 s
+     - 1,225 s
      - 211 s
      - 210
    * - Four slots a block, ``-O1``
-     - 1,362 s
+     - 1,361 s
      - 173 s
      - 256
    * - Four slots a block, ``-O2`` (``-O0`` for the start-up code)
@@ -98,12 +101,12 @@ The 55 top-level cases ran about 4.4 million cycles in all. The cycles of 30 of 
 were measured in Verilator or by earlier runs, and those of the other 25 were estimated
 from the simulator's time at 430 cycles per second, the median of the cases with both
 figures. At 200 to 260 cycles per CPU second the Verilator runs take 285 to 365 CPU
-minutes. The simulator's runs of every test took 16 minutes on 8 cores (Results), the
-unit testbenches in Verilator take about 2 CPU minutes each (the MPU's did), and the
-top's model takes 23 CPU minutes to build. On 8 cores ``make test`` should therefore
-take 60 to 70 minutes. The longest case, ``fault_malformed`` (334,000 cycles), starts once the
-model is built, and takes about 25 minutes in Verilator. This estimate has not been
-checked by a run of the whole ``make test``.
+minutes. The simulator's runs of every test took 16 minutes on 8 cores (see Results),
+the unit testbenches in Verilator take about 2 CPU minutes each (the MPU's did), and
+the top's model takes 23 CPU minutes to build. On 8 cores ``make test`` should
+therefore take 60 to 70 minutes. The longest case, ``fault_malformed`` (334,000
+cycles), starts once the model is built and takes about 25 minutes in Verilator. This
+estimate has not been checked by a run of the whole ``make test``.
 
 .. list-table::
    :header-rows: 1
