@@ -51,11 +51,12 @@ Verilator speed
 ~~~~~~~~~~~~~~~
 
 A profile of ``gcn_single`` (``perf record`` at 499 samples a second on the model that
-``make run/vl/gcn_single`` builds) put 34% of the time in calls into the library of the
-ALU slot, when each of the 256 slots was a hierarchical block of its own. Every call
-copies 5,742 input bits and 1,758 output bits in four-state form and evaluates the
-library, and the wrapper that Verilator writes calls it on both clock edges. With the
-four slots of an MPU in one block these calls take about 7%. The rest of the time is the
+``make run/vl/gcn_single`` builds) put 34% of the time in the library of the ALU slot,
+when each of the 256 slots was a hierarchical block of its own, and no more than 6% of
+it in the slot's own logic. Every call copies 5,742 input bits and 1,758 output bits in
+four-state form and checks every input for a change, and the wrapper that Verilator
+writes calls the library on both clock edges. With the four slots of an MPU in one
+block the calls take about 8%. The rest of the time is the
 design's own logic: the engines (mostly the GEMM trees) 26%, the MPUs 17%, the ALU slots
 14%, the gathers 12%, the MPU function stages 9% and the sampling for assertions 4%. The
 testbench takes less than 1%.
