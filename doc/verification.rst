@@ -98,16 +98,18 @@ build, but it did not finish in an earlier attempt, where it wrote 687 MB of C++
 Time of make test
 ~~~~~~~~~~~~~~~~~
 
-The 55 top-level cases ran about 4.4 million cycles in all. The cycles of 30 of them
-were measured in Verilator or by earlier runs, and those of the other 25 were estimated
-from the simulator's time at 430 cycles per second, the median of the cases with both
-figures. At 200 to 260 cycles per CPU second the Verilator runs take 285 to 365 CPU
-minutes. The simulator's runs of every test took 16 minutes on 8 cores (see Results),
-the unit testbenches in Verilator take about 2 CPU minutes each (the MPU's did), and
-the top's model takes 23 CPU minutes to build. On 8 cores ``make test`` should
-therefore take 60 to 70 minutes. The longest case, ``fault_malformed`` (334,000
-cycles), starts once the model is built and takes about 25 minutes in Verilator. This
-estimate has not been checked by a run of the whole ``make test``.
+The 55 top-level cases run about 3.4 to 4.2 million cycles in all. The cycles of 40 of
+them were measured in Verilator or by earlier runs, and those of the other 15 were
+estimated from the simulator's time, at 200 to 430 cycles per second of it (the cases
+with both figures spread that widely). At 200 to 260 cycles per CPU second the Verilator
+runs take 220 to 340 CPU minutes. The simulator's runs of every test took 16 minutes on
+8 cores (see Results), the unit testbenches in Verilator take about 2 CPU minutes each
+(the MPU's did), and the top's model takes 23 CPU minutes to build. On 8 cores
+``make test`` should therefore take 50 to 65 minutes, or 45 to 50 at the 335 cycles per
+CPU second that ``fault_bus_job`` reached on a lightly loaded machine. The longest case,
+``fault_malformed`` (334,000 cycles), starts once the model is built and takes about
+25 minutes in Verilator. This estimate has not been checked by a run of the whole
+``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -117,6 +119,46 @@ estimate has not been checked by a run of the whole ``make test``.
      - Clock cycles
      - CPU time
      - Result in Verilator
+   * - ``irq_coal_mask``
+     - 12,600
+     - 61 s
+     - passes
+   * - ``irq_coal_count``
+     - 14,800
+     - 67 s
+     - passes
+   * - ``irq_coal_timer``
+     - 17,000
+     - 79 s
+     - passes
+   * - ``irq_coal_both``
+     - 19,100
+     - 91 s
+     - passes
+   * - ``gcn_edge_saturate``
+     - 23,600
+     - 114 s
+     - passes
+   * - ``fault_bus_load``
+     - 28,900
+     - 135 s
+     - passes
+   * - ``gcn_widths``
+     - 29,200
+     - 130 s
+     - passes
+   * - ``irq_coal_service``
+     - 38,200
+     - 158 s
+     - passes
+   * - ``fault_bus_job``
+     - 39,500
+     - 118 s
+     - passes
+   * - ``fault_graph_checks``
+     - 44,800
+     - 195 s
+     - passes
    * - ``gcn_window``
      - 44,300
      - 173 s
@@ -133,6 +175,10 @@ estimate has not been checked by a run of the whole ``make test``.
      - 105,900
      - 602 s
      - passes
+   * - ``gcn_malformed``
+     - 218,500
+     - 1,156 s
+     - passes
    * - ``fault_bus_weight``
      - 70,800
      - about 330 s
@@ -142,8 +188,8 @@ estimate has not been checked by a run of the whole ``make test``.
      - about 250 s
      - fails, listed in ``dv/known_failing.txt``
 
-The CPU times were taken on a loaded machine, which is why they vary from 170 to 260
-cycles a second. Both failures are Verilator's alone, because the simulator's runs of
+The CPU times were taken on a machine with a varying load, which is why they range from
+170 to 335 cycles a second. Both failures are Verilator's alone, because the simulator's runs of
 the same seed pass. ``fault_bus_weight`` completes the job after the one whose weight
 load takes a bus error without a status record for any of its graphs, and fails the
 same way with another Verilator seed and on the model with one block per ALU slot.
