@@ -98,14 +98,14 @@ build, but it did not finish in an earlier attempt, where it wrote 687 MB of C++
 Time of make test
 ~~~~~~~~~~~~~~~~~
 
-The 55 top-level cases run about 3.4 to 4.2 million cycles in all. The cycles of 40 of
-them were measured in Verilator or by earlier runs, and those of the other 15 were
+The 55 top-level cases run about 3.5 to 4.2 million cycles in all. The cycles of 42 of
+them were measured in Verilator or by earlier runs, and those of the other 13 were
 estimated from the simulator's time, at 200 to 430 cycles per second of it (the cases
 with both figures spread that widely). At 200 to 260 cycles per CPU second the Verilator
-runs take 220 to 340 CPU minutes. The simulator's runs of every test took 16 minutes on
+runs take 220 to 350 CPU minutes. The simulator's runs of every test took 16 minutes on
 8 cores (see Results), the unit testbenches in Verilator take about 2 CPU minutes each
 (the MPU's did), and the top's model takes 23 CPU minutes to build. On 8 cores
-``make test`` should therefore take 50 to 65 minutes, or 45 to 50 at the 335 cycles per
+``make test`` should therefore take 50 to 70 minutes, or 45 to 50 at the 335 cycles per
 CPU second that ``fault_bus_job`` reached on a lightly loaded machine. The longest case,
 ``fault_malformed`` (334,000 cycles), starts once the model is built and takes about
 25 minutes in Verilator. This estimate has not been checked by a run of the whole
@@ -159,6 +159,10 @@ CPU second that ``fault_bus_job`` reached on a lightly loaded machine. The longe
      - 44,800
      - 195 s
      - passes
+   * - ``gcn_wave_queue``
+     - 43,300
+     - 157 s
+     - passes
    * - ``gcn_window``
      - 44,300
      - 173 s
@@ -170,6 +174,10 @@ CPU second that ``fault_bus_job`` reached on a lightly loaded machine. The longe
    * - ``fault_bus_fill``
      - 54,300
      - 319 s
+     - passes
+   * - ``gcn_cache_groups``
+     - 93,100
+     - 316 s
      - passes
    * - ``pna_hub``
      - 105,900

@@ -142,8 +142,8 @@ reason.
   layout must place. `pgn_ram_1r1w` addresses a tile with the tile's own address
   width, so a shape with fewer words than its macro would read beyond the address
   port; the gather pads its stores to 32 words to avoid it.
-- `make test` is estimated at 50 to 65 minutes on 8 cores, over the aim of about 30
-  minutes but inside the CI limit of 120. Its 55 top-level Verilator runs need 3.4 to
+- `make test` is estimated at 50 to 70 minutes on 8 cores, over the aim of about 30
+  minutes but inside the CI limit of 120. Its 55 top-level Verilator runs need 3.5 to
   4.2 million cycles in all, and the Verilator model of the top simulates 200 to 335
   cycles per CPU second (see "Verilator speed" in the verification document). Not
   every top-level case has been run in Verilator yet, and the whole `make test` has
