@@ -136,7 +136,10 @@ TOP_SIMS ?= vl sim
 TOP_VL_TESTS ?= $(TOP_TESTS)
 longest_first = $(foreach t,$(TOP_LONGEST),$(filter $(t),$(1))) $(filter-out $(TOP_LONGEST),$(1))
 TOP_VL_RUNS := $(if $(filter vl,$(TOP_SIMS)),$(addprefix vl/,$(call longest_first,$(TOP_VL_TESTS))))
-RUNS := $(TOP_VL_RUNS) \
+# The GIN batch of the system targets runs in the simulator only, first, and its
+# counters are reported after the summary
+PERF_RUNS := sim/gin_batch
+RUNS := $(PERF_RUNS) $(TOP_VL_RUNS) \
   $(foreach t,$(call longest_first,$(TOP_TESTS)),$(foreach s,$(filter-out vl,$(TOP_SIMS)),$(s)/$(t))) \
   $(foreach t,$(UNIT_TESTS),$(foreach s,$(SIMS),$(s)/$(t))) \
   $(PY_TESTS:%=py/%)
@@ -150,6 +153,7 @@ test: tools-check
 	@rm -f $(RUNS:%=$(BUILD)/%/result)
 	@$(MAKE) -k -j$(JOBS) $(RUNS:%=run/%) || true
 	@dv/scripts/summarize.sh $(BUILD) $(KNOWN_FAILING) $(RUNS)
+	@dv/scripts/perf_report.py --graphs 1024 $(BUILD)/sim/gin_batch
 
 test-top-vl: tools-check
 	@echo "test-top-vl: $(words $(TOP_TESTS)) runs, $(JOBS) jobs, seed $(SEED)"

@@ -76,8 +76,10 @@ each one runs are listed in `tools/README.rst`.
 
 `make perf-gin` runs the five-layer GIN batch of 1,024 graphs on which the utilization,
 barrier-idle and encoding-cache targets are specified, in the simulator, and prints the
-figures that the performance counters give. It runs for hours, so it is not part of
-`make test`. `make perf-gin-128` runs the first 128 graphs of the same batch in a
+figures that the performance counters give. `make test` runs the same batch in the
+simulator and prints the figures after its summary. It takes about 10 to 15 minutes
+there, and a Verilator run would need hours, so the batch has no Verilator run.
+`make perf-gin-128` runs the first 128 graphs of the same batch in a
 fraction of that time. Both runs also print, for every engine, where its layer cycles
 went (MAC issue, weight-tile and feature waits, GEMM setup and drain, routed and
 update-only passes without a GEMM, pass switches and the barrier), as counted by a
