@@ -1197,17 +1197,16 @@ times are long by a factor of two to eight.
      - Fails. The edgeless graphs match and no graph overflows, but every word of the
        molecules of 30 and 12 nodes differs from the model, and so do the four nodes
        with incoming edges of the graph with isolated nodes. The molecule of 40 nodes
-       matches. Listed in ``dv/known_failing.txt``.
+       matches. Fixed since (see below).
    * - ``pna_hub``
      - 386 s
      - Fails. In both 64-node stars the hub's output row differs from the model (for
        example 0x0027 against 0x00db, where the float64 layer gives 217.7 LSB). The
-       1,024-edge graph and the small star match. Listed in ``dv/known_failing.txt``.
+       1,024-edge graph and the small star match. Fixed since (see below).
    * - ``pna_star_layer``
      - 267 s
      - Fails as expected. The hub's three output words differ (0x0311 against 0x031d
-       in feature 0), and the other 63 nodes match. Listed in
-       ``dv/known_failing.txt``.
+       in feature 0), and the other 63 nodes match. Fixed since (see below).
    * - ``mixed_models``
      - 585 s
      - Matches, 118,409 cycles. An earlier run was stopped when the machine ran out of
@@ -1347,12 +1346,11 @@ source features writes region 0, the GEMM stage's input, and it writes chunk 0 b
 the GEMM's last column group (features 64 to 79) has read it. A one-layer program cut
 after that pass returns exactly the GEMM of an input whose chunk 0 holds the routed
 result. The routed stage only gets that far ahead when most nodes have no incoming
-edges, so PNA on molecules matches.
+edges, so PNA on molecules matches. The specification now refuses a pass whose route
+stage writes its own GEMM input region (``PROGRAM_FORMAT``), and the PNA program gives
+its source projection a pass of its own, so the three cases have passed in every run
+since and are no longer listed in ``dv/known_failing.txt``.
 
 Tests that take longer than about three minutes on an idle machine are ``gcn_watchdog``,
-whose watchdog bound is about 2.2 million cycles, and probably ``gcn_job_errors`` and
-``gcn_malformed``.
-Tests that take longer than about three minutes on an idle machine are probably
-``gcn_job_errors`` and ``gcn_malformed``.
 whose watchdog bound is about 2.2 million cycles, and probably ``gcn_job_errors``,
 ``gcn_malformed`` and the five-layer GIN cases, which the Makefile allows an hour each.
