@@ -128,7 +128,7 @@ Measured results:
 | Command processor at 2.5 ns | -1 ps (+54 ps layout estimate) | met | `make synth-unit U=pgn_cmd_proc` |
 | Weight buffer at 2.5 ns | +141 ps (+69 ps layout estimate), 128 macros | met | `make synth-unit U=pgn_weight_buf` |
 | Host interface at 2.5 ns | -62 ps (+7 ps layout estimate) | met | `make synth-unit U=pgn_host_if` |
-| Whole top at 2.5 ns, before the rework | -2,074 ps, 29.5 M cells, 730 macros | met | `make synth` |
+| Whole top at 2.5 ns, engines, MPUs, gathers and trees built once | 21.77 M cells, 4.20 M registers, 3,178 macros, -1,459 ps (-18 ps layout estimate) | met | `make synth` |
 
 ## Known issues
 
@@ -149,28 +149,33 @@ reason.
   load region and the drain region at 256 words each, so a third program region does
   not fit. Useful MACs are 99.5% of the MACs issued, so padding costs almost nothing.
 - The early GEMM start, the written-chunk count of the routed block and the four
-  edge-piece registers have not been through the design review, and no unit has been
-  synthesized with them. The edge-piece registers add 512 flops to each MPU and two
-  inputs to each ALU operand select, against a routed block that is already over its
-  cell budget.
+  edge-piece registers have not been through the design review. Only the whole top
+  (`make synth`) has been synthesized with them, not the routed block or the engine
+  alone. The edge-piece registers add 512 flops to each MPU and two inputs to each ALU
+  operand select, against a routed block that is already over its cell budget.
 - One engine, synthesized with its MPUs, gathers and reduction trees built once, has
   2.85 M cells against its budget of 2.3 M and misses 2.5 ns by 833 ps in the
-  ideal-clock timing (143 ps in the layout estimate). Its worst paths lie in the routed
-  block, and two more cross into the engine's other units: the scatter's edge-piece
-  request drives the address pins of the edge processor's 16 slot-store macros from
-  one adder cell (-398 ps), and synthesis shared the write-back's request-end adder
-  with its per-graph beat counts (-65 ps, changed since and not synthesized again). The edge processor alone meets the layout
-  estimate but misses by 193 ps in the ideal-clock timing, through unbuffered fan-out
-  of the loader's ring pointer and the node encoder's partial-sum add (see
-  `syn/README.rst`). The whole top has not been synthesized since the rework, so its
-  row above describes the design before it. Layout (`make pnr`), the equivalence check
-  and the gate-level test have not been run.
+  ideal-clock timing (143 ps in the layout estimate), in the two runs allowed after the
+  rework. Its worst paths lie in the routed block. Two more crossed into the engine's
+  other units and were changed after the last engine run: the scatter's edge-piece
+  request drove the address pins of the edge processor's 16 slot-store macros from one
+  adder cell (-398 ps) and now leaves the scatter from a register, and synthesis shared
+  the write-back's request-end adder with its per-graph beat counts (-65 ps). The edge
+  processor alone meets the layout estimate but misses by 193 ps in the ideal-clock
+  timing, through unbuffered fan-out of the loader's ring pointer and the node
+  encoder's partial-sum add (see `syn/README.rst`).
+- The whole top misses 2.5 ns in both of its runs since the rework: 21.77 M cells and
+  -1,459 ps in the ideal-clock timing, -18 ps in the layout estimate (`make synth`).
+  The estimate misses on paths into the borders of the kept engines. The top's path
+  reports were not run, so the path behind its ideal-clock figure has not been read.
+  Layout (`make pnr`), the equivalence check and the gate-level test have not been run.
 - The routed block misses its budget of 1.5 M cells by about a third (2.02 M) and
   misses 2.5 ns by 34 ps in the layout estimate (380 ps in the ideal-clock timing). Its
   registers are within budget. Each MPU takes about 206,000 cells, mostly four ALU
   slots and a side queue that hold whole items, whose fields can all be read on a later
-  trip. The failing paths and their reasons are listed in the synthesis guide, section Results. Its flat
-  synthesis ran out of memory, so its MPUs and gathers are built once.
+  trip. The failing paths and their reasons are listed in the synthesis guide, section
+  Results. Its flat synthesis ran out of memory, so its MPUs and gathers are built
+  once.
 - The encoding cache, the command processor and the host interface meet 2.5 ns in the
   layout estimate but not in the ideal-clock timing of `make synth-unit`. The cache
   misses by 1,328 ps where its data RAM address drives the 1,280 overflow flags from
