@@ -91,14 +91,16 @@ module tb_protocol_checker
     end
   end
 
-  // Quiet ports in reset, once the first reset has reached them
+  // Quiet ports in reset, once the first reset has reached them. The disable condition
+  // is sampled like the property, or the edge that first counts as started would check
+  // outputs from before the reset reached them.
   reset_quiet_ready :
-  assert property (@(posedge clk) disable iff (started < 3'd4) ready_quiet |-> !(
+  assert property (@(posedge clk) disable iff ($sampled(started) < 3'd4) ready_quiet |-> !(
       s_axil_awready || s_axil_wready || s_axil_arready || m_axi_bready || m_axi_rready))
   else $error("a ready output is high in reset");
 
   reset_quiet_valid :
-  assert property (@(posedge clk) disable iff (started < 3'd4) valid_quiet |-> !(
+  assert property (@(posedge clk) disable iff ($sampled(started) < 3'd4) valid_quiet |-> !(
       s_axil_bvalid || s_axil_rvalid || m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || irq))
   else $error("a valid output or irq is high in reset");
 

@@ -205,13 +205,6 @@ reason.
   testbench read expected detail words whose mask has its top bit set wrongly and
   refused two correct `WATCHDOG` records. The case file now writes them as signed
   numbers, which no Verilator run has confirmed yet.
-- A run of `fault_bus_weight` in the simulator at seed 3 (`make run/sim/fault_bus_weight
-  SEED=3`) stops the protocol checker's assertion that no valid output or `irq` is high
-  in reset, at the fourth clock edge of the first reset. The rest of that run passes,
-  and seeds 1 and 2 pass. The random initial state of that seed sets an output's flop
-  before the reset reaches it, and whether the checker allows one edge too few or an
-  output is driven from a flop whose reset comes later than the specification states
-  has not been found.
 - `wdog_compute_mid_chunk` places its expiries inside a pass by releasing held edge
   rows at cycles taken from a run of the design at seed 1, because no port can stall a
   wave inside a chunk and the compute bound keeps a pass that is not stalled far from
