@@ -198,19 +198,16 @@ reason.
   layout must place. `pgn_ram_1r1w` addresses a tile with the tile's own address
   width, so a shape with fewer words than its macro would read beyond the address
   port; the gather pads its stores to 32 words to avoid it.
-- `make test` is estimated at 50 to 70 minutes on 8 cores, over the aim of about 30
-  minutes but inside the CI limit of 120. Its 55 top-level Verilator runs need 3.5 to
-  4.2 million cycles in all, and the Verilator model of the top simulates 200 to 335
-  cycles per CPU second (see "Verilator speed" in the verification document). Not
-  every top-level case has been run in Verilator yet, and the whole `make test` has
-  not been run.
-- `fault_bus_weight` and `fault_wdog_load` fail in Verilator (listed in
-  `dv/known_failing.txt`), while the simulator's runs pass. In the first, the job after
-  the one whose weight load takes a bus error writes its completion entry without a
-  status record for any of its graphs, which is not diagnosed yet. In the second, the
-  testbench read expected detail words whose mask has its top bit set wrongly and
-  refused two correct `WATCHDOG` records. The case file now writes them as signed
-  numbers, which no Verilator run has confirmed yet.
+- `make test` took 57 minutes on 8 cores within a run of `.ci/run` that took about
+  68 minutes in all, over the aim of about 30 minutes but inside the CI limit of 120.
+  Its 57 top-level Verilator runs need 3.5 to 4.2 million cycles in all, and the
+  Verilator model of the top simulates 200 to 335 cycles per CPU second (see "Verilator
+  speed" in the verification document). The GIN batch of the system targets runs in the
+  simulator only, because a Verilator run of its 1.85 million cycles would need hours.
+- `fault_bus_weight` fails in Verilator (`vl/fault_bus_weight` in
+  `dv/known_failing.txt`), while the simulator's run passes. The job after the one
+  whose weight load takes a bus error writes its completion entry without a status
+  record for any of its graphs, which is not diagnosed yet.
 - `wdog_compute_mid_chunk` places its expiries inside a pass by releasing held edge
   rows at cycles taken from a run of the design at seed 1, because no port can stall a
   wave inside a chunk and the compute bound keeps a pass that is not stalled far from
@@ -248,9 +245,10 @@ reason.
 - The testbench fails a stalled run after 300,000 cycles without a status record or
   completion entry. On a heavily loaded machine the wall-clock limit of a run can come
   first.
-- Mutant row M01 left the table because its line is gone, so the table holds 29 rows.
-  Two rows (M04 and M10) are waived as equivalent by reasoning, not by an equivalence
-  proof.
+- Mutant rows M01, M25 and M26 left the table because their lines are gone, so the
+  table holds 27 rows, under the 30 that the requirements ask for. No new lines have
+  been drawn to replace them. Two rows (M04 and M10) are waived as equivalent by
+  reasoning, not by an equivalence proof.
 - Line and branch coverage, the formal proofs and layout are not set up yet.
 - Each unit testbench was written by the unit's own designer. Only the top-level
   model and tests were written from the specification alone.
