@@ -718,8 +718,13 @@ Pass word
      - 240
      - ``upd_ops``
      - Twelve 20-bit ops.
-   * - 511:486
-     - 26
+   * - 486
+     - 1
+     - ``gemm_acc``
+     - Accumulating GEMM stage: each output starts from the value that
+       ``gemm_out_region`` holds.
+   * - 511:487
+     - 25
      - reserved
      - Written as zero.
 
@@ -735,6 +740,14 @@ its engine, on its wave or on the order of dispatch. A pass sees every result of
 passes before it. Inside a pass the route stage follows the GEMM stage column group by
 column group, so a pass whose route stage (``route_en``, or a bypass update) writes the
 region that its own GEMM stage reads is refused with ``PROGRAM_FORMAT``.
+
+A pass whose route stage writes the GEMM's output region is an in-place pass. It must
+have ``gemm_en`` and ``upd_len`` not zero, ``route_en`` = 0, no pooling, no
+``gemm_in_gvec``, no ``gemm_acc``, and ``dst_region`` = ``out_region`` =
+``gemm_out_region``. Its GEMM results are seen only as the update's ``DST`` and ``SRC``
+operands and are never stored, and after the pass the region holds the update results.
+Any other pass whose route stage writes ``gemm_out_region`` is refused with
+``PROGRAM_FORMAT``.
 
 Back-to-back GEMMs, such as the two linear layers of an MLP, are written as the feedback
 pass: a GEMM pass with ``route_en`` = 0 whose ``gemm_in_region`` is the region that the
@@ -764,6 +777,19 @@ inv(*n*) = RNE(2^14 / *n*), a single rounding of the exact product. Pooled resul
 to the graph vector store. A pass with ``gemm_in_gvec`` reads every graph vector before
 it writes any, so it may write the vectors it reads, and with mean pooling it scales by
 the graph's node count like any other pass.
+
+**Accumulating GEMM stage** (``gemm_acc`` = 1). Each output starts from the value *y*
+that chunk *g* of node *n* holds in ``gemm_out_region`` before the pass, aligned to the
+accumulator,
+
+  acc = y x 2^shift + sum over k of x[k] x W[j][k],
+
+and is rounded and saturated once, as ``round_sat16(acc, gemm_shift)``. Lanes at and
+beyond ``out_width`` start from zero and are written as zero, like those of any other
+pass. An accumulating pass must have ``gemm_shift`` at most 23, so the sum fits the 40-bit
+accumulator, and no pooling and no ``gemm_in_gvec``. A product whose K dimension is split
+over several passes (a K-piece of at most 128 inputs each) is thus rounded once per
+piece, in the order of the program's passes.
 
 **Routed stage** (``route_en`` = 1). For each output chunk *g* from 0 to
 ceil(``out_width`` / 16) - 1 and each edge (*u*, *v*), the message sequence runs with
@@ -1157,7 +1183,10 @@ Error codes
        output region is its input region, a routed pass whose ``out_region`` is its
        ``src_region`` or ``dst_region``, or a pass without pooling or ``gemm_in_gvec``
        whose GEMM stage reads the region that its route stage (``route_en``, or
-       ``upd_len`` not zero) writes as ``out_region``. Job-level.
+       ``upd_len`` not zero) writes as ``out_region``, a pass whose route stage writes
+       ``gemm_out_region`` and that is not an in-place pass (see `Pass semantics`_), or
+       a pass with ``gemm_acc`` without ``gemm_en``, with pooling, with
+       ``gemm_in_gvec``, or with ``gemm_shift`` above 23. Job-level.
    * - 0x43
      - ``FOOTPRINT``
      - command processor

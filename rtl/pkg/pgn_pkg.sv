@@ -60,6 +60,7 @@ package pgn_pkg;
   localparam int unsigned MSG_OPS = 8;
   localparam int unsigned UPD_OPS = 12;
   localparam int unsigned OP_W = 20;
+  localparam int unsigned GEMM_ACC_MAX_SHIFT = 23;
 
   // Weight buffer
   localparam int unsigned WBUF_TILES = 1024;
@@ -256,7 +257,8 @@ package pgn_pkg;
 
   // Microcode pass, one 512-bit word
   typedef struct packed {
-    logic [25:0]         reserved;
+    logic [24:0]         reserved;
+    logic                gemm_acc;
     op_t [UPD_OPS-1:0]   upd_ops;
     op_t [MSG_OPS-1:0]   msg_ops;
     logic [3:0]          upd_len;
