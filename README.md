@@ -66,7 +66,7 @@ top-level test in the simulator, the short top-level tests (`TOP_VL_TESTS` in
 `dv/top/top.mk`) in Verilator, and the Python checks of the register header and the
 reference model. It ends with a `test: N passed, M failed` line. The top-level
 Verilator runs share one build of `tb_top`, which make starts first and runs the other
-tests while it builds. `make test-top-vl` runs every top-level test in Verilator.
+tests while it builds.
 The longest top-level cases (`TOP_LONGEST` in `dv/top/top.mk`) start first.
 `make mutants` runs the deliberate test bugs of `dv/mutants/table.tsv`, and
 `make synth` and `make synth-unit U=MODULE` run synthesis (see `syn/README.rst`).
