@@ -29,15 +29,21 @@ VL_TB_CONFIG := dv/scripts/tb_waivers.vlt
 # The C++ of the whole top is large, so it is compiled at a low optimisation level.
 # At -O2 a top-level run took 5% less CPU time and the build 83% more.
 VL_OPT ?= -O1
-VL_BUILD = $(VL) --binary --timing --assert \
+VL_COVERAGE ?= --coverage-line --coverage-user
+VL_BUILD = $(VL) --binary --timing --assert $(VL_COVERAGE) \
   --x-assign unique --x-initial unique \
   $(VL_TB_CONFIG) $(4) \
   -j $(VL_BUILD_JOBS) -Mdir $(3) \
   -MAKEFLAGS OPT_FAST=$(VL_OPT) -MAKEFLAGS OPT_SLOW=$(VL_OPT) -MAKEFLAGS OPT_GLOBAL=$(VL_OPT) \
   -f $(1) --top-module $(2)
 
-#   $(call VL_RUN,top,build folder,seed,plusargs)
-VL_RUN = $(2)/V$(1) +verilator+rand+reset+2 +verilator+seed+$(3) $(4)
+#   $(call VL_RUN,top,build folder,seed,plusargs,coverage file)
+VL_RUN = $(2)/V$(1) +verilator+rand+reset+2 +verilator+seed+$(3) $(4) \
+  $(if $(5),+verilator+coverage+file+$(5))
+
+# Line and branch coverage, merged from the runs' coverage files into one LCOV file
+#   $(call VL_COV_MERGE,output file,coverage files)
+VL_COV_MERGE = verilator_coverage --write-info $(1) $(2)
 
 # Verilator lint
 VL_LINT_CONFIG := rtl/lint_waivers.vlt
