@@ -87,7 +87,7 @@ tb_args = +seed=$(call tb_seed,$(1)) $(TB_ARGS_$(1))
 tb_timeout = $(or $(TB_TIMEOUT_$(1)),$(TB_TIMEOUT))
 tb_vl_timeout = $(or $(TB_TIMEOUT_$(1)),$(TB_VL_TIMEOUT_$(1)),$(TB_TIMEOUT))
 
-.PHONY: help lint elab test test-top-vl test-unit tools-check clean
+.PHONY: help lint elab test test-top-vl test-unit coverage tools-check clean
 
 help:
 	@echo "make lint        Verilator and slang lint of every shipped file list"
@@ -96,6 +96,7 @@ help:
 	@echo "                 Python tests"
 	@echo "make test-top-vl top-level tests in Verilator only"
 	@echo "make test-unit T=NAME   one testbench in both simulators"
+	@echo "make coverage    line and branch coverage of the last make test's Verilator runs"
 	@echo "make mutants     deliberate one-line faults against their unit tests"
 	@echo "make synth       synthesis of the whole top; make synth-unit U=MODULE for one unit"
 	@echo "tests: $(TESTS) $(PY_TESTS)"
@@ -150,7 +151,7 @@ TB_BUILD_TIMEOUT ?= 3600
 
 test: tools-check
 	@echo "test: $(words $(TESTS)) testbenches, $(words $(RUNS)) runs, $(JOBS) jobs, seed $(SEED)"
-	@rm -f $(RUNS:%=$(BUILD)/%/result)
+	@rm -f $(RUNS:%=$(BUILD)/%/result) $(BUILD)/vl/*/coverage.dat
 	@$(MAKE) -k -j$(JOBS) $(RUNS:%=run/%) || true
 	@dv/scripts/summarize.sh $(BUILD) $(KNOWN_FAILING) $(RUNS)
 	@dv/scripts/perf_report.py --graphs 1024 $(BUILD)/sim/gin_batch
@@ -181,7 +182,7 @@ run/vl/%: FORCE
 	@mkdir -p $(call tb_vl_dir,$*)
 	@dv/scripts/run_tb.sh vl $* $(BUILD)/vl/$* $(call tb_vl_timeout,$*) \
 	  'flock $(call tb_vl_dir,$*)/.lock dv/scripts/build_once.sh $(call tb_vl_dir,$*)/V$(call tb_top,$*) $(call VL_BUILD,$(call tb_f,$*),$(call tb_top,$*),$(call tb_vl_dir,$*),$(TB_VL_ARGS_$*))' \
-	  '$(call VL_RUN,$(call tb_top,$*),$(call tb_vl_dir,$*),$(call tb_seed,$*),$(call tb_args,$*))' \
+	  '$(call VL_RUN,$(call tb_top,$*),$(call tb_vl_dir,$*),$(call tb_seed,$*),$(call tb_args,$*),$(BUILD)/vl/$*/coverage.dat)' \
 	  $(TB_BUILD_TIMEOUT)
 
 # The top-level cases build their shared model as a target of their own. A run still
@@ -195,6 +196,19 @@ vl-build/%: FORCE
 	@timeout $(TB_BUILD_TIMEOUT) flock $(call tb_vl_dir,$*)/.lock dv/scripts/build_once.sh $(call tb_vl_dir,$*)/V$(call tb_top,$*) $(call VL_BUILD,$(call tb_f,$*),$(call tb_top,$*),$(call tb_vl_dir,$*),$(TB_VL_ARGS_$*)) \
 	  > $(BUILD)/vl-build/$*.log 2>&1 \
 	  && echo "  built $(call tb_vl_dir,$*)/V$(call tb_top,$*)" || echo "  build of $(call tb_vl_dir,$*)/V$(call tb_top,$*) failed, log $(BUILD)/vl-build/$*.log"
+
+# Coverage of the Verilator runs that the last make test left
+COVERAGE_TARGET ?= 90
+coverage:
+	@files=$$(ls $(BUILD)/vl/*/coverage.dat 2> /dev/null || true); \
+	  test -n "$$files" || { echo "coverage: no coverage data, run make test first"; exit 1; }; \
+	  mkdir -p $(BUILD)/coverage; \
+	  echo "coverage: merging $$(echo $$files | wc -w) runs"; \
+	  $(call VL_COV_MERGE,$(BUILD)/coverage/rtl.info,$$files) > $(BUILD)/coverage/merge.log 2>&1 \
+	    || { echo "coverage: merge failed, log $(BUILD)/coverage/merge.log"; exit 1; }
+	@dv/scripts/coverage_report.py --target $(COVERAGE_TARGET) $(BUILD)/coverage/rtl.info \
+	  | tee $(BUILD)/coverage/report.txt
+	@grep -q "^RESULT: PASS" $(BUILD)/coverage/report.txt
 
 run/py/%: FORCE
 	@dv/scripts/run_tb.sh py $* $(BUILD)/py/$* $(TB_TIMEOUT) '' 'python3 -B $(PY_SCRIPT_$*)'

@@ -1,0 +1,122 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the RTL
+
+Reads the LCOV file that the coverage merge writes from every Verilator run of
+make test, keeps the design's own source files and prints line and branch
+coverage per unit folder and in all. Exits 1 when the file is missing or holds a
+line it cannot parse, or when no RTL file is in it. A figure under the target is
+reported as MISS and does not change the exit status, because a missed target is
+listed in the known issues rather than failing the build.
+"""
+
+import argparse
+import collections
+import fnmatch
+import pathlib
+import sys
+
+# Files left out of the figures, each with its reason
+EXCLUDED = {
+    "rtl/*/*_checker.sv": "bound assertion checkers, not design logic",
+    "rtl/macro_models/*": "simulation models of the PDK's memory macros, replaced in layout",
+    "rtl/pkg/*": "type and constant definitions only",
+    "rtl/*/*_pkg.sv": "type and constant definitions only",
+}
+
+
+def excluded(path):
+    return any(fnmatch.fnmatch(path, pattern) for pattern in EXCLUDED)
+
+
+def parse(info_path):
+    """Line hits and branch hits per source file"""
+    lines = collections.defaultdict(dict)
+    branches = collections.defaultdict(dict)
+    current = None
+    for number, text in enumerate(info_path.read_text().splitlines(), 1):
+        if not text or text.startswith(("TN:", "FN:", "FNDA:", "FNF:", "FNH:")):
+            continue
+        if text.startswith("SF:"):
+            current = text[3:]
+        elif text == "end_of_record":
+            current = None
+        elif current is None:
+            raise ValueError(f"{info_path}:{number}: record outside a source file: {text}")
+        elif text.startswith("DA:"):
+            line, hits = text[3:].split(",")[:2]
+            lines[current][int(line)] = max(lines[current].get(int(line), 0), int(hits))
+        elif text.startswith("BRDA:"):
+            line, block, branch, hits = text[5:].split(",")
+            key = (int(line), block, branch)
+            count = 0 if hits == "-" else int(hits)
+            branches[current][key] = max(branches[current].get(key, 0), count)
+        elif text.startswith(("LF:", "LH:", "BRF:", "BRH:")):
+            continue
+        else:
+            raise ValueError(f"{info_path}:{number}: unparsed line: {text}")
+    return lines, branches
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("info", type=pathlib.Path)
+    parser.add_argument("--target", type=float, default=90.0)
+    args = parser.parse_args()
+
+    if not args.info.is_file():
+        print(f"coverage: no coverage data {args.info}")
+        print("RESULT: FAIL")
+        return 1
+    try:
+        lines, branches = parse(args.info)
+    except ValueError as error:
+        print(f"coverage: {error}")
+        print("RESULT: FAIL")
+        return 1
+
+    # Sum hits per unit folder
+    units = collections.defaultdict(lambda: [0, 0, 0, 0])
+    for path in sorted(set(lines) | set(branches)):
+        if not path.startswith("rtl/") or excluded(path):
+            continue
+        unit = "/".join(path.split("/")[1:-1])
+        line_hits = lines.get(path, {})
+        branch_hits = branches.get(path, {})
+        units[unit][0] += sum(1 for hits in line_hits.values() if hits)
+        units[unit][1] += len(line_hits)
+        units[unit][2] += sum(1 for hits in branch_hits.values() if hits)
+        units[unit][3] += len(branch_hits)
+    if not units:
+        print("coverage: no RTL source file in the coverage data")
+        print("RESULT: FAIL")
+        return 1
+
+    # Print per unit and in all
+    print(f"{'unit':<16} {'lines':>16} {'branches':>16}")
+    totals = [0, 0, 0, 0]
+    for unit, counts in sorted(units.items()):
+        totals = [a + b for a, b in zip(totals, counts)]
+        print(f"{unit:<16} {counts[0]:>6}/{counts[1]:<6} {percent(counts[0], counts[1]):5.1f}%"
+              f" {counts[2]:>6}/{counts[3]:<6} {percent(counts[2], counts[3]):5.1f}%")
+    line_percent = percent(totals[0], totals[1])
+    branch_percent = percent(totals[2], totals[3])
+    print(f"{'all':<16} {totals[0]:>6}/{totals[1]:<6} {line_percent:5.1f}%"
+          f" {totals[2]:>6}/{totals[3]:<6} {branch_percent:5.1f}%")
+    print("excluded:")
+    for pattern, reason in EXCLUDED.items():
+        print(f"  {pattern}: {reason}")
+
+    # Compare with the target
+    for name, value in (("line", line_percent), ("branch", branch_percent)):
+        verdict = "met" if value >= args.target else "MISS"
+        print(f"coverage: {name} {value:.1f}% against {args.target:.0f}%: {verdict}")
+    print("RESULT: PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
