@@ -84,3 +84,7 @@ SYN_MEMORY_GB ?=
 SYN_RUN = SYN_PLATFORM='$(SYN_PLATFORM)' SYN_VT='$(SYN_VT)' SYN_THREADS=$(SYN_THREADS) \
   SYN_TIMEOUT=$(SYN_TIMEOUT) SYN_MEMORY_GB=$(SYN_MEMORY_GB) SYN_KEEP='$(5)' SYN_PATHS=$(or $(6),1) \
   tools/syn.sh $(1) $(2) $(3) $(4)
+
+# Formal proofs
+#   $(call FORMAL_RUN,proof file,task,work folder)
+FORMAL_RUN = sby -f -d $(3) $(1) $(2)
