@@ -87,7 +87,7 @@ tb_args = +seed=$(call tb_seed,$(1)) $(TB_ARGS_$(1))
 tb_timeout = $(or $(TB_TIMEOUT_$(1)),$(TB_TIMEOUT))
 tb_vl_timeout = $(or $(TB_TIMEOUT_$(1)),$(TB_VL_TIMEOUT_$(1)),$(TB_TIMEOUT))
 
-.PHONY: help lint elab test test-top-vl test-unit coverage tools-check clean
+.PHONY: help lint elab test test-top-vl test-unit coverage formal tools-check clean
 
 help:
 	@echo "make lint        Verilator and slang lint of every shipped file list"
@@ -97,6 +97,7 @@ help:
 	@echo "make test-top-vl top-level tests in Verilator only"
 	@echo "make test-unit T=NAME   one testbench in both simulators"
 	@echo "make coverage    line and branch coverage of the last make test's Verilator runs"
+	@echo "make formal      formal proofs of dv/formal"
 	@echo "make mutants     deliberate one-line faults against their unit tests"
 	@echo "make synth       synthesis of the whole top; make synth-unit U=MODULE for one unit"
 	@echo "tests: $(TESTS) $(PY_TESTS)"
@@ -196,6 +197,30 @@ vl-build/%: FORCE
 	@timeout $(TB_BUILD_TIMEOUT) flock $(call tb_vl_dir,$*)/.lock dv/scripts/build_once.sh $(call tb_vl_dir,$*)/V$(call tb_top,$*) $(call VL_BUILD,$(call tb_f,$*),$(call tb_top,$*),$(call tb_vl_dir,$*),$(TB_VL_ARGS_$*)) \
 	  > $(BUILD)/vl-build/$*.log 2>&1 \
 	  && echo "  built $(call tb_vl_dir,$*)/V$(call tb_top,$*)" || echo "  build of $(call tb_vl_dir,$*)/V$(call tb_top,$*) failed, log $(BUILD)/vl-build/$*.log"
+
+# Formal proofs of dv/formal, each a task of its .sby file
+FORMAL_TASKS ?= fifo_flops fifo_pass_through fifo_ram skid arb credit
+FORMAL_TIMEOUT ?= 900
+formal:
+	@echo "formal: $(FORMAL_TASKS)"
+	@rm -f $(FORMAL_TASKS:%=$(BUILD)/formal/%.result)
+	@$(MAKE) -k -j$(JOBS) $(FORMAL_TASKS:%=formal/%) || true
+	@failed=0; for task in $(FORMAL_TASKS); do \
+	  result=$$(cat $(BUILD)/formal/$$task.result 2> /dev/null || echo "FAIL no result"); \
+	  echo "  $$result  $$task"; [[ $$result == PASS* ]] || failed=1; \
+	done; \
+	if [[ $$failed == 0 ]]; then echo "formal: PASS"; else echo "formal: FAIL"; exit 1; fi
+
+formal/%: FORCE
+	@mkdir -p $(BUILD)/formal
+	@echo "  start formal/$*"
+	@cd dv/formal && timeout $(FORMAL_TIMEOUT) $(call FORMAL_RUN,common.sby,$*,$(abspath $(BUILD)/formal/$*)) \
+	  > $(abspath $(BUILD)/formal/$*.log) 2>&1; status=$$?; \
+	  if [[ $$status == 0 ]] && grep -q "DONE (PASS" $(abspath $(BUILD)/formal/$*.log); then \
+	    echo "PASS" > $(abspath $(BUILD)/formal/$*.result); \
+	  else \
+	    echo "FAIL exit $$status, log $(BUILD)/formal/$*.log" > $(abspath $(BUILD)/formal/$*.result); \
+	  fi
 
 # Coverage of the Verilator runs that the last make test left
 COVERAGE_TARGET ?= 90

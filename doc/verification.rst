@@ -13,8 +13,9 @@ Running the tests
 -----------------
 
 Every top-level test runs on one testbench, ``tb_top``, and is named by the case that it
-runs. ``make test`` runs each of them in Verilator and in the simulator, and you run one
-test in both with
+runs. ``make test`` runs each of them in the simulator and the short ones
+(``TOP_VL_TESTS`` in ``dv/top/top.mk``) also in Verilator, and ``make test-top-vl`` runs
+every one of them in Verilator. You run one test in both with
 
 .. code-block:: sh
 
@@ -1013,6 +1014,68 @@ engine, which sorts each cycle of a layer into MAC issue, weight-tile wait, full
 queue, feature read wait, GEMM setup, GEMM drain, routed pass, update-only pass, pass
 switch and barrier, and prints the counts at the end. It also counts useful against
 issued MACs and the cycles outside layers.
+
+Formal proofs
+-------------
+
+``make formal`` proves the stream and arbitration cells that every unit builds on, at
+small sizes, with SymbiYosys and Yosys ``read_slang``. Each harness in ``dv/formal``
+instantiates one cell, and its properties are clocked assertions of one expression, so
+that the same lines run as concurrent assertions in the simulator too
+(``make test-unit T=props`` drives every harness with random stimulus that keeps to the
+proofs' assumptions). A stream harness marks one entry chosen by the solver and follows
+it to the head of the buffer, so a proof covers order, data, loss and duplication of
+every entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Task
+     - Cell and size
+     - Properties
+   * - ``fifo_flops``
+     - ``pgn_fifo``, 4 entries of 4 bits
+     - The marked entry leaves after those ahead of it with its own data, nothing is
+       offered that was not written, the count equals the entries held, ready whenever
+       there is room, never ready in reset, an entry is offered in the cycle after it
+       is written. Unbounded (PDR).
+   * - ``fifo_pass_through``
+     - ``pgn_fifo`` with ``PASS_THROUGH``, 3 entries
+     - The same. Unbounded (PDR).
+   * - ``fifo_ram``
+     - ``pgn_fifo`` in its RAM form, 34 entries of 2 bits
+     - The same, with an entry offered within 3 cycles. Bounded at 40 cycles from
+       reset, which fills the buffer, because PDR did not finish in 10 minutes.
+   * - ``skid``
+     - ``pgn_skid``, 4 bits
+     - The stream properties, with an entry offered within one cycle. Unbounded (PDR).
+   * - ``arb``
+     - ``pgn_rr_arb``, 4 requesters
+     - One grant at most, only to a requester, a grant whenever a request waits and
+       nothing is held, a held grant stays, the index names the grant, and a requester
+       that keeps asking is granted within 3 other grants. Unbounded (PDR).
+   * - ``credit``
+     - ``pgn_credit``, 5 credits
+     - Credits held and credits out add up to the total, and ``available`` follows the
+       count. Unbounded (PDR).
+
+Each proof fails when a one-line fault is planted in a copy of its cell (a read pointer
+that stays, a priority that does not move, a credit returned twice, a skid register that
+drops its word). The units' own protocols (the memory engine's ID reordering, the
+cache's MSHR ownership and the command processor's one record per graph) are checked
+by concurrent assertions in simulation only and have no formal proof yet.
+
+Coverage
+--------
+
+Every Verilator testbench is built with line and user coverage, and each run writes its
+own coverage file. ``make coverage`` merges the files that the last ``make test`` left
+and reports line and branch coverage of the RTL per unit folder and in all, against the
+target of 90%. Checkers, the memory macro models and the packages are left out of the
+figures, each with its reason in ``dv/scripts/coverage_report.py``. The coverage counts
+only the runs in Verilator, so the top-level cases that run only in the simulator add
+nothing to it.
 
 Cover points
 ------------

@@ -55,7 +55,7 @@ cache, an AXI4-Lite control port and one 512-bit AXI4 memory port.
 ## Building and testing
 
 ```
-make lint elab test mutants
+make lint elab test coverage formal mutants
 ```
 
 This is the command that `.ci/run` runs after it has installed the Debian packages
@@ -68,6 +68,8 @@ reference model. It ends with a `test: N passed, M failed` line. The top-level
 Verilator runs share one build of `tb_top`, which make starts first and runs the other
 tests while it builds.
 The longest top-level cases (`TOP_LONGEST` in `dv/top/top.mk`) start first.
+`make coverage` reports the line and branch coverage of the RTL that the Verilator runs
+of the last `make test` reached, `make formal` runs the formal proofs of `dv/formal`,
 `make mutants` runs the deliberate test bugs of `dv/mutants/table.tsv`, and
 `make synth` and `make synth-unit U=MODULE` run synthesis (see `syn/README.rst`).
 
