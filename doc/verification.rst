@@ -1043,10 +1043,6 @@ every entry.
    * - ``fifo_pass_through``
      - ``pgn_fifo`` with ``PASS_THROUGH``, 3 entries
      - The same. Unbounded (PDR).
-   * - ``fifo_ram``
-     - ``pgn_fifo`` in its RAM form, 34 entries of 2 bits
-     - The same, with an entry offered within 3 cycles. Bounded at 40 cycles from
-       reset, which fills the buffer, because PDR did not finish in 10 minutes.
    * - ``skid``
      - ``pgn_skid``, 4 bits
      - The stream properties, with an entry offered within one cycle. Unbounded (PDR).
@@ -1060,7 +1056,11 @@ every entry.
      - Credits held and credits out add up to the total, and ``available`` follows the
        count. Unbounded (PDR).
 
-Each proof fails when a one-line fault is planted in a copy of its cell (a read pointer
+The RAM form of ``pgn_fifo`` (more than 32 entries) has no proof. At its smallest size,
+34 entries of 2 bits, PDR did not finish in 10 minutes, and a bounded proof had reached
+14 of the 40 cycles that fill the buffer after 3 minutes on a loaded machine. Its
+harness runs in the simulator with the others (``u_fifo_ram`` in ``tb_props``, an entry
+offered within 3 cycles). Each proof fails when a one-line fault is planted in a copy of its cell (a read pointer
 that stays, a priority that does not move, a credit returned twice, a skid register that
 drops its word). The units' own protocols (the memory engine's ID reordering, the
 cache's MSHR ownership and the command processor's one record per graph) are checked

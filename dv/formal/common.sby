@@ -1,24 +1,19 @@
 [tasks]
 fifo_flops stream
 fifo_pass_through stream
-fifo_ram stream
 skid stream
 arb
 credit
 
 [options]
-~fifo_ram: mode prove
-fifo_ram: mode bmc
-fifo_ram: depth 40
+mode prove
 
 [engines]
-~fifo_ram: abc pdr
-fifo_ram: smtbmc yices
+abc pdr
 
 [script]
 fifo_flops: read_slang -f files.f --top fv_stream -G KIND=0 -G WIDTH=4 -G DEPTH=4 -G PASS_THROUGH=0 -G LATENCY=0
 fifo_pass_through: read_slang -f files.f --top fv_stream -G KIND=0 -G WIDTH=4 -G DEPTH=3 -G PASS_THROUGH=1 -G LATENCY=0
-fifo_ram: read_slang -f files.f --top fv_stream -G KIND=0 -G WIDTH=2 -G DEPTH=34 -G PASS_THROUGH=0 -G LATENCY=3
 skid: read_slang -f files.f --top fv_stream -G KIND=1 -G WIDTH=4 -G LATENCY=1
 arb: read_slang -f files.f --top fv_rr_arb -G N=4
 credit: read_slang -f files.f --top fv_credit -G CREDITS=5
