@@ -30,7 +30,7 @@ VL_TB_CONFIG := dv/scripts/tb_waivers.vlt
 # At -O2 a top-level run took 5% less CPU time and the build 83% more.
 VL_OPT ?= -O1
 VL_COVERAGE ?= --coverage-line --coverage-user
-VL_BUILD = $(VL) --binary --timing --assert $(VL_COVERAGE) \
+VL_BUILD = $(VL) --binary --timing --assert \
   --x-assign unique --x-initial unique \
   $(VL_TB_CONFIG) $(4) \
   -j $(VL_BUILD_JOBS) -Mdir $(3) \
