@@ -86,6 +86,7 @@ tb_seed = $(or $(TB_SEED_$(1)),$(SEED))
 tb_args = +seed=$(call tb_seed,$(1)) $(TB_ARGS_$(1))
 tb_timeout = $(or $(TB_TIMEOUT_$(1)),$(TB_TIMEOUT))
 tb_vl_timeout = $(or $(TB_TIMEOUT_$(1)),$(TB_VL_TIMEOUT_$(1)),$(TB_TIMEOUT))
+tb_vl_coverage = $(if $(filter undefined,$(origin TB_VL_COVERAGE_$(1))),$(VL_COVERAGE),$(TB_VL_COVERAGE_$(1)))
 
 .PHONY: help lint elab test test-top-vl test-unit coverage formal tools-check clean
 
@@ -182,7 +183,7 @@ tb_vl_dir = $(or $(TB_VL_DIR_$(1)),$(BUILD)/vl/$(1))
 run/vl/%: FORCE
 	@mkdir -p $(call tb_vl_dir,$*)
 	@dv/scripts/run_tb.sh vl $* $(BUILD)/vl/$* $(call tb_vl_timeout,$*) \
-	  'flock $(call tb_vl_dir,$*)/.lock dv/scripts/build_once.sh $(call tb_vl_dir,$*)/V$(call tb_top,$*) $(call VL_BUILD,$(call tb_f,$*),$(call tb_top,$*),$(call tb_vl_dir,$*),$(TB_VL_ARGS_$*))' \
+	  'flock $(call tb_vl_dir,$*)/.lock dv/scripts/build_once.sh $(call tb_vl_dir,$*)/V$(call tb_top,$*) $(call VL_BUILD,$(call tb_f,$*),$(call tb_top,$*),$(call tb_vl_dir,$*),$(TB_VL_ARGS_$*) $(call tb_vl_coverage,$*))' \
 	  '$(call VL_RUN,$(call tb_top,$*),$(call tb_vl_dir,$*),$(call tb_seed,$*),$(call tb_args,$*),$(BUILD)/vl/$*/coverage.dat)' \
 	  $(TB_BUILD_TIMEOUT)
 
@@ -194,7 +195,7 @@ $(TOP_TESTS:%=run/vl/%): vl-build/$(firstword $(TOP_TESTS))
 vl-build/%: FORCE
 	@mkdir -p $(call tb_vl_dir,$*) $(BUILD)/vl-build
 	@echo "  build $(call tb_vl_dir,$*)/V$(call tb_top,$*)"
-	@timeout $(TB_BUILD_TIMEOUT) flock $(call tb_vl_dir,$*)/.lock dv/scripts/build_once.sh $(call tb_vl_dir,$*)/V$(call tb_top,$*) $(call VL_BUILD,$(call tb_f,$*),$(call tb_top,$*),$(call tb_vl_dir,$*),$(TB_VL_ARGS_$*)) \
+	@timeout $(TB_BUILD_TIMEOUT) flock $(call tb_vl_dir,$*)/.lock dv/scripts/build_once.sh $(call tb_vl_dir,$*)/V$(call tb_top,$*) $(call VL_BUILD,$(call tb_f,$*),$(call tb_top,$*),$(call tb_vl_dir,$*),$(TB_VL_ARGS_$*) $(call tb_vl_coverage,$*)) \
 	  > $(BUILD)/vl-build/$*.log 2>&1 \
 	  && echo "  built $(call tb_vl_dir,$*)/V$(call tb_top,$*)" || echo "  build of $(call tb_vl_dir,$*)/V$(call tb_top,$*) failed, log $(BUILD)/vl-build/$*.log"
 

@@ -1069,13 +1069,17 @@ by concurrent assertions in simulation only and have no formal proof yet.
 Coverage
 --------
 
-Every Verilator testbench is built with line and user coverage, and each run writes its
-own coverage file. ``make coverage`` merges the files that the last ``make test`` left
-and reports line and branch coverage of the RTL per unit folder and in all, against the
-target of 90%. Checkers, the memory macro models and the packages are left out of the
-figures, each with its reason in ``dv/scripts/coverage_report.py``. The coverage counts
-only the runs in Verilator, so the top-level cases that run only in the simulator add
-nothing to it.
+Every unit testbench is built in Verilator with line and user coverage, and each run
+writes its own coverage file. ``make coverage`` merges the files that the last
+``make test`` left and reports line and branch coverage of the RTL per unit folder and
+in all, against the target of 90%. Checkers, the memory macro models and the packages
+are left out of the figures, each with its reason in ``dv/scripts/coverage_report.py``.
+
+The top-level cases add nothing to the figures yet. The top's Verilator model is built
+without coverage, because with it Verilator 5.052 writes a hierarchical block (the ALU
+slots of an MPU) whose symbol table names the testbench package's classes without their
+definitions, and the C++ compile fails. A flat build of the top is too large to compile
+(see "Verilator speed"), and the simulator counts no line or branch coverage.
 
 Cover points
 ------------
