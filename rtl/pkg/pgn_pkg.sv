@@ -557,6 +557,12 @@ package pgn_pkg;
         (ctx.pass.pool == POOL_NONE) && !ctx.pass.gemm_in_gvec && (ctx.pass.out_width != '0) &&
         any_live && ((ctx.gemm_out_base == ctx.src_base) || (ctx.gemm_out_base == ctx.dst_base));
   endfunction
+
+  // A staged pass whose update writes the GEMM's output region. Its GEMM results go to
+  // the staging buffer only, so the update is the region's one writer.
+  function automatic logic pass_in_place(input pass_ctx_t ctx);
+    return pass_staged(ctx) && !ctx.pass.route_en && (ctx.out_base == ctx.gemm_out_base);
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Round half to even of value >> shift, then saturate to INT16

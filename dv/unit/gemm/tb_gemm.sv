@@ -32,6 +32,9 @@ module tb_gemm;
     int unsigned weight_style;
     // Zero features beyond in_width, else zero the weights there
     bit          zero_tail_features;
+    // Bypass update that writes the GEMM's output region, which the GEMM then leaves as
+    // it was when its graphs are live
+    bit          in_place;
   } pass_cfg_t;
 
   // Port behaviour
@@ -52,10 +55,12 @@ module tb_gemm;
   int unsigned                  errors = 0;
   int unsigned                  passes_run = 0;
   int unsigned                  staged_passes = 0;
+  int unsigned                  in_place_passes = 0;
   port_cfg_t                    ports;
 
   // Expected results of the pass under test
   logic            [WORD_W-1:0] expected_feat     [FEAT_WORDS];
+  logic            [WORD_W-1:0] initial_feat      [FEAT_WORDS];
   logic            [WORD_W-1:0] expected_gvec     [ GvecWords];
   int                           feat_group        [FEAT_WORDS] [2];
   int                           gvec_group        [ GvecWords] [2];
@@ -310,6 +315,7 @@ module tb_gemm;
 
     for (int unsigned address = 0; address < FEAT_WORDS; address++) begin
       expected_feat[address] = feat.memory[address];
+      initial_feat[address] = feat.memory[address];
       feat_group[address][0] = -1;
       feat_group[address][1] = -1;
       feat.write_count[address][0] = 0;
@@ -436,6 +442,13 @@ module tb_gemm;
 
   // Check that every chunk of the groups below a count is written and right
   task automatic check_groups_written(input int unsigned count);
+    // An in-place pass counts groups whose last chunk is staged
+    if (pass_in_place(pass_context)) begin
+      if (staging.complete < int'(count)) begin
+        error($sformatf("chunks_done %0d with %0d groups staged", count, staging.complete));
+      end
+      return;
+    end
     for (int unsigned address = 0; address < FEAT_WORDS; address++) begin
       for (int half = 0; half < 2; half++) begin
         if (feat_group[address][half] >= 0 && feat_group[address][half] < int'(count)) begin
@@ -574,10 +587,15 @@ module tb_gemm;
   task automatic check_pass(input pass_cfg_t cfg);
     int unsigned writes = 0;
     int unsigned mismatches = 0;
+    logic [WORD_W-1:0] memory_expected;
+    bit in_place;
+    in_place = pass_in_place(pass_context);
     for (int unsigned address = 0; address < FEAT_WORDS; address++) begin
+      memory_expected = in_place ? initial_feat[address] : expected_feat[address];
       for (int half = 0; half < 2; half++) begin
         writes += feat.write_count[address][half];
-        if (feat.write_count[address][half] != ((feat_group[address][half] >= 0) ? 1 : 0)) begin
+        if (feat.write_count[address][half] !=
+            ((feat_group[address][half] >= 0 && !in_place) ? 1 : 0)) begin
           error($sformatf(
                 "%s: word %0h half %0d written %0d times",
                 cfg.name,
@@ -587,7 +605,7 @@ module tb_gemm;
                 ));
         end
       end
-      if (feat.memory[address] !== expected_feat[address]) begin
+      if (feat.memory[address] !== memory_expected) begin
         mismatches++;
         if (mismatches <= 4) begin
           error($sformatf(
@@ -595,7 +613,7 @@ module tb_gemm;
                 cfg.name,
                 address,
                 feat.memory[address],
-                expected_feat[address]
+                memory_expected
                 ));
         end
       end
@@ -629,8 +647,9 @@ module tb_gemm;
     if (mismatches > 4) begin
       error($sformatf("%s: %0d words differ in all", cfg.name, mismatches));
     end
-    if (writes != expected_writes) begin
-      error($sformatf("%s: %0d chunk writes, expected %0d", cfg.name, writes, expected_writes));
+    if (writes != (in_place ? 0 : expected_writes)) begin
+      error($sformatf("%s: %0d chunk writes, expected %0d", cfg.name, writes,
+                      in_place ? 0 : expected_writes));
     end
     check_staging(cfg);
     if (ctrl.overflow !== expected_overflow) begin
@@ -656,6 +675,7 @@ module tb_gemm;
     int unsigned expected;
     expected = pass_staged(pass_context) ? expected_writes : 0;
     if (pass_staged(pass_context)) staged_passes++;
+    if (pass_in_place(pass_context)) in_place_passes++;
     if (staging.writes != expected) begin
       error($sformatf("%s: %0d staging writes, expected %0d", cfg.name, staging.writes, expected));
     end
@@ -696,6 +716,14 @@ module tb_gemm;
     ctx.src_base = ($urandom_range(2) == 0) ? FEAT_ADDR_W'(cfg.out_base) : FEAT_ADDR_W'($urandom());
     ctx.dst_base = FEAT_ADDR_W'($urandom());
     ctx.out_base = FEAT_ADDR_W'($urandom());
+    if (cfg.in_place) begin
+      ctx.pass.route_en = 1'b0;
+      ctx.pass.upd_len = 4'($urandom_range(UPD_OPS, 1));
+      ctx.pass.dst_region = ctx.pass.gemm_out_region;
+      ctx.pass.out_region = ctx.pass.gemm_out_region;
+      ctx.dst_base = ctx.gemm_out_base;
+      ctx.out_base = ctx.gemm_out_base;
+    end
     ctx.wpn = 3'(cfg.wpn);
     ctx.num_nodes = NODE_COUNT_W'(cfg.nodes);
     ctx.split = NODE_COUNT_W'(cfg.split);
@@ -802,6 +830,7 @@ module tb_gemm;
     cfg.feature_style = $urandom_range(2);
     cfg.weight_style = $urandom_range(2);
     cfg.zero_tail_features = 1'($urandom());
+    cfg.in_place = (cfg.pool == POOL_NONE) && !cfg.gvec && ($urandom_range(3) == 0);
     return cfg;
   endfunction
 
@@ -847,6 +876,7 @@ module tb_gemm;
     cfg.out_base = 512;
     cfg.pool = POOL_NONE;
     cfg.gvec = 1'b0;
+    cfg.in_place = 1'b0;
     return cfg;
   endfunction
 
@@ -946,6 +976,15 @@ module tb_gemm;
       plan_check(cfg, random_ports());
     end
 
+    // In-place passes, whose chunks go to the staging buffer only
+    for (int unsigned pass = 0; pass < 3; pass++) begin
+      cfg = full_cfg("in place", $urandom_range(64, 1));
+      cfg.split = cfg.nodes;
+      cfg.live = 2'b01;
+      cfg.in_place = 1'b1;
+      plan_check(cfg, random_ports());
+    end
+
     // Random shapes on random ports
     for (int unsigned pass = 0; pass < RandomPasses; pass++) begin
       plan_check(random_cfg($sformatf("random %0d", pass)), random_ports());
@@ -1035,8 +1074,10 @@ module tb_gemm;
     // Verdict
     report_cover();
     errors += feat.errors + gstore.errors + staging.errors;
-    $display("tb_gemm: %0d passes run, %0d of them staged, %0d behind a rising upstream count",
-             passes_run, staged_passes, ramp_passes);
+    $display(
+        "tb_gemm: %0d passes run, %0d of them staged, %0d in place, %0d behind a rising upstream count",
+        passes_run, staged_passes, in_place_passes, ramp_passes);
+    if (in_place_passes == 0) error("no in-place pass run");
     if (errors == 0) begin
       $display("RESULT: PASS");
     end else begin

@@ -104,6 +104,7 @@ module pgn_gemm
   logic pass_gvec;
   logic pass_gvec_buf;
   logic pass_stage;
+  logic pass_stage_only;
 
   // Pass, derived in the setup cycle
   logic [GroupCountW-1:0] groups;
@@ -253,35 +254,37 @@ module pgn_gemm
   // Latch the pass
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pass_in_base   <= '0;
-      pass_out_base  <= '0;
-      pass_wpn       <= '0;
-      pass_nodes     <= '0;
-      pass_split     <= '0;
-      pass_live      <= '0;
-      pass_tile_base <= '0;
-      pass_in_width  <= '0;
-      pass_out_width <= '0;
-      pass_shift     <= '0;
-      pass_pool      <= POOL_NONE;
-      pass_gvec      <= 1'b0;
-      pass_gvec_buf  <= 1'b0;
-      pass_stage     <= 1'b0;
+      pass_in_base    <= '0;
+      pass_out_base   <= '0;
+      pass_wpn        <= '0;
+      pass_nodes      <= '0;
+      pass_split      <= '0;
+      pass_live       <= '0;
+      pass_tile_base  <= '0;
+      pass_in_width   <= '0;
+      pass_out_width  <= '0;
+      pass_shift      <= '0;
+      pass_pool       <= POOL_NONE;
+      pass_gvec       <= 1'b0;
+      pass_gvec_buf   <= 1'b0;
+      pass_stage      <= 1'b0;
+      pass_stage_only <= 1'b0;
     end else if (state == STATE_IDLE && start) begin
-      pass_in_base   <= ctrl.ctx.gemm_in_base;
-      pass_out_base  <= ctrl.ctx.gemm_out_base;
-      pass_wpn       <= ctrl.ctx.wpn;
-      pass_nodes     <= ctrl.ctx.num_nodes;
-      pass_split     <= ctrl.ctx.split;
-      pass_live      <= ctrl.ctx.graph_live;
-      pass_tile_base <= ctrl.ctx.image_tile + ctrl.ctx.pass.weight_tile;
-      pass_in_width  <= ctrl.ctx.pass.in_width;
-      pass_out_width <= ctrl.ctx.pass.out_width;
-      pass_shift     <= ctrl.ctx.pass.gemm_shift;
-      pass_pool      <= ctrl.ctx.pass.pool;
-      pass_gvec      <= ctrl.ctx.pass.gemm_in_gvec;
-      pass_gvec_buf  <= ctrl.ctx.gvec_buf;
-      pass_stage     <= pass_staged(ctrl.ctx);
+      pass_in_base    <= ctrl.ctx.gemm_in_base;
+      pass_out_base   <= ctrl.ctx.gemm_out_base;
+      pass_wpn        <= ctrl.ctx.wpn;
+      pass_nodes      <= ctrl.ctx.num_nodes;
+      pass_split      <= ctrl.ctx.split;
+      pass_live       <= ctrl.ctx.graph_live;
+      pass_tile_base  <= ctrl.ctx.image_tile + ctrl.ctx.pass.weight_tile;
+      pass_in_width   <= ctrl.ctx.pass.in_width;
+      pass_out_width  <= ctrl.ctx.pass.out_width;
+      pass_shift      <= ctrl.ctx.pass.gemm_shift;
+      pass_pool       <= ctrl.ctx.pass.pool;
+      pass_gvec       <= ctrl.ctx.pass.gemm_in_gvec;
+      pass_gvec_buf   <= ctrl.ctx.gvec_buf;
+      pass_stage      <= pass_staged(ctrl.ctx);
+      pass_stage_only <= pass_in_place(ctrl.ctx);
     end
   end
 
@@ -715,8 +718,9 @@ module pgn_gemm
 
   // Write the chunks. In a staged pass each chunk also goes to the scatter's staging
   // buffer, and the two writes complete in either order. The output region is still
-  // written, because a later pass may read it.
-  assign out_req_valid = head_valid && !to_gvec && !head_written;
+  // written, because a later pass may read it, except in an in-place pass, where the
+  // update writes it from the staged chunk.
+  assign out_req_valid = head_valid && !to_gvec && !head_written && !pass_stage_only;
   assign gvec_out_req_valid = head_valid && to_gvec;
   assign out_req_addr       = to_gvec ?
       FEAT_ADDR_W'({pass_gvec_buf, head.graph, head.group[CHUNK_IDX_W-1:1]}) :
@@ -724,7 +728,8 @@ module pgn_gemm
       FEAT_ADDR_W'(head.group[CHUNK_IDX_W-1:1]);
   assign out_req_half = head.group[0] ? 2'b10 : 2'b01;
   assign out_req_wdata = {head.chunk, head.chunk};
-  assign write_taken = to_gvec ? gvec_out_req_ready : (head_written || out_req_ready);
+  assign write_taken = to_gvec ? gvec_out_req_ready :
+      (head_written || out_req_ready || pass_stage_only);
   assign stage_taken = !pass_stage || head_staged || stage.wr_ready;
   assign head_ready = write_taken && stage_taken;
   assign pop = head_valid && head_ready;
