@@ -126,6 +126,8 @@ module pgn_seq_compute
   logic                                 ahead_ready;
   logic                                 early_fit;
   logic                                 gemm_early;
+  logic                                 early_finished;
+  logic                                 early_route;
   logic                                 upstream_running;
   logic           [          Waves-1:0] dead;
   logic                                 slot;
@@ -198,12 +200,14 @@ module pgn_seq_compute
     return result;
   endfunction
 
-  // A GEMM-only pass that reads the output region of the route-only pass before it starts
-  // while that pass runs, and follows its written chunks
-  assign early_fit = next_pass.gemm_en && !next_pass.route_en && (next_pass.upd_len == '0) &&
-      (next_pass.pool == POOL_NONE) && !next_pass.gemm_in_gvec &&
-      (next_pass.gemm_in_region == pass.out_region) && (pass.pool == POOL_NONE) &&
-      !gemm_ctrl.busy;
+  // A pass without a routed stage that reads the output region of the running pass starts
+  // its GEMM while that pass runs, and follows its written chunks. Under a route-only pass
+  // it may have an update, and once the running pass's GEMM is done only a GEMM-only pass
+  // starts.
+  assign early_fit = next_pass.gemm_en && !next_pass.route_en &&
+      ((next_pass.upd_len == '0) || !gemm_run) && (next_pass.pool == POOL_NONE) &&
+      !next_pass.gemm_in_gvec && (next_pass.gemm_in_region == pass.out_region) &&
+      (pass.pool == POOL_NONE) && !gemm_ctrl.busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -218,6 +222,8 @@ module pgn_seq_compute
       route_finished <= 1'b0;
       gemm_settle    <= '0;
       gemm_early     <= 1'b0;
+      early_finished <= 1'b0;
+      early_route    <= 1'b0;
       ahead          <= AHEAD_IDLE;
       layer_granted  <= 1'b0;
       layer_slot     <= 1'b0;
@@ -289,12 +295,11 @@ module pgn_seq_compute
           route_run      <= pass.route_en || (pass.upd_len != '0);
           route_finished <= !(pass.route_en || (pass.upd_len != '0));
           state          <= COMPUTE_START;
-          if (!gemm_early) begin
-            gemm_finished <= !pass.gemm_en;
-          end
+          gemm_finished  <= gemm_early ? early_finished : !pass.gemm_en;
         end
         COMPUTE_START: begin
           gemm_settle <= 2'b01;
+          early_route <= 1'b0;
           state       <= COMPUTE_RUN;
         end
         COMPUTE_RUN: begin
@@ -305,7 +310,7 @@ module pgn_seq_compute
           if (route_run && route_ctrl.done) begin
             route_finished <= 1'b1;
           end
-          if ((!gemm_run || gemm_finished || gemm_ctrl.done) &&
+          if ((!gemm_run || gemm_finished || (gemm_ctrl.done && (ahead != AHEAD_GEMM))) &&
               (route_finished || (route_run && route_ctrl.done)) && !dead[current] &&
               !ahead_busy) begin
             state <= COMPUTE_END;
@@ -345,11 +350,12 @@ module pgn_seq_compute
         default: state <= COMPUTE_IDLE;
       endcase
 
-      // Read the next pass word while a route-only pass runs, and start its GEMM early
+      // Read the next pass word while the route stage runs alone, and start its GEMM early
       // when it reads that pass's output
       case (ahead)
         AHEAD_IDLE: begin
-          if ((state == COMPUTE_RUN) && !gemm_run && route_run && !route_finished &&
+          if ((state == COMPUTE_RUN) && (!gemm_run || gemm_finished) && route_run &&
+              !route_finished &&
               !route_ctrl.done && !pass.layer_end && !last_pass && !dead[current]) begin
             ahead <= AHEAD_READ;
           end
@@ -369,9 +375,10 @@ module pgn_seq_compute
           ahead <= early_fit ? AHEAD_START : AHEAD_HELD;
         end
         AHEAD_START: begin
-          gemm_early    <= 1'b1;
-          gemm_finished <= 1'b0;
-          ahead         <= AHEAD_GEMM;
+          gemm_early     <= 1'b1;
+          early_finished <= 1'b0;
+          early_route    <= next_pass.upd_len != '0;
+          ahead          <= AHEAD_GEMM;
         end
         default: ;
       endcase
@@ -379,12 +386,17 @@ module pgn_seq_compute
         ahead <= AHEAD_IDLE;
       end
       if ((state == COMPUTE_FLUSH) || (state == COMPUTE_IDLE)) begin
-        gemm_early <= 1'b0;
+        gemm_early  <= 1'b0;
+        early_route <= 1'b0;
       end
 
       // An early GEMM may finish before its pass is set up
       if (gemm_ctrl.done) begin
-        gemm_finished <= 1'b1;
+        if (ahead == AHEAD_GEMM) begin
+          early_finished <= 1'b1;
+        end else begin
+          gemm_finished <= 1'b1;
+        end
       end
     end
   end
@@ -424,12 +436,21 @@ module pgn_seq_compute
   assign gemm_ctrl.ctx = gemm_context;
 
   // An early GEMM sees the route stage's written chunks, short of the last, until that
-  // pass is done, since its emitting rows wait for the whole count
+  // pass is done, since its emitting rows wait for the whole count. When its own pass has
+  // an update, the count stays short of the last until that pass's route stage has
+  // started, because the start clears the staging buffer's counts.
   assign upstream_running = (ahead == AHEAD_GEMM) && route_run && !route_finished &&
       !route_ctrl.done;
-  assign gemm_ctrl.upstream_chunks = !upstream_running ? (CHUNK_IDX_W + 1)'(MAX_CHUNKS) :
-      (route_ctrl.chunks_written < (CHUNK_IDX_W + 1)'(MAX_CHUNKS)) ?
-      route_ctrl.chunks_written : (CHUNK_IDX_W + 1)'(MAX_CHUNKS - 1);
+  always_comb begin
+    if (upstream_running) begin
+      gemm_ctrl.upstream_chunks = (route_ctrl.chunks_written < (CHUNK_IDX_W + 1)'(MAX_CHUNKS)) ?
+          route_ctrl.chunks_written : (CHUNK_IDX_W + 1)'(MAX_CHUNKS - 1);
+    end else if (early_route) begin
+      gemm_ctrl.upstream_chunks = (CHUNK_IDX_W + 1)'(MAX_CHUNKS - 1);
+    end else begin
+      gemm_ctrl.upstream_chunks = (CHUNK_IDX_W + 1)'(MAX_CHUNKS);
+    end
+  end
   assign route_ctrl.start = (state == COMPUTE_START) && route_run;
   assign route_ctrl.ctx = context_word;
 

@@ -3,30 +3,34 @@
 module pgn_seq_compute_checker
   import pgn_pkg::*;
 (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               req_valid,
-    input logic               grant,
-    input logic [LAYER_W-1:0] req_layer,
-    input logic               req_prog_slot,
-    input logic               waiting,
-    input logic               layer_done,
-    input logic               layer_granted,
-    input logic               gemm_start,
-    input logic               gemm_busy,
-    input logic               gemm_done,
-    input logic               gemm_run,
-    input logic               gemm_early,
-    input logic               gemm_finished,
-    input logic               route_start,
-    input logic               route_busy,
-    input logic               route_done,
-    input logic               route_run,
-    input logic               route_finished,
-    input logic [        1:0] fetching,
-    input logic               slot_fetch_start,
-    input logic               slot_fetch_done,
-    input logic               leaving
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 req_valid,
+    input logic                 grant,
+    input logic [  LAYER_W-1:0] req_layer,
+    input logic                 req_prog_slot,
+    input logic                 waiting,
+    input logic                 layer_done,
+    input logic                 layer_granted,
+    input logic                 gemm_start,
+    input logic                 gemm_busy,
+    input logic                 gemm_done,
+    input logic                 gemm_run,
+    input logic                 gemm_early,
+    input logic                 gemm_finished,
+    input logic                 gemm_ahead,
+    input logic                 early_start,
+    input logic                 early_finished,
+    input logic [CHUNK_IDX_W:0] gemm_upstream,
+    input logic                 route_start,
+    input logic                 route_busy,
+    input logic                 route_done,
+    input logic                 route_run,
+    input logic                 route_finished,
+    input logic [          1:0] fetching,
+    input logic                 slot_fetch_start,
+    input logic                 slot_fetch_done,
+    input logic                 leaving
 );
 
   // A barrier request stays up, unchanged, until its grant or the wave's withdrawal
@@ -54,7 +58,18 @@ module pgn_seq_compute_checker
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) route_start |-> !route_busy);
 
   a_gemm_done_expected :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) gemm_done |-> (gemm_run || gemm_early) && !gemm_finished);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) gemm_done |-> (gemm_ahead ?
+      !early_finished : ((gemm_run || gemm_early) && !gemm_finished)));
+
+  // An early GEMM starts only once the running pass's own GEMM is done, and emits nothing
+  // while the pass before still runs its route stage
+  a_early_start_alone :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) early_start |-> gemm_start &&
+      (!gemm_run || gemm_finished));
+
+  a_early_emit_waits :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) gemm_ahead && route_run && !route_finished &&
+      !route_done |-> (gemm_upstream < (CHUNK_IDX_W + 1)'(MAX_CHUNKS)));
 
   a_route_done_expected :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) route_done |-> route_run && !route_finished);
@@ -87,6 +102,10 @@ bind pgn_seq_compute pgn_seq_compute_checker u_checker (
     .gemm_run(gemm_run),
     .gemm_early(gemm_early),
     .gemm_finished(gemm_finished),
+    .gemm_ahead(ahead == AHEAD_GEMM),
+    .early_start(ahead == AHEAD_START),
+    .early_finished(early_finished),
+    .gemm_upstream(gemm_ctrl.upstream_chunks),
     .route_start(route_ctrl.start),
     .route_busy(route_ctrl.busy),
     .route_done(route_ctrl.done),
