@@ -768,7 +768,7 @@ pass in_width=48 const={const1} out_width=48 dst=2 out=5
     upd SCW T0, T0, ZERO, 13
     upd SQRT T3, DST
     upd MAX T0, T0, T3
-pass route in_width=48 out_width=48 src=5 dst=3 out=0 agg=sum
+pass route gemm_out=1 in_width=48 out_width=48 src=5 dst=3 out=0 agg=sum
     msg ADD T1, DSC, ZERO, 1
     msg MUL T0, SRC, T1, 14
     msg ADD T2, SSC, ZERO, 3

@@ -10,7 +10,8 @@ A program is written one statement a line:
     msg MUL T0, T0, T1, 14
     upd SCW T0, T1, ZERO, 5
 
-A pass continues on lines that start with white space. An op names its destination,
+A pass continues on lines that start with white space. Its flags gemm, route, gvec and
+acc set gemm_en, route_en, gemm_in_gvec and gemm_acc. An op names its destination,
 operand A, optional operand B and an optional immediate. The last pass of each layer
 gets its layer_end bit. Comments start with '#'.
 """
@@ -25,7 +26,7 @@ PASS_KEYS = {
     "out_width": "out_width", "src": "src_region", "dst": "dst_region", "out": "out_region",
     "edge_chunk": "edge_chunk", "agg_shift": "agg_shift",
 }
-PASS_FLAGS = {"gemm": "gemm_en", "route": "route_en", "gvec": "gemm_in_gvec"}
+PASS_FLAGS = {"gemm": "gemm_en", "route": "route_en", "gvec": "gemm_in_gvec", "acc": "gemm_acc"}
 AGGREGATORS = {"sum": lay.AGG_SUM, "min": lay.AGG_MIN, "max": lay.AGG_MAX, "mean": lay.AGG_MEAN,
                "std": lay.AGG_STD}
 POOLS = {"none": lay.POOL_NONE, "sum": lay.POOL_SUM, "mean": lay.POOL_MEAN}

@@ -153,6 +153,7 @@ OUT_NODE = 0
 OUT_GRAPH = 1
 
 NO_CONST_TILE = 1023
+ACC_SHIFT_MAX = 23
 
 
 def ceil_div(value, divisor):
@@ -193,6 +194,7 @@ PASS_FIELDS = (
     ("const_tile", 36, 10), ("out_width", 46, 8), ("src_region", 54, 3),
     ("dst_region", 57, 3), ("out_region", 60, 3), ("edge_chunk", 63, 6),
     ("aggregator", 69, 3), ("agg_shift", 72, 6), ("msg_len", 78, 4), ("upd_len", 82, 4),
+    ("gemm_acc", 486, 1),
 )
 MSG_OPS_LOW = 86
 UPD_OPS_LOW = 246
@@ -218,7 +220,7 @@ def decode_pass(data):
     result = {name: bits(word, low, width) for name, low, width in PASS_FIELDS}
     result["msg_ops"] = [decode_op(bits(word, MSG_OPS_LOW + 20 * i, 20)) for i in range(MSG_OPS)]
     result["upd_ops"] = [decode_op(bits(word, UPD_OPS_LOW + 20 * i, 20)) for i in range(UPD_OPS)]
-    result["reserved"] = bits(word, 486, 26)
+    result["reserved"] = bits(word, 487, 25)
     return result
 
 

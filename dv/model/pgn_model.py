@@ -410,6 +410,7 @@ def run_pass(run, memory, program, index):
     nodes = run.nodes
     constants = _constants(memory, program, layer, word)
     pooled = None
+    gemm_rows = None
 
     # GEMM stage
     if word["gemm_en"]:
@@ -427,6 +428,12 @@ def run_pass(run, memory, program, index):
         acc = _exact_product(inputs[:, :steps * 32], weights.T)
         inside = np.arange(groups * LANES) < out_width
 
+        # Start each output from the region's value, lanes beyond out_width from zero
+        if word["gemm_acc"]:
+            start = run.region(word["gemm_out_region"], out_width)[:, :groups * LANES].copy()
+            start[:, out_width:] = 0
+            acc = acc + start * (1 << word["gemm_shift"])
+
         # Saturations at and beyond out_width never count in the GEMM stage
         if word["pool"] == lay.POOL_NONE:
             values, flags = round_saturate(acc, word["gemm_shift"])
@@ -438,6 +445,8 @@ def run_pass(run, memory, program, index):
                 if word["route_en"] or word["upd_len"]:
                     raise Ambiguous("graph-vector GEMM with a route or update stage")
                 run.gvec = rows[0]
+            elif in_place(word):
+                gemm_rows = rows
             else:
                 run.write_region(word["gemm_out_region"], rows, out_width)
         else:
@@ -467,7 +476,7 @@ def run_pass(run, memory, program, index):
     if word["route_en"]:
         _routed(run, memory, program, word, layer, constants)
     elif pooled is None and word["upd_len"]:
-        _bypass_update(run, program, word, constants)
+        _bypass_update(run, program, word, constants, gemm_rows)
 
 
 def _gvec_rows(run, items):
@@ -501,14 +510,25 @@ def _pool_update(run, word, constants, pooled):
     return result
 
 
-def _bypass_update(run, program, word, constants):
+def in_place(word):
+    """A pass whose GEMM results reach only its own update, which writes their region."""
+    return (word["gemm_en"] and not word["route_en"] and word["upd_len"] != 0
+            and word["pool"] == lay.POOL_NONE and not word["gemm_in_gvec"]
+            and not word["gemm_acc"]
+            and word["dst_region"] == word["out_region"] == word["gemm_out_region"])
+
+
+def _bypass_update(run, program, word, constants, gemm_rows=None):
     out_width = word["out_width"]
     chunks = range(ceil_div(out_width, LANES))
     width = len(chunks) * LANES
     nodes = run.nodes
-    if word["out_region"] == word["dst_region"]:
+    if gemm_rows is not None:
+        source = gemm_rows
+    elif word["out_region"] == word["dst_region"]:
         raise Ambiguous("bypass update writes its own input region")
-    source = run.region(word["dst_region"], out_width)
+    else:
+        source = run.region(word["dst_region"], out_width)
     result = np.zeros((nodes, MAX_FEATURES), dtype=np.int64)
     ops = word["upd_ops"][:word["upd_len"]]
     start = run.scalars[:, :len(chunks), :].copy()
@@ -657,6 +677,25 @@ def _job_level(job_id, code):
     return expect
 
 
+def _writes_gemm_output(word):
+    """Whether the route stage writes the region that the pass's GEMM stage writes.
+
+    A pooling or graph-vector GEMM writes the graph vector store, and so does its bypass
+    update. Whether the rule holds for the gemm_out_region field of a pass without a GEMM
+    stage, or for the routed stage of a pooling pass, is left open.
+    """
+    route_writes = word["route_en"] or word["upd_len"]
+    if word["out_region"] != word["gemm_out_region"] or not route_writes:
+        return False
+    if not word["gemm_en"]:
+        raise Ambiguous("pass without a GEMM stage writes the region named by gemm_out_region")
+    if word["pool"] != lay.POOL_NONE or word["gemm_in_gvec"]:
+        if word["route_en"]:
+            raise Ambiguous("pooling or graph-vector pass routes into gemm_out_region")
+        return False
+    return True
+
+
 def _check_program(header, passes, table):
     """Job-level format checks, returning every violated code."""
     codes = set()
@@ -690,6 +729,12 @@ def _check_program(header, passes, table):
             # A GEMM pass that writes the graph vector store has no output region
             if word["gemm_in_gvec"] or word["pool"] != lay.POOL_NONE:
                 raise Ambiguous("graph-vector or pooling GEMM pass with equal region fields")
+            codes.add(lay.ERR_PROGRAM_FORMAT)
+        if _writes_gemm_output(word) and not in_place(word):
+            codes.add(lay.ERR_PROGRAM_FORMAT)
+        if word["gemm_acc"] and (not word["gemm_en"] or word["pool"] != lay.POOL_NONE
+                                 or word["gemm_in_gvec"]
+                                 or word["gemm_shift"] > lay.ACC_SHIFT_MAX):
             codes.add(lay.ERR_PROGRAM_FORMAT)
     if header["num_regions"] + 2 > FEAT_WORDS // (64 * wpn):
         codes.add(lay.ERR_FOOTPRINT)

@@ -162,12 +162,93 @@ def hand_pass():
     del rowptr, colidx
 
 
+HAND_TABLE = {"node_attr_count": 0, "edge_attr_count": 0, "group_count": 0, "node_width": 2,
+              "edge_row_words": 1, "groups": [], "node_tables": [], "edge_tables": []}
+
+
+def _hand_program(text):
+    data, _ = asm.assemble(text)
+    header = lay.decode_header(data[:64])
+    passes = [lay.decode_pass(data[64 * (i + 1):64 * (i + 2)])
+              for i in range(header["num_passes"])]
+    return header, passes
+
+
+def gemm_passes():
+    """An accumulating pass and an in-place pass on one node, against hand results."""
+    memory = model.Memory()
+    tiles = np.zeros((2, 16, 32), dtype=np.int64)
+    tiles[0, 0, :2] = [1, 1]
+    tiles[0, 1, :2] = [2, 0]
+    tiles[1, 0, :2] = [1, 0]
+    tiles[1, 1, :2] = [0, -1]
+    memory.write(0, tiles.astype("<i2").tobytes())
+    rows = np.zeros((1, 128), dtype=np.int64)
+    rows[0, :2] = [3, -5]
+    head = "program regions=3 wpn=1 out_kind=node out_region=1 out_width=2\n" \
+        "layer image_offset=0 image_tiles=2\n"
+    common = "in_width=2 out_width=2 shift=1"
+
+    # Plain products -2 and 6 give -1 and 3, then -1 x 2 + 3 and 3 x 2 + 5 halve to 0 and 6
+    for text, want in (
+            (f"pass gemm gemm_in=0 gemm_out=1 tile=0 {common}\n"
+             f"pass gemm acc gemm_in=0 gemm_out=1 tile=1 {common}\n", [0, 6]),
+            (f"pass gemm gemm_in=0 gemm_out=1 tile=0 {common} dst=1 out=1\n"
+             "    upd RELU T0, DST\n", [0, 3]),
+            (f"pass gemm gemm_in=0 gemm_out=1 tile=0 {common} dst=1 out=1\n"
+             "    upd SUB T0, ZERO, SRC\n", [1, -3])):
+        header, passes = _hand_program(head + text)
+        check(f"accepted: {text.splitlines()[-1].strip()}",
+              not model._check_program(header, passes, HAND_TABLE))
+        program = model.Program({"weight_base": 0}, header, passes, HAND_TABLE)
+        run = model.GraphRun({}, {}, 1, [], [np.zeros((1, 256), dtype=np.int64)], [], rows)
+        for index in range(len(passes)):
+            model.run_pass(run, memory, program, index)
+        got = run.regions[1][0, :2].tolist()
+        check(f"hand GEMM {text.splitlines()[-1].strip()}", got == want,
+              f"gives {got}, expected {want}")
+
+
+def program_checks():
+    """Accumulating and in-place passes that the program checks accept or refuse."""
+    head = "program regions=4 wpn=1 out_kind=node out_region=1 out_width=16\n" \
+        "layer image_offset=0 image_tiles=4\n" \
+        "pass gemm gemm_in=0 gemm_out=1 in_width=16 out_width=16\n"
+    cases = (
+        ("in-place pass", "pass gemm gemm_in=0 gemm_out=2 dst=2 out=2", True),
+        ("in-place pass with another dst_region", "pass gemm gemm_in=0 gemm_out=2 dst=1 out=2",
+         False),
+        ("routed pass into gemm_out_region",
+         "pass gemm route gemm_in=0 gemm_out=2 src=1 dst=1 out=2", False),
+        ("in-place pass with gemm_acc", "pass gemm acc gemm_in=0 gemm_out=1 dst=1 out=1", False),
+        ("accumulating pass", "pass gemm acc gemm_in=0 gemm_out=1 shift=23", True),
+        ("accumulating pass with its update", "pass gemm acc gemm_in=0 gemm_out=1 dst=1 out=2",
+         True),
+        ("gemm_shift 24", "pass gemm acc gemm_in=0 gemm_out=1 shift=24", False),
+        ("gemm_acc without gemm_en", "pass acc gemm_in=0 gemm_out=1 dst=1 out=2", False),
+        ("gemm_acc with pooling", "pass gemm acc pool=sum gemm_in=0 gemm_out=1", False),
+        ("gemm_acc with gemm_in_gvec", "pass gemm acc gvec gemm_in=0 gemm_out=1", False),
+        ("update-only pass", "pass gemm_in=0 gemm_out=3 dst=1 out=2", True),
+    )
+    for name, line, accepted in cases:
+        text = head + line + " in_width=16 out_width=16\n"
+        if "pool" not in line and ("dst=" in line or "route" in line):
+            text += "    upd ADD T0, DST, ZERO\n"
+        header, passes = _hand_program(text)
+        codes = model._check_program(header, passes, dict(HAND_TABLE, node_width=16))
+        want = set() if accepted else {lay.ERR_PROGRAM_FORMAT}
+        check(f"program check: {name}", codes == want, f"gives {sorted(codes)}")
+
+
 def main():
     start = time.time()
     rounding()
     degree_scalars()
     layouts()
     hand_pass()
+    gemm_passes()
+    program_checks()
+    print(f"test_model: pass checks, {results['passed']} checks passed")
     table_functions()
     print(f"test_model: {time.time() - start:.1f} s")
     print(f"{results['passed']} passed, {results['failed']} failed")
