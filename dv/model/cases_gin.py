@@ -144,20 +144,20 @@ def gin_tables(seed):
 def gin_fused_bn(seed):
     """GIN with the batch norm as the first linear layer's bypass update, which writes the
     pass's own GEMM input region and must be refused, between two runs of the program
-    with a pass of its own for it."""
+    that applies it in place."""
     built = new_case("gin_fused_bn", seed)
     rng = gcn_setup.rng_for(seed, 46)
     cfg = gin_config(rng, graph_output=False)
     params = gin.make_params(rng, cfg)
-    split = gin.place(built, rng, cfg, params=params)
+    in_place = gin.place(built, rng, cfg, params=params)
     fused = gin.place(built, rng, replace(cfg, fused_batch_norm=True), params=params,
-                      table_addr=split.table_addr)
+                      table_addr=in_place.table_addr)
     batch = molecules(rng, 6, 4, 40)
     built.enable()
-    submit(built, split, batch, node_level=True)
+    submit(built, in_place, batch, node_level=True)
     refused = submit(built, fused, batch, node_level=True)
     assert refused.code == lay.ERR_PROGRAM_FORMAT, f"model gives {refused.code:#x}"
-    submit(built, split, list(reversed(batch)), node_level=True)
+    submit(built, in_place, list(reversed(batch)), node_level=True)
     built.wait(3)
     return finish(built, 1)
 

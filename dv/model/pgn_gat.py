@@ -164,13 +164,13 @@ def program_text(cfg, layer_images, offsets):
         const = image["const"]
         text += f"layer image_offset={offsets[layer]} image_tiles={tiles}\n"
 
-        # Project the nodes, then the scores of every head
+        # Project the nodes, then the scores of every head, kept in place
         text += f"pass gemm gemm_in={source} gemm_out={REGION_Z} in_width={in_width} tile=0 " \
             f"shift={cfg.weight_bits} out_width={HIDDEN}\n"
         text += f"pass gemm gemm_in={REGION_Z} gemm_out={REGION_SCORE} in_width={HIDDEN} " \
             f"tile={image['attention']} shift={score_shift} out_width={HIDDEN} " \
-            f"dst={REGION_SCORE} out={REGION_SCRATCH}\n"
-        text += "    upd SCW T0, DST, ZERO, 0\n"
+            f"dst={REGION_SCORE} out={REGION_SCORE}\n"
+        text += "    upd SCW T1, DST, ZERO, 0\n    upd ADD T0, DST, ZERO\n"
 
         # Row maximum of the logits
         route = f"in_width={HIDDEN} const={const} out_width={HIDDEN} dst={REGION_SCORE}"

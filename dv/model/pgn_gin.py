@@ -136,9 +136,11 @@ def images(rng, cfg, params):
 
 # Program
 
+# A layer reads region {home} and leaves its output in region {other}, so the regions swap
+# from one layer to the next
 GIN_ROUTED = """\
-pass route in_width={width} const={const} out_width={width} src=0 dst=0 out=1 agg=sum
-    edge_chunk=0
+pass route gemm_out={home} in_width={width} const={const} out_width={width} src={home}
+    dst={home} out={other} agg=sum edge_chunk=0
     msg ADD T0, SRC, EDGE
     msg RELU T0, T0
     upd MUL T1, DST, C0, {eps_bits}
@@ -146,8 +148,8 @@ pass route in_width={width} const={const} out_width={width} src=0 dst=0 out=1 ag
 """
 
 GIN_VN_ROUTED = """\
-pass route in_width={width} const={const} out_width={width} src=0 dst=0 out=1 agg=sum
-    edge_chunk=0
+pass route gemm_out={home} in_width={width} const={const} out_width={width} src={home}
+    dst={home} out={other} agg=sum edge_chunk=0
     msg ADD T0, SRC, GVEC
     msg ADD T0, T0, EDGE
     msg RELU T0, T0
@@ -156,43 +158,48 @@ pass route in_width={width} const={const} out_width={width} src=0 dst=0 out=1 ag
     upd ADD T0, T1, AGG
 """
 
+# The batch norm runs in the first linear layer's own pass, on its GEMM results in place
 GIN_MLP = """\
-pass gemm gemm_in=1 gemm_out=0 in_width={width} tile={w1} shift={weight_bits}
-    out_width={width}
-pass in_width={width} const={const} out_width={width} dst=0 out=1
+pass gemm gemm_in={other} gemm_out={home} in_width={width} tile={w1} shift={weight_bits}
+    const={const} out_width={width} dst={home} out={home}
     upd MUL T0, DST, C1, {scale_bits}
     upd ADD T0, T0, C2
     upd RELU T0, T0
-pass gemm gemm_in=1 gemm_out=0 in_width={width} tile={w2} shift={weight_bits}
+pass gemm gemm_in={home} gemm_out={other} in_width={width} tile={w2} shift={weight_bits}
     out_width={width}
 """
 
-# The batch norm rides in the first linear layer's pass and writes that pass's own GEMM
-# input region, which the GEMM may still be reading
+# The batch norm writes the pass's own GEMM input region, which the GEMM may still be
+# reading, so the program is refused
 GIN_MLP_FUSED = """\
-pass gemm gemm_in=1 gemm_out=0 in_width={width} tile={w1} shift={weight_bits} const={const}
-    out_width={width} dst=0 out=1
+pass gemm gemm_in={other} gemm_out={home} in_width={width} tile={w1} shift={weight_bits}
+    const={const} out_width={width} dst={home} out={other}
     upd MUL T0, DST, C1, {scale_bits}
     upd ADD T0, T0, C2
     upd RELU T0, T0
-pass gemm gemm_in=1 gemm_out=0 in_width={width} tile={w2} shift={weight_bits}
+pass gemm gemm_in={home} gemm_out={other} in_width={width} tile={w2} shift={weight_bits}
     out_width={width}
 """
 
 VIRTUAL_NODE = """\
-pass gemm pool={pool} gemm_in=0 gemm_out=1 in_width={width} tile={v1} shift={pool_shift}
-    const={vconst} out_width={width}
+pass gemm pool={pool} gemm_in={home} gemm_out={other} in_width={width} tile={v1}
+    shift={pool_shift} const={vconst} out_width={width} dst={home} out={home}
     upd MUL T0, DST, C1, {vn_scale_shift}
     upd ADD T0, T0, C2
     upd RELU T0, T0
-pass gemm gvec gemm_in=0 gemm_out=1 in_width={width} tile={v2} shift={weight_bits}
-    out_width={width}
+pass gemm gvec gemm_in={home} gemm_out={other} in_width={width} tile={v2}
+    shift={weight_bits} out_width={width}
 """
 
 READOUT = """\
-pass gemm pool=mean gemm_in=0 gemm_out=1 in_width={width} tile={readout} shift={weight_bits}
-    out_width={out_width}
+pass gemm pool=mean gemm_in={home} gemm_out={other} in_width={width} tile={readout}
+    shift={weight_bits} out_width={out_width}
 """
+
+
+def output_region(cfg):
+    """Region that holds the last layer's output."""
+    return cfg.layers % 2
 
 
 def program_text(cfg, layer_images, offsets, vector_output=False):
@@ -204,8 +211,8 @@ def program_text(cfg, layer_images, offsets, vector_output=False):
     width = cfg.width
     out_kind = "graph" if cfg.graph_output or vector_output else "node"
     out_width = cfg.out_width if cfg.graph_output and not vector_output else width
-    text = f"program regions=2 wpn={cfg.wpn} out_kind={out_kind} out_region=0 " \
-        f"out_width={out_width}\n"
+    text = f"program regions=2 wpn={cfg.wpn} out_kind={out_kind} " \
+        f"out_region={output_region(cfg)} out_width={out_width}\n"
     values = {"width": width, "out_width": cfg.out_width, "weight_bits": cfg.weight_bits,
               "eps_bits": cfg.eps_bits, "scale_bits": cfg.scale_bits, "pool": cfg.vn_pool}
     if cfg.vn_pool == "sum":
@@ -220,6 +227,7 @@ def program_text(cfg, layer_images, offsets, vector_output=False):
         text += f"layer image_offset={offsets[layer]} image_tiles={tiles} " \
             f"edge_word_offset={cfg.edge_words * layer} edge_words={cfg.edge_words}\n"
         fields = dict(values, **{key: value for key, value in image.items() if key != "data"})
+        fields.update(home=layer % 2, other=(layer + 1) % 2)
         if cfg.virtual_node:
             text += VIRTUAL_NODE.format(**fields)
             if vector_output and layer == cfg.layers - 1:
@@ -231,6 +239,7 @@ def program_text(cfg, layer_images, offsets, vector_output=False):
 
     # Mean pooling and the output layer in the last layer's image
     if cfg.graph_output:
+        fields.update(home=output_region(cfg), other=1 - output_region(cfg))
         text += READOUT.format(**fields)
     return text
 

@@ -214,7 +214,7 @@ def program_text(cfg, layer_images, offsets):
         for index, aggregator in enumerate(AGGREGATORS):
             dst, out = regions[index]
             extra = f" agg_shift={STD_SHIFT}" if aggregator == "std" else ""
-            text += f"pass route const={image[aggregator]} {common} src={REGION_A} " \
+            text += f"pass route gemm_out={REGION_A} const={image[aggregator]} {common} src={REGION_A} " \
                 f"dst={dst} out={out} edge_chunk=0 agg={aggregator}{extra}\n"
             update_shift = COEFF_BITS + (STD_SHIFT - 2 if aggregator == "std" else 0)
             text += AGGREGATE_UPDATE.format(shift=update_shift)
