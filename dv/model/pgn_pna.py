@@ -4,18 +4,14 @@ The layer is equation 12 of the appendix of "GN-Drive: Accelerating GNN Inferenc
 Graph Prediction over Numerous Small Graphs",
 
     m_uv = W_d h_v + W_s h_u + e_uv,
-    z_v = U_x h_v + sum over a, s of U_as s(d_v) agg_a(m_uv over u),
-    h_v' = ReLU(U_mix z_v + b),
+    h_v' = ReLU(U [h_v, s(d_v) agg_a(m_uv over u) for every a and s] + b),
 
-with the aggregators mean, standard deviation, maximum and minimum, the scalers
-identity, amplification log(d + 1) / delta and attenuation delta / log(d + 1) with d
-clamped to at least 1, and every aggregate 0 on a node without incoming edges.
-
-A pass can add an aggregate to one node-wise region, and no operand reads a second one,
-so the posttransformation is drawn as U_mix [diag(u) W_d, diag(c_a,s) ...]. The
-destination projection then enters after aggregation, which is exact: mean, maximum and
-minimum commute with adding a vector of the destination, and the standard deviation
-ignores it.
+with the aggregators mean, maximum, minimum and standard deviation, the scalers identity,
+amplification log(d + 1) / delta and attenuation delta / log(d + 1) with d clamped to at
+least 1, and every aggregate 0 on a node without incoming edges. U is a dense matrix over
+the node's features and its twelve scaled aggregates, drawn in full at random. The
+program splits it into thirteen K-pieces of one region each, and each piece is a GEMM
+pass that accumulates into one region, so the sum is rounded once per piece.
 """
 
 from dataclasses import dataclass
@@ -28,20 +24,26 @@ from pgn_bounded import Bounded, gemm, reciprocal, relu, square_root
 from pgn_layout import ceil_div
 
 FEATURE_BITS = 8
-COEFF_BITS = 12
-WIDTH = 80
-LAYERS = 4
-WORDS_PER_LAYER = 3
+WIDTH = 64
+LAYERS = 2
+WORDS_PER_LAYER = 2
 EDGE_ROW_WORDS = WORDS_PER_LAYER * LAYERS
-STD_SHIFT = 6
 LN2_Q11 = 1420
 AGGREGATORS = ("mean", "max", "min", "std")
-SHIFT_EQUIVARIANT = ("mean", "max", "min")
+SCALERS = ("identity", "amplification", "attenuation")
+PIECES = 1 + len(AGGREGATORS) * len(SCALERS)
 
-# Regions: the layer input, then two regions that take turns
-REGION_INPUT = 0
-REGION_A = 1
-REGION_B = 2
+# The variance is kept in Q.10, so the standard deviation comes out of SQRT in Q.12
+STD_SHIFT = 6
+STD_BITS = (2 * FEATURE_BITS - STD_SHIFT) // 2 + 7
+
+# Regions of the layer input, the projections, the running sum of U and the scaled
+# aggregates. The layer's output goes to the spare region, which is the next layer's input.
+REGION_INPUT = (0, 4)
+REGION_SOURCE = 1
+REGION_DEST = 2
+REGION_SUM = 3
+REGION_SCALED = 5
 
 
 @dataclass
@@ -63,6 +65,10 @@ class PnaConfig:
     def delta_int(self):
         return int(round(self.delta * (1 << 12)))
 
+    @property
+    def out_region(self):
+        return REGION_INPUT[self.layers % 2]
+
 
 def random_config(rng, **overrides):
     cfg = PnaConfig(weight_bits=int(rng.choice([11, 12, 13])),
@@ -82,7 +88,7 @@ def make_params(rng, cfg):
                         for vocab in gcn.NODE_VOCABS],
     }
 
-    # Edge projections folded into the rows, one window of three words per layer
+    # One window of two words per layer
     edge_tables = []
     for vocab in gcn.EDGE_VOCABS:
         table = np.zeros((vocab, 32 * EDGE_ROW_WORDS), dtype=np.int64)
@@ -95,20 +101,24 @@ def make_params(rng, cfg):
 
     gain = cfg.weight_gain / np.sqrt(WIDTH)
     for layer in range(LAYERS):
-        for name in ("w_dst", "w_src", "u_mix"):
+        for name in ("w_dst", "w_src"):
             params[f"{name}{layer}"] = _quantize(rng.normal(0.0, gain, size=(WIDTH, WIDTH)),
                                                  cfg.weight_bits)
+        params[f"update{layer}"] = _quantize(
+            rng.normal(0.0, cfg.weight_gain / np.sqrt(PIECES * WIDTH),
+                       size=(WIDTH, PIECES * WIDTH)), cfg.weight_bits)
         params[f"bias{layer}"] = _quantize(rng.normal(0.0, 0.1, size=WIDTH), FEATURE_BITS)
-        params[f"u{layer}"] = _quantize(rng.normal(0.0, 0.5, size=WIDTH), COEFF_BITS)
-        for aggregator in AGGREGATORS:
-            params[f"coeff_{aggregator}{layer}"] = _quantize(
-                rng.normal(0.0, [0.3, 0.2, 0.2], size=(WIDTH, 3)).T, COEFF_BITS)
     return params
 
 
-def destination_coefficients(params, layer):
-    """Identity, amplification and attenuation coefficients of the destination term."""
-    return sum(params[f"coeff_{aggregator}{layer}"] for aggregator in SHIFT_EQUIVARIANT)
+def piece_names():
+    """The K-pieces of U in the program's order."""
+    return ["features"] + [f"{aggregator} {scaler}" for aggregator in AGGREGATORS
+                           for scaler in SCALERS]
+
+
+def piece(params, layer, index):
+    return params[f"update{layer}"][:, WIDTH * index:WIDTH * (index + 1)]
 
 
 # Weight images
@@ -116,28 +126,20 @@ def destination_coefficients(params, layer):
 
 def images(rng, cfg, params):
     layers = []
-    ones = np.ones(WIDTH, dtype=np.int64)
     for layer in range(cfg.layers):
         data = bytearray()
         entry = {}
-        if layer == 0:
-            entry["scalers"] = len(data) // 1024
-            data += gcn.const_tile(rng, [ones, np.full(WIDTH, cfg.inverse_delta_int),
-                                         np.full(WIDTH, LN2_Q11), np.full(WIDTH, cfg.delta_int)],
-                                   WIDTH)
-        for name in ("w_dst", "w_src", "u_mix"):
+        for name in ("w_dst", "w_src"):
             entry[name] = len(data) // 1024
             data += gcn.gemm_tiles(rng, params[f"{name}{layer}"])
-        destination = destination_coefficients(params, layer)
-        entry["destination"] = len(data) // 1024
-        data += gcn.const_tile(rng, [destination[0], destination[1], destination[2],
-                                     params[f"u{layer}"]], WIDTH)
-        for aggregator in AGGREGATORS:
-            coeff = params[f"coeff_{aggregator}{layer}"]
-            entry[aggregator] = len(data) // 1024
-            data += gcn.const_tile(rng, [coeff[0], coeff[1], coeff[2]], WIDTH)
-        entry["bias"] = len(data) // 1024
-        data += gcn.const_tile(rng, [params[f"bias{layer}"]], WIDTH)
+        entry["pieces"] = []
+        for index in range(PIECES):
+            entry["pieces"].append(len(data) // 1024)
+            data += gcn.gemm_tiles(rng, piece(params, layer, index))
+        entry["const"] = len(data) // 1024
+        data += gcn.const_tile(rng, [params[f"bias{layer}"], np.full(WIDTH, cfg.inverse_delta_int),
+                                     np.full(WIDTH, LN2_Q11), np.full(WIDTH, cfg.delta_int)],
+                               WIDTH)
         entry["data"] = bytes(data)
         layers.append(entry)
     return layers
@@ -145,84 +147,76 @@ def images(rng, cfg, params):
 
 # Program
 
-# Scalar values from layer 0 on: s0 amplification (Q.12), s1 attenuation (Q.13), s2 one
-# (Q.14) when the node has incoming edges, s3 the degree
+# Amplification in s0 (Q.12) and attenuation in s1 (Q.13), written in layer 0. A node
+# without incoming edges gets zero aggregates, so neither needs a mask for it.
 SCALER_UPDATE = """\
-    upd ADD T1, DSC, ZERO, 3
-    upd MIN T1, T1, C0
-    upd SHL T1, T1, 14
     upd ADD T2, DSC, ZERO, 2
     upd MAX T3, T2, C2
     upd RECIP T3, T3
     upd MUL T3, T3, C3, 10
-    upd MUL T3, T3, T1, 14
     upd MUL T2, T2, C1, 13
-    upd SCW T0, T2, ZERO, 0
-    upd SCW T0, T3, ZERO, 1
-    upd SCW T0, T1, ZERO, 2
+    upd SCW T1, T2, ZERO, 0
+    upd SCW T1, T3, ZERO, 1
 """
 
-DESTINATION_UPDATE = """\
-    upd MUL T1, C1, DSC, 12
-    upd MUL T2, C2, DSC, 13
-    upd ADD T1, T1, T2
-    upd MUL T2, C0, DSC, 14
-    upd ADD T1, T1, T2
-    upd ADD T1, T1, C3
-    upd MUL T0, DST, T1, 12
-"""
-
-AGGREGATE_UPDATE = """\
-    msg ADD T0, SRC, EDGE
-    upd MUL T1, C1, DSC, 12
-    upd MUL T2, C2, DSC, 13
-    upd ADD T1, T1, T2
-    upd ADD T1, T1, C0
-    upd MUL T1, AGG, T1, {shift}
-    upd ADD T0, DST, T1
+MESSAGE = """\
+    msg ADD T0, SRC, DST
+    msg ADD T0, T0, EDGE
 """
 
 
 def program_text(cfg, layer_images, offsets):
-    """Four PNA layers of seven passes, after one pass that writes the degree scalers."""
-    text = f"program regions=3 wpn=3 out_kind=node out_region={REGION_INPUT} " \
+    """PNA layers of fifteen passes: the projections and thirteen K-pieces of U.
+
+    Each aggregator's routed pass writes its aggregate, the next two passes accumulate
+    the identity and amplification pieces while their updates scale the aggregate by the
+    next scaler, and the attenuation piece rides on the next aggregator's routed pass.
+    """
+    text = f"program regions=6 wpn=2 out_kind=node out_region={cfg.out_region} " \
         f"out_width={WIDTH}\n"
-    shift = cfg.weight_bits
-    for layer, image in enumerate(layer_images):
+    for layer, image in enumerate(layer_images[:cfg.layers]):
         tiles = ceil_div(len(image["data"]), 1024)
         text += f"layer image_offset={offsets[layer]} image_tiles={tiles} " \
             f"edge_word_offset={WORDS_PER_LAYER * layer} edge_words={WORDS_PER_LAYER}\n"
-        common = f"in_width={WIDTH} out_width={WIDTH}"
+        source = REGION_INPUT[layer % 2]
+        spare = REGION_INPUT[(layer + 1) % 2]
+        pieces = image["pieces"]
+        common = f"in_width={WIDTH} out_width={WIDTH} const={image['const']}"
+        shift = cfg.weight_bits
+
+        # Node features piece in place, with the bias and in layer 0 the scalers
+        text += f"pass gemm gemm_in={source} gemm_out={REGION_SUM} tile={pieces[0]} " \
+            f"shift={shift} {common} dst={REGION_SUM} out={REGION_SUM}\n"
         if layer == 0:
-            text += f"pass {common} const={image['scalers']} dst={REGION_INPUT} out={REGION_A}\n"
             text += SCALER_UPDATE
+        text += "    upd ADD T0, DST, C0\n"
 
-        # Destination projection, scaled into the running sum
-        text += f"pass gemm gemm_in={REGION_INPUT} gemm_out={REGION_A} tile={image['w_dst']} " \
-            f"shift={shift} const={image['destination']} {common} dst={REGION_A} " \
-            f"out={REGION_B}\n"
-        text += DESTINATION_UPDATE
-
-        # Source projection in a pass of its own, because the first routed pass writes the
-        # layer input and a pass may not write the region that its own GEMM stage reads
-        text += f"pass gemm gemm_in={REGION_INPUT} gemm_out={REGION_A} tile={image['w_src']} " \
+        # Source projection, then the destination projection under the first routed stage
+        text += f"pass gemm gemm_in={source} gemm_out={REGION_SOURCE} tile={image['w_src']} " \
             f"shift={shift} {common}\n"
-
-        # One routed pass per aggregator
-        regions = [(REGION_B, REGION_INPUT), (REGION_INPUT, REGION_B), (REGION_B, REGION_INPUT),
-                   (REGION_INPUT, REGION_B)]
+        gemm = f"gemm gemm_in={source} gemm_out={REGION_DEST} tile={image['w_dst']} " \
+            f"shift={shift}"
         for index, aggregator in enumerate(AGGREGATORS):
-            dst, out = regions[index]
-            extra = f" agg_shift={STD_SHIFT}" if aggregator == "std" else ""
-            text += f"pass route gemm_out={REGION_A} const={image[aggregator]} {common} src={REGION_A} " \
-                f"dst={dst} out={out} edge_chunk=0 agg={aggregator}{extra}\n"
-            update_shift = COEFF_BITS + (STD_SHIFT - 2 if aggregator == "std" else 0)
-            text += AGGREGATE_UPDATE.format(shift=update_shift)
+            agg_bits = STD_BITS if aggregator == "std" else FEATURE_BITS
+            agg_shift = f" agg_shift={STD_SHIFT}" if aggregator == "std" else ""
+            text += f"pass {gemm} route {common} src={REGION_SOURCE} dst={REGION_DEST} " \
+                f"out={spare} edge_chunk=0 agg={aggregator}{agg_shift}\n"
+            text += MESSAGE
+            first = 1 + 3 * index
+            piece_shift = shift + agg_bits - FEATURE_BITS
+            text += f"pass gemm acc gemm_in={spare} gemm_out={REGION_SUM} tile={pieces[first]} " \
+                f"shift={piece_shift} {common} dst={spare} out={REGION_SCALED}\n"
+            text += "    upd MUL T0, DST, DSC, 12\n"
+            text += f"pass gemm acc gemm_in={REGION_SCALED} gemm_out={REGION_SUM} " \
+                f"tile={pieces[first + 1]} shift={piece_shift} {common} dst={spare} " \
+                f"out={source}\n"
+            text += "    upd MUL T0, DST, DSC, 13\n"
+            gemm = f"gemm acc gemm_in={source} gemm_out={REGION_SUM} tile={pieces[first + 2]} " \
+                f"shift={piece_shift}"
 
-        # Update transformation, bias and ReLU
-        text += f"pass gemm gemm_in={REGION_B} gemm_out={REGION_A} tile={image['u_mix']} " \
-            f"shift={shift} const={image['bias']} {common} dst={REGION_A} out={REGION_INPUT}\n"
-        text += "    upd ADD T0, DST, C0\n    upd RELU T0, T0\n"
+        # Last piece, then ReLU into the spare region
+        text += f"pass {gemm} {common} dst={REGION_SUM} out={spare}\n"
+        text += "    upd RELU T0, DST\n"
     return text
 
 
@@ -289,18 +283,15 @@ def layer_value(graph, params, cfg, layer, h):
     sources, targets = _edges(graph)
     degree = np.bincount(targets, minlength=graph.nodes).astype(np.float64)
     weight = float(1 << cfg.weight_bits)
-    coeff = float(1 << COEFF_BITS)
-    w_dst = params[f"w_dst{layer}"] / weight
-    messages = (h @ w_dst.T)[targets] + (h @ (params[f"w_src{layer}"] / weight).T)[sources] + \
-        edge_vectors(graph, params, layer)
-    u_x = (params[f"u{layer}"] / coeff)[:, None] * w_dst
-    z = h @ u_x.T
+    messages = (h @ (params[f"w_dst{layer}"] / weight).T)[targets] + \
+        (h @ (params[f"w_src{layer}"] / weight).T)[sources] + edge_vectors(graph, params, layer)
+    inputs = [h]
     scalers = _scalers(degree, cfg)
     for aggregator in AGGREGATORS:
         aggregate = _aggregate(messages, targets, graph.nodes, aggregator)
-        for index, scale in enumerate(scalers):
-            z += aggregate * scale[:, None] * (params[f"coeff_{aggregator}{layer}"][index] / coeff)
-    out = z @ (params[f"u_mix{layer}"] / weight).T + params[f"bias{layer}"] / 256.0
+        inputs += [aggregate * scale[:, None] for scale in scalers]
+    out = np.concatenate(inputs, axis=1) @ (params[f"update{layer}"] / weight).T + \
+        params[f"bias{layer}"] / float(1 << FEATURE_BITS)
     return np.maximum(out, 0.0)
 
 
@@ -333,7 +324,7 @@ def _bounded_aggregate(values, targets, nodes, aggregator, inverse_degree):
     np.add.at(total_squares.bound, targets, squares.bound)
     mean_square = (total_squares * inverse_degree).rounded(2 * FEATURE_BITS)
     variance = (mean_square - mean * mean).rounded(2 * FEATURE_BITS - STD_SHIFT)
-    return square_root(variance, 2 * FEATURE_BITS - STD_SHIFT + 2)
+    return square_root(variance, STD_BITS)
 
 
 def layer_bounded(graph, params, cfg, layer, h):
@@ -341,39 +332,31 @@ def layer_bounded(graph, params, cfg, layer, h):
     nodes = graph.nodes
     sources, targets = _edges(graph)
     degree = np.bincount(targets, minlength=nodes).astype(np.float64)
-    has_edges = (degree > 0).astype(np.float64)[:, None]
     inverse_degree = Bounded(1.0 / np.maximum(degree, 1.0), 2.0 ** -15)[:, None]
     weight = float(1 << cfg.weight_bits)
-    coeff = float(1 << COEFF_BITS)
 
-    # Scaler values written in layer 0 (amplification and attenuation zero without edges)
+    # Scaler values written in layer 0, whose value without edges meets only zero aggregates
     logs = Bounded(np.log(degree + 1.0), np.where(degree > 0, 2.0 ** -12, 0.0))
     amplification = (logs * Bounded(1.0 / cfg.delta, 2.0 ** -15)).rounded(12)
     inverse_log = reciprocal(Bounded(np.log(np.maximum(degree, 1.0) + 1.0), 2.0 ** -12), 11)
     attenuation = (inverse_log * Bounded(cfg.delta, 2.0 ** -13)).rounded(13)
-    attenuation = Bounded(attenuation.value * has_edges[:, 0], attenuation.bound * has_edges[:, 0])
 
-    def kappa(coefficients, with_identity):
-        c0, c1, c2 = (coefficients[index] / coeff for index in range(3))
-        amp = (amplification[:, None] * c1[None, :]).rounded(12)
-        att = (attenuation[:, None] * c2[None, :]).rounded(12)
-        identity = c0[None, :] * (has_edges if with_identity else 1.0)
-        return amp + att + identity
+    # Node features piece and the bias
+    running = gemm(piece(params, layer, 0) / weight, h).rounded(FEATURE_BITS) + \
+        params[f"bias{layer}"] / float(1 << FEATURE_BITS)
 
-    # Destination term
-    w_dst = params[f"w_dst{layer}"] / weight
-    projected = gemm(w_dst, h).rounded(FEATURE_BITS)
-    destination = kappa(destination_coefficients(params, layer), True) + \
-        (params[f"u{layer}"] / coeff)[None, :]
-    running = (projected * destination).rounded(FEATURE_BITS)
-
-    # Messages without the destination term, and the four aggregators
+    # Messages and the scaled aggregates, one K-piece each, rounded once per piece
     source = gemm(params[f"w_src{layer}"] / weight, h).rounded(FEATURE_BITS)
-    messages = source[sources] + edge_vectors(graph, params, layer)
+    destination = gemm(params[f"w_dst{layer}"] / weight, h).rounded(FEATURE_BITS)
+    messages = source[sources] + destination[targets] + edge_vectors(graph, params, layer)
+    index = 1
     for aggregator in AGGREGATORS:
         aggregate = _bounded_aggregate(messages, targets, nodes, aggregator, inverse_degree)
-        running = running + (aggregate * kappa(params[f"coeff_{aggregator}{layer}"], False)
-                             ).rounded(FEATURE_BITS)
-
-    out = gemm(params[f"u_mix{layer}"] / weight, running).rounded(FEATURE_BITS)
-    return relu(out + params[f"bias{layer}"] / 256.0)
+        bits = STD_BITS if aggregator == "std" else FEATURE_BITS
+        scaled = [aggregate, (aggregate * amplification[:, None]).rounded(bits),
+                  (aggregate * attenuation[:, None]).rounded(bits)]
+        for inputs in scaled:
+            running = (running + gemm(piece(params, layer, index) / weight, inputs)
+                       ).rounded(FEATURE_BITS)
+            index += 1
+    return relu(running)
