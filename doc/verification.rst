@@ -408,11 +408,12 @@ row maximum inside Q4.11.
 PNA program
 -----------
 
-The PNA program runs four layers at width 80 after one pass, in layer 0, that writes
-the degree scalers. That pass sets s0 to the amplification ln(d + 1) / delta (Q.12),
-s1 to the attenuation delta / ln(d' + 1) with d' = max(d, 1) (Q.13) and s2 to 1 (Q.14),
-each zero on a node without incoming edges. It clamps ln(d + 1) to ln 2 before the
-reciprocal, so no valid graph overflows there. A layer takes seven passes.
+The PNA program runs two layers at width 64 in six regions of two words per node. Its
+update transformation U is a dense matrix over the node's features and its twelve
+scaled aggregates (832 inputs), drawn in full at random and split into thirteen
+K-pieces of 64 inputs, one region each. Each piece is a GEMM pass that accumulates into
+one running-sum region, so the sum is rounded once per piece, in the order of the table
+below. A layer takes fifteen passes, 30 in all, one below the limit of 31.
 
 .. list-table::
    :header-rows: 1
@@ -422,38 +423,37 @@ reciprocal, so no valid graph overflows there. A layer takes seven passes.
      - Kind
      - Work
    * - 0
-     - GEMM, bypass
-     - Projects the input by the destination matrix W_d and starts the running sum with
-       that projection times u + s2 c0' + s0 c1' + s1 c2'. The coefficients c0', c1'
-       and c2' are the identity, amplification and attenuation coefficients of the
-       mean, maximum and minimum added together, so only u remains on a node without
-       incoming edges.
+     - GEMM, in place
+     - Starts the running sum with the features piece and adds the bias. In layer 0
+       the update also sets s0 to the amplification ln(d + 1) / delta (Q.12) and s1 to
+       the attenuation delta / ln(d' + 1) with d' = max(d, 1) (Q.13). It clamps
+       ln(d + 1) to ln 2 before the reciprocal, so no valid graph overflows there.
    * - 1
      - GEMM
-     - Projects the input by the source matrix W_s. The projection has a pass of its
-       own, because the next pass writes the layer input and a pass may not write the
-       region that its own GEMM stage reads.
+     - Projects the input by the source matrix W_s.
    * - 2
-     - routed
-     - The message is the source projection plus the edge vector, whose part of the
-       linear map the host has folded into the edge rows. The mean is scaled by
-       c0 + s0 c1 + s1 c2 and added to the running sum.
-   * - 3, 4, 5
-     - routed
-     - The same for the maximum, the minimum and the standard deviation.
-   * - 6
-     - GEMM, bypass
-     - Multiplies the running sum by U_mix, adds the bias and applies ReLU.
+     - GEMM, routed
+     - Projects the input by the destination matrix W_d, and the routed stage writes
+       the mean of the messages W_d h_v + W_s h_u + e_uv.
+   * - 3
+     - accumulating GEMM, bypass
+     - Adds the piece of the mean, and the update writes the mean times s0.
+   * - 4
+     - accumulating GEMM, bypass
+     - Adds the piece of the amplified mean, and the update writes the mean times s1
+       into the layer input's region, which no later pass of the layer reads as input.
+   * - 5 to 13
+     - accumulating GEMM, routed, then as 3 and 4
+     - The same for the maximum, the minimum and the standard deviation, each routed
+       stage riding on the pass that adds the attenuated piece of the aggregator before.
+   * - 14
+     - accumulating GEMM, bypass
+     - Adds the last piece and writes ReLU of the sum to the next layer's input region.
 
-The layer is the appendix's PNA layer with the update transformation drawn in the form
-U = U_mix [diag(u) W_d, diag(c_a,s), ...], one diagonal block for each pair of
-aggregator a and scaler s. A general U needs the results of several K-pieces added node
-by node, and no operand of the specification reads a second node-wise region, so the
-program cannot express it. The destination projection is added after aggregation, which
-gives the same layer because the mean, the maximum and the minimum commute with adding a
-vector of the destination and the standard deviation ignores it. Features are Q7.8,
-coefficients Q.12, the standard deviation Q.12 (variance shifted right by 6 before the
-square root), and the weights Q.11 to Q.13 and delta from 1.0 to 1.6, drawn per seed.
+A node without incoming edges gets zero from every aggregator, so the scalers need no
+mask there. Features are Q7.8, the standard deviation Q.12 (the variance shifted right
+by 6 before the square root, and the pieces of the standard deviation shifted by 4 more),
+the weights Q.11 to Q.13 and delta from 1.0 to 1.6, drawn per seed.
 
 Float64 check
 -------------
@@ -502,16 +502,18 @@ above and these.
 Each layer is checked from its input as the bit-exact model holds it, which the test
 records as the model runs, so the input is exact. Carried through every layer, the
 bound exceeds the values after the second layer (an error in a GAT score is multiplied
-by exp, and a PNA layer sums twelve scaled aggregates before U_mix), so the output of
-the whole program is compared with the float64 model for information only. The test also requires the float64 value computed pass by
-pass to equal the layer as the appendix writes it within 10^-9 (relative), which
-checks the mapping itself: the factored softmax, and the destination term added after
-the aggregators. It runs on three seeds of 16 graphs each, for GAT at a largest score
-of 2.5 and of 7 and for PNA, with one node, no edges, isolated nodes, a 64-node star,
-and 64 nodes with 1,024 edges of which node 17 receives one from every node. A node can
+by exp, and a PNA layer sums thirteen K-pieces of U), so the output of the whole program
+is compared with the float64 model for information only. A PNA K-piece adds the bound
+of its GEMM and half an LSB of Q7.8 to the running sum, because the sum is rounded once
+per piece. The test also requires the float64 value computed pass by pass to equal the
+layer as the appendix writes it within 10^-9 (relative), which checks the mapping
+itself: the factored softmax, and the K-pieces of U. It runs on three seeds of 16
+graphs each, for GAT at a largest score of 2.5 and of 7 and for PNA, with one node, no
+edges, isolated nodes, a 64-node star, and 64 nodes with 1,024 edges of which node 17
+receives one from every node. A node can
 receive at most 64 edges, one from each node, because the column indices of a row
 strictly increase. The largest error seen in a layer is about 28 LSB for GAT, at 0.78
-of the bound, and 8 LSB for PNA, at 0.14 of the bound. The top-level cases run the same
+of the bound, and 9.4 LSB for PNA, at 0.07 of the bound. The top-level cases run the same
 check on their own graphs when they are generated, and the closest any layer came to
 its bound there was 0.91 (GAT in ``mixed_models``).
 GIN float64 check

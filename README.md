@@ -89,8 +89,9 @@ probe that the testbench binds into each engine.
 
 Every unit is built and connected in `pgn_top`, and the whole top passes `make lint`
 and `make elab`. GCN, GIN, GIN with a virtual node (sum and mean pooling), GAT (five
-layers of four heads with a three-pass softmax) and PNA (four layers at width 80 with
-four aggregators and three degree scalers) run end to end through the host rings, the
+layers of four heads with a three-pass softmax) and PNA (two layers at width 64 with
+four aggregators, three degree scalers and a dense update transformation in thirteen
+accumulating K-pieces) run end to end through the host rings, the
 memory engine, the encoding cache, the weight buffer and all eight engines, and every
 case is bit-identical to the reference model in `dv/model/`. Each model's layers lie
 within their float64 bounds. The engine carries the rework that followed the first
@@ -235,10 +236,6 @@ reason.
 - A layer-image error can never meet a graph that is already writing back, because
   every graph needs every image of its job, so the rule that such graphs finish
   normally is not exercised at the top level.
-- The PNA program draws its update transformation in a restricted form, U_mix times
-  one diagonal block per aggregator and scaler, because the specification has no
-  operand that adds K-piece results of two node-wise regions. A general PNA update
-  cannot be written as a program yet.
 - The float64 checks bound each layer, starting from the model's own fixed-point input.
   A bound carried through all layers exceeds the values, so whole programs are not
   held to one (GAT's largest layer error is about 28 LSB of Q7.8).
