@@ -49,17 +49,31 @@ def gat_molecules(seed):
     return finish(built, 1)
 
 
+def _same_words(first, second):
+    """Whether two runs of one graph wrote the same output and flag."""
+    left = [first.words[addr] for addr in sorted(first.words)]
+    right = [second.words[addr] for addr in sorted(second.words)]
+    return left == right and [o.flag for o in first.outcomes] == [o.flag for o in second.outcomes]
+
+
 @case
 def pna_molecules(seed):
-    """PNA on molecules of 1 to 64 nodes, many of them paired on an engine."""
+    """PNA on molecules of 1 to 64 nodes, many of them paired on an engine, and two of
+    them again alone."""
     built = new_case("pna_molecules", seed)
     rng = gcn_setup.rng_for(seed, 202)
-    batch = _mixed_sizes(rng, 14)
+    batch = _mixed_sizes(rng, 10)
     setup = _place(built, rng, pna, batch)
     built.enable()
     expect, _, _ = setup_tools.submit_checked(built, setup, pna, batch, "pna_molecules")
     _no_overflow(expect, batch)
-    built.wait(1)
+
+    # A small graph and the 64-node one, each in a job of its own
+    solo = [1, 3]
+    for index in solo:
+        alone, _ = setup_tools.submit(built, setup, [batch[index]])
+        assert _same_words(alone.graphs[0], expect.graphs[index]), batch[index].name
+    built.wait(1 + len(solo))
     return finish(built, 1)
 
 
@@ -95,6 +109,15 @@ def _hub_batch(rng):
     ]
 
 
+def _pna_hub_batch(rng):
+    """Stars and a hub graph small enough to keep the 30 PNA passes short."""
+    return [
+        gcn_setup.star(rng, 64, 63, name="star into node 63"),
+        setup_tools.hub_graph(rng, 48, 400, 17, name="400 edges, node 17 from every node"),
+        gcn_setup.star(rng, 9, 4, name="small star"),
+    ]
+
+
 @case
 def gat_hub(seed):
     """GAT with one node receiving an edge from every node."""
@@ -114,7 +137,7 @@ def pna_hub(seed):
     """PNA with one node receiving an edge from every node."""
     built = new_case("pna_hub", seed)
     rng = gcn_setup.rng_for(seed, 205)
-    batch = _hub_batch(rng)
+    batch = _pna_hub_batch(rng)
     setup = _place(built, rng, pna, batch)
     built.enable()
     expect, _, _ = setup_tools.submit_checked(built, setup, pna, batch, "pna_hub")
@@ -162,7 +185,7 @@ def mixed_models(seed):
 
 @case
 def pna_star_layer(seed):
-    """One PNA layer on a 64-node star, the smallest case of the star hub failure."""
+    """One PNA layer on a 64-node star."""
     built = new_case("pna_star_layer", seed)
     rng = gcn_setup.rng_for(seed, 205)
     batch = [gcn_setup.star(rng, 64, 0, name="star into node 0")]

@@ -61,6 +61,12 @@ TOP_CASES += \
   fault_wdog_compute_pair \
   fault_wdog_writeback
 
+# Accumulating and in-place passes, and the early starts of the in-place GIN program
+TOP_CASES += \
+  program_random \
+  gin_early_start \
+  gin_empty_pair
+
 # Expiries in mid-pass and late fills after an expiry
 TOP_CASES += \
   wdog_compute_mid_chunk \
@@ -124,8 +130,8 @@ PY_SCRIPT_gin_float := dv/model/test_gin_float.py
 PY_SCRIPT_gat_pna_float := dv/model/test_gat_pna_float.py
 PY_SCRIPT_model_check := dv/model/test_model.py
 
-# Five GAT layers and four PNA layers run several times as long as a GCN case, so their
-# cases get a longer limit on a loaded machine
+# Five GAT layers and the 30 passes of PNA run several times as long as a GCN case, so
+# their cases get a longer limit on a loaded machine
 GAT_PNA_CASES := gat_molecules gat_hub gat_large_logits pna_molecules pna_empty pna_hub \
   pna_star_layer mixed_models
 $(foreach case,$(GAT_PNA_CASES),$(eval TB_TIMEOUT_$(case) ?= 2400))

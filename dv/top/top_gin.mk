@@ -6,6 +6,8 @@ TB_TIMEOUT_gin_vn_sum ?= 3600
 TB_TIMEOUT_gin_vn_mean ?= 3600
 TB_TIMEOUT_gin_tables ?= 3600
 TB_TIMEOUT_gin_fused_bn ?= 3600
+TB_TIMEOUT_gin_early_start ?= 1800
+TB_TIMEOUT_gin_empty_pair ?= 1800
 TB_TIMEOUT_gin_float ?= 1800
 
 # The GIN batch of the utilization, barrier-idle and cache-hit targets runs far longer
