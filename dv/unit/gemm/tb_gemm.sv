@@ -8,6 +8,7 @@ module tb_gemm;
   localparam int unsigned PassTimeout = 100000;
   localparam int unsigned LanesPerWord = WORD_FEATURES;
   localparam int unsigned InvFracBits = 14;
+  localparam int unsigned NarrowWidths[3] = '{1, 40, 127};
 
   // Pass shape and data
   typedef struct {
@@ -32,6 +33,11 @@ module tb_gemm;
     int unsigned weight_style;
     // Zero features beyond in_width, else zero the weights there
     bit          zero_tail_features;
+    // Accumulating pass, the style of its old values, and a start behind a pass still
+    // writing the input
+    bit          acc;
+    int unsigned old_style;
+    bit          early;
   } pass_cfg_t;
 
   // Port behaviour
@@ -76,6 +82,8 @@ module tb_gemm;
   int unsigned                  last_chunks;
   bit                           upstream_ramp = 1'b0;
   int unsigned                  ramp_passes = 0;
+  int unsigned                  acc_passes = 0;
+  int unsigned                  old_reads     [FEAT_WORDS] [2];
 
   always #5 clk = ~clk;
 
@@ -264,6 +272,18 @@ module tb_gemm;
       end
     end
 
+    // Old values of an accumulating pass, in all lanes of every output word
+    if (cfg.acc) begin
+      for (int unsigned node = 0; node < cfg.nodes; node++) begin
+        for (int unsigned word_index = 0; word_index < (groups + 1) / 2; word_index++) begin
+          for (int lane = 0; lane < LanesPerWord; lane++) begin
+            word[lane*DATA_W+:DATA_W] = styled_value(cfg.old_style);
+          end
+          feat.memory[cfg.out_base+node*cfg.wpn+word_index] = word;
+        end
+      end
+    end
+
     // Graph vectors in every word
     for (int unsigned address = 0; address < GvecWords; address++) begin
       for (int lane = 0; lane < LanesPerWord; lane++) begin
@@ -314,6 +334,8 @@ module tb_gemm;
       feat_group[address][1] = -1;
       feat.write_count[address][0] = 0;
       feat.write_count[address][1] = 0;
+      old_reads[address][0] = 0;
+      old_reads[address][1] = 0;
     end
     for (int unsigned address = 0; address < GvecWords; address++) begin
       expected_gvec[address] = gstore.memory[address];
@@ -352,6 +374,13 @@ module tb_gemm;
           end
           weight_word = wbuf.tiles[absolute_tile(cfg, (column/16)*ksteps+kstep)][column%16];
           sum += lane_value(input_word, feature % 32) * lane_value(weight_word, feature % 32);
+        end
+
+        // Start from the old value, aligned by the shift
+        if (cfg.acc) begin
+          logic [WORD_W-1:0] old_word;
+          old_word = feat.memory[cfg.out_base+row*cfg.wpn+column/32];
+          sum += lane_value(old_word, column % 32) <<< cfg.shift;
         end
         acc[row][column] = sum;
       end
@@ -470,7 +499,9 @@ module tb_gemm;
   // before that pass is over
   always @(posedge clk) begin
     if (monitoring && rst_n && !pass_context.pass.gemm_in_gvec) begin
-      if (in_rd.req_valid && in_rd.req_ready) begin
+      if (in_rd.req_valid && in_rd.req_ready && in_rd.req_half != 2'b11) begin
+        check_old_read();
+      end else if (in_rd.req_valid && in_rd.req_ready) begin
         int unsigned kstep;
         int unsigned needed;
         kstep  = (int'(in_rd.req_addr) - int'(pass_context.gemm_in_base)) % int'(pass_context.wpn);
@@ -484,12 +515,53 @@ module tb_gemm;
         end
       end
     end
+    if (monitoring && rst_n && pass_context.pass.gemm_acc && out_wr.req_valid &&
+        out_wr.req_ready) begin
+      for (int half = 0; half < 2; half++) begin
+        if (out_wr.req_half[half] && old_reads[out_wr.req_addr][half] != 1) begin
+          error($sformatf(
+                "word %0h half %0d written after %0d reads of its old value",
+                out_wr.req_addr,
+                half,
+                old_reads[out_wr.req_addr][half]
+                ));
+        end
+      end
+    end
     if (monitoring && rst_n && (ctrl.upstream_chunks != MAX_CHUNKS) &&
         ((out_wr.req_valid && out_wr.req_ready) || (gvec_wr.req_valid && gvec_wr.req_ready) ||
          (stage.wr_valid && stage.wr_ready))) begin
       error($sformatf("output written with %0d upstream chunks", ctrl.upstream_chunks));
     end
   end
+
+  // An old value is read once, in an accumulating pass, from the output region, after the
+  // pass before has written its chunk
+  task automatic check_old_read();
+    int unsigned offset;
+    int unsigned group;
+    int half;
+    half   = in_rd.req_half[1] ? 1 : 0;
+    offset = (int'(in_rd.req_addr) - int'(pass_context.gemm_out_base) + FEAT_WORDS) % FEAT_WORDS;
+    group  = 2 * (offset % int'(pass_context.wpn)) + half;
+    if (!pass_context.pass.gemm_acc) begin
+      error($sformatf("half read of word %0h in a pass that does not accumulate", in_rd.req_addr));
+    end else if (!$onehot(in_rd.req_half)) begin
+      error($sformatf("old value read with half mask %b", in_rd.req_half));
+    end else if (offset >= int'(pass_context.num_nodes) * int'(pass_context.wpn) ||
+                 group >= (pass_context.pass.out_width + 15) / 16) begin
+      error($sformatf("old value read of word %0h outside the output", in_rd.req_addr));
+    end else begin
+      old_reads[in_rd.req_addr][half]++;
+      if (ctrl.upstream_chunks <= group) begin
+        error($sformatf(
+              "old value of group %0d read with %0d upstream chunks written",
+              group,
+              ctrl.upstream_chunks
+              ));
+      end
+    end
+  endtask
 
   // Watch the pass control and count MACs
   always @(posedge clk) begin
@@ -528,7 +600,7 @@ module tb_gemm;
   end
 
   // Count the hazards and stalls that the passes reach
-  localparam int unsigned CoverPoints = 8;
+  localparam int unsigned CoverPoints = 11;
   localparam string CoverNames[CoverPoints] = '{
       "forward from the last result",
       "forward from the result before",
@@ -537,7 +609,10 @@ module tb_gemm;
       "row waits for a tile",
       "row waits for a queue entry",
       "chunk write refused",
-      "graph vector write refused"
+      "graph vector write refused",
+      "old value read refused",
+      "old value waits for the upstream pass",
+      "forward from a load item"
   };
   longint unsigned cover_counts[CoverPoints];
 
@@ -557,6 +632,13 @@ module tb_gemm;
                                   dut.issue_item.emit && !dut.credit_available);
       cover_counts[6] += longint'(out_wr.req_valid && !out_wr.req_ready);
       cover_counts[7] += longint'(gvec_wr.req_valid && !gvec_wr.req_ready);
+      cover_counts[8] += longint'(in_rd.req_valid && !in_rd.req_ready && dut.loading);
+      cover_counts[9] += longint'(dut.state == dut.STATE_RUN && dut.loading && !dut.upstream_ready);
+      cover_counts[10] += longint'(used && ((dut.u_acc.g_tree[0].select.result &&
+                                             dut.u_acc.result_entry.load) ||
+                                            (!dut.u_acc.g_tree[0].select.result &&
+                                             dut.u_acc.g_tree[0].select.older &&
+                                             dut.u_acc.older_entry.load)));
     end
   end
 
@@ -577,6 +659,15 @@ module tb_gemm;
     for (int unsigned address = 0; address < FEAT_WORDS; address++) begin
       for (int half = 0; half < 2; half++) begin
         writes += feat.write_count[address][half];
+        if (old_reads[address][half] != ((cfg.acc && feat_group[address][half] >= 0) ? 1 : 0)) begin
+          error($sformatf(
+                "%s: old value of word %0h half %0d read %0d times",
+                cfg.name,
+                address,
+                half,
+                old_reads[address][half]
+                ));
+        end
         if (feat.write_count[address][half] != ((feat_group[address][half] >= 0) ? 1 : 0)) begin
           error($sformatf(
                 "%s: word %0h half %0d written %0d times",
@@ -688,6 +779,7 @@ module tb_gemm;
     ctx.pass.in_width = 8'(cfg.in_width);
     ctx.pass.weight_tile = TILE_W'(cfg.weight_tile);
     ctx.pass.gemm_shift = 6'(cfg.shift);
+    ctx.pass.gemm_acc = cfg.acc;
     ctx.pass.const_tile = TILE_W'($urandom());
     ctx.pass.out_width = 8'(cfg.out_width);
     ctx.layer = LAYER_W'($urandom());
@@ -802,6 +894,14 @@ module tb_gemm;
     cfg.feature_style = $urandom_range(2);
     cfg.weight_style = $urandom_range(2);
     cfg.zero_tail_features = 1'($urandom());
+
+    // One pass in four that may accumulate does
+    cfg.acc = (cfg.pool == POOL_NONE) && !cfg.gvec && ($urandom_range(3) == 0);
+    if (cfg.acc && cfg.shift > GEMM_ACC_MAX_SHIFT) begin
+      cfg.shift = $urandom_range(GEMM_ACC_MAX_SHIFT);
+    end
+    cfg.old_style = $urandom_range(2);
+    cfg.early = 1'b0;
     return cfg;
   endfunction
 
@@ -847,6 +947,7 @@ module tb_gemm;
     cfg.out_base = 512;
     cfg.pool = POOL_NONE;
     cfg.gvec = 1'b0;
+    cfg.acc = 1'b0;
     return cfg;
   endfunction
 
@@ -883,6 +984,13 @@ module tb_gemm;
                    ports: ideal_ports(6), minimum: 0.90});
     plan.push_back('{kind: KIND_UTILIZATION, cfg: full_cfg("utilization 8", 8),
                    ports: ideal_ports(6), minimum: 0.0});
+
+    // An accumulating pass spends one more row slot per column group, so four k-steps
+    // keep four fifths of the floor above
+    cfg = full_cfg("accumulate utilization 64", 64);
+    cfg.acc = 1'b1;
+    cfg.shift = $urandom_range(GEMM_ACC_MAX_SHIFT);
+    plan.push_back('{kind: KIND_UTILIZATION, cfg: cfg, ports: ideal_ports(6), minimum: 0.72});
 
     // Largest sums, which need more than 40 bits when pooled
     cfg = full_cfg("pool sum extreme", 64);
@@ -933,6 +1041,7 @@ module tb_gemm;
     for (int pool = 0; pool < 3; pool++) begin
       cfg = random_cfg("graph vector");
       cfg.gvec = 1'b1;
+      cfg.acc = 1'b0;
       cfg.pool = pool_e'(pool);
       plan_check(cfg, random_ports());
     end
@@ -946,6 +1055,76 @@ module tb_gemm;
       plan_check(cfg, random_ports());
     end
 
+    // Accumulating passes at both ends of the shift range
+    cfg = full_cfg("accumulate shift 0", 64);
+    cfg.acc = 1'b1;
+    cfg.shift = 0;
+    cfg.old_style = 1;
+    plan_check(cfg, random_ports());
+    cfg.name = "accumulate shift 23";
+    cfg.shift = GEMM_ACC_MAX_SHIFT;
+    cfg.feature_style = 2;
+    cfg.weight_style = 2;
+    cfg.old_style = 2;
+    plan_check(cfg, random_ports());
+
+    // Largest accumulator values of either sign, which saturate
+    cfg = full_cfg("accumulate most positive", 64);
+    cfg.acc = 1'b1;
+    cfg.shift = GEMM_ACC_MAX_SHIFT;
+    cfg.feature_style = 3;
+    cfg.weight_style = 3;
+    cfg.old_style = 6;
+    plan_check(cfg, random_ports());
+    cfg.name = "accumulate most negative";
+    cfg.weight_style = 6;
+    cfg.old_style = 3;
+    plan_check(cfg, random_ports());
+
+    // Old values that round half to even, and a result that cancels to zero
+    cfg = full_cfg("accumulate minus one", 64);
+    cfg.acc = 1'b1;
+    cfg.shift = 1;
+    cfg.feature_style = 5;
+    cfg.weight_style = 4;
+    cfg.old_style = 4;
+    plan_check(cfg, random_ports());
+
+    // Output widths that end inside a column group
+    foreach (NarrowWidths[index]) begin
+      cfg = full_cfg("accumulate narrow", $urandom_range(64, 2));
+      cfg.split = $urandom_range(cfg.nodes - 1, 1);
+      cfg.acc = 1'b1;
+      cfg.in_width = $urandom_range(128, 1);
+      cfg.out_width = NarrowWidths[index];
+      cfg.shift = $urandom_range(GEMM_ACC_MAX_SHIFT);
+      plan_check(cfg, random_ports());
+    end
+
+    // Small waves, where a row's first k-step takes its load item's result by forwarding
+    for (int unsigned nodes = 1; nodes <= 4; nodes++) begin
+      cfg = random_cfg("accumulate small wave");
+      cfg.acc = 1'b1;
+      cfg.pool = POOL_NONE;
+      cfg.gvec = 1'b0;
+      cfg.shift = $urandom_range(GEMM_ACC_MAX_SHIFT);
+      cfg.nodes = nodes;
+      cfg.split = nodes;
+      cfg.live = 2'b01;
+      plan_check(cfg, random_ports());
+    end
+
+    // Early start behind a pass that is still writing the input
+    for (int unsigned pass = 0; pass < 4; pass++) begin
+      cfg = random_cfg("accumulate early");
+      cfg.acc = 1'b1;
+      cfg.pool = POOL_NONE;
+      cfg.gvec = 1'b0;
+      cfg.shift = $urandom_range(GEMM_ACC_MAX_SHIFT);
+      cfg.early = 1'b1;
+      plan_check(cfg, random_ports());
+    end
+
     // Random shapes on random ports
     for (int unsigned pass = 0; pass < RandomPasses; pass++) begin
       plan_check(random_cfg($sformatf("random %0d", pass)), random_ports());
@@ -955,6 +1134,14 @@ module tb_gemm;
     plan.push_back('{kind: KIND_RESET, cfg: full_cfg("reset in mid-pass", 64),
                    ports: random_ports(), minimum: 0.0});
     plan_check(random_cfg("after mid-pass reset"), random_ports());
+    cfg = full_cfg("reset in an accumulating pass", 64);
+    cfg.acc = 1'b1;
+    cfg.shift = $urandom_range(GEMM_ACC_MAX_SHIFT);
+    plan.push_back('{kind: KIND_RESET, cfg: cfg, ports: random_ports(), minimum: 0.0});
+    cfg = full_cfg("accumulate after reset", 64);
+    cfg.acc = 1'b1;
+    cfg.shift = $urandom_range(GEMM_ACC_MAX_SHIFT);
+    plan_check(cfg, random_ports());
   endfunction
 
   // Report the utilization of the last pass
@@ -965,6 +1152,11 @@ module tb_gemm;
     utilization = real'(pass_macs) / (real'(pass_cycles) * NUM_TREES * MACS_PER_TREE);
     window = last_issue - first_issue + 1;
     rows = pass_macs / (NUM_TREES * MACS_PER_TREE);
+
+    // Load items of every column group but the first fall inside the window
+    if (cfg.acc) begin
+      rows += longint'(cfg.nodes) * ((cfg.out_width + 15) / 16 - 1);
+    end
     $display(
         "tb_gemm: %s: %0d nodes, tile latency %0d: %0d MACs in %0d cycles, utilization %.1f%%, %0d issue cycles for %0d rows",
         cfg.name, cfg.nodes, ports.tile_latency, pass_macs, pass_cycles, 100.0 * utilization,
@@ -1020,13 +1212,16 @@ module tb_gemm;
 
       // Let one checked pass in four follow a pass that is still writing its input
       upstream_ramp = (plan[index].kind != KIND_UTILIZATION) && !cfg.gvec &&
-          ($urandom_range(3) == 0);
+          (cfg.early || ($urandom_range(
+          3
+      ) == 0));
+      if (cfg.acc) acc_passes++;
       if (upstream_ramp) ramp_passes++;
       run_pass(cfg);
       $display(
-          "tb_gemm: %s: nodes %0d split %0d live %b in %0d out %0d shift %0d pool %0d gvec %0d: %0d cycles, %s",
+          "tb_gemm: %s: nodes %0d split %0d live %b in %0d out %0d shift %0d pool %0d gvec %0d acc %0d: %0d cycles, %s",
           cfg.name, cfg.nodes, cfg.split, cfg.live, cfg.in_width, cfg.out_width, cfg.shift,
-          cfg.pool, cfg.gvec, pass_cycles, (errors == errors_before) ? "ok" : "FAIL");
+          cfg.pool, cfg.gvec, cfg.acc, pass_cycles, (errors == errors_before) ? "ok" : "FAIL");
       if (plan[index].kind == KIND_UTILIZATION) begin
         check_utilization(cfg, plan[index].minimum);
       end
@@ -1035,8 +1230,9 @@ module tb_gemm;
     // Verdict
     report_cover();
     errors += feat.errors + gstore.errors + staging.errors;
-    $display("tb_gemm: %0d passes run, %0d of them staged, %0d behind a rising upstream count",
-             passes_run, staged_passes, ramp_passes);
+    $display(
+        "tb_gemm: %0d passes run, %0d of them staged, %0d accumulating, %0d behind a rising upstream count",
+        passes_run, staged_passes, acc_passes, ramp_passes);
     if (errors == 0) begin
       $display("RESULT: PASS");
     end else begin

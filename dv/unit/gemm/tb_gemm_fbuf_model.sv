@@ -52,12 +52,16 @@ module tb_gemm_fbuf_model
       if (rd.req_valid && rd.req_ready) begin
         if (rd.req_write) begin
           protocol_error("write on the read port");
-        end else if (rd.req_half != 2'b11) begin
+        end else if (rd.req_half == 2'b00 || $isunknown(rd.req_half)) begin
           protocol_error($sformatf("read with half mask %b", rd.req_half));
         end else if (32'(rd.req_addr) >= WORDS || $isunknown(rd.req_addr)) begin
           protocol_error($sformatf("read of word %0h", rd.req_addr));
         end else begin
-          read_data[0] <= memory[rd.req_addr];
+          // Return unknown data in a half that was not read
+          for (int half = 0; half < 2; half++) begin
+            read_data[0][half*CHUNK_W+:CHUNK_W] <= rd.req_half[half] ?
+                memory[rd.req_addr][half*CHUNK_W+:CHUNK_W] : 'x;
+          end
         end
       end
     end

@@ -34,6 +34,8 @@ module pgn_gemm
   localparam int unsigned KStepCountW = KStepW + 1;
   localparam int unsigned TileCountW = $clog2(MAX_CHUNKS * MAX_WPN + 1);
   localparam int unsigned MacCountW = 10;
+  localparam int unsigned LoadWidth = DATA_W + GEMM_ACC_MAX_SHIFT;
+  localparam int unsigned LoadShiftW = $clog2(GEMM_ACC_MAX_SHIFT + 1);
   localparam logic [ScaleWidth-1:0] UnitScale = ScaleWidth'(1) << InvFracBits;
 
   // Pipeline stages, counted in cycles after the feature read is accepted, and for feature
@@ -41,6 +43,7 @@ module pgn_gemm
   localparam int unsigned StageData = FBUF_LATENCY;
   localparam int unsigned StageMultiply = StageData + 1;
   localparam int unsigned StageRead = StageMultiply + 2;
+  localparam int unsigned StageAccumulate = StageRead + 2;
   localparam int unsigned StageResult = StageMultiply + 5;
   localparam int unsigned StageOut = StageResult + 5;
 
@@ -69,6 +72,7 @@ module pgn_gemm
     logic                   emit;
     logic                   first_of_tile;
     logic                   group_last;
+    logic                   load;
   } item_t;
 
   // The entry holds the node rather than the address, so the queue stays in flops
@@ -104,6 +108,7 @@ module pgn_gemm
   logic pass_gvec;
   logic pass_gvec_buf;
   logic pass_stage;
+  logic pass_acc;
 
   // Pass, derived in the setup cycle
   logic [GroupCountW-1:0] groups;
@@ -132,6 +137,7 @@ module pgn_gemm
 
   // Issue
   logic [NODE_W-1:0] row;
+  logic loading;
   logic [KStepW-1:0] kstep;
   logic [CHUNK_IDX_W-1:0] group;
   logic [TileCountW-1:0] tile;
@@ -148,6 +154,8 @@ module pgn_gemm
   logic issue_valid;
   logic accept;
   logic [FEAT_ADDR_W-1:0] row_offset;
+  logic [FEAT_ADDR_W-1:0] read_base;
+  logic [FEAT_ADDR_W-1:0] read_word;
   logic [5:0] kstep_lanes;
   logic [4:0] group_lanes;
 
@@ -177,6 +185,10 @@ module pgn_gemm
   logic signed [DATA_W-1:0] weights[NUM_TREES][MACS_PER_TREE];
   logic signed [SumWidth-1:0] sums[NUM_TREES];
   logic [AccWidth+1:0] emitted[NUM_TREES];
+  logic [CHUNK_W-1:0] old_chunk;
+  logic [StageAccumulate-1:StageMultiply][CHUNK_W-1:0] old_values;
+  logic [NUM_TREES-1:0] old_enable;
+  logic signed [LoadWidth-1:0] aligned[NUM_TREES];
   logic [ScaleWidth-1:0] result_scale;
   logic [NUM_TREES-1:0] lane_enable;
   logic signed [DATA_W-1:0] lane_value[NUM_TREES];
@@ -241,6 +253,7 @@ module pgn_gemm
   logic [FEAT_ADDR_W-1:0] out_req_addr;
   logic [1:0] out_req_half;
   logic [WORD_W-1:0] out_req_wdata;
+  logic [1:0] in_req_half;
 
   assign start              = ctrl.start;
   assign in_req_ready       = in_rd.req_ready;
@@ -267,6 +280,7 @@ module pgn_gemm
       pass_gvec      <= 1'b0;
       pass_gvec_buf  <= 1'b0;
       pass_stage     <= 1'b0;
+      pass_acc       <= 1'b0;
     end else if (state == STATE_IDLE && start) begin
       pass_in_base   <= ctrl.ctx.gemm_in_base;
       pass_out_base  <= ctrl.ctx.gemm_out_base;
@@ -282,6 +296,7 @@ module pgn_gemm
       pass_gvec      <= ctrl.ctx.pass.gemm_in_gvec;
       pass_gvec_buf  <= ctrl.ctx.gvec_buf;
       pass_stage     <= pass_staged(ctrl.ctx);
+      pass_acc       <= ctrl.ctx.pass.gemm_acc;
     end
   end
 
@@ -459,16 +474,21 @@ module pgn_gemm
   assign last_of_graph  = row == graph_last[row_graph];
   assign row_offset     = FEAT_ADDR_W'(row) * FEAT_ADDR_W'(pass_wpn);
 
+  // In an accumulating pass each column group starts with one load item a row, which
+  // reads the row's old output chunk and writes its accumulator in place of the first
+  // k-step
   always_comb begin
     issue_item.row           = row;
     issue_item.graph         = row_graph;
     issue_item.kstep         = kstep;
     issue_item.group         = group;
     issue_item.acc_index     = pooling ? NODE_W'(row_graph) : row;
-    issue_item.fresh         = kstep_is_first && (!pooling || first_of_graph);
-    issue_item.emit          = kstep_is_last && (!pooling || last_of_graph);
-    issue_item.first_of_tile = row == row_first;
-    issue_item.group_last    = kstep_is_last && row_is_last;
+    issue_item.fresh         = loading ||
+        (kstep_is_first && !pass_acc && (!pooling || first_of_graph));
+    issue_item.emit          = !loading && kstep_is_last && (!pooling || last_of_graph);
+    issue_item.first_of_tile = !loading && (row == row_first);
+    issue_item.group_last    = !loading && kstep_is_last && row_is_last;
+    issue_item.load          = loading;
   end
 
   // Rows of k-step c read chunks 2c and 2c + 1, which a pass still running before this one
@@ -476,37 +496,50 @@ module pgn_gemm
   // read the output region.
   assign kstep_chunks = ({1'b0, kstep, 1'b1} + 1'b1 < in_chunks) ? {1'b0, kstep, 1'b1} + 1'b1 :
       in_chunks;
-  assign upstream_ready = (ctrl.upstream_chunks >= kstep_chunks) &&
+  // A load item of group g waits until that pass has written chunk g, in case it writes
+  // the output region.
+  assign upstream_ready = loading ? (ctrl.upstream_chunks > GroupCountW'(group)) :
+      (ctrl.upstream_chunks >= kstep_chunks) &&
       (!issue_item.emit || (ctrl.upstream_chunks == GroupCountW'(MAX_CHUNKS)));
 
   // Issue one row a cycle once its tile and input are in and its output has room
   assign tile_ready = tiles_received > tile;
-  assign issue_valid = (state == STATE_RUN) && tile_ready && upstream_ready &&
+  assign issue_valid = (state == STATE_RUN) && (loading || tile_ready) && upstream_ready &&
       (!issue_item.emit || credit_available);
   assign in_req_valid = issue_valid && !pass_gvec;
-  assign in_req_addr = pass_in_base + row_offset + FEAT_ADDR_W'(kstep);
+  assign read_base = loading ? pass_out_base : pass_in_base;
+  assign read_word = loading ? FEAT_ADDR_W'(group[CHUNK_IDX_W-1:1]) : FEAT_ADDR_W'(kstep);
+  assign in_req_addr = read_base + row_offset + read_word;
+  assign in_req_half = !loading ? 2'b11 : group[0] ? 2'b10 : 2'b01;
   assign accept = issue_valid && (pass_gvec || in_req_ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      row   <= '0;
-      kstep <= '0;
-      group <= '0;
-      tile  <= '0;
+      row     <= '0;
+      loading <= 1'b0;
+      kstep   <= '0;
+      group   <= '0;
+      tile    <= '0;
     end else if (state == STATE_SETUP) begin
-      row   <= setup_live[0] ? setup_first[0] : setup_first[1];
-      kstep <= '0;
-      group <= '0;
-      tile  <= '0;
+      row     <= setup_live[0] ? setup_first[0] : setup_first[1];
+      loading <= pass_acc;
+      kstep   <= '0;
+      group   <= '0;
+      tile    <= '0;
     end else if (accept) begin
       if (row_is_last) begin
-        row  <= row_first;
-        tile <= tile + 1'b1;
-        if (kstep_is_last) begin
-          kstep <= '0;
-          group <= group + 1'b1;
+        row <= row_first;
+        if (loading) begin
+          loading <= 1'b0;
         end else begin
-          kstep <= kstep + 1'b1;
+          tile <= tile + 1'b1;
+          if (kstep_is_last) begin
+            kstep   <= '0;
+            group   <= group + 1'b1;
+            loading <= pass_acc;
+          end else begin
+            kstep <= kstep + 1'b1;
+          end
         end
       end else begin
         row <= row + 1'b1;
@@ -523,7 +556,7 @@ module pgn_gemm
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mac_count <= '0;
-    end else if (accept) begin
+    end else if (accept && !loading) begin
       mac_count <= MacCountW'(kstep_lanes) * MacCountW'(group_lanes);
     end else begin
       mac_count <= '0;
@@ -545,10 +578,11 @@ module pgn_gemm
     stage_item <= {stage_item[StageOut-1:StageData+1], data_item, stage_item[StageData-1:1], issue_item};
   end
 
-  // Features at and beyond in_width read as zero, since a region may hold stale chunks there
+  // Features at and beyond in_width read as zero, since a region may hold stale chunks
+  // there, and a load item feeds the trees nothing
   always_comb begin
     for (int lane = 0; lane < MACS_PER_TREE; lane++) begin
-      issue_mask[lane] = 6'(lane) < kstep_lanes;
+      issue_mask[lane] = !loading && (6'(lane) < kstep_lanes);
     end
   end
 
@@ -630,14 +664,41 @@ module pgn_gemm
     );
   end
 
+  // Take a load item's old chunk from its half of the word and carry it to the
+  // accumulate stage
+  assign old_chunk = data_item.group[0] ? in_rd.rsp_data[WORD_W-1:CHUNK_W] :
+      in_rd.rsp_data[CHUNK_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (data_valid && data_item.load) begin
+      old_values[StageMultiply] <= old_chunk;
+    end
+    for (int index = StageMultiply + 1; index < StageAccumulate; index++) begin
+      old_values[index] <= old_values[index-1];
+    end
+  end
+
+  // Align each lane to the accumulator, from zero at and beyond the output width
+  for (genvar tree = 0; tree < NUM_TREES; tree++) begin : g_align
+    assign old_enable[tree] = ({1'b0, stage_item[StageAccumulate-1].group, 4'(tree)} <
+                               pass_out_width);
+
+    always_ff @(posedge clk) begin
+      aligned[tree] <= !old_enable[tree] ? '0 :
+          LoadWidth'($signed(old_values[StageAccumulate-1][tree*DATA_W+:DATA_W])) <<<
+          pass_shift[LoadShiftW-1:0];
+    end
+  end
+
   // Accumulators
   assign acc_valid = stage_valid[StageRead];
   assign acc_index = stage_item[StageRead].acc_index;
 
   pgn_gemm_acc #(
-      .NUM_TREES(NUM_TREES),
-      .SUM_WIDTH(SumWidth),
-      .ACC_WIDTH(AccWidth)
+      .NUM_TREES (NUM_TREES),
+      .SUM_WIDTH (SumWidth),
+      .ACC_WIDTH (AccWidth),
+      .LOAD_WIDTH(LoadWidth)
   ) u_acc (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -645,7 +706,9 @@ module pgn_gemm
       .read_index(acc_index),
       .read_fresh(stage_item[StageRead].fresh),
       .read_write(!stage_item[StageRead].emit),
+      .read_load (stage_item[StageRead].load),
       .sums      (sums),
+      .loads     (aligned),
       .emitted   (emitted)
   );
 
@@ -787,7 +850,7 @@ module pgn_gemm
   assign in_rd.req_valid   = in_req_valid;
   assign in_rd.req_write   = 1'b0;
   assign in_rd.req_addr    = in_req_addr;
-  assign in_rd.req_half    = 2'b11;
+  assign in_rd.req_half    = in_req_half;
   assign in_rd.req_wdata   = '0;
 
   assign gvec_rd.req_valid = gvec_req_valid;

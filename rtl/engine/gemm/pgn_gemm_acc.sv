@@ -5,23 +5,26 @@ module pgn_gemm_acc
 #(
     // The parameter takes the package's name and defaults to its value
     /* verilator lint_off VARHIDDEN */
-    parameter  int unsigned NUM_TREES = pgn_pkg::NUM_TREES,
+    parameter  int unsigned NUM_TREES  = pgn_pkg::NUM_TREES,
     /* verilator lint_on VARHIDDEN */
-    parameter  int unsigned SUM_WIDTH = 37,
-    parameter  int unsigned ACC_WIDTH = 45,
-    localparam int unsigned WordWidth = ACC_WIDTH + 2
+    parameter  int unsigned SUM_WIDTH  = 37,
+    parameter  int unsigned ACC_WIDTH  = 45,
+    parameter  int unsigned LOAD_WIDTH = 39,
+    localparam int unsigned WordWidth  = ACC_WIDTH + 2
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
+    input  logic                         clk,
+    input  logic                         rst_n,
     // Read stage, two cycles ahead of the sums
-    input  logic                        read_valid,
-    input  logic        [   NODE_W-1:0] read_index,
-    input  logic                        read_fresh,
-    input  logic                        read_write,
-    // Accumulate stage
-    input  logic signed [SUM_WIDTH-1:0] sums      [NUM_TREES],
+    input  logic                         read_valid,
+    input  logic        [    NODE_W-1:0] read_index,
+    input  logic                         read_fresh,
+    input  logic                         read_write,
+    input  logic                         read_load,
+    // Accumulate stage, with the start values that replace the sums of a load item
+    input  logic signed [ SUM_WIDTH-1:0] sums      [NUM_TREES],
+    input  logic signed [LOAD_WIDTH-1:0] loads     [NUM_TREES],
     // Sums of emitting items, one cycle after the sums, as words of three parts
-    output logic        [WordWidth-1:0] emitted   [NUM_TREES]
+    output logic        [ WordWidth-1:0] emitted   [NUM_TREES]
 );
 
   // An accumulator is held in three parts of PartWidth bits, and each lower
@@ -30,6 +33,7 @@ module pgn_gemm_acc
   localparam int unsigned Parts = 3;
   localparam int unsigned PartWidth = ACC_WIDTH / Parts;
   localparam int unsigned RowWidth = NUM_TREES * WordWidth;
+  localparam int unsigned AddendWidth = (LOAD_WIDTH > SUM_WIDTH) ? LOAD_WIDTH : SUM_WIDTH;
 
   typedef struct packed {
     logic [PartWidth-1:0] top;
@@ -42,11 +46,13 @@ module pgn_gemm_acc
     logic              valid;
     logic              fresh;
     logic              write;
+    logic              load;
     logic [NODE_W-1:0] index;
   } entry_t;
 
   // Source of the accumulate stage's base
   typedef struct packed {
+    logic load;
     logic fresh;
     logic result;
     logic older;
@@ -54,8 +60,13 @@ module pgn_gemm_acc
   } select_t;
 
   // Refuse sums that do not reach the top part
-  if (ACC_WIDTH % Parts != 0 || SUM_WIDTH <= 2 * PartWidth || SUM_WIDTH > ACC_WIDTH) begin : g_size
-    $error("pgn_gemm_acc: %0d-bit sums, %0d-bit accumulators", SUM_WIDTH, ACC_WIDTH);
+  if (ACC_WIDTH % Parts != 0 || SUM_WIDTH <= 2 * PartWidth || AddendWidth > ACC_WIDTH) begin : g_size
+    $error(
+        "pgn_gemm_acc: %0d-bit sums, %0d-bit loads, %0d-bit accumulators",
+        SUM_WIDTH,
+        LOAD_WIDTH,
+        ACC_WIDTH
+    );
   end
 
   entry_t                compare_entry;
@@ -77,12 +88,12 @@ module pgn_gemm_acc
   word_t                 oldest_result    [NUM_TREES];
 
   // Add a sum to the parts, each with the carry of the part below
-  function automatic word_t accumulate(input word_t base, input logic signed [SUM_WIDTH-1:0] sum);
+  function automatic word_t accumulate(input word_t base, input logic signed [AddendWidth-1:0] sum);
     word_t total;
     total.low = (PartWidth + 1)'(base.low[PartWidth-1:0]) + (PartWidth + 1)'(sum[PartWidth-1:0]);
     total.middle = (PartWidth + 1)'(base.middle[PartWidth-1:0]) +
         (PartWidth + 1)'(sum[2*PartWidth-1:PartWidth]) + (PartWidth + 1)'(base.low[PartWidth]);
-    total.top = base.top + PartWidth'($signed(sum[SUM_WIDTH-1:2*PartWidth])) +
+    total.top = base.top + PartWidth'($signed(sum[AddendWidth-1:2*PartWidth])) +
         PartWidth'(base.middle[PartWidth]);
     return total;
   endfunction
@@ -102,6 +113,7 @@ module pgn_gemm_acc
           valid: read_valid,
           fresh: read_fresh,
           write: read_write,
+          load: read_load,
           index: read_index
       };
       accumulate_entry <= compare_entry;
@@ -122,10 +134,11 @@ module pgn_gemm_acc
   // Accumulate
   for (genvar tree = 0; tree < NUM_TREES; tree++) begin : g_tree
     (* keep *)
-    select_t select;
-    word_t   stored;
-    word_t   base;
-    word_t   total;
+    select_t                       select;
+    word_t                         stored;
+    word_t                         base;
+    logic signed [AddendWidth-1:0] addend;
+    word_t                         total;
 
     // Register the choice in each tree, so that a register drives only one
     // tree's multiplexers, and keep synthesis from merging the copies
@@ -134,6 +147,7 @@ module pgn_gemm_acc
         select <= '0;
       end else begin
         select <= '{
+            load: compare_entry.load,
             fresh: compare_entry.fresh,
             result: forward_result,
             older: forward_older,
@@ -158,7 +172,9 @@ module pgn_gemm_acc
       end
     end
 
-    assign total = accumulate(base, sums[tree]);
+    // A load item starts the entry from its aligned old value, and its sums are unused
+    assign addend = select.load ? loads[tree] : AddendWidth'(sums[tree]);
+    assign total  = accumulate(base, addend);
 
     always_ff @(posedge clk) begin
       result[tree]        <= total;

@@ -17,6 +17,8 @@ module pgn_gemm_checker
     input logic                     in_req_valid,
     input logic                     in_req_ready,
     input logic [  FEAT_ADDR_W-1:0] in_req_addr,
+    input logic [              1:0] in_req_half,
+    input logic                     loading,
     input logic                     in_rsp_valid,
     input logic                     in_rsp_expected,
     // Graph vector reads
@@ -38,6 +40,10 @@ module pgn_gemm_checker
     input logic [       NODE_W-1:0] acc_index,
     input logic                     pooling,
     input logic [ NODE_COUNT_W-1:0] nodes,
+    // Accumulating pass
+    input logic                     acc_pass,
+    input logic [              5:0] shift,
+    input logic                     gvec_output,
     // Output queue
     input logic                     push,
     input logic                     push_ready
@@ -83,6 +89,21 @@ module pgn_gemm_checker
   )) in_req_valid && !in_req_ready |=> in_req_valid && $stable(
       in_req_addr
   ));
+
+  a_in_held_half :
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) in_req_valid && !in_req_ready |=> $stable(
+      in_req_half
+  ));
+
+  // An old value is read from its own half, and every other read takes the whole word
+  a_in_half :
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) in_req_valid |-> (loading ? $onehot(
+      in_req_half
+  ) : (in_req_half == 2'b11)));
 
   a_in_response_expected :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) in_rsp_valid |-> in_rsp_expected);
@@ -146,6 +167,12 @@ module pgn_gemm_checker
   )) acc_valid |->
       (pooling ? (acc_index < NODE_W'(GRAPHS_PER_WAVE)) : (NODE_COUNT_W'(acc_index) < nodes)));
 
+  // Accumulating passes fit the accumulator and write the feature memory
+  a_acc_pass_legal :
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) busy && acc_pass |-> (shift <= 6'(GEMM_ACC_MAX_SHIFT)) && !gvec_output);
+
   // Output queue never refuses, since every emitting row holds a credit
   a_push_accepted :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) push |-> push_ready);
@@ -165,6 +192,8 @@ bind pgn_gemm pgn_gemm_checker #(
     .in_req_valid      (in_req_valid),
     .in_req_ready      (in_req_ready),
     .in_req_addr       (in_req_addr),
+    .in_req_half       (in_req_half),
+    .loading           (loading),
     .in_rsp_valid      (in_rsp_valid),
     .in_rsp_expected   (in_rsp_expected),
     .gvec_req_valid    (gvec_req_valid),
@@ -183,6 +212,9 @@ bind pgn_gemm pgn_gemm_checker #(
     .acc_index         (acc_index),
     .pooling           (pooling),
     .nodes             (pass_nodes),
+    .acc_pass          (pass_acc),
+    .shift             (pass_shift),
+    .gvec_output       ((pass_pool != POOL_NONE) || pass_gvec),
     .push              (push),
     .push_ready        (push_ready)
 );
