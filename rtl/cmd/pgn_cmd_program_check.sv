@@ -68,6 +68,8 @@ module pgn_cmd_program_check
   logic                                         pass_last_b;
   logic                                         pass_error_b;
   logic                                         pass_format_a;
+  logic                                         pass_acc_bad_a;
+  logic                                         pass_in_place_bad_a;
   logic                                         pass_format_b;
   logic                                         pass_format_bad;
   logic                                         last_marked;
@@ -245,13 +247,25 @@ module pgn_cmd_program_check
         (pass_word.gemm_en && !pass_word.gemm_in_gvec && pass_word.pool == POOL_NONE &&
          (pass_word.route_en || pass_word.upd_len != '0) &&
          pass_word.out_region == pass_word.gemm_in_region);
+
+    // Check accumulating and in-place passes. Only a pass with a GEMM stage has an output
+    // region, so a route-only pass may name any region in gemm_out_region.
+    pass_acc_bad_a <= pass_word.gemm_acc && (!pass_word.gemm_en ||
+        (pass_word.pool != POOL_NONE) || pass_word.gemm_in_gvec ||
+        (pass_word.gemm_shift > 6'(GEMM_ACC_MAX_SHIFT)));
+    pass_in_place_bad_a <= pass_word.gemm_en &&
+        (pass_word.route_en || pass_word.upd_len != '0) &&
+        (pass_word.out_region == pass_word.gemm_out_region) &&
+        (pass_word.route_en || (pass_word.pool != POOL_NONE) || pass_word.gemm_in_gvec ||
+         pass_word.gemm_acc || (pass_word.dst_region != pass_word.out_region));
+
     pass_width_bad_b <= (pass_in_width_a == '0) || (pass_in_width_a > 8'(MAX_FEATURES)) ||
         (pass_in_width_a > width_limit) || (pass_out_width_a == '0) ||
         (pass_out_width_a > 8'(MAX_FEATURES)) || (pass_out_width_a > width_limit);
     pass_mark_b <= pass_layer_end_a;
     pass_last_b <= (8'(pass_beat_a) == header.num_passes - 1'b1);
     pass_error_b <= pass_error_a;
-    pass_format_b <= pass_format_a;
+    pass_format_b <= pass_format_a || pass_acc_bad_a || pass_in_place_bad_a;
   end
 
   always_ff @(posedge clk) begin
@@ -342,9 +356,8 @@ module pgn_cmd_program_check
   assign unused_check = ^{table_cfg.reserved_e, table_cfg.edge_tables, table_cfg.node_tables,
                           table_cfg.reserved, table_cfg.reserved_b, pass_word.reserved,
                           pass_word.upd_ops, pass_word.msg_ops, pass_word.agg_shift,
-                          pass_word.edge_chunk, pass_word.const_tile, pass_word.gemm_shift,
-                          pass_word.weight_tile, pass_word.gemm_in_gvec,
-                          pass_word.gemm_en, header.reserved,
+                          pass_word.edge_chunk, pass_word.const_tile,
+                          pass_word.weight_tile, header.reserved,
                           header.reserved_b, header.reserved_c};
 
 endmodule

@@ -29,6 +29,18 @@ module tb_cmd_proc;
   localparam int FaultTableConfig = 14;
   localparam int FaultEmpty = 15;
 
+  // Last pass of the job breaking, or keeping, a rule of accumulating and in-place passes
+  localparam int FaultAccNoGemm = 16;
+  localparam int FaultAccPool = 17;
+  localparam int FaultAccGvec = 18;
+  localparam int FaultAccShift = 19;
+  localparam int FaultRouteGemmOut = 20;
+  localparam int FaultInPlaceAcc = 21;
+  localparam int FaultInPlaceDst = 22;
+  localparam int FaultInPlacePool = 23;
+  localparam int LegalAccShift = 24;
+  localparam int LegalInPlace = 25;
+
   typedef struct {
     int          ring;
     int          graph_count;
@@ -481,6 +493,9 @@ module tb_cmd_proc;
         if (options.job_fault == FaultMarks && pass_index == passes - 1) begin
           pass.layer_end = 1'b0;
         end
+        if (pass_index == passes - 1) begin
+          pass_rule_variant(options.job_fault, pass);
+        end
         plan.passes[pass_index] = word_t'(pass);
         pass_index++;
       end
@@ -673,6 +688,9 @@ module tb_cmd_proc;
     end
     if (marks != int'(header.num_layers) || !last_marked) return ERR_PROGRAM_FORMAT;
     for (int pass = 0; pass < int'(header.num_passes); pass++) begin
+      if (pass_rule_refused(pass_t'(jobs[job_index].passes[pass]))) return ERR_PROGRAM_FORMAT;
+    end
+    for (int pass = 0; pass < int'(header.num_passes); pass++) begin
       pass_t word;
       word = pass_t'(jobs[job_index].passes[pass]);
       if (word.in_width == 0 || word.in_width > 128 || int'(word.in_width) > limit ||
@@ -703,6 +721,70 @@ module tb_cmd_proc;
       return ERR_WIDTH;
     end
     return ERR_NONE;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Accumulating and in-place passes
+
+  // Reshape the last pass of a job for one of the pass rule cases
+  function automatic void pass_rule_variant(int fault, ref pass_t pass);
+    if (fault < FaultAccNoGemm || fault > LegalInPlace) return;
+    pass.gemm_en = 1'b1;
+    pass.route_en = 1'b0;
+    pass.gemm_in_region = 3'd0;
+    pass.gemm_out_region = 3'd1;
+    pass.src_region = 3'd0;
+    pass.dst_region = 3'd1;
+    pass.out_region = 3'd1;
+    pass.gemm_acc = 1'b1;
+    pass.gemm_shift = 6'(GEMM_ACC_MAX_SHIFT);
+    case (fault)
+      FaultAccNoGemm: begin
+        pass.gemm_en  = 1'b0;
+        pass.route_en = 1'b1;
+        pass.out_region = 3'd0;
+        pass.src_region = 3'd1;
+      end
+      FaultAccPool: pass.pool = POOL_MEAN;
+      FaultAccGvec: pass.gemm_in_gvec = 1'b1;
+      FaultAccShift: pass.gemm_shift = 6'(GEMM_ACC_MAX_SHIFT + 1);
+      FaultRouteGemmOut: begin
+        pass.gemm_acc = 1'b0;
+        pass.route_en = 1'b1;
+        pass.dst_region = 3'd0;
+      end
+      FaultInPlaceAcc: pass.upd_len = 4'd1;
+      FaultInPlaceDst: begin
+        pass.gemm_acc = 1'b0;
+        pass.upd_len = 4'd2;
+        pass.dst_region = 3'd0;
+      end
+      FaultInPlacePool: begin
+        pass.gemm_acc = 1'b0;
+        pass.upd_len = 4'd1;
+        pass.pool = POOL_SUM;
+      end
+      LegalAccShift: pass.out_region = 3'd0;
+      default: begin
+        pass.gemm_acc = 1'b0;
+        pass.upd_len = 4'd3;
+      end
+    endcase
+  endfunction
+
+  // A pass that an accumulating stage or a write of the GEMM's output region makes illegal
+  function automatic bit pass_rule_refused(pass_t word);
+    bit route_writes;
+    bit in_place;
+    if (word.gemm_acc && (!word.gemm_en || word.pool != POOL_NONE || word.gemm_in_gvec ||
+                          word.gemm_shift > GEMM_ACC_MAX_SHIFT)) begin
+      return 1'b1;
+    end
+    route_writes = word.route_en || word.upd_len != 0;
+    in_place = word.gemm_en && !word.route_en && word.upd_len != 0 && word.pool == POOL_NONE &&
+        !word.gemm_in_gvec && !word.gemm_acc && word.dst_region == word.out_region &&
+        word.out_region == word.gemm_out_region;
+    return word.gemm_en && route_writes && word.out_region == word.gemm_out_region && !in_place;
   endfunction
 
   function automatic err_code_e model_graph_code(int job_index, graph_desc_t desc);
@@ -1515,6 +1597,18 @@ module tb_cmd_proc;
     // Reset under traffic, then a doorbell that is there in the first cycle after reset
     $display("phase 4: reset under traffic");
     reset_under_traffic();
+
+    // One job for each rule of accumulating and in-place passes, after the phases above so
+    // that their jobs stay as they were
+    $display("phase 4b: accumulating and in-place pass rules");
+    batch.delete();
+    for (int fault = FaultAccNoGemm; fault <= LegalInPlace; fault++) begin
+      options = default_options(random_next(seed) % 2, 8);
+      options.job_fault = fault;
+      batch.push_back(make_job(options));
+    end
+    foreach (batch[position]) post_job(batch[position]);
+    wait_jobs(1 + batch.size(), 150000);
 
     // Drain and read back the registers
     repeat (200) @(posedge clk);
