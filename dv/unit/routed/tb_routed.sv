@@ -72,6 +72,7 @@ module tb_routed;
   int pass_count = 0;
   int last_pass_cycles;
   bit last_pass_staged;
+  int in_place_passes = 0;
   longint cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -824,6 +825,7 @@ module tb_routed;
   localparam int StageRandom = 0;
   localparam int StageSource = 1;
   localparam int StageNone = 2;
+  localparam int StageInPlace = 3;
   int stage_stall_percent = 0;
   bit writer_stop = 0;
   bit writer_busy = 0;
@@ -889,7 +891,9 @@ module tb_routed;
     ctx.slot_buf = plan.slot_buf;
     ctx.gvec_buf = plan.gvec_buf;
     ctx.gemm_out_base = plan.out_base;
-    if (plan.pass.gemm_en && (plan.stage_mode == StageSource ||
+    if (plan.stage_mode == StageInPlace) begin
+      ctx.gemm_out_base = plan.dst_base;
+    end else if (plan.pass.gemm_en && (plan.stage_mode == StageSource ||
                               (plan.stage_mode == StageRandom && $urandom_range(
             1
         ) == 0))) begin
@@ -902,6 +906,7 @@ module tb_routed;
     staged = plan.pass.gemm_en && !pass_staged(ctx) && ($urandom_range(1) == 0);
     upstream = staged ? 0 : MAX_CHUNKS;
     last_pass_staged = pass_staged(ctx);
+    if (pass_in_place(ctx)) in_place_passes++;
     $display(
         "pass %0d (%s): route_en %0d pool %0d aggregator %s msg_len %0d upd_len %0d width %0d, staged %0d, %0d results expected",
         pass_count, label, plan.pass.route_en, plan.pass.pool, plan.pass.aggregator.name(),
@@ -1102,11 +1107,25 @@ module tb_routed;
         run_pass(plan, "random");
         if (errors > 20) break;
       end
+
+      // An in-place pass, whose update writes the region that it reads from the staging
+      // buffer
+      random_plan(plan, 5);
+      plan.pass.gemm_en = 1'b1;
+      plan.pass.upd_len = 4'($urandom_range(UPD_OPS, 1));
+      plan.out_base = plan.dst_base;
+      plan.stage_mode = StageInPlace;
+      run_pass(plan, "in place");
       if (errors > 20) break;
     end
 
     errors += u_piece_model.errors + u_dst_model.errors + u_gvec_model.errors;
-    $display("tb_routed: %0d passes, %0d writes checked", pass_count, writes_checked);
+    $display("tb_routed: %0d passes, %0d of them in place, %0d writes checked", pass_count,
+             in_place_passes, writes_checked);
+    if (in_place_passes == 0) begin
+      $display("ERROR: no in-place pass ran");
+      errors++;
+    end
     if (errors == 0) begin
       $display("RESULT: PASS");
     end else begin
