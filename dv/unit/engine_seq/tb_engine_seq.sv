@@ -253,6 +253,17 @@ module tb_engine_seq;
       .wtile(routed_tile)
   );
 
+  // Count the GEMM starts under a running route stage, without and after a GEMM stage
+  int unsigned early_under_route = 0;
+  int unsigned early_after_gemm = 0;
+
+  always @(posedge clk) begin
+    if (units_rst_n && gemm_ctrl.start && u_routed.running) begin
+      if (dut.u_compute.gemm_run) early_after_gemm++;
+      else early_under_route++;
+    end
+  end
+
   // Unused graph vector ports
   initial begin
     gvec_port[0].req_valid = 0;
@@ -315,8 +326,9 @@ module tb_engine_seq;
       if (graphs[graph].prog == 0) begin
         if (f < WidthA) begin
           value = encoding(graph, n, f) * 16'd3 + 16'(f + 1) + 16'd5;
-          value = value + 16'(f + 1);
           value = value * 16'd3 + 16'd9;
+          value = (value + 16'(f + 1)) * 16'd3 + 16'd9;
+          value = value + 16'(f + 1);
         end
       end else if (f < WidthB) begin
         for (int unsigned node = 0; node < graphs[graph].nodes; node++) begin
@@ -432,7 +444,7 @@ module tb_engine_seq;
 
   task automatic run_dispatch();
     broadcast(0, 0, program_header(0));
-    for (int unsigned p = 0; p < 3; p++) broadcast(0, p + 1, program_pass(0, p));
+    for (int unsigned p = 0; p < PassesA; p++) broadcast(0, p + 1, program_pass(0, p));
     broadcast(1, 0, program_header(1));
     broadcast(1, 1, program_pass(1, 0));
     // Table words of the edge processor are ignored by the sequencer
@@ -826,6 +838,13 @@ module tb_engine_seq;
         u_gemm.tiles + u_routed.tiles, u_edge.loads, u_edge.fetches);
     if (!dispatch.idle) begin
       $display("ERROR: engine not idle at the end");
+      errors++;
+    end
+
+    $display("tb_engine_seq: %0d GEMM starts under a route-only pass, %0d after a GEMM stage",
+             early_under_route, early_after_gemm);
+    if (early_under_route == 0 || early_after_gemm == 0) begin
+      $display("ERROR: an early GEMM start of each kind is expected");
       errors++;
     end
 

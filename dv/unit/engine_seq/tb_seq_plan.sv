@@ -19,6 +19,7 @@ package tb_seq_plan;
   // Program A (slot 0) and B (slot 1)
   localparam int unsigned WpnA = 2;
   localparam int unsigned RegionsA = 3;
+  localparam int unsigned PassesA = 4;
   localparam int unsigned WidthA = 40;
   localparam int unsigned WpnB = 1;
   localparam int unsigned RegionsB = 2;
@@ -39,7 +40,7 @@ package tb_seq_plan;
   // The slow GEMM pass outlasts the largest compute bound of program A, a pair with the most
   // edges, so its wave always expires in compute
   localparam int unsigned MaxComputeBound =
-      (2 * MAX_NODES + 2 * MaxGraphEdges) * 3 * 2 * WpnA * ChunkItemCycles + 2 * WdogMemTerm;
+      (2 * MAX_NODES + 2 * MaxGraphEdges) * PassesA * 2 * WpnA * ChunkItemCycles + 2 * WdogMemTerm;
   localparam int unsigned SlowGemmCycles = MaxComputeBound + 10000;
 
   // Graphs of each routing-table buffer, as the edge processor stand-in loaded them
@@ -81,11 +82,11 @@ package tb_seq_plan;
     header.magic = PROGRAM_MAGIC;
     header.version = PROGRAM_VERSION;
     if (which == 0) begin
-      header.num_passes = 8'd3;
+      header.num_passes = 8'(PassesA);
       header.num_regions = 8'(RegionsA);
       header.region_wpn = 8'(WpnA);
       header.out_kind = OUT_NODE;
-      header.out_region = 8'd2;
+      header.out_region = 8'd1;
       header.out_width = 8'(WidthA);
       header.num_layers = 8'd2;
     end else begin
@@ -122,18 +123,31 @@ package tb_seq_plan;
           pass.const_tile = 10'd1;
           pass.layer_end = 1'b1;
         end
+        // Update alone, then an in-place pass whose GEMM starts under it, then a GEMM
+        // that starts once the in-place pass's GEMM is done
         1: begin
+          pass.upd_len = 4'd2;
+          pass.dst_region = 3'd2;
+          pass.src_region = 3'd2;
+          pass.out_region = 3'd1;
+          pass.agg_shift = 6'd9;
+        end
+        2: begin
+          pass.gemm_en = 1'b1;
+          pass.gemm_in_region = 3'd1;
+          pass.gemm_out_region = 3'd2;
+          pass.weight_tile = 10'd0;
+          pass.upd_len = 4'd2;
+          pass.dst_region = 3'd2;
+          pass.src_region = 3'd2;
+          pass.out_region = 3'd2;
+          pass.agg_shift = 6'd9;
+        end
+        default: begin
           pass.gemm_en = 1'b1;
           pass.gemm_in_region = 3'd2;
           pass.gemm_out_region = 3'd1;
-          pass.weight_tile = 10'd0;
-        end
-        default: begin
-          pass.upd_len = 4'd2;
-          pass.dst_region = 3'd1;
-          pass.src_region = 3'd1;
-          pass.out_region = 3'd2;
-          pass.agg_shift = 6'd9;
+          pass.weight_tile = 10'd2;
           pass.layer_end = 1'b1;
         end
       endcase
