@@ -330,12 +330,13 @@ sequencer contains the following modules.
   wave's current phase.
 - ``pgn_seq_compute`` sequences the passes, handles the barrier, forms the pass context
   (``pass_ctx_t``) and schedules the slot fetch one layer ahead into one of two
-  slot-store buffers. While a pass without a GEMM stage runs a route stage, it reads
-  the next pass word of the same layer. When that pass has only a GEMM stage, reads
-  neither pooled nor graph vectors, and takes its input from the running pass's output
-  region, the GEMM unit is started at once with a context of its own and follows the
-  route stage's ``chunks_written``. Otherwise the word is kept, so the next pass starts
-  without a read.
+  slot-store buffers. While a route stage runs alone, because its pass has no GEMM stage
+  or its GEMM stage is done, it reads the next pass word of the same layer. When that
+  pass has a GEMM stage and no routed stage, reads neither pooled nor graph vectors, and
+  takes its input from the running pass's output region, the GEMM unit is started at
+  once with a context of its own and follows the route stage's ``chunks_written``. The
+  next pass may have an update sequence only when the running pass has no GEMM stage.
+  Otherwise the word is kept, so the next pass starts without a read.
 - ``pgn_seq_done`` sends one graph completion a cycle on ``dispatch``.
 
 Two routing-table buffers (taken at dispatch, freed at the end of compute) and two
@@ -452,7 +453,7 @@ the loop from issue to write at one chunk a cycle, and ``chunks_done`` counts fi
 column groups. A queue entry holds the node and group
 rather than the address, which is formed at the head. In a staged pass (see the routed
 block) the head is also written to the scatter's staging buffer, and it leaves the queue
-when both writes are taken. In a pass with ``gemm_in_gvec`` the graph vectors are first copied into flops,
+when both writes are taken. In an in-place pass it is written to the staging buffer only. In a pass with ``gemm_in_gvec`` the graph vectors are first copied into flops,
 because the outputs may overwrite them.
 
 ``pgn_gemm_tiles`` holds the tile in use and two prefetched tiles. With fewer rows in the
@@ -465,7 +466,10 @@ a row of k-step *c* is issued only when chunks 2 *c* and 2 *c* + 1 (or every inp
 chunk, for a narrower input) are written. A row that emits waits until
 ``upstream_chunks`` reaches 8 (``MAX_CHUNKS``), which the sequencer shows only once the
 pass before has ended, because that pass may still read the region that the GEMM
-writes. In every other pass ``upstream_chunks`` is 8 from the start.
+writes. When the early pass has an update sequence, the count stays at 7 until that
+pass's route stage has started, because the start clears the staging buffer's counts and
+no staged chunk may arrive before it. In every other pass ``upstream_chunks`` is 8 from
+the start.
 
 Routed block
 ~~~~~~~~~~~~
@@ -540,6 +544,15 @@ rules keep the slots consistent.
 The GEMM unit therefore fills column group *g* + 1 while the scatter routes chunk *g*.
 In a pass that is not staged the loader starts chunk *g* when ``upstream_chunks`` shows
 that the GEMM unit has written column group *g* to the feature memory.
+
+An in-place pass is a staged bypass pass whose update writes the GEMM's output region
+(``dst_region`` = ``out_region`` = ``gemm_out_region``). Its GEMM unit writes each chunk
+to the staging buffer only, and ``chunks_done`` then counts the groups whose last chunk
+is staged. The loader reads the destination pieces from the staging buffer, and the
+update writes each finished chunk to the output region, so every address of the region
+has one writer in the pass. The rules above hold unchanged. In a bypass pass the walker
+sends a chunk's marker only after the loader has delivered every destination piece of
+the chunk, so a slot is released only after its last read.
 
 Route stage cost
 ~~~~~~~~~~~~~~~~
