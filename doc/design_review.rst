@@ -247,3 +247,16 @@ yet, and the known issues in the README list it.
      - An MSHR whose waiters have all expired is orphaned: it matches no lookup and is
        freed when its read completes.
      - top-level ``wdog_lost_fill``
+   * - CR-1
+     - Folding the batch norm into the first linear layer's pass removed both early
+       GEMM starts, so a five-layer GIN layer at width 128 on a wave of about 50 nodes
+       came to about 64% utilization instead of 69%.
+     - high
+     - A GEMM-and-update pass starts its GEMM under the route-only pass before it, and
+       a GEMM-only pass starts once the GEMM stage of the pass before it has finished,
+       following that pass's update writes. Rows that emit still wait for the pass
+       before to end.
+     - top-level ``gin_early_start`` (both early starts on graphs of 48 to 64 nodes,
+       bit-exact), ``program_random`` (both sequences in random programs) and
+       ``gin_empty_pair``, all *planned*, and ``gin_batch`` (``make perf-gin``, the 65%
+       target on the in-place program), *planned*

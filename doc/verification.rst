@@ -306,9 +306,10 @@ GIN programs
 
 The GIN and GIN-VN programs run five layers of equation 6 of the appendix of "GN-Drive:
 Accelerating GNN Inference for Graph Prediction over Numerous Small Graphs" at width 128.
-At that width a region takes 256 words, so the footprint rule leaves two regions. Node
-features *h* are in region 0 at the start and end of every layer, and a layer runs these
-passes.
+At that width a region takes 256 words, so the footprint rule leaves two regions. A
+layer reads node features *h* from one region, its home, and leaves its output in the
+other, so the two regions swap roles from layer to layer (region 0 is the home of layer
+0). A layer runs these passes.
 
 .. list-table::
    :header-rows: 1
@@ -328,26 +329,25 @@ passes.
      - bypass, routed
      - The message is ReLU(SRC + EDGE), summed. The update is C0 x DST + AGG, with C0
        holding 1 + eps. With a virtual node, GVEC is added to SRC and to DST first.
-       Region 0 to region 1.
-   * - first linear layer
-     - GEMM, bypass
-     - W\ :sub:`1`, region 1 to region 0.
-   * - batch norm
-     - bypass, bypass
-     - C1 x DST + C2 and ReLU, region 0 to region 1.
+       Home region to the other region.
+   * - first linear layer and batch norm
+     - GEMM, in place
+     - W\ :sub:`1` from the other region into the home region, where the update applies
+       C1 x DST + C2 and ReLU to the GEMM results before they are written.
    * - second linear layer (feedback pass)
      - GEMM, bypass
-     - W\ :sub:`2`, region 1 to region 0. This is the back-to-back GEMM of the MLP, whose
-       input is the previous GEMM's output after the batch norm, with the route stage
-       bypassed.
+     - W\ :sub:`2`, home region to the other region. This is the back-to-back GEMM of
+       the MLP, whose input is the previous GEMM's output after the batch norm, with the
+       route stage bypassed.
 
 The second linear layer is the feedback pass of the interface specification, a GEMM pass
-with ``route_en`` = 0 that reads the region the pass before it wrote. The graph-level variant ends with one pass of mean pooling
-of *h* times W\ :sub:`r` into the graph vector, and the node-level variant writes
-region 0. GIN takes 21 passes and GIN-VN 31, the limit. Each GIN layer image holds
-W\ :sub:`1`, W\ :sub:`2` and one constant tile (65 tiles), and a GIN-VN image adds
-W\ :sub:`v1`, W\ :sub:`v2` and a second constant tile (130 tiles). The last layer's
-image also holds W\ :sub:`r`.
+with ``route_en`` = 0 that reads the region the pass before it wrote. The graph-level
+variant ends with one pass of mean pooling of *h* times W\ :sub:`r` into the graph
+vector, and the node-level variant writes the last layer's output region. GIN takes 16
+passes and GIN-VN 26. Every pass but the aggregation runs the GEMM. Each GIN layer
+image holds W\ :sub:`1`, W\ :sub:`2` and one constant tile (65 tiles), and a GIN-VN
+image adds W\ :sub:`v1`, W\ :sub:`v2` and a second constant tile (130 tiles). The last
+layer's image also holds W\ :sub:`r`.
 
 The generator draws the weights, tables, eps (from -0.2 to 0.4) and the Q formats per
 seed: 7 or 8 fraction bits for features and edge vectors, 11 to 13 for weights, 12 to 14
@@ -356,10 +356,10 @@ fewer fraction bits than the features (``gemm_shift`` is the weight bits plus *s
 *s* from 2 to 4), and the batch-norm multiply shifts by *s* less to return to the
 feature format.
 
-The batch norm cannot ride in the first linear layer's pass as its bypass update,
-because with two regions that update would write the pass's own GEMM input region, which
-the specification refuses with ``PROGRAM_FORMAT``. The programs therefore give it a pass
-of its own, and ``gin_fused_bn`` checks the refusal.
+The batch norm rides in the first linear layer's pass as an in-place pass, whose GEMM
+results reach only its update. Written as an ordinary bypass update, it would have to
+write the pass's own GEMM input region, because only two regions fit, and the
+specification refuses that with ``PROGRAM_FORMAT``. ``gin_fused_bn`` checks the refusal.
 
 GAT program
 -----------
@@ -790,8 +790,9 @@ test in one simulator, and every top-level case shares one Verilator build of
        Q1.14 saturates above 0.69, against the float64 layer.
      - see Results
    * - ``pna_molecules``
-     - The PNA program on the graphs of ``gat_molecules``' kind, within the float64
-       bound.
+     - The PNA program on eleven graphs of ``gat_molecules``' kind, within the float64
+       bound, then a two-node and the 64-node molecule alone, bit-identical to their
+       paired runs.
      - see Results
    * - ``pna_empty``
      - Graphs without edges (one node, 20 and 64 nodes) and with isolated nodes beside
@@ -799,10 +800,11 @@ test in one simulator, and every top-level case shares one Verilator build of
        required clear and every layer within its bound.
      - see Results
    * - ``pna_hub``
-     - The graphs of ``gat_hub`` under PNA.
+     - PNA on a 64-node star into node 63, 48 nodes with 400 edges of which node 17
+       receives one from every node, and a small star.
      - see Results
    * - ``pna_star_layer``
-     - One PNA layer on a 64-node star, the smallest case of the failure of ``pna_hub``.
+     - One PNA layer on a 64-node star.
      - see Results
    * - ``mixed_models``
      - One job each of GCN, GAT and PNA on the same six molecules, the GAT job on ring 1.
@@ -875,6 +877,23 @@ test in one simulator, and every top-level case shares one Verilator build of
        update of the first linear layer's pass, which writes that pass's GEMM input
        region and must be refused with ``PROGRAM_FORMAT``, then the six molecules again.
      - passes (``run/sim``)
+   * - ``gin_early_start``
+     - Two GIN layers at width 128 on graphs of 48 to 64 nodes (random graphs of 600
+       and 200 edges and two molecules), so that the in-place pass starts its GEMM
+       under the route-only pass before it and the second linear layer starts under
+       the in-place pass. Every node must be bit-exact.
+     - not yet run
+   * - ``gin_empty_pair``
+     - Two GIN layers on a 64-node graph and a one-node graph without edges, each
+       beside a molecule, then each molecule alone, bit-identical.
+     - not yet run
+   * - ``program_random``
+     - Two jobs of random programs over random widths in six regions, each with an
+       accumulating pass with and without its own update, an accumulating pass under a
+       routed stage, in-place passes, an in-place pass right after a route-only pass
+       and a GEMM-only pass right after an in-place pass, on molecules of 1 to 64 nodes
+       and a random graph of 48 nodes and 400 edges.
+     - not yet run
    * - ``gcn_float``
      - The float64 check above.
      - passes
@@ -887,7 +906,9 @@ test in one simulator, and every top-level case shares one Verilator build of
    * - ``model_check``
      - The table functions against the function specification's accuracy table, the
        degree scalars' ranges, rounding examples, the pass word against ``pass_t`` in
-       the shared package, and four aggregators on a graph worked out by hand.
+       the shared package, four aggregators on a graph worked out by hand, an
+       accumulating pass and two in-place passes worked out by hand, and the program
+       checks of accumulating and in-place passes.
      - passes
 
 Each run also prints, for every job with records, how many of its graphs were
@@ -1060,16 +1081,24 @@ Cover points
    * - reset during traffic, reset of one cycle
      - ``top_regs``
      - hit
-   * - scalar values written by ``SCW`` in a GEMM pass's bypass update and in a routed
+   * - scalar values written by ``SCW`` in an in-place pass's update and in a routed
        update, read by later passes and layers
      - ``gat_molecules``, ``pna_molecules``
-     - hit
+     - not yet run with the in-place passes
    * - logits above the EXP range, softmax by its row maximum
      - ``gat_large_logits``
      - hit, logits up to 9.8
    * - every aggregator with every degree scaler, node without incoming edges under PNA
      - ``pna_molecules``, ``pna_empty``
-     - hit, ``pna_empty`` fails
+     - not yet run with the accumulating PNA program
+   * - accumulating GEMM pass alone, with its own update reading the accumulated
+       results, and under a routed stage, K-pieces of one product in program order
+     - ``program_random``, ``pna_molecules``, ``pna_hub``
+     - not yet run
+   * - in-place pass, in-place pass right after a route-only pass, GEMM-only pass right
+       after an in-place pass, in-place program with a graph without edges in a pair
+     - ``gin_early_start``, ``gin_empty_pair``, ``program_random``, GIN cases
+     - not yet run
    * - three models in one batch
      - ``mixed_models``
      - hit
