@@ -507,6 +507,26 @@ FORMAT_VARIANTS = [
 ]
 
 
+def _changes(*changes):
+    def change(data):
+        for one in changes:
+            one(data)
+    return change
+
+
+# Accumulating and in-place rules on the same program. Pass 1 is GEMM 2 to 3 with dst 3,
+# and passes 4 and 5 are the pooling and graph-vector GEMMs of the readout.
+FORMAT_VARIANTS += [
+    _pass_field(2, "gemm_acc", 1),
+    _pass_field(4, "gemm_acc", 1),
+    _pass_field(5, "gemm_acc", 1),
+    _changes(_pass_field(1, "gemm_acc", 1), _pass_field(1, "gemm_shift", 24)),
+    _pass_field(0, "gemm_out_region", 2),
+    _changes(_pass_field(1, "upd_len", 1), _pass_field(1, "out_region", 3),
+             _pass_field(1, "gemm_acc", 1)),
+]
+
+
 def _program_variant(built, setup, change):
     """A copy of the program with one field changed."""
     data = bytearray(setup.program)
