@@ -715,10 +715,13 @@ test in one simulator, and every top-level case shares one Verilator build of
      - Every job-level code, ``PROGRAM_FORMAT`` for each of its rules (``out_kind``,
        header and pass region fields, ``msg_len``, ``upd_len``, aggregator, pool mode
        3, a GEMM pass writing its input region, routed passes writing their source or
-       destination region), a job without graphs, a layer-image error whose graphs
-       write no output, a status-record write error and a completion-entry write error,
-       between valid jobs.
-     - passes (``run/sim``)
+       destination region, ``gemm_acc`` without a GEMM stage, with pooling, with a
+       graph-vector input or with a shift of 24, a routed stage writing
+       ``gemm_out_region``, and an in-place pass with ``gemm_acc``), a job without
+       graphs, a layer-image error whose graphs write no output, a status-record write
+       error and a completion-entry write error, between valid jobs.
+     - passes (``run/sim``) before the accumulating and in-place rules, which have not
+       yet run
    * - ``gcn_edge_saturate``
      - An edge combination whose sum saturates in layer 0's window, used by one graph
        of a job and then by one graph of the next job, which finds it in the cache.
