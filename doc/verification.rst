@@ -885,11 +885,11 @@ test in one simulator, and every top-level case shares one Verilator build of
        and 200 edges and two molecules), so that the in-place pass starts its GEMM
        under the route-only pass before it and the second linear layer starts under
        the in-place pass. Every node must be bit-exact.
-     - not yet run
+     - passes (``run/sim``)
    * - ``gin_empty_pair``
      - Two GIN layers on a 64-node graph and a one-node graph without edges, each
        beside a molecule, then each molecule alone, bit-identical.
-     - not yet run
+     - passes (``run/sim``)
    * - ``program_random``
      - Two jobs of random programs over random widths in six regions, each with an
        accumulating pass with and without its own update, an accumulating pass under a
@@ -1294,6 +1294,12 @@ times are long by a factor of two to eight.
      - 303 s
      - The fused program is refused with ``PROGRAM_FORMAT``, and the jobs before and
        after it match.
+   * - ``gin_early_start``
+     - 1,492 s, with the machine loaded about ten times over
+     - Matches, 49,292 cycles, all four graphs bit-exact.
+   * - ``gin_empty_pair``
+     - 1,092 s, with the machine loaded about ten times over
+     - Matches, 37,621 cycles, paired and alone.
    * - ``gin_float``
      - 1,207 s
      - Passes on three seeds. The largest error of a layer is 1.7 LSB, at 0.12 of its
