@@ -793,9 +793,9 @@ test in one simulator, and every top-level case shares one Verilator build of
        Q1.14 saturates above 0.69, against the float64 layer.
      - see Results
    * - ``pna_molecules``
-     - The PNA program on eleven graphs of ``gat_molecules``' kind, within the float64
-       bound, then a two-node and the 64-node molecule alone, bit-identical to their
-       paired runs.
+     - The PNA program on ten molecules of 1 to 40 nodes and a random graph of 40 nodes
+       and 300 edges, within the float64 bound, then a two-node and a five-node
+       molecule alone, bit-identical to their paired runs.
      - see Results
    * - ``pna_empty``
      - Graphs without edges (one node, 20 and 64 nodes) and with isolated nodes beside

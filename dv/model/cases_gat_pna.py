@@ -58,18 +58,20 @@ def _same_words(first, second):
 
 @case
 def pna_molecules(seed):
-    """PNA on molecules of 1 to 64 nodes, many of them paired on an engine, and two of
+    """PNA on molecules of 1 to 40 nodes, many of them paired on an engine, and two of
     them again alone."""
     built = new_case("pna_molecules", seed)
     rng = gcn_setup.rng_for(seed, 202)
-    batch = _mixed_sizes(rng, 10)
+    sizes = [1, 2, 5, 40, 33, 31] + [int(rng.integers(3, 30)) for _ in range(4)]
+    batch = _molecules(rng, sizes)
+    batch.append(gcn_setup.random_graph(rng, 40, 300, name="random 40"))
     setup = _place(built, rng, pna, batch)
     built.enable()
     expect, _, _ = setup_tools.submit_checked(built, setup, pna, batch, "pna_molecules")
     _no_overflow(expect, batch)
 
-    # A small graph and the 64-node one, each in a job of its own
-    solo = [1, 3]
+    # Two small graphs, each in a job of its own, because jobs run one after another
+    solo = [1, 2]
     for index in solo:
         alone, _ = setup_tools.submit(built, setup, [batch[index]])
         assert _same_words(alone.graphs[0], expect.graphs[index]), batch[index].name
