@@ -1086,22 +1086,22 @@ Cover points
      - hit
    * - scalar values written by ``SCW`` in an in-place pass's update and in a routed
        update, read by later passes and layers
-     - ``gat_molecules``, ``pna_molecules``
-     - not yet run with the in-place passes
+     - ``gat_molecules``, ``pna_molecules``, ``pna_empty``
+     - hit in the simulator (``pna_empty``)
    * - logits above the EXP range, softmax by its row maximum
      - ``gat_large_logits``
      - hit, logits up to 9.8
    * - every aggregator with every degree scaler, node without incoming edges under PNA
      - ``pna_molecules``, ``pna_empty``
-     - not yet run with the accumulating PNA program
+     - hit in the simulator (``pna_empty``)
    * - accumulating GEMM pass alone, with its own update reading the accumulated
        results, and under a routed stage, K-pieces of one product in program order
-     - ``program_random``, ``pna_molecules``, ``pna_hub``
-     - not yet run
+     - ``program_random``, ``pna_molecules``, ``pna_empty``, ``pna_hub``
+     - hit in the simulator (``pna_empty``)
    * - in-place pass, in-place pass right after a route-only pass, GEMM-only pass right
        after an in-place pass, in-place program with a graph without edges in a pair
      - ``gin_early_start``, ``gin_empty_pair``, ``program_random``, GIN cases
-     - not yet run
+     - hit in the simulator (``gin_early_start``, ``gin_empty_pair``)
    * - three models in one batch
      - ``mixed_models``
      - hit
@@ -1224,23 +1224,17 @@ times are long by a factor of two to eight.
      - 145 s
      - Matches, 63,546 cycles, with logits up to 9.8.
    * - ``pna_molecules``
-     - 345 s
-     - Matches, 90,678 cycles. Largest error in a layer 7.5 LSB, at 0.12 of the bound.
+     - 2,403 s, with the machine loaded about ten times over
+     - Timed out at its limit of 2,400 s in the version with a 64-node molecule run
+       alone, after its first two jobs matched at 57,881 cycles. The case now runs two
+       small graphs alone and has not run since.
    * - ``pna_empty``
-     - 278 s
-     - Fails. The edgeless graphs match and no graph overflows, but every word of the
-       molecules of 30 and 12 nodes differs from the model, and so do the four nodes
-       with incoming edges of the graph with isolated nodes. The molecule of 40 nodes
-       matches. Fixed since (see below).
-   * - ``pna_hub``
-     - 386 s
-     - Fails. In both 64-node stars the hub's output row differs from the model (for
-       example 0x0027 against 0x00db, where the float64 layer gives 217.7 LSB). The
-       1,024-edge graph and the small star match. Fixed since (see below).
-   * - ``pna_star_layer``
-     - 267 s
-     - Fails as expected. The hub's three output words differ (0x0311 against 0x031d
-       in feature 0), and the other 63 nodes match. Fixed since (see below).
+     - 1,201 s, with the machine loaded about ten times over
+     - Matches, 47,815 cycles, with the accumulating PNA program.
+   * - ``pna_hub``, ``pna_star_layer``
+     - not yet run
+     - Passed with the earlier PNA program of four layers at width 80, and have not
+       run with the accumulating program.
    * - ``mixed_models``
      - 585 s
      - Matches, 118,409 cycles. An earlier run was stopped when the machine ran out of
