@@ -1270,11 +1270,12 @@ times are long by a factor of two to eight.
      - 61 s
      - Passes.
    * - ``gat_pna_float``
-     - 479 s
-     - Passes, 144 graphs. About 60 s on a lighter load.
+     - 1,123 s, with the machine loaded about ten times over
+     - Passes, 144 graphs, with the accumulating PNA program. The largest PNA layer
+       error is 9.4 LSB, at 0.072 of its bound.
    * - ``model_check``
-     - 43 s
-     - Passes.
+     - 731 s, with the machine loaded about ten times over
+     - Passes, 70 checks.
    * - ``gin_pairs``
      - 147 s
      - Matches, paired and alone, including the overflow flag of the dense graph.
