@@ -257,6 +257,7 @@ yet, and the known issues in the README list it.
        following that pass's update writes. Rows that emit still wait for the pass
        before to end.
      - top-level ``gin_early_start`` (both early starts on graphs of 48 to 64 nodes,
-       bit-exact), ``program_random`` (both sequences in random programs) and
-       ``gin_empty_pair``, all *planned*, and ``gin_batch`` (``make perf-gin``, the 65%
-       target on the in-place program), *planned*
+       bit-exact) and ``gin_empty_pair`` (a graph without edges in a pair under the
+       in-place program), ``program_random`` (both sequences in random programs,
+       *planned*) and ``gin_batch`` (``make perf-gin``, the 65% target on the in-place
+       program, *planned*)
