@@ -306,9 +306,10 @@ GIN programs
 
 The GIN and GIN-VN programs run five layers of equation 6 of the appendix of "GN-Drive:
 Accelerating GNN Inference for Graph Prediction over Numerous Small Graphs" at width 128.
-At that width a region takes 256 words, so the footprint rule leaves two regions. Node
-features *h* are in region 0 at the start and end of every layer, and a layer runs these
-passes.
+At that width a region takes 256 words, so the footprint rule leaves two regions. A
+layer reads node features *h* from one region, its home, and leaves its output in the
+other, so the two regions swap roles from layer to layer (region 0 is the home of layer
+0). A layer runs these passes.
 
 .. list-table::
    :header-rows: 1
@@ -328,26 +329,25 @@ passes.
      - bypass, routed
      - The message is ReLU(SRC + EDGE), summed. The update is C0 x DST + AGG, with C0
        holding 1 + eps. With a virtual node, GVEC is added to SRC and to DST first.
-       Region 0 to region 1.
-   * - first linear layer
-     - GEMM, bypass
-     - W\ :sub:`1`, region 1 to region 0.
-   * - batch norm
-     - bypass, bypass
-     - C1 x DST + C2 and ReLU, region 0 to region 1.
+       Home region to the other region.
+   * - first linear layer and batch norm
+     - GEMM, in place
+     - W\ :sub:`1` from the other region into the home region, where the update applies
+       C1 x DST + C2 and ReLU to the GEMM results before they are written.
    * - second linear layer (feedback pass)
      - GEMM, bypass
-     - W\ :sub:`2`, region 1 to region 0. This is the back-to-back GEMM of the MLP, whose
-       input is the previous GEMM's output after the batch norm, with the route stage
-       bypassed.
+     - W\ :sub:`2`, home region to the other region. This is the back-to-back GEMM of
+       the MLP, whose input is the previous GEMM's output after the batch norm, with the
+       route stage bypassed.
 
 The second linear layer is the feedback pass of the interface specification, a GEMM pass
-with ``route_en`` = 0 that reads the region the pass before it wrote. The graph-level variant ends with one pass of mean pooling
-of *h* times W\ :sub:`r` into the graph vector, and the node-level variant writes
-region 0. GIN takes 21 passes and GIN-VN 31, the limit. Each GIN layer image holds
-W\ :sub:`1`, W\ :sub:`2` and one constant tile (65 tiles), and a GIN-VN image adds
-W\ :sub:`v1`, W\ :sub:`v2` and a second constant tile (130 tiles). The last layer's
-image also holds W\ :sub:`r`.
+with ``route_en`` = 0 that reads the region the pass before it wrote. The graph-level
+variant ends with one pass of mean pooling of *h* times W\ :sub:`r` into the graph
+vector, and the node-level variant writes the last layer's output region. GIN takes 16
+passes and GIN-VN 26. Every pass but the aggregation runs the GEMM. Each GIN layer
+image holds W\ :sub:`1`, W\ :sub:`2` and one constant tile (65 tiles), and a GIN-VN
+image adds W\ :sub:`v1`, W\ :sub:`v2` and a second constant tile (130 tiles). The last
+layer's image also holds W\ :sub:`r`.
 
 The generator draws the weights, tables, eps (from -0.2 to 0.4) and the Q formats per
 seed: 7 or 8 fraction bits for features and edge vectors, 11 to 13 for weights, 12 to 14
@@ -356,10 +356,10 @@ fewer fraction bits than the features (``gemm_shift`` is the weight bits plus *s
 *s* from 2 to 4), and the batch-norm multiply shifts by *s* less to return to the
 feature format.
 
-The batch norm cannot ride in the first linear layer's pass as its bypass update,
-because with two regions that update would write the pass's own GEMM input region, which
-the specification refuses with ``PROGRAM_FORMAT``. The programs therefore give it a pass
-of its own, and ``gin_fused_bn`` checks the refusal.
+The batch norm rides in the first linear layer's pass as an in-place pass, whose GEMM
+results reach only its update. Written as an ordinary bypass update, it would have to
+write the pass's own GEMM input region, because only two regions fit, and the
+specification refuses that with ``PROGRAM_FORMAT``. ``gin_fused_bn`` checks the refusal.
 
 GAT program
 -----------
@@ -715,10 +715,13 @@ test in one simulator, and every top-level case shares one Verilator build of
      - Every job-level code, ``PROGRAM_FORMAT`` for each of its rules (``out_kind``,
        header and pass region fields, ``msg_len``, ``upd_len``, aggregator, pool mode
        3, a GEMM pass writing its input region, routed passes writing their source or
-       destination region), a job without graphs, a layer-image error whose graphs
-       write no output, a status-record write error and a completion-entry write error,
-       between valid jobs.
-     - passes (``run/sim``)
+       destination region, ``gemm_acc`` without a GEMM stage, with pooling, with a
+       graph-vector input or with a shift of 24, a routed stage writing
+       ``gemm_out_region``, and an in-place pass with ``gemm_acc``), a job without
+       graphs, a layer-image error whose graphs write no output, a status-record write
+       error and a completion-entry write error, between valid jobs.
+     - passes (``run/sim``) before the accumulating and in-place rules, which have not
+       yet run
    * - ``gcn_edge_saturate``
      - An edge combination whose sum saturates in layer 0's window, used by one graph
        of a job and then by one graph of the next job, which finds it in the cache.
@@ -790,8 +793,9 @@ test in one simulator, and every top-level case shares one Verilator build of
        Q1.14 saturates above 0.69, against the float64 layer.
      - see Results
    * - ``pna_molecules``
-     - The PNA program on the graphs of ``gat_molecules``' kind, within the float64
-       bound.
+     - The PNA program on ten molecules of 1 to 40 nodes and a random graph of 40 nodes
+       and 300 edges, within the float64 bound, then a two-node and a five-node
+       molecule alone, bit-identical to their paired runs.
      - see Results
    * - ``pna_empty``
      - Graphs without edges (one node, 20 and 64 nodes) and with isolated nodes beside
@@ -799,10 +803,11 @@ test in one simulator, and every top-level case shares one Verilator build of
        required clear and every layer within its bound.
      - see Results
    * - ``pna_hub``
-     - The graphs of ``gat_hub`` under PNA.
+     - PNA on a 64-node star into node 63, 48 nodes with 400 edges of which node 17
+       receives one from every node, and a small star.
      - see Results
    * - ``pna_star_layer``
-     - One PNA layer on a 64-node star, the smallest case of the failure of ``pna_hub``.
+     - One PNA layer on a 64-node star.
      - see Results
    * - ``mixed_models``
      - One job each of GCN, GAT and PNA on the same six molecules, the GAT job on ring 1.
@@ -875,6 +880,23 @@ test in one simulator, and every top-level case shares one Verilator build of
        update of the first linear layer's pass, which writes that pass's GEMM input
        region and must be refused with ``PROGRAM_FORMAT``, then the six molecules again.
      - passes (``run/sim``)
+   * - ``gin_early_start``
+     - Two GIN layers at width 128 on graphs of 48 to 64 nodes (random graphs of 600
+       and 200 edges and two molecules), so that the in-place pass starts its GEMM
+       under the route-only pass before it and the second linear layer starts under
+       the in-place pass. Every node must be bit-exact.
+     - passes (``run/sim``)
+   * - ``gin_empty_pair``
+     - Two GIN layers on a 64-node graph and a one-node graph without edges, each
+       beside a molecule, then each molecule alone, bit-identical.
+     - passes (``run/sim``)
+   * - ``program_random``
+     - Two jobs of random programs over random widths in six regions, each with an
+       accumulating pass with and without its own update, an accumulating pass under a
+       routed stage, in-place passes, an in-place pass right after a route-only pass
+       and a GEMM-only pass right after an in-place pass, on molecules of 1 to 64 nodes
+       and a random graph of 48 nodes and 400 edges.
+     - not yet run
    * - ``gcn_float``
      - The float64 check above.
      - passes
@@ -887,7 +909,9 @@ test in one simulator, and every top-level case shares one Verilator build of
    * - ``model_check``
      - The table functions against the function specification's accuracy table, the
        degree scalars' ranges, rounding examples, the pass word against ``pass_t`` in
-       the shared package, and four aggregators on a graph worked out by hand.
+       the shared package, four aggregators on a graph worked out by hand, an
+       accumulating pass and two in-place passes worked out by hand, and the program
+       checks of accumulating and in-place passes.
      - passes
 
 Each run also prints, for every job with records, how many of its graphs were
@@ -1060,16 +1084,24 @@ Cover points
    * - reset during traffic, reset of one cycle
      - ``top_regs``
      - hit
-   * - scalar values written by ``SCW`` in a GEMM pass's bypass update and in a routed
+   * - scalar values written by ``SCW`` in an in-place pass's update and in a routed
        update, read by later passes and layers
-     - ``gat_molecules``, ``pna_molecules``
-     - hit
+     - ``gat_molecules``, ``pna_molecules``, ``pna_empty``
+     - hit in the simulator (``pna_empty``)
    * - logits above the EXP range, softmax by its row maximum
      - ``gat_large_logits``
      - hit, logits up to 9.8
    * - every aggregator with every degree scaler, node without incoming edges under PNA
      - ``pna_molecules``, ``pna_empty``
-     - hit, ``pna_empty`` fails
+     - hit in the simulator (``pna_empty``)
+   * - accumulating GEMM pass alone, with its own update reading the accumulated
+       results, and under a routed stage, K-pieces of one product in program order
+     - ``program_random``, ``pna_molecules``, ``pna_empty``, ``pna_hub``
+     - hit in the simulator (``pna_empty``)
+   * - in-place pass, in-place pass right after a route-only pass, GEMM-only pass right
+       after an in-place pass, in-place program with a graph without edges in a pair
+     - ``gin_early_start``, ``gin_empty_pair``, ``program_random``, GIN cases
+     - hit in the simulator (``gin_early_start``, ``gin_empty_pair``)
    * - three models in one batch
      - ``mixed_models``
      - hit
@@ -1192,23 +1224,17 @@ times are long by a factor of two to eight.
      - 145 s
      - Matches, 63,546 cycles, with logits up to 9.8.
    * - ``pna_molecules``
-     - 345 s
-     - Matches, 90,678 cycles. Largest error in a layer 7.5 LSB, at 0.12 of the bound.
+     - 2,403 s, with the machine loaded about ten times over
+     - Timed out at its limit of 2,400 s in the version with a 64-node molecule run
+       alone, after its first two jobs matched at 57,881 cycles. The case now runs two
+       small graphs alone and has not run since.
    * - ``pna_empty``
-     - 278 s
-     - Fails. The edgeless graphs match and no graph overflows, but every word of the
-       molecules of 30 and 12 nodes differs from the model, and so do the four nodes
-       with incoming edges of the graph with isolated nodes. The molecule of 40 nodes
-       matches. Fixed since (see below).
-   * - ``pna_hub``
-     - 386 s
-     - Fails. In both 64-node stars the hub's output row differs from the model (for
-       example 0x0027 against 0x00db, where the float64 layer gives 217.7 LSB). The
-       1,024-edge graph and the small star match. Fixed since (see below).
-   * - ``pna_star_layer``
-     - 267 s
-     - Fails as expected. The hub's three output words differ (0x0311 against 0x031d
-       in feature 0), and the other 63 nodes match. Fixed since (see below).
+     - 1,201 s, with the machine loaded about ten times over
+     - Matches, 47,815 cycles, with the accumulating PNA program.
+   * - ``pna_hub``, ``pna_star_layer``
+     - not yet run
+     - Passed with the earlier PNA program of four layers at width 80, and have not
+       run with the accumulating program.
    * - ``mixed_models``
      - 585 s
      - Matches, 118,409 cycles. An earlier run was stopped when the machine ran out of
@@ -1244,11 +1270,12 @@ times are long by a factor of two to eight.
      - 61 s
      - Passes.
    * - ``gat_pna_float``
-     - 479 s
-     - Passes, 144 graphs. About 60 s on a lighter load.
+     - 1,123 s, with the machine loaded about ten times over
+     - Passes, 144 graphs, with the accumulating PNA program. The largest PNA layer
+       error is 9.4 LSB, at 0.072 of its bound.
    * - ``model_check``
-     - 43 s
-     - Passes.
+     - 731 s, with the machine loaded about ten times over
+     - Passes, 70 checks.
    * - ``gin_pairs``
      - 147 s
      - Matches, paired and alone, including the overflow flag of the dense graph.
@@ -1262,6 +1289,12 @@ times are long by a factor of two to eight.
      - 303 s
      - The fused program is refused with ``PROGRAM_FORMAT``, and the jobs before and
        after it match.
+   * - ``gin_early_start``
+     - 1,492 s, with the machine loaded about ten times over
+     - Matches, 49,292 cycles, all four graphs bit-exact.
+   * - ``gin_empty_pair``
+     - 1,092 s, with the machine loaded about ten times over
+     - Matches, 37,621 cycles, paired and alone.
    * - ``gin_float``
      - 1,207 s
      - Passes on three seeds. The largest error of a layer is 1.7 LSB, at 0.12 of its
