@@ -122,7 +122,7 @@ Measured results:
 | Scatter at 2.5 ns | +80 ps (+65 ps layout estimate) | met | `make synth-unit U=pgn_scatter` |
 | GEMM unit at 2.5 ns | +172 ps (+77 ps layout estimate) | met | `make synth-unit U=pgn_gemm` |
 | Edge processor at 2.5 ns | -193 ps (+8 ps layout estimate) | met | `make synth-unit U=pgn_edge_proc` |
-| Engine sequencer at 2.5 ns | +374 ps (+7 ps layout estimate) | met | `make synth-unit U=pgn_engine_seq` |
+| Engine sequencer at 2.5 ns | +333 ps (+57 ps layout estimate) | met | `make synth-unit U=pgn_engine_seq` |
 | Memory engine at 2.5 ns | +239 ps (+269 ps layout estimate) | met | `make synth-unit U=pgn_mem_engine` |
 | One engine at 2.5 ns, MPUs, gathers and trees built once | 2.85 M cells, -833 ps (-143 ps layout estimate) | met, within 2.3 M cells | `make synth-unit U=pgn_engine SYN_UNIT_KEEP="pgn_mpu pgn_gather pgn_gemm_tree"` |
 | Encoding cache at 2.5 ns | -331 ps (+75 ps layout estimate) | met | `make synth-unit U=pgn_enc_cache` |
