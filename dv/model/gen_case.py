@@ -507,6 +507,26 @@ FORMAT_VARIANTS = [
 ]
 
 
+def _changes(*changes):
+    def change(data):
+        for one in changes:
+            one(data)
+    return change
+
+
+# Accumulating and in-place rules on the same program. Pass 1 is GEMM 2 to 3 with dst 3,
+# and passes 4 and 5 are the pooling and graph-vector GEMMs of the readout.
+FORMAT_VARIANTS += [
+    _pass_field(2, "gemm_acc", 1),
+    _pass_field(4, "gemm_acc", 1),
+    _pass_field(5, "gemm_acc", 1),
+    _changes(_pass_field(1, "gemm_acc", 1), _pass_field(1, "gemm_shift", 24)),
+    _pass_field(0, "gemm_out_region", 2),
+    _changes(_pass_field(1, "upd_len", 1), _pass_field(1, "out_region", 3),
+             _pass_field(1, "gemm_acc", 1)),
+]
+
+
 def _program_variant(built, setup, change):
     """A copy of the program with one field changed."""
     data = bytearray(setup.program)
@@ -768,7 +788,7 @@ pass in_width=48 const={const1} out_width=48 dst=2 out=5
     upd SCW T0, T0, ZERO, 13
     upd SQRT T3, DST
     upd MAX T0, T0, T3
-pass route in_width=48 out_width=48 src=5 dst=3 out=0 agg=sum
+pass route gemm_out=1 in_width=48 out_width=48 src=5 dst=3 out=0 agg=sum
     msg ADD T1, DSC, ZERO, 1
     msg MUL T0, SRC, T1, 14
     msg ADD T2, SSC, ZERO, 3
@@ -1017,6 +1037,7 @@ import cases_watchdog  # noqa: E402,F401
 import cases_gin  # noqa: E402,F401
 import cases_expiry  # noqa: E402,F401
 import cases_gin_perf  # noqa: E402,F401
+import cases_program  # noqa: E402,F401
 
 
 def main():
