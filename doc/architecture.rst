@@ -459,6 +459,33 @@ because the outputs may overwrite them.
 wave than the tile round trip, the unit waits for tiles. ``mac_count`` reports the
 useful MACs of each accepted row.
 
+In an accumulating pass (``gemm_acc``) each column group begins with a load item for
+every row of the wave, ahead of the group's first k-step. A load item reads chunk *g* of
+its node through ``in_rd``, at the address where the output chunk will be written and
+with only that half of the word enabled. The trees get no features from it and it
+counts no MACs. Its chunk travels beside the pipeline to stage 7, where each lane is
+sign-extended and shifted left by ``gemm_shift`` into 39 bits (lanes at and beyond
+``out_width`` become zero), and in stage 8 the aligned value takes the place of the
+tree sum in a fresh accumulator entry. The row's first k-step then adds to that entry
+like any later k-step, and rounding and saturation happen once, when the last k-step
+emits.
+
+The load items use the input port, which the k-step rows already take every cycle, so
+an accumulating pass spends *N* more issue cycles per column group, one for each of the
+*N* rows of the wave. A group takes *N* (*K* + 1) cycles instead of *N* *K*, with *K* =
+ceil(``in_width`` / 32), which is 25% more at full input width. A load item does not wait
+for a tile, so the load items of a group also fill cycles in which its first tile is
+still arriving. The GEMM testbench (``make test-unit T=gemm``) runs a 64-node pass of
+``in_width`` and ``out_width`` 128 on ideal ports in 2,074 cycles, and the same pass with
+``gemm_acc`` in 2,579 cycles, which is 79.4% MAC utilization.
+
+The output region of an accumulating pass is the region that it reads. The load item of
+node *n* and group *g* is issued before the node's first k-step of that group, and the
+output chunk is written only after the last, so the read is accepted by the feature
+memory long before the write. The memory keeps accesses to one word half in the order
+that its ports accepted them, which makes the read return the value from before the
+pass.
+
 A GEMM pass may start while the pass before it still writes the GEMM's input region.
 The sequencer then drives ``upstream_chunks`` with the chunks that pass has written, and
 a row of k-step *c* is issued only when chunks 2 *c* and 2 *c* + 1 (or every input
@@ -466,6 +493,15 @@ chunk, for a narrower input) are written. A row that emits waits until
 ``upstream_chunks`` reaches 8 (``MAX_CHUNKS``), which the sequencer shows only once the
 pass before has ended, because that pass may still read the region that the GEMM
 writes. In every other pass ``upstream_chunks`` is 8 from the start.
+
+A load item of column group *g* waits until the pass before has written chunk *g*
+(``upstream_chunks`` above *g*), not until that pass has ended. This matters only when
+the pass before writes the accumulating pass's output region, as the K-pieces of one
+product do. The sequencer starts a GEMM pass early only behind a route-only pass, whose
+output region is the GEMM's input region and so never its output region, and two
+GEMM passes never overlap. The wait therefore never stalls a load item that the k-step
+rows behind it would not stall anyway, since those rows need chunk 0 and more before
+they issue and the load items of later groups follow rows that waited for the end.
 
 Routed block
 ~~~~~~~~~~~~
@@ -666,17 +702,21 @@ no other port contends (stage 1 comes later when one does)
 =====  =========================================  ================================================
 Stage  Work                                       Limiting element
 =====  =========================================  ================================================
-0      Row address into the port's queue          Row x wpn product and two 10-bit adds
+0      Row address into the port's queue          Row x wpn product, base select and two 10-bit
+                                                  adds
 1      Feature memory grant                       Grant from the queue heads into the macro pins
 2      Feature memory read                        RAM access, then register
 3      Feature word, masked at ``in_width``,      Bank multiplexer and lane mask, one
-       copied into every tree                     registered copy per tree
+       copied into every tree, or a load item's   registered copy per tree
+       old chunk taken from its half
 4      Two byte partial products per MAC          8x16 multiplies of 24 bits
 5      Tree stage 1, low and high halves apart    Carry chains of at most 22 bits
 6      Tree stage 2, accumulator read issued      Carry chains of at most 22 bits
-7      Join the halves into the 37-bit sum        21-bit carry chain, RAM read then register
+7      Join the halves into the 37-bit sum,       21-bit carry chain, RAM read then register
+       align a load item's old value
 8      Accumulate in three 15-bit parts, each     15-bit adds, forwarding selects copied
-       lower part keeping its carry               per tree
+       lower part keeping its carry, from the     per tree
+       aligned old value for a load item
 9      Scale by inv(*n*), six partial products    Small multiplies, scale copied per part
 10     Add the lowest 20-bit segment              20-bit add
 11     Add the middle segment with its carry      20-bit add
