@@ -306,9 +306,10 @@ GIN programs
 
 The GIN and GIN-VN programs run five layers of equation 6 of the appendix of "GN-Drive:
 Accelerating GNN Inference for Graph Prediction over Numerous Small Graphs" at width 128.
-At that width a region takes 256 words, so the footprint rule leaves two regions. Node
-features *h* are in region 0 at the start and end of every layer, and a layer runs these
-passes.
+At that width a region takes 256 words, so the footprint rule leaves two regions. A
+layer reads node features *h* from one region, its home, and leaves its output in the
+other, so the two regions swap roles from layer to layer (region 0 is the home of layer
+0). A layer runs these passes.
 
 .. list-table::
    :header-rows: 1
@@ -328,26 +329,25 @@ passes.
      - bypass, routed
      - The message is ReLU(SRC + EDGE), summed. The update is C0 x DST + AGG, with C0
        holding 1 + eps. With a virtual node, GVEC is added to SRC and to DST first.
-       Region 0 to region 1.
-   * - first linear layer
-     - GEMM, bypass
-     - W\ :sub:`1`, region 1 to region 0.
-   * - batch norm
-     - bypass, bypass
-     - C1 x DST + C2 and ReLU, region 0 to region 1.
+       Home region to the other region.
+   * - first linear layer and batch norm
+     - GEMM, in place
+     - W\ :sub:`1` from the other region into the home region, where the update applies
+       C1 x DST + C2 and ReLU to the GEMM results before they are written.
    * - second linear layer (feedback pass)
      - GEMM, bypass
-     - W\ :sub:`2`, region 1 to region 0. This is the back-to-back GEMM of the MLP, whose
-       input is the previous GEMM's output after the batch norm, with the route stage
-       bypassed.
+     - W\ :sub:`2`, home region to the other region. This is the back-to-back GEMM of
+       the MLP, whose input is the previous GEMM's output after the batch norm, with the
+       route stage bypassed.
 
 The second linear layer is the feedback pass of the interface specification, a GEMM pass
-with ``route_en`` = 0 that reads the region the pass before it wrote. The graph-level variant ends with one pass of mean pooling
-of *h* times W\ :sub:`r` into the graph vector, and the node-level variant writes
-region 0. GIN takes 21 passes and GIN-VN 31, the limit. Each GIN layer image holds
-W\ :sub:`1`, W\ :sub:`2` and one constant tile (65 tiles), and a GIN-VN image adds
-W\ :sub:`v1`, W\ :sub:`v2` and a second constant tile (130 tiles). The last layer's
-image also holds W\ :sub:`r`.
+with ``route_en`` = 0 that reads the region the pass before it wrote. The graph-level
+variant ends with one pass of mean pooling of *h* times W\ :sub:`r` into the graph
+vector, and the node-level variant writes the last layer's output region. GIN takes 16
+passes and GIN-VN 26. Every pass but the aggregation runs the GEMM. Each GIN layer
+image holds W\ :sub:`1`, W\ :sub:`2` and one constant tile (65 tiles), and a GIN-VN
+image adds W\ :sub:`v1`, W\ :sub:`v2` and a second constant tile (130 tiles). The last
+layer's image also holds W\ :sub:`r`.
 
 The generator draws the weights, tables, eps (from -0.2 to 0.4) and the Q formats per
 seed: 7 or 8 fraction bits for features and edge vectors, 11 to 13 for weights, 12 to 14
@@ -356,10 +356,10 @@ fewer fraction bits than the features (``gemm_shift`` is the weight bits plus *s
 *s* from 2 to 4), and the batch-norm multiply shifts by *s* less to return to the
 feature format.
 
-The batch norm cannot ride in the first linear layer's pass as its bypass update,
-because with two regions that update would write the pass's own GEMM input region, which
-the specification refuses with ``PROGRAM_FORMAT``. The programs therefore give it a pass
-of its own, and ``gin_fused_bn`` checks the refusal.
+The batch norm rides in the first linear layer's pass as an in-place pass, whose GEMM
+results reach only its update. Written as an ordinary bypass update, it would have to
+write the pass's own GEMM input region, because only two regions fit, and the
+specification refuses that with ``PROGRAM_FORMAT``. ``gin_fused_bn`` checks the refusal.
 
 GAT program
 -----------
@@ -408,11 +408,12 @@ row maximum inside Q4.11.
 PNA program
 -----------
 
-The PNA program runs four layers at width 80 after one pass, in layer 0, that writes
-the degree scalers. That pass sets s0 to the amplification ln(d + 1) / delta (Q.12),
-s1 to the attenuation delta / ln(d' + 1) with d' = max(d, 1) (Q.13) and s2 to 1 (Q.14),
-each zero on a node without incoming edges. It clamps ln(d + 1) to ln 2 before the
-reciprocal, so no valid graph overflows there. A layer takes seven passes.
+The PNA program runs two layers at width 64 in six regions of two words per node. Its
+update transformation U is a dense matrix over the node's features and its twelve
+scaled aggregates (832 inputs), drawn in full at random and split into thirteen
+K-pieces of 64 inputs, one region each. Each piece is a GEMM pass that accumulates into
+one running-sum region, so the sum is rounded once per piece, in the order of the table
+below. A layer takes fifteen passes, 30 in all, one below the limit of 31.
 
 .. list-table::
    :header-rows: 1
@@ -422,38 +423,37 @@ reciprocal, so no valid graph overflows there. A layer takes seven passes.
      - Kind
      - Work
    * - 0
-     - GEMM, bypass
-     - Projects the input by the destination matrix W_d and starts the running sum with
-       that projection times u + s2 c0' + s0 c1' + s1 c2'. The coefficients c0', c1'
-       and c2' are the identity, amplification and attenuation coefficients of the
-       mean, maximum and minimum added together, so only u remains on a node without
-       incoming edges.
+     - GEMM, in place
+     - Starts the running sum with the features piece and adds the bias. In layer 0
+       the update also sets s0 to the amplification ln(d + 1) / delta (Q.12) and s1 to
+       the attenuation delta / ln(d' + 1) with d' = max(d, 1) (Q.13). It clamps
+       ln(d + 1) to ln 2 before the reciprocal, so no valid graph overflows there.
    * - 1
      - GEMM
-     - Projects the input by the source matrix W_s. The projection has a pass of its
-       own, because the next pass writes the layer input and a pass may not write the
-       region that its own GEMM stage reads.
+     - Projects the input by the source matrix W_s.
    * - 2
-     - routed
-     - The message is the source projection plus the edge vector, whose part of the
-       linear map the host has folded into the edge rows. The mean is scaled by
-       c0 + s0 c1 + s1 c2 and added to the running sum.
-   * - 3, 4, 5
-     - routed
-     - The same for the maximum, the minimum and the standard deviation.
-   * - 6
-     - GEMM, bypass
-     - Multiplies the running sum by U_mix, adds the bias and applies ReLU.
+     - GEMM, routed
+     - Projects the input by the destination matrix W_d, and the routed stage writes
+       the mean of the messages W_d h_v + W_s h_u + e_uv.
+   * - 3
+     - accumulating GEMM, bypass
+     - Adds the piece of the mean, and the update writes the mean times s0.
+   * - 4
+     - accumulating GEMM, bypass
+     - Adds the piece of the amplified mean, and the update writes the mean times s1
+       into the layer input's region, which no later pass of the layer reads as input.
+   * - 5 to 13
+     - accumulating GEMM, routed, then as 3 and 4
+     - The same for the maximum, the minimum and the standard deviation, each routed
+       stage riding on the pass that adds the attenuated piece of the aggregator before.
+   * - 14
+     - accumulating GEMM, bypass
+     - Adds the last piece and writes ReLU of the sum to the next layer's input region.
 
-The layer is the appendix's PNA layer with the update transformation drawn in the form
-U = U_mix [diag(u) W_d, diag(c_a,s), ...], one diagonal block for each pair of
-aggregator a and scaler s. A general U needs the results of several K-pieces added node
-by node, and no operand of the specification reads a second node-wise region, so the
-program cannot express it. The destination projection is added after aggregation, which
-gives the same layer because the mean, the maximum and the minimum commute with adding a
-vector of the destination and the standard deviation ignores it. Features are Q7.8,
-coefficients Q.12, the standard deviation Q.12 (variance shifted right by 6 before the
-square root), and the weights Q.11 to Q.13 and delta from 1.0 to 1.6, drawn per seed.
+A node without incoming edges gets zero from every aggregator, so the scalers need no
+mask there. Features are Q7.8, the standard deviation Q.12 (the variance shifted right
+by 6 before the square root, and the pieces of the standard deviation shifted by 4 more),
+the weights Q.11 to Q.13 and delta from 1.0 to 1.6, drawn per seed.
 
 Float64 check
 -------------
@@ -502,16 +502,18 @@ above and these.
 Each layer is checked from its input as the bit-exact model holds it, which the test
 records as the model runs, so the input is exact. Carried through every layer, the
 bound exceeds the values after the second layer (an error in a GAT score is multiplied
-by exp, and a PNA layer sums twelve scaled aggregates before U_mix), so the output of
-the whole program is compared with the float64 model for information only. The test also requires the float64 value computed pass by
-pass to equal the layer as the appendix writes it within 10^-9 (relative), which
-checks the mapping itself: the factored softmax, and the destination term added after
-the aggregators. It runs on three seeds of 16 graphs each, for GAT at a largest score
-of 2.5 and of 7 and for PNA, with one node, no edges, isolated nodes, a 64-node star,
-and 64 nodes with 1,024 edges of which node 17 receives one from every node. A node can
+by exp, and a PNA layer sums thirteen K-pieces of U), so the output of the whole program
+is compared with the float64 model for information only. A PNA K-piece adds the bound
+of its GEMM and half an LSB of Q7.8 to the running sum, because the sum is rounded once
+per piece. The test also requires the float64 value computed pass by pass to equal the
+layer as the appendix writes it within 10^-9 (relative), which checks the mapping
+itself: the factored softmax, and the K-pieces of U. It runs on three seeds of 16
+graphs each, for GAT at a largest score of 2.5 and of 7 and for PNA, with one node, no
+edges, isolated nodes, a 64-node star, and 64 nodes with 1,024 edges of which node 17
+receives one from every node. A node can
 receive at most 64 edges, one from each node, because the column indices of a row
 strictly increase. The largest error seen in a layer is about 28 LSB for GAT, at 0.78
-of the bound, and 8 LSB for PNA, at 0.14 of the bound. The top-level cases run the same
+of the bound, and 9.4 LSB for PNA, at 0.07 of the bound. The top-level cases run the same
 check on their own graphs when they are generated, and the closest any layer came to
 its bound there was 0.91 (GAT in ``mixed_models``).
 GIN float64 check
@@ -788,8 +790,9 @@ test in one simulator, and every top-level case shares one Verilator build of
        Q1.14 saturates above 0.69, against the float64 layer.
      - see Results
    * - ``pna_molecules``
-     - The PNA program on the graphs of ``gat_molecules``' kind, within the float64
-       bound.
+     - The PNA program on eleven graphs of ``gat_molecules``' kind, within the float64
+       bound, then a two-node and the 64-node molecule alone, bit-identical to their
+       paired runs.
      - see Results
    * - ``pna_empty``
      - Graphs without edges (one node, 20 and 64 nodes) and with isolated nodes beside
@@ -797,10 +800,11 @@ test in one simulator, and every top-level case shares one Verilator build of
        required clear and every layer within its bound.
      - see Results
    * - ``pna_hub``
-     - The graphs of ``gat_hub`` under PNA.
+     - PNA on a 64-node star into node 63, 48 nodes with 400 edges of which node 17
+       receives one from every node, and a small star.
      - see Results
    * - ``pna_star_layer``
-     - One PNA layer on a 64-node star, the smallest case of the failure of ``pna_hub``.
+     - One PNA layer on a 64-node star.
      - see Results
    * - ``mixed_models``
      - One job each of GCN, GAT and PNA on the same six molecules, the GAT job on ring 1.
@@ -873,6 +877,23 @@ test in one simulator, and every top-level case shares one Verilator build of
        update of the first linear layer's pass, which writes that pass's GEMM input
        region and must be refused with ``PROGRAM_FORMAT``, then the six molecules again.
      - passes (``run/sim``)
+   * - ``gin_early_start``
+     - Two GIN layers at width 128 on graphs of 48 to 64 nodes (random graphs of 600
+       and 200 edges and two molecules), so that the in-place pass starts its GEMM
+       under the route-only pass before it and the second linear layer starts under
+       the in-place pass. Every node must be bit-exact.
+     - not yet run
+   * - ``gin_empty_pair``
+     - Two GIN layers on a 64-node graph and a one-node graph without edges, each
+       beside a molecule, then each molecule alone, bit-identical.
+     - not yet run
+   * - ``program_random``
+     - Two jobs of random programs over random widths in six regions, each with an
+       accumulating pass with and without its own update, an accumulating pass under a
+       routed stage, in-place passes, an in-place pass right after a route-only pass
+       and a GEMM-only pass right after an in-place pass, on molecules of 1 to 64 nodes
+       and a random graph of 48 nodes and 400 edges.
+     - not yet run
    * - ``gcn_float``
      - The float64 check above.
      - passes
@@ -885,7 +906,9 @@ test in one simulator, and every top-level case shares one Verilator build of
    * - ``model_check``
      - The table functions against the function specification's accuracy table, the
        degree scalars' ranges, rounding examples, the pass word against ``pass_t`` in
-       the shared package, and four aggregators on a graph worked out by hand.
+       the shared package, four aggregators on a graph worked out by hand, an
+       accumulating pass and two in-place passes worked out by hand, and the program
+       checks of accumulating and in-place passes.
      - passes
 
 Each run also prints, for every job with records, how many of its graphs were
@@ -1058,16 +1081,24 @@ Cover points
    * - reset during traffic, reset of one cycle
      - ``top_regs``
      - hit
-   * - scalar values written by ``SCW`` in a GEMM pass's bypass update and in a routed
+   * - scalar values written by ``SCW`` in an in-place pass's update and in a routed
        update, read by later passes and layers
      - ``gat_molecules``, ``pna_molecules``
-     - hit
+     - not yet run with the in-place passes
    * - logits above the EXP range, softmax by its row maximum
      - ``gat_large_logits``
      - hit, logits up to 9.8
    * - every aggregator with every degree scaler, node without incoming edges under PNA
      - ``pna_molecules``, ``pna_empty``
-     - hit, ``pna_empty`` fails
+     - not yet run with the accumulating PNA program
+   * - accumulating GEMM pass alone, with its own update reading the accumulated
+       results, and under a routed stage, K-pieces of one product in program order
+     - ``program_random``, ``pna_molecules``, ``pna_hub``
+     - not yet run
+   * - in-place pass, in-place pass right after a route-only pass, GEMM-only pass right
+       after an in-place pass, in-place program with a graph without edges in a pair
+     - ``gin_early_start``, ``gin_empty_pair``, ``program_random``, GIN cases
+     - not yet run
    * - three models in one batch
      - ``mixed_models``
      - hit
