@@ -249,15 +249,15 @@ module pgn_cmd_program_check
          pass_word.out_region == pass_word.gemm_in_region);
 
     // Check accumulating and in-place passes. Only a pass with a GEMM stage has an output
-    // region, so a route-only pass may name any region in gemm_out_region.
+    // region, so a route-only pass may name any region in gemm_out_region. The bypass
+    // update of a pooling or graph-vector pass writes the graph vector store.
     pass_acc_bad_a <= pass_word.gemm_acc && (!pass_word.gemm_en ||
         (pass_word.pool != POOL_NONE) || pass_word.gemm_in_gvec ||
         (pass_word.gemm_shift > 6'(GEMM_ACC_MAX_SHIFT)));
     pass_in_place_bad_a <= pass_word.gemm_en &&
-        (pass_word.route_en || pass_word.upd_len != '0) &&
-        (pass_word.out_region == pass_word.gemm_out_region) &&
-        (pass_word.route_en || (pass_word.pool != POOL_NONE) || pass_word.gemm_in_gvec ||
-         pass_word.gemm_acc || (pass_word.dst_region != pass_word.out_region));
+        (pass_word.out_region == pass_word.gemm_out_region) && (pass_word.route_en ||
+        ((pass_word.upd_len != '0) && (pass_word.pool == POOL_NONE) && !pass_word.gemm_in_gvec &&
+         (pass_word.gemm_acc || (pass_word.dst_region != pass_word.out_region))));
 
     pass_width_bad_b <= (pass_in_width_a == '0) || (pass_in_width_a > 8'(MAX_FEATURES)) ||
         (pass_in_width_a > width_limit) || (pass_out_width_a == '0) ||

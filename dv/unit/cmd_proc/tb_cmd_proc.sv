@@ -37,7 +37,7 @@ module tb_cmd_proc;
   localparam int FaultRouteGemmOut = 20;
   localparam int FaultInPlaceAcc = 21;
   localparam int FaultInPlaceDst = 22;
-  localparam int FaultInPlacePool = 23;
+  localparam int LegalPoolUpdate = 23;
   localparam int LegalAccShift = 24;
   localparam int LegalInPlace = 25;
 
@@ -759,7 +759,7 @@ module tb_cmd_proc;
         pass.upd_len = 4'd2;
         pass.dst_region = 3'd0;
       end
-      FaultInPlacePool: begin
+      LegalPoolUpdate: begin
         pass.gemm_acc = 1'b0;
         pass.upd_len = 4'd1;
         pass.pool = POOL_SUM;
@@ -772,7 +772,8 @@ module tb_cmd_proc;
     endcase
   endfunction
 
-  // A pass that an accumulating stage or a write of the GEMM's output region makes illegal
+  // A pass that an accumulating stage or a write of the GEMM's output region makes illegal.
+  // The bypass update of a pooling or graph-vector pass writes the graph vector store.
   function automatic bit pass_rule_refused(pass_t word);
     bit route_writes;
     bit in_place;
@@ -780,7 +781,8 @@ module tb_cmd_proc;
                           word.gemm_shift > GEMM_ACC_MAX_SHIFT)) begin
       return 1'b1;
     end
-    route_writes = word.route_en || word.upd_len != 0;
+    route_writes = word.route_en ||
+        (word.upd_len != 0 && word.pool == POOL_NONE && !word.gemm_in_gvec);
     in_place = word.gemm_en && !word.route_en && word.upd_len != 0 && word.pool == POOL_NONE &&
         !word.gemm_in_gvec && !word.gemm_acc && word.dst_region == word.out_region &&
         word.out_region == word.gemm_out_region;
