@@ -496,12 +496,13 @@ writes. In every other pass ``upstream_chunks`` is 8 from the start.
 
 A load item of column group *g* waits until the pass before has written chunk *g*
 (``upstream_chunks`` above *g*), not until that pass has ended. This matters only when
-the pass before writes the accumulating pass's output region, as the K-pieces of one
-product do. The sequencer starts a GEMM pass early only behind a route-only pass, whose
-output region is the GEMM's input region and so never its output region, and two
-GEMM passes never overlap. The wait therefore never stalls a load item that the k-step
-rows behind it would not stall anyway, since those rows need chunk 0 and more before
-they issue and the load items of later groups follow rows that waited for the end.
+the pass before writes the accumulating pass's output region. When the sequencer starts
+a GEMM early, the GEMM stage of the pass before is not running and that pass writes the
+GEMM's input region, which is never its output region. The K-pieces of one product,
+which accumulate into one region, therefore follow each other without overlap, and the
+wait never stalls a load item that the k-step rows behind it would not stall anyway.
+Those rows need chunk 0 and more before they issue, and the load items of later groups
+follow rows that waited for the end.
 
 Routed block
 ~~~~~~~~~~~~
