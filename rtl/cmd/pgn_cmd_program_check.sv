@@ -265,7 +265,7 @@ module pgn_cmd_program_check
     pass_mark_b <= pass_layer_end_a;
     pass_last_b <= (8'(pass_beat_a) == header.num_passes - 1'b1);
     pass_error_b <= pass_error_a;
-    pass_format_b <= pass_format_a || pass_acc_bad_a || pass_in_place_bad_a;
+    pass_format_b <= pass_format_a || pass_in_place_bad_a || pass_acc_bad_a;
   end
 
   always_ff @(posedge clk) begin
