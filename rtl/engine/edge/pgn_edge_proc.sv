@@ -61,8 +61,18 @@ module pgn_edge_proc
   // Wave of each cache lookup, with a bit that changes at every load of a wave context
   logic          [    (1<<WAVE_W)-1:0]                  life;
   logic          [         WAVE_W-1:0]                  fetch_wave_q;
+  logic                                                 fetch_table_q;
+  logic                                                 fetch_running;
   logic                                                 fetch_dead;
   logic                                                 fetch_abort;
+  logic                                                 fetch_reused;
+  logic                                                 load_accept;
+  logic                                                 cancel_end;
+  logic                                                 fetch_kill_due;
+  logic          [   CACHE_WAVE_W-1:0]                  fetch_kill_wave;
+  logic                                                 load_kill_due;
+  logic          [   CACHE_WAVE_W-1:0]                  load_kill_wave;
+  logic          [   CACHE_WAVE_W-1:0]                  kill_wave;
   logic          [   CACHE_WAVE_W-1:0]                  load_lookup_wave;
   logic          [   CACHE_WAVE_W-1:0]                  fetch_lookup_wave;
   logic          [   CACHE_WAVE_W-1:0]                  response_wave;
@@ -187,28 +197,45 @@ module pgn_edge_proc
     end
   end
 
-  // Lookup waves, and the end of a slot fetch whose wave expired
+  // Lookup waves, and the end of a slot fetch whose wave expired or ended
+  assign load_accept = load_start && (state == LOAD_IDLE);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      life         <= '0;
-      fetch_wave_q <= '0;
-      fetch_dead   <= 1'b0;
+      life              <= '0;
+      fetch_wave_q      <= '0;
+      fetch_table_q     <= 1'b0;
+      fetch_lookup_wave <= '0;
+      fetch_running     <= 1'b0;
+      fetch_dead        <= 1'b0;
     end else begin
-      if (load_start && (state == LOAD_IDLE)) begin
+      if (load_accept) begin
         life[load_wave_id] <= !life[load_wave_id];
       end
       if (slot_fetch_start) begin
-        fetch_wave_q <= slot_fetch_wave;
-        fetch_dead   <= 1'b0;
-      end else if (fetch_abort) begin
-        fetch_dead <= 1'b1;
+        fetch_wave_q      <= slot_fetch_wave;
+        fetch_table_q     <= slot_fetch_table_buf;
+        fetch_lookup_wave <= {life[slot_fetch_wave], slot_fetch_wave};
+        fetch_running     <= 1'b1;
+        fetch_dead        <= 1'b0;
+      end else begin
+        if (slot_fetch_done) begin
+          fetch_running <= 1'b0;
+        end
+        if (fetch_abort) begin
+          fetch_dead <= 1'b1;
+        end
       end
     end
   end
 
+  // A wave that ends with every graph reported gives up its context and table buffer
+  // while its slot fetch may still run. End that fetch when a load takes either one,
+  // before the load rewrites the slots it reads or the context's lookups change wave.
+  assign fetch_reused = load_accept && fetch_running &&
+      ((load_buf == fetch_table_q) || (load_wave_id == fetch_wave_q));
+  assign fetch_abort = (flush && (flush_wave == fetch_wave_q)) || fetch_reused;
   assign load_lookup_wave = {life[wave_id_q], wave_id_q};
-  assign fetch_lookup_wave = {life[fetch_wave_q], fetch_wave_q};
-  assign fetch_abort = flush && (flush_wave == fetch_wave_q);
   assign load_live = (state == LOAD_BEGIN) || (state == LOAD_RUN) || (state == LOAD_CLEAR) ||
       (state == LOAD_SCALAR);
 
@@ -528,20 +555,57 @@ module pgn_edge_proc
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign cache.req_valid       = (grant != '0);
-  assign cache.req_kind        = grant[1] ? KIND_EDGE : KIND_NODE;
-  assign cache.req_prog_slot   = grant[1] ? slot_req_prog : prog_q;
-  assign cache.req_epoch       = grant[1] ? slot_req_epoch : job.slot_epoch[prog_q];
-  assign cache.req_group       = grant[1] ? '0 : node_req_group;
-  assign cache.req_codes       = grant[1] ? slot_req_codes : node_req_codes;
+  assign cache.req_valid = (grant != '0);
+  assign cache.req_kind = grant[1] ? KIND_EDGE : KIND_NODE;
+  assign cache.req_prog_slot = grant[1] ? slot_req_prog : prog_q;
+  assign cache.req_epoch = grant[1] ? slot_req_epoch : job.slot_epoch[prog_q];
+  assign cache.req_group = grant[1] ? '0 : node_req_group;
+  assign cache.req_codes = grant[1] ? slot_req_codes : node_req_codes;
   assign cache.req_word_offset = grant[1] ? slot_req_offset : '0;
-  assign cache.req_word_count  = grant[1] ? slot_req_count : node_req_count;
-  assign cache.req_tag         = grant[1] ? slot_req_tag : node_req_tag;
-  assign cache.req_wave        = grant[1] ? fetch_lookup_wave : load_lookup_wave;
-  assign cache.kill_valid      = flush;
-  assign cache.kill_wave       = {life[flush_wave], flush_wave};
-  assign node_req_ready        = grant[0] && cache.req_ready;
-  assign slot_req_ready        = grant[1] && cache.req_ready;
+  assign cache.req_word_count = grant[1] ? slot_req_count : node_req_count;
+  assign cache.req_tag = grant[1] ? slot_req_tag : node_req_tag;
+  assign cache.req_wave = grant[1] ? fetch_lookup_wave : load_lookup_wave;
+  assign cache.kill_valid = flush || load_kill_due || fetch_kill_due;
+  assign cache.kill_wave = kill_wave;
+  assign node_req_ready = grant[0] && cache.req_ready;
+  assign slot_req_ready = grant[1] && cache.req_ready;
+
+  // Kill the wave of a cancelled load or an ended slot fetch again once its last lookup
+  // is taken. The cache marks a wave live at its next lookup, and a request held at the
+  // port when the wave expired reaches the cache after the kill.
+  assign cancel_end = (state == LOAD_CANCEL) && !loader_busy && !encoder_busy && !tables_busy;
+
+  always_comb begin
+    if (flush) begin
+      kill_wave = {life[flush_wave], flush_wave};
+    end else if (load_kill_due) begin
+      kill_wave = load_kill_wave;
+    end else begin
+      kill_wave = fetch_kill_wave;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_kill_due   <= 1'b0;
+      load_kill_wave  <= '0;
+      fetch_kill_due  <= 1'b0;
+      fetch_kill_wave <= '0;
+    end else begin
+      if (cancel_end) begin
+        load_kill_due  <= 1'b1;
+        load_kill_wave <= load_lookup_wave;
+      end else if (!flush) begin
+        load_kill_due <= 1'b0;
+      end
+      if (slot_fetch_done && fetch_dead) begin
+        fetch_kill_due  <= 1'b1;
+        fetch_kill_wave <= fetch_lookup_wave;
+      end else if (!flush && !load_kill_due) begin
+        fetch_kill_due <= 1'b0;
+      end
+    end
+  end
 
   // Register the cache response before it fans out
   always_ff @(posedge clk) begin

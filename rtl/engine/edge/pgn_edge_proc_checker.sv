@@ -35,7 +35,17 @@ module pgn_edge_proc_checker
     input logic                                          row_rsp_valid,
     input logic                                          piece_req_valid,
     input logic                                          piece_rsp_valid,
-    input logic                                          scalar_init_valid
+    input logic                                          scalar_init_valid,
+    input logic                                          load_live,
+    input logic                                          load_buf,
+    input logic        [         WAVE_W-1:0]             load_wave,
+    input logic                                          fetch_running,
+    input logic                                          fetch_dead,
+    input logic                                          fetch_table,
+    input logic        [         WAVE_W-1:0]             fetch_wave,
+    input logic                                          kill_valid,
+    input logic        [   CACHE_WAVE_W-1:0]             kill_wave,
+    input logic        [   CACHE_WAVE_W-1:0]             fetch_lookup_wave
 );
 
   // Control outputs are known
@@ -131,6 +141,37 @@ module pgn_edge_proc_checker
       !rst_n
   )) cache_req_valid |-> (cache_req_tag[TAG_SLOT_FETCH] == (cache_req_kind == KIND_EDGE)));
 
+  // A slot fetch that takes responses never shares its tables or its context with a load
+  a_fetch_apart_from_load :
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) fetch_running && !fetch_dead &&
+      load_live |-> (load_buf != fetch_table) && (load_wave != fetch_wave));
+
+  // An aborted slot fetch has its lookup wave killed in the cache once it has ended
+  logic                    kill_expected;
+  logic [CACHE_WAVE_W-1:0] kill_expected_wave;
+  logic [             3:0] kill_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kill_expected <= 1'b0;
+      kill_wait     <= '0;
+    end else if (slot_fetch_done && fetch_dead) begin
+      kill_expected      <= 1'b1;
+      kill_expected_wave <= fetch_lookup_wave;
+      kill_wait          <= '0;
+    end else if (kill_expected) begin
+      kill_expected <= !(kill_valid && (kill_wave == kill_expected_wave));
+      kill_wait     <= kill_wait + 1'b1;
+    end
+  end
+
+  a_fetch_killed :
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) kill_expected |-> kill_wait < 4'd8);
+
   // Encoding writes: held until taken, inside the feature memory
   a_enc_held :
   assert property (@(posedge clk) disable iff ($sampled(
@@ -205,5 +246,15 @@ bind pgn_edge_proc pgn_edge_proc_checker u_checker (
     .row_rsp_valid(route.row_rsp_valid),
     .piece_req_valid(route.piece_req_valid),
     .piece_rsp_valid(route.piece_rsp_valid),
-    .scalar_init_valid(route.scalar_init_valid)
+    .scalar_init_valid(route.scalar_init_valid),
+    .load_live(load_live),
+    .load_buf(buf_q),
+    .load_wave(wave_id_q),
+    .fetch_running(fetch_running),
+    .fetch_dead(fetch_dead),
+    .fetch_table(fetch_table_q),
+    .fetch_wave(fetch_wave_q),
+    .kill_valid(cache.kill_valid),
+    .kill_wave(cache.kill_wave),
+    .fetch_lookup_wave(fetch_lookup_wave)
 );

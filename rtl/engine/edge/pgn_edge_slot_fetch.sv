@@ -208,13 +208,14 @@ module pgn_edge_slot_fetch
     end
   end
 
-  // Overflow and fill errors of the graph owning the slot
+  // Overflow and fill errors of the graph owning the slot. An aborted fetch reports
+  // neither, because its wave's context may already hold the next wave when it ends.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       overflow <= '0;
       error    <= '0;
       code     <= '{default: ERR_NONE};
-    end else if (start) begin
+    end else if (start || abort) begin
       overflow <= '0;
       error    <= '0;
       code     <= '{default: ERR_NONE};
