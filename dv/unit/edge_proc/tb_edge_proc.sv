@@ -13,7 +13,9 @@ module tb_edge_proc;
     MODE_FLUSH_SAME,
     MODE_FLUSH_OTHER,
     MODE_RESET,
-    MODE_MEASURE
+    MODE_MEASURE,
+    MODE_ENDED_BUFFER,
+    MODE_ENDED_CONTEXT
   } mode_e;
 
   // Kinds of malformed graph
@@ -171,6 +173,21 @@ module tb_edge_proc;
       scalar_seen[route.scalar_init_node] <= route.scalar_init_word;
       scalar_buf_seen[route.scalar_init_node] <= route.scalar_init_buf;
     end
+  end
+
+  // Edge lookups and kills seen at the cache port, by lookup wave
+  longint unsigned tb_cycle = 0;
+  longint unsigned edge_lookup_cycle[1<<CACHE_WAVE_W];
+  longint unsigned kill_cycle[1<<CACHE_WAVE_W];
+  logic [CACHE_WAVE_W-1:0] last_edge_wave;
+
+  always @(posedge clk) begin
+    tb_cycle++;
+    if (rst_n && cache.req_valid && cache.req_ready && cache.req_kind == KIND_EDGE) begin
+      edge_lookup_cycle[cache.req_wave] = tb_cycle;
+      last_edge_wave = cache.req_wave;
+    end
+    if (rst_n && cache.kill_valid) kill_cycle[cache.kill_wave] = tb_cycle;
   end
 
   // Load completions seen
@@ -626,6 +643,7 @@ module tb_edge_proc;
     slot_fetch_table_buf = 1'(table_buffer);
     slot_fetch_prog_slot = 1'(prog);
     slot_fetch_layer = LAYER_W'(layer);
+    slot_fetch_wave = load_wave_id + 1'b1;
     @(negedge clk);
     slot_fetch_start = 1'b0;
     waited = 0;
@@ -973,6 +991,10 @@ module tb_edge_proc;
         valid[0] ? graphs[0].edges : 0, valid[1] ? graphs[1].edges : 0,
         valid[0] ? graphs[0].slots : 0, valid[1] ? graphs[1].slots : 0, buffer);
     done_before = done_pulses;
+    if (mode == MODE_ENDED_BUFFER || mode == MODE_ENDED_CONTEXT) begin
+      start_ended_fetch(mode == MODE_ENDED_BUFFER ? buffer : other,
+                        mode == MODE_ENDED_BUFFER ? (wave_id + 1) % 4 : wave_id);
+    end
     start_load(wave, buffer, base, wpn, wave_id);
     finished = 0;
     cycles   = 0;
@@ -1012,6 +1034,12 @@ module tb_edge_proc;
         reset_and_restart(wave, buffer, base, wpn);
         wait_load(cycles, finished);
       end
+      MODE_ENDED_BUFFER, MODE_ENDED_CONTEXT: begin
+        fork
+          wait_load(cycles, finished);
+          check_ended_fetch();
+        join
+      end
       default: begin
         fork
           wait_load(cycles, finished);
@@ -1042,6 +1070,71 @@ module tb_edge_proc;
       check_load(label, wave, graphs, results, buffer, base, wpn);
     end
     u_mem.clear_errors();
+  endtask
+
+  // Slot fetch of a wave that has ended, whose table buffer or context the next load takes.
+  // Its lookups are answered late, so that they are still open when the load starts.
+  logic [CACHE_WAVE_W-1:0] ended_wave;
+
+  task automatic start_ended_fetch(input int unsigned table_buffer, input int unsigned wave_id);
+    int unsigned edge_before;
+    int unsigned waited;
+    int unsigned layer;
+    tb_cfg_t cfg;
+    cfg   = slot_cfg[exp_prog[table_buffer]];
+    layer = 0;
+    for (int unsigned index = 1; index < MAX_LAYERS; index++) begin
+      if (cfg.window_words[index] > cfg.window_words[layer]) layer = index;
+    end
+    u_cache.min_latency = 300;
+    u_cache.max_latency = 600;
+    u_cache.refuse_percent = 0;
+    edge_before = u_cache.edge_lookups;
+    @(negedge clk);
+    slot_fetch_start = 1'b1;
+    slot_fetch_buf = 1'($urandom_range(1));
+    slot_fetch_table_buf = 1'(table_buffer);
+    slot_fetch_prog_slot = 1'(exp_prog[table_buffer]);
+    slot_fetch_layer = LAYER_W'(layer);
+    slot_fetch_wave = WAVE_W'(wave_id);
+    @(negedge clk);
+    slot_fetch_start = 1'b0;
+    waited = 0;
+    while (u_cache.edge_lookups < edge_before + 2 && !slot_fetch_done && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (slot_fetch_done || u_cache.edge_lookups == edge_before) begin
+      report_error("ended wave: the slot fetch made no lookup that stays open");
+    end
+    ended_wave = last_edge_wave;
+    set_knobs(1'b0, 0);
+    $display("tb_edge_proc: slot fetch of table buffer %0d, wave %0d, %0d lookups open",
+             table_buffer, wave_id, u_cache.edge_lookups - edge_before);
+  endtask
+
+  // The fetch must end at once, drop its late responses (the slot fetch checker), and
+  // have the cache kill its lookup wave after the last of its lookups was taken
+  task automatic check_ended_fetch();
+    int unsigned waited;
+    waited = 0;
+    while (!slot_fetch_done && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!slot_fetch_done) begin
+      report_error("ended wave: the slot fetch did not end when the load started");
+      return;
+    end
+    repeat (4) @(negedge clk);
+    if (kill_cycle[ended_wave] <= edge_lookup_cycle[ended_wave]) begin
+      report_error($sformatf(
+                   "ended wave: lookup wave %0d was not killed after its last lookup", ended_wave));
+    end
+    if (slot_fetch_overflow != '0 || slot_fetch_error != '0) begin
+      report_error("ended wave: the slot fetch reported flags");
+    end
+    $display("tb_edge_proc: the slot fetch ended %0d cycles after the load started", waited);
   endtask
 
   // Random graph sizes
@@ -1158,7 +1251,8 @@ module tb_edge_proc;
   localparam int unsigned StepLate = StepFlush + 5;
   localparam int unsigned LateSteps = 240;
   localparam int unsigned StepMeasure = StepLate + LateSteps;
-  localparam int unsigned Steps = StepMeasure + 2;
+  localparam int unsigned StepEnded = StepMeasure + 2;
+  localparam int unsigned Steps = StepEnded + 4;
 
   task automatic run_step(input int unsigned step);
     tb_graph graphs[2];
@@ -1191,7 +1285,7 @@ module tb_edge_proc;
       error_edge_code  = -1;
     end else if (step >= StepLate && step < StepMeasure && (step - StepLate) % 40 == 0) begin
       configure(((step - StepLate) / 40) % 2, $urandom_range(1), (step - StepLate) == 80);
-    end else if (step >= StepMeasure) begin
+    end else if (step >= StepMeasure && step < StepEnded) begin
       slot_cfg[0] = workload_cfg(slot_cfg[0], step == StepMeasure);
       cfg_version[0]++;
       broadcast(0);
@@ -1321,6 +1415,23 @@ module tb_edge_proc;
         error_node_code = $urandom_range(2);
         error_edge_code = $urandom_range(2);
       end
+    end else if (step >= StepEnded) begin
+      // A load of each buffer, then a load into the table buffer of an ended wave's
+      // fetch, then into its context
+      case (step - StepEnded)
+        2: begin
+          label = "load into the tables of an ended slot fetch";
+          mode  = MODE_ENDED_BUFFER;
+        end
+        3: begin
+          label = "load into the context of an ended slot fetch";
+          mode  = MODE_ENDED_CONTEXT;
+        end
+        default: label = "before an ended slot fetch";
+      endcase
+      valid = 2'b11;
+      graphs[0] = make_graph(cfg, 24, 120, 12);
+      graphs[1] = make_graph(cfg, 24, 120, 12);
     end else begin
       mode = MODE_MEASURE;
       label = (step == StepMeasure) ? "8 groups, width 128" : "1 group, width 64";
@@ -1367,7 +1478,7 @@ module tb_edge_proc;
       error_node_group = -1;
       error_edge_code  = -1;
     end
-    if (step >= StepMeasure) begin
+    if (step >= StepMeasure && step < StepEnded) begin
       $display("tb_edge_proc: load cycles, 40 nodes, 90 edges, %s, memory latency 200: %0d", label,
                cycles);
       set_knobs(1'b0, 0);
