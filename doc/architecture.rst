@@ -917,6 +917,15 @@ flips at every load of that context, and the cache returns it on ``rsp_wave``. T
 processor passes a response on only to the load or slot fetch in progress with that
 wave, so a late fill never writes the slot store or the load region of another wave.
 
+**Early end of a wave.** A wave whose graphs have all been reported (every graph
+faulted, for example with ``WEIGHT_BUS`` at the barrier) finishes at once and frees its
+routing-table buffer and its context, while the slot fetch of its next layer may still
+wait for lookups. The sequencer drops that fetch's result when it completes. The edge
+processor keeps the lookup wave, the table buffer and the context of a fetch from its
+start, and when a load takes that buffer or that context it aborts the fetch as an
+expiry does, before the load writes the slots that the fetch reads. An aborted fetch
+reports no overflow or fill error, because its context may already hold the next wave.
+
 **Watchdog.** At dispatch ``pgn_watchdog`` computes the three phase bounds of the
 Watchdog section of the Perugia-GNN interface specification. The per-chunk cycles of an
 item (320) are the parameter ``WATCHDOG_CHUNK_ITEM_CYCLES`` of ``pgn_engine``, and the
@@ -933,7 +942,12 @@ graphs and acts on that wave alone, so the other waves of the engine run on.
 - A slot fetch of the wave stops waiting for its lookups, reports done and drops the
   responses that still come.
 - The cache is told on ``kill_valid`` and ``kill_wave``. It drops the wave's waiters
-  from every MSHR, and a fill left without waiters is orphaned (below).
+  from every MSHR, and a fill left without waiters is orphaned (below). The cache marks
+  a wave live again at its next lookup, and a lookup that was held at the port when the
+  wave expired is taken after the kill. The edge processor therefore kills the wave
+  again once the cancelled load or the aborted slot fetch has no lookup left at the
+  port. A flush has priority on ``kill_valid``, and a repeated kill waits for a cycle
+  without one.
 - A wave in compute withdraws its barrier request, or ends a granted layer with
   ``layer_done``. A pass in flight is flushed. The sequencer holds ``unit_flush`` for at
   least 16 cycles and until the weight-tile multiplexer has no request outstanding, and

@@ -236,10 +236,13 @@ yet, and the known issues in the README list it.
      - high
      - Cache waiters and responses carry the wave, the edge processor drops a
        delivery for a wave that is no longer loading or fetching, and the cache drops
-       the waiters of an expired wave.
+       the waiters of an expired wave. A slot fetch of a wave that ended early is
+       aborted when a load takes its table buffer or context.
      - top-level ``wdog_late_fill``, ``wdog_late_fill_same_slot`` (the late fill
        arrives while every engine loads a new wave, once right after the expiry and
-       once after a wave in between)
+       once after a wave in between), ``fault_bus_weight``, edge processor testbench
+       (a load into the table buffer and into the context of an ended wave's slot
+       fetch)
    * - RR-4
      - A fill that never returned kept taking merges, so nearly every later graph with
        the same combination faulted.

@@ -996,6 +996,37 @@ two-layer program of its own).
        node-level and a graph-level output. The graph expires in its write-back (detail
        bit 29) with part of its output written, and a third job runs normally.
      - passes (``run/sim``)
+Slot fetch of a wave that ended early
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the encoding cache's fill and row request retimed, ``fault_bus_weight`` stopped
+at seed 1 on the slot fetch checker's ``a_response_active`` at cycle 46,260. Engine 4's
+slot fetch took cache responses for slots that were no longer present. The fetch
+belonged to a wave whose graphs had all been reported with ``WEIGHT_BUS`` at the
+barrier (cycle 45,438). Such a wave finishes at once and frees its routing-table buffer
+and its context, while the fetch of its next layer still waits for lookups. The edge
+processor dropped late deliveries only after a watchdog flush, so the fetch went on
+after the next wave was loaded into the freed table buffer (cycle 46,255), and it took
+responses and issued lookups against that wave's slots. The retiming changed only the
+timing. It left the fetch waiting on refused lookups long enough for the load to come
+first. A load into the freed context instead would have changed the lookup wave under
+the fetch, which would then never have ended, and the fetch's fill errors could have
+been charged to the next wave's graphs.
+
+The edge processor now aborts such a fetch when a load takes its table buffer or its
+context, and kills the fetch's lookup wave in the cache again once its last lookup has
+been taken (microarchitecture guide, section Fault containment). The edge processor
+checker asserts that a fetch which takes responses never shares its table buffer or
+context with a load (``a_fetch_apart_from_load``), and that the wave of an aborted
+fetch is killed within eight cycles of its end (``a_fetch_killed``).
+
+The last two steps of the edge processor testbench cover it. Each starts a slot fetch
+whose lookups are answered 300 to 600 cycles late, and then a load into the fetch's
+table buffer or into its context. The fetch must end within 100 cycles, report no flag,
+and have its lookup wave killed after its last lookup was taken. Before the fix the
+first step failed on ``a_response_active`` and the second because the fetch did not
+end (``make run/sim/edge_proc``, seed 1).
+
 Performance run
 ~~~~~~~~~~~~~~~
 

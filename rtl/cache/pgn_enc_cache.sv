@@ -127,8 +127,9 @@ module pgn_enc_cache
     assign port[index].rsp_overflow = port_rsp_meta[index].overflow;
   end
 
-  // Mark a wave dead when its engine expires it, and live again at its next lookup,
-  // which can only come from a later load of the same wave context
+  // Mark a wave dead when its engine kills it, and live again at its next lookup. The
+  // engine kills the wave again once a lookup held at its port has been taken, so only
+  // a later load of the same wave context makes it live.
   for (genvar index = 0; index < PORTS; index++) begin : g_dead
     assign kill_valid[index] = port[index].kill_valid;
     assign kill_wave[index]  = port[index].kill_wave;
