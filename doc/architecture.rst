@@ -778,12 +778,14 @@ L2     Compare 4 ways and 8 MSHRs, pick victim    72-bit equality compares, then
        and MSHR, decide                           and the tag, valid and age updates
                                                   (*unverified*)
 M1     Pick an MSHR to read a row                 8-way arbiter
-M2     Row offset                                 16 x 5-bit multiply
-M3     Row address into the request register      42-bit add
+M2     Row code, base and size of the MSHR        32-to-1 multiplexer of 16-bit codes
+M3     Row offset                                 16 x 5-bit multiply
+M4     Row address into the request register      42-bit add
 P0     Register the table beat, read the          Register
        partial sum
 P1     Accumulator RAM                            RAM access, then register
-P2     Add the row, lane by lane                  Forwarding multiplexer and an 18-bit add
+P2     Add the row, lane by lane                  Forwarding multiplexer, its selects decided
+                                                  in P1 and copied per lane, and an 18-bit add
 P3     Write the partial sum                      Register
 D0     Entry word address                         11-bit add into the macro
 D1     Data RAM                                   RAM access, then register

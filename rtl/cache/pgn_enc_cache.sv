@@ -52,7 +52,8 @@ module pgn_enc_cache
   fill_plan_t     [  CACHE_MSHRS-1:0]                   mshr_plan;
   logic           [  CACHE_MSHRS-1:0][     ENTRY_W-1:0] mshr_entry;
   logic           [  CACHE_MSHRS-1:0][       PORTS-1:0] mshr_waiting;
-  waiter_t        [  CACHE_MSHRS-1:0][       PORTS-1:0] mshr_waiters;
+  logic           [  CACHE_MSHRS-1:0][      PORT_W-1:0] mshr_first_port;
+  waiter_t        [  CACHE_MSHRS-1:0]                   mshr_first_waiter;
   logic           [      ENTRIES-1:0]                   entry_locked;
   logic           [  CACHE_MSHRS-1:0]                   install_ready;
   logic           [  CACHE_MSHRS-1:0]                   deliver_ready;
@@ -89,7 +90,6 @@ module pgn_enc_cache
   logic           [       MSHR_W-1:0]                   install_end_mshr;
   logic                                                 deliver_take;
   logic           [       MSHR_W-1:0]                   deliver_take_mshr;
-  logic           [       PORT_W-1:0]                   deliver_take_port;
   logic                                                 install_read;
   logic           [       MSHR_W-1:0]                   install_read_mshr;
   logic           [   ACC_BEAT_W-1:0]                   install_read_beat;
@@ -224,7 +224,8 @@ module pgn_enc_cache
       .mshr_plan(mshr_plan),
       .mshr_entry(mshr_entry),
       .mshr_waiting(mshr_waiting),
-      .mshr_waiters(mshr_waiters),
+      .mshr_first_port(mshr_first_port),
+      .mshr_first_waiter(mshr_first_waiter),
       .entry_locked(entry_locked),
       .install_ready(install_ready),
       .deliver_ready(deliver_ready),
@@ -245,7 +246,6 @@ module pgn_enc_cache
       .install_end_mshr(install_end_mshr),
       .deliver_take(deliver_take),
       .deliver_take_mshr(deliver_take_mshr),
-      .deliver_take_port(deliver_take_port),
       .set_valid(set_valid),
       .set_valid_entry(set_valid_entry),
       .error_valid(error_valid),
@@ -294,15 +294,14 @@ module pgn_enc_cache
       .mshr_key(mshr_key),
       .mshr_plan(mshr_plan),
       .mshr_entry(mshr_entry),
-      .mshr_waiting(mshr_waiting),
-      .mshr_waiters(mshr_waiters),
+      .mshr_first_port(mshr_first_port),
+      .mshr_first_waiter(mshr_first_waiter),
       .install_start(install_start),
       .install_start_mshr(install_start_mshr),
       .install_end(install_end),
       .install_end_mshr(install_end_mshr),
       .deliver_take(deliver_take),
       .deliver_take_mshr(deliver_take_mshr),
-      .deliver_take_port(deliver_take_port),
       .install_read(install_read),
       .install_read_mshr(install_read_mshr),
       .install_read_beat(install_read_beat),

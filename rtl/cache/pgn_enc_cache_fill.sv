@@ -56,11 +56,12 @@ module pgn_enc_cache_fill
   // Add stage
   logic                                       p2_valid;
   logic      [ ACC_ADDR_W-1:0]                p2_addr;
-  logic                                       p2_first;
   logic                                       p2_final;
   logic      [     WORD_W-1:0]                p2_data;
-  logic                                       p2_forward;
   logic      [ ACC_DATA_W-1:0]                p2_forward_data;
+  logic      [  ACC_LANES-1:0]                p2_zero;
+  logic      [  ACC_LANES-1:0]                p2_bypass;
+  logic      [  ACC_LANES-1:0]                p2_forward_lane;
   logic      [ ACC_DATA_W-1:0]                p2_old;
   logic      [ ACC_DATA_W-1:0]                p2_sum;
 
@@ -158,29 +159,37 @@ module pgn_enc_cache_fill
     p1_forward_data <= p3_sum;
 
     p2_addr <= p1_addr;
-    p2_first <= p1_first;
     p2_final <= p1_final;
     p2_data <= p1_data;
     if (p3_valid && (p3_addr == p1_addr)) begin
-      p2_forward <= 1'b1;
       p2_forward_data <= p3_sum;
     end else begin
-      p2_forward <= p1_forward;
       p2_forward_data <= p1_forward_data;
     end
+  end
+
+  // Decide the operand source a stage early, with a copy of each select per lane.
+  // An address compare in the add stage would fan out to every sum bit and miss
+  // the clock.
+  always_ff @(posedge clk) begin
+    p2_zero         <= {ACC_LANES{p1_first}};
+    p2_bypass       <= {ACC_LANES{p2_valid && (p2_addr == p1_addr)}};
+    p2_forward_lane <= {ACC_LANES{(p3_valid && (p3_addr == p1_addr)) || p1_forward}};
   end
 
   // Pick the latest partial sum: zero for the first row, the write now in
   // progress, a forwarded write, else the RAM
   always_comb begin
-    if (p2_first) begin
-      p2_old = '0;
-    end else if (p3_valid && (p3_addr == p2_addr)) begin
-      p2_old = p3_sum;
-    end else if (p2_forward) begin
-      p2_old = p2_forward_data;
-    end else begin
-      p2_old = acc_rdata;
+    for (int unsigned lane = 0; lane < ACC_LANES; lane++) begin
+      if (p2_zero[lane]) begin
+        p2_old[lane*ACC_LANE_W+:ACC_LANE_W] = '0;
+      end else if (p2_bypass[lane]) begin
+        p2_old[lane*ACC_LANE_W+:ACC_LANE_W] = p3_sum[lane*ACC_LANE_W+:ACC_LANE_W];
+      end else if (p2_forward_lane[lane]) begin
+        p2_old[lane*ACC_LANE_W+:ACC_LANE_W] = p2_forward_data[lane*ACC_LANE_W+:ACC_LANE_W];
+      end else begin
+        p2_old[lane*ACC_LANE_W+:ACC_LANE_W] = acc_rdata[lane*ACC_LANE_W+:ACC_LANE_W];
+      end
     end
   end
 

@@ -32,7 +32,8 @@ module pgn_enc_cache_mshr
     output fill_plan_t    [    CACHE_MSHRS-1:0]                   mshr_plan,
     output logic          [    CACHE_MSHRS-1:0][     ENTRY_W-1:0] mshr_entry,
     output logic          [    CACHE_MSHRS-1:0][       PORTS-1:0] mshr_waiting,
-    output waiter_t       [    CACHE_MSHRS-1:0][       PORTS-1:0] mshr_waiters,
+    output logic          [    CACHE_MSHRS-1:0][      PORT_W-1:0] mshr_first_port,
+    output waiter_t       [    CACHE_MSHRS-1:0]                   mshr_first_waiter,
     output logic          [        ENTRIES-1:0]                   entry_locked,
     output logic          [    CACHE_MSHRS-1:0]                   install_ready,
     output logic          [    CACHE_MSHRS-1:0]                   deliver_ready,
@@ -56,7 +57,6 @@ module pgn_enc_cache_mshr
     input  logic          [         MSHR_W-1:0]                   install_end_mshr,
     input  logic                                                  deliver_take,
     input  logic          [         MSHR_W-1:0]                   deliver_take_mshr,
-    input  logic          [         PORT_W-1:0]                   deliver_take_port,
     output logic                                                  set_valid,
     output logic          [        ENTRY_W-1:0]                   set_valid_entry,
     // Error responses
@@ -90,10 +90,16 @@ module pgn_enc_cache_mshr
   logic        [      MSHR_W-1:0]                   issue_mshr;
   logic                                             out_can_load;
   logic                                             stage_can_load;
+  logic                                             select_can_load;
   logic                                             pick_can_load;
   logic                                             pick_valid;
   logic        [      MSHR_W-1:0]                   pick_mshr;
   logic        [   ROW_SEL_W-1:0]                   pick_row;
+  logic                                             select_valid;
+  logic        [ BEAT_ADDR_W-1:0]                   select_base;
+  logic        [      CODE_W-1:0]                   select_code;
+  logic        [ ROW_BEATS_W-1:0]                   select_beats;
+  logic        [   MEM_TAG_W-1:0]                   select_tag;
   logic                                             stage_valid;
   logic        [ BEAT_ADDR_W-1:0]                   stage_base;
   logic        [ROW_OFFSET_W-1:0]                   stage_offset;
@@ -105,23 +111,42 @@ module pgn_enc_cache_mshr
 
   // Per MSHR state
   for (genvar mshr = 0; mshr < CACHE_MSHRS; mshr++) begin : g_mshr
-    logic             alloc_here;
-    logic             merge_here;
-    logic             beat_here;
-    logic             done_here;
-    logic [PORTS-1:0] taken;
-    logic [PORTS-1:0] waiting_next;
+    logic              alloc_here;
+    logic              merge_here;
+    logic              beat_here;
+    logic              done_here;
+    logic [ PORTS-1:0] taken;
+    logic [ PORTS-1:0] waiting_next;
+    logic [ PORTS-1:0] first_waiting;
+    logic [PORT_W-1:0] first_port;
 
     assign alloc_here = alloc_valid && (alloc_mshr == MSHR_W'(mshr));
     assign merge_here = merge_valid && (merge_mshr == MSHR_W'(mshr));
-    assign beat_here  = beat_valid && (beat_mshr == MSHR_W'(mshr));
-    assign done_here  = fill_done_valid && (fill_done_mshr == MSHR_W'(mshr));
+    assign beat_here = beat_valid && (beat_mshr == MSHR_W'(mshr));
+    assign done_here = fill_done_valid && (fill_done_mshr == MSHR_W'(mshr));
+
+    // Find the lowest waiting port, which the next delivery answers. It is kept
+    // here from registers so that a delivery grant does not pass through a port
+    // search on its way back into the waiting bits.
+    assign first_waiting = waiting_q[mshr] & (~waiting_q[mshr] + 1'b1);
+
+    always_comb begin
+      first_port = '0;
+      for (int port = PORTS - 1; port >= 0; port--) begin
+        if (waiting_q[mshr][port]) begin
+          first_port = PORT_W'(port);
+        end
+      end
+    end
+
+    assign mshr_first_port[mshr]   = first_port;
+    assign mshr_first_waiter[mshr] = waiters_q[mshr][first_port];
 
     // Waiters answered this cycle
     always_comb begin
       taken = '0;
       if (deliver_take && (deliver_take_mshr == MSHR_W'(mshr))) begin
-        taken[deliver_take_port] = 1'b1;
+        taken = first_waiting;
       end
       for (int unsigned port = 0; port < PORTS; port++) begin
         if (error_take[port] && (error_mshr[port] == MSHR_W'(mshr))) begin
@@ -230,7 +255,6 @@ module pgn_enc_cache_mshr
   assign mshr_plan = plan_q;
   assign mshr_entry = entry_q;
   assign mshr_waiting = waiting_q;
-  assign mshr_waiters = waiters_q;
 
   // Ways with a fill pending. An orphan never installs, so its way is free at once.
   always_comb begin
@@ -264,12 +288,13 @@ module pgn_enc_cache_mshr
         CACHE_SLVERR;
   end
 
-  // Request pipeline: pick, row offset, row address. A stage moves on when the
-  // next one is empty or is emptying into the request register, which is seen
-  // from registers alone, so req_ready reaches only that register.
-  assign out_can_load   = !mem_req_valid || mem_req_ready;
-  assign stage_can_load = !stage_valid || !mem_req_valid;
-  assign pick_can_load  = !pick_valid || stage_can_load;
+  // Request pipeline: pick, row select, row offset, row address. A stage moves on
+  // when the next one is empty or is emptying into the one after it, which is seen
+  // from registers alone, so req_ready reaches only the request register.
+  assign out_can_load    = !mem_req_valid || mem_req_ready;
+  assign stage_can_load  = !stage_valid || !mem_req_valid;
+  assign select_can_load = !select_valid || !stage_valid;
+  assign pick_can_load   = !pick_valid || select_can_load;
 
   pgn_rr_arb #(
       .N(CACHE_MSHRS)
@@ -299,24 +324,43 @@ module pgn_enc_cache_mshr
     end
   end
 
+  // Select the row's code, base and size
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      select_valid <= 1'b0;
+    end else if (select_can_load) begin
+      select_valid <= pick_valid;
+    end else if (stage_can_load) begin
+      select_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (select_can_load && pick_valid) begin
+      select_base  <= plan_q[pick_mshr].row_base[pick_row];
+      select_code  <= key_q[pick_mshr].codes[pick_row];
+      select_beats <= plan_q[pick_mshr].row_beats;
+      select_tag   <= MEM_TAG_W'({pick_mshr, pick_row});
+    end
+  end
+
   // Row offset in beats
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid <= 1'b0;
     end else if (stage_can_load) begin
-      stage_valid <= pick_valid;
+      stage_valid <= select_valid;
     end else if (out_can_load) begin
       stage_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (stage_can_load && pick_valid) begin
-      stage_base <= plan_q[pick_mshr].row_base[pick_row];
-      stage_offset <= ROW_OFFSET_W'(key_q[pick_mshr].codes[pick_row]) *
-          ROW_OFFSET_W'(plan_q[pick_mshr].row_beats);
-      stage_beats <= plan_q[pick_mshr].row_beats;
-      stage_tag <= MEM_TAG_W'({pick_mshr, pick_row});
+    if (stage_can_load && select_valid) begin
+      stage_base   <= select_base;
+      stage_offset <= ROW_OFFSET_W'(select_code) * ROW_OFFSET_W'(select_beats);
+      stage_beats  <= select_beats;
+      stage_tag    <= select_tag;
     end
   end
 

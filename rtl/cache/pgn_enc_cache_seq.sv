@@ -17,8 +17,8 @@ module pgn_enc_cache_seq
     input  cache_key_t     [CACHE_MSHRS-1:0]              mshr_key,
     input  fill_plan_t     [CACHE_MSHRS-1:0]              mshr_plan,
     input  logic           [CACHE_MSHRS-1:0][ENTRY_W-1:0] mshr_entry,
-    input  logic           [CACHE_MSHRS-1:0][  PORTS-1:0] mshr_waiting,
-    input  waiter_t        [CACHE_MSHRS-1:0][  PORTS-1:0] mshr_waiters,
+    input  logic           [CACHE_MSHRS-1:0][ PORT_W-1:0] mshr_first_port,
+    input  waiter_t        [CACHE_MSHRS-1:0]              mshr_first_waiter,
     // MSHR events
     output logic                                          install_start,
     output logic           [     MSHR_W-1:0]              install_start_mshr,
@@ -26,7 +26,6 @@ module pgn_enc_cache_seq
     output logic           [     MSHR_W-1:0]              install_end_mshr,
     output logic                                          deliver_take,
     output logic           [     MSHR_W-1:0]              deliver_take_mshr,
-    output logic           [     PORT_W-1:0]              deliver_take_port,
     // Accumulator reads
     output logic                                          install_read,
     output logic           [     MSHR_W-1:0]              install_read_mshr,
@@ -58,6 +57,7 @@ module pgn_enc_cache_seq
   logic                                           pick_fill;
   logic                                           pick_hit;
   logic           [  CACHE_MSHRS-1:0]             fill_request;
+  logic           [  CACHE_MSHRS-1:0]             fill_grant;
   logic                                           fill_valid;
   logic           [       MSHR_W-1:0]             fill_mshr;
   logic           [       PORT_W-1:0]             deliver_port;
@@ -156,7 +156,6 @@ module pgn_enc_cache_seq
   assign pick_hit = seq_free && queue_valid && !pick_fill;
   assign hit_pop = pick_hit;
 
-  /* verilator lint_off PINCONNECTEMPTY */
   pgn_rr_arb #(
       .N(CACHE_MSHRS)
   ) u_fill_arb (
@@ -164,28 +163,18 @@ module pgn_enc_cache_seq
       .rst_n(rst_n),
       .req(fill_request & {CACHE_MSHRS{pick_fill}}),
       .hold(1'b0),
-      .grant(),
+      .grant(fill_grant),
       .grant_valid(fill_valid),
       .grant_index(fill_mshr)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Lowest port still waiting on the fill
-  always_comb begin
-    deliver_port = '0;
-    for (int port = PORTS - 1; port >= 0; port--) begin
-      if (mshr_waiting[fill_mshr][port]) begin
-        deliver_port = PORT_W'(port);
-      end
-    end
-  end
+  assign deliver_port = mshr_first_port[fill_mshr];
+  assign deliver_waiter = mshr_first_waiter[fill_mshr];
 
-  assign deliver_waiter = mshr_waiters[fill_mshr][deliver_port];
-
-  assign deliver_take = fill_valid && deliver_ready[fill_mshr];
+  assign deliver_take = (fill_grant & deliver_ready) != '0;
   assign deliver_take_mshr = fill_mshr;
-  assign deliver_take_port = deliver_port;
-  assign install_start = fill_valid && !deliver_ready[fill_mshr];
+  assign install_start = fill_valid && !deliver_take;
   assign install_start_mshr = fill_mshr;
 
   always_ff @(posedge clk) begin

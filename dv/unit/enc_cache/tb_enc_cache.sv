@@ -472,9 +472,9 @@ module tb_enc_cache;
     if (rst_n) begin
       bit [Covers-1:0] hit_now;
       hit_now = '0;
-      hit_now[0] = dut.u_fill.p2_valid && !dut.u_fill.p2_first && dut.u_fill.p3_valid &&
+      hit_now[0] = dut.u_fill.p2_valid && !dut.u_fill.p2_zero[0] && dut.u_fill.p3_valid &&
           dut.u_fill.p3_addr == dut.u_fill.p2_addr;
-      hit_now[1] = dut.u_fill.p2_valid && !dut.u_fill.p2_first && dut.u_fill.p2_forward &&
+      hit_now[1] = dut.u_fill.p2_valid && !dut.u_fill.p2_zero[0] && dut.u_fill.p2_forward_lane[0] &&
           !(dut.u_fill.p3_valid && dut.u_fill.p3_addr == dut.u_fill.p2_addr);
       hit_now[2] = dut.u_seq.install_read && !dut.u_seq.install_read_grant;
       for (int unsigned mshr = 0; mshr < CACHE_MSHRS; mshr++) begin

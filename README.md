@@ -124,7 +124,7 @@ Measured results:
 | Engine sequencer at 2.5 ns | +374 ps (+7 ps layout estimate) | met | `make synth-unit U=pgn_engine_seq` |
 | Memory engine at 2.5 ns | +239 ps (+269 ps layout estimate) | met | `make synth-unit U=pgn_mem_engine` |
 | One engine at 2.5 ns, MPUs, gathers and trees built once | 2.85 M cells, -833 ps (-143 ps layout estimate) | met, within 2.3 M cells | `make synth-unit U=pgn_engine SYN_UNIT_KEEP="pgn_mpu pgn_gather pgn_gemm_tree"` |
-| Encoding cache at 2.5 ns | -331 ps (+75 ps layout estimate) | met | `make synth-unit U=pgn_enc_cache` |
+| Encoding cache at 2.5 ns | +192 ps (+151 ps layout estimate) | met | `make synth-unit U=pgn_enc_cache` |
 | Command processor at 2.5 ns | -1 ps (+54 ps layout estimate) | met | `make synth-unit U=pgn_cmd_proc` |
 | Weight buffer at 2.5 ns | +141 ps (+69 ps layout estimate), 128 macros | met | `make synth-unit U=pgn_weight_buf` |
 | Host interface at 2.5 ns | -62 ps (+7 ps layout estimate) | met | `make synth-unit U=pgn_host_if` |
@@ -176,18 +176,11 @@ reason.
   trip. The failing paths and their reasons are listed in the synthesis guide, section
   Results. Its flat synthesis ran out of memory, so its MPUs and gathers are built
   once.
-- The encoding cache, the command processor and the host interface meet 2.5 ns in the
-  layout estimate but not in the ideal-clock timing of `make synth-unit`. The cache
-  misses by 331 ps in the fill's address compare ahead of its accumulator add, the
-  command processor by 1 ps in the add of a status
-  record's address, and the host interface by 62 ps in the 64-bit counter adds, which
-  synthesis builds as ripple chains. `syn/README.rst` describes each path.
-- A retiming of the encoding cache's fill and row request was withdrawn, because
-  `fault_bus_weight` then failed at seed 1: an edge processor's slot fetch received
-  cache responses after it had ended (the checker's `a_response_active`). The retiming
-  changed only when the cache answered, so the fault may lie in how late deliveries
-  are dropped and only have been hidden by the timing. It was not diagnosed. The whole
-  top's figure above was measured with the retimed cache.
+- The command processor and the host interface meet 2.5 ns in the layout estimate but
+  not in the ideal-clock timing of `make synth-unit`. The command processor misses by
+  1 ps in the add of a status record's address, and the host interface by 62 ps in the
+  64-bit counter adds, which synthesis builds as ripple chains. `syn/README.rst`
+  describes each path.
 - The routed stage takes 86.0 cycles per chunk on the 40-node molecule. This meets the
   review's cost bound (115) but not the architecture's estimate of about 1.5N plus a
   small overhead (about 80).
