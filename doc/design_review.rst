@@ -98,7 +98,7 @@ yet, and the known issues in the README list it.
      - high
      - No layer in the tag, edge entries hold every layer, large vocabularies in
        groups of their own, merges count as misses, and the workload is specified.
-     - encoding cache testbench, top-level ``gcn_edge_saturate`` on the specified workload (97.8% at seed 1); the
+     - encoding cache testbench, top-level ``gcn_edge_saturate`` on the specified workload (97.7% at seed 1); the
        top-level target run is planned
    * - DR-12
      - The utilization budget left out destination reads, chunk drains and the weight

@@ -107,7 +107,7 @@ Measured results:
 | Table functions, worst error over all 65,536 inputs | 1 LSB for each of exp, log, sqrt and reciprocal | 1 LSB | `make test-unit T=func` |
 | Memory engine read and write rate at 200 cycles of latency | 1.000 beat per cycle each | one beat per cycle | `make test-unit T=mem_engine` |
 | GEMM MAC utilization of one 64-node pass, width 128 | 98.7% | (unit figure) | `make test-unit T=gemm` |
-| Encoding-cache hit rate on the specified workload, unit testbench | 97.8% (seed 1) | 95% | `make test-unit T=enc_cache` |
+| Encoding-cache hit rate on the specified workload, unit testbench | 97.7% (seed 1 in the simulator, 96.9% in Verilator) | 95% | `make test-unit T=enc_cache` |
 | Routed stage on a 40-node molecular graph | 86.0 cycles per chunk | at most 115 (the review's cost bound for this graph) | `make test-unit T=routed` |
 | Malformed run, 300 graphs with 30 malformed (15 kinds, twice each), seed 1 | 270 of 270 valid graphs bit-identical to the clean run, 30 of 30 malformed graphs with the right code | every valid graph identical, every malformed graph with its code | `make run/sim/fault_malformed` |
 | GEMM MAC utilization, five-layer GIN, 1,024 graphs | 62.2% | at least 65% | `make perf-gin` |
@@ -120,7 +120,7 @@ Measured results:
 | Feature memory at 2.5 ns | +173 ps (+40 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
 | Scatter at 2.5 ns | +80 ps (+65 ps layout estimate) | met | `make synth-unit U=pgn_scatter` |
 | GEMM unit at 2.5 ns | +172 ps (+77 ps layout estimate) | met | `make synth-unit U=pgn_gemm` |
-| Edge processor at 2.5 ns | -193 ps (+8 ps layout estimate) | met | `make synth-unit U=pgn_edge_proc` |
+| Edge processor at 2.5 ns | +16 ps (+78 ps layout estimate) | met | `make synth-unit U=pgn_edge_proc` |
 | Engine sequencer at 2.5 ns | +374 ps (+7 ps layout estimate) | met | `make synth-unit U=pgn_engine_seq` |
 | Memory engine at 2.5 ns | +239 ps (+269 ps layout estimate) | met | `make synth-unit U=pgn_mem_engine` |
 | One engine at 2.5 ns, MPUs, gathers and trees built once | 2.85 M cells, -833 ps (-143 ps layout estimate) | met, within 2.3 M cells | `make synth-unit U=pgn_engine SYN_UNIT_KEEP="pgn_mpu pgn_gather pgn_gemm_tree"` |
@@ -161,9 +161,9 @@ reason.
   request drove the address pins of the edge processor's 16 slot-store macros from one
   adder cell (-398 ps) and now leaves the scatter from a register, and synthesis shared
   the write-back's request-end adder with its per-graph beat counts (-65 ps). The edge
-  processor alone meets the layout estimate but misses by 193 ps in the ideal-clock
-  timing, through unbuffered fan-out of the loader's ring pointer and the node
-  encoder's partial-sum add (see `syn/README.rst`).
+  processor alone meets 2.5 ns in its last run (+16 ps, +78 ps in the layout
+  estimate), after a run that missed by 193 ps in the ideal-clock timing (see
+  `syn/README.rst`).
 - The whole top misses 2.5 ns in both of its runs since the rework: 21.77 M cells and
   -1,459 ps in the ideal-clock timing, -18 ps in the layout estimate (`make synth`).
   The estimate misses on paths into the borders of the kept engines. The top's path
