@@ -1027,6 +1027,18 @@ and have its lookup wave killed after its last lookup was taken. Before the fix 
 first step failed on ``a_response_active`` and the second because the fetch did not
 end (``make run/sim/edge_proc``, seed 1).
 
+With the fix and the retimed cache, ``fault_bus_weight`` passed at seed 1 in the
+simulator. The edge processor testbench passed at seeds 1 and 3 in the simulator and
+at seed 1 in Verilator, and the encoding cache testbench at seed 1 in both and at seed
+2 in the simulator. The engine testbench, whose cache is a model, passed at seed 1 in the
+simulator. At seed 2 the edge processor testbench stops on the node encoder checker's
+``a_no_underflow`` (slot 11, at 4,292,285 ns) in a step that flushes the loading wave,
+before it reaches the new steps, and the design without the fix stops there in the
+same way. The other top-level cases that use the cache and the watchdog were not
+completed on the shared machine: ``wdog_late_fill_same_slot`` ran out of its 1,800 s at
+seed 1 after two of its five jobs had completed correctly, and ``wdog_lost_fill`` was
+stopped by the machine running out of memory.
+
 Performance run
 ~~~~~~~~~~~~~~~
 

@@ -181,6 +181,12 @@ reason.
   1 ps in the add of a status record's address, and the host interface by 62 ps in the
   64-bit counter adds, which synthesis builds as ripple chains. `syn/README.rst`
   describes each path.
+- A wave that ends with every graph reported while the slot fetch of its next layer
+  waits on a table read that never returns keeps the engine's slot fetch busy until a
+  load takes that wave's routing-table buffer or context. A wave loaded into the other
+  buffer meanwhile cannot fetch its slots and can expire. Ending the fetch when the
+  wave finishes needs the sequencer to tell the edge processor, which it does not yet.
+  This follows from the design and has not been run.
 - The routed stage takes 86.0 cycles per chunk on the 40-node molecule. This meets the
   review's cost bound (115) but not the architecture's estimate of about 1.5N plus a
   small overhead (about 80).
