@@ -113,7 +113,7 @@ Measured results:
 | Memory engine read and write rate at 200 cycles of latency | 1.000 beat per cycle each | one beat per cycle | `make test-unit T=mem_engine` |
 | GEMM MAC utilization of one 64-node pass, width 128 | 98.7% | (unit figure) | `make test-unit T=gemm` |
 | GEMM MAC utilization of one 64-node accumulating pass, width 128 | 79.4% | (unit figure) | `make test-unit T=gemm` |
-| Encoding-cache hit rate on the specified workload, unit testbench | 97.8% (seed 1) | 95% | `make test-unit T=enc_cache` |
+| Encoding-cache hit rate on the specified workload, unit testbench | 97.7% (seed 1 in the simulator, 96.9% in Verilator) | 95% | `make test-unit T=enc_cache` |
 | Routed stage on a 40-node molecular graph | 86.0 cycles per chunk | at most 115 (the review's cost bound for this graph) | `make test-unit T=routed` |
 | Malformed run, 300 graphs with 30 malformed (15 kinds, twice each), seed 1 | 270 of 270 valid graphs bit-identical to the clean run, 30 of 30 malformed graphs with the right code | every valid graph identical, every malformed graph with its code | `make run/sim/fault_malformed` |
 | GEMM MAC utilization, five-layer GIN, 1,024 graphs | 62.2% | at least 65% | `make perf-gin` |
@@ -126,11 +126,11 @@ Measured results:
 | Feature memory at 2.5 ns | +173 ps (+40 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
 | Scatter at 2.5 ns | +80 ps (+65 ps layout estimate) | met | `make synth-unit U=pgn_scatter` |
 | GEMM unit at 2.5 ns | +188 ps (+105 ps layout estimate) | met | `make synth-unit U=pgn_gemm` |
-| Edge processor at 2.5 ns | -193 ps (+8 ps layout estimate) | met | `make synth-unit U=pgn_edge_proc` |
+| Edge processor at 2.5 ns | +16 ps (+78 ps layout estimate) | met | `make synth-unit U=pgn_edge_proc` |
 | Engine sequencer at 2.5 ns | +333 ps (+57 ps layout estimate) | met | `make synth-unit U=pgn_engine_seq` |
 | Memory engine at 2.5 ns | +239 ps (+269 ps layout estimate) | met | `make synth-unit U=pgn_mem_engine` |
 | One engine at 2.5 ns, MPUs, gathers and trees built once | 2.85 M cells, -833 ps (-143 ps layout estimate) | met, within 2.3 M cells | `make synth-unit U=pgn_engine SYN_UNIT_KEEP="pgn_mpu pgn_gather pgn_gemm_tree"` |
-| Encoding cache at 2.5 ns | -331 ps (+75 ps layout estimate) | met | `make synth-unit U=pgn_enc_cache` |
+| Encoding cache at 2.5 ns | +192 ps (+151 ps layout estimate) | met | `make synth-unit U=pgn_enc_cache` |
 | Command processor at 2.5 ns | +81 ps (+107 ps layout estimate) | met | `make synth-unit U=pgn_cmd_proc` |
 | Weight buffer at 2.5 ns | +141 ps (+69 ps layout estimate), 128 macros | met | `make synth-unit U=pgn_weight_buf` |
 | Host interface at 2.5 ns | -62 ps (+7 ps layout estimate) | met | `make synth-unit U=pgn_host_if` |
@@ -172,9 +172,9 @@ reason.
   request drove the address pins of the edge processor's 16 slot-store macros from one
   adder cell (-398 ps) and now leaves the scatter from a register, and synthesis shared
   the write-back's request-end adder with its per-graph beat counts (-65 ps). The edge
-  processor alone meets the layout estimate but misses by 193 ps in the ideal-clock
-  timing, through unbuffered fan-out of the loader's ring pointer and the node
-  encoder's partial-sum add (see `syn/README.rst`).
+  processor alone meets 2.5 ns in its last run (+16 ps, +78 ps in the layout
+  estimate), after a run that missed by 193 ps in the ideal-clock timing (see
+  `syn/README.rst`).
 - The whole top misses 2.5 ns in both of its runs since the rework: 21.77 M cells and
   -1,459 ps in the ideal-clock timing, -18 ps in the layout estimate (`make synth`).
   The estimate misses on paths into the borders of the kept engines. The top's path
@@ -187,18 +187,17 @@ reason.
   trip. The failing paths and their reasons are listed in the synthesis guide, section
   Results. Its flat synthesis ran out of memory, so its MPUs and gathers are built
   once.
-- The encoding cache, the command processor and the host interface meet 2.5 ns in the
-  layout estimate but not in the ideal-clock timing of `make synth-unit`. The cache
-  misses by 331 ps in the fill's address compare ahead of its accumulator add, the
-  command processor by 1 ps in the add of a status
-  record's address, and the host interface by 62 ps in the 64-bit counter adds, which
-  synthesis builds as ripple chains. `syn/README.rst` describes each path.
-- A retiming of the encoding cache's fill and row request was withdrawn, because
-  `fault_bus_weight` then failed at seed 1: an edge processor's slot fetch received
-  cache responses after it had ended (the checker's `a_response_active`). The retiming
-  changed only when the cache answered, so the fault may lie in how late deliveries
-  are dropped and only have been hidden by the timing. It was not diagnosed. The whole
-  top's figure above was measured with the retimed cache.
+- The command processor and the host interface meet 2.5 ns in the layout estimate but
+  not in the ideal-clock timing of `make synth-unit`. The command processor misses by
+  1 ps in the add of a status record's address, and the host interface by 62 ps in the
+  64-bit counter adds, which synthesis builds as ripple chains. `syn/README.rst`
+  describes each path.
+- A wave that ends with every graph reported while the slot fetch of its next layer
+  waits on a table read that never returns keeps the engine's slot fetch busy until a
+  load takes that wave's routing-table buffer or context. A wave loaded into the other
+  buffer meanwhile cannot fetch its slots and can expire. Ending the fetch when the
+  wave finishes needs the sequencer to tell the edge processor, which it does not yet.
+  This follows from the design and has not been run.
 - The routed stage takes 86.0 cycles per chunk on the 40-node molecule. This meets the
   review's cost bound (115) but not the architecture's estimate of about 1.5N plus a
   small overhead (about 80).
