@@ -29,6 +29,9 @@ module pgn_engine
   localparam int unsigned FeatureWriteback = 5;
   localparam int unsigned FeatureDest = 6;
   localparam int unsigned FeaturePorts = 7;
+  localparam logic [FeaturePorts-1:0] FeatureUnitPorts = FeaturePorts'(
+      (1 << FeatureGemmIn) | (1 << FeatureGemmOut) | (1 << FeaturePiece) |
+      (1 << FeatureRoutedOut) | (1 << FeatureDest));
 
   // Graph vector store ports
   localparam int unsigned GvecGemmRead = 0;
@@ -96,6 +99,8 @@ module pgn_engine
   logic unit_flush;
   logic units_quiet;
   logic units_rst_n;
+  logic units_ports_rst_n;
+  logic [FeaturePorts-1:0] feature_flush;
 
   // Local resets
   logic seq_rst_n;
@@ -146,6 +151,17 @@ module pgn_engine
       .rst_n(units_rst_n),
       .rst_n_out(routed_rst_n)
   );
+
+  // Drop the units' feature-memory requests and responses in the cycles of their reset.
+  // A read that waits in a port queue through the flush would otherwise answer the
+  // unit's first read of the next wave.
+  pgn_reset_stage u_feature_flush (
+      .clk(clk),
+      .rst_n(units_rst_n),
+      .rst_n_out(units_ports_rst_n)
+  );
+
+  assign feature_flush = units_ports_rst_n ? '0 : FeatureUnitPorts;
 
   pgn_reset_stage u_writeback_reset (
       .clk(clk),
@@ -220,9 +236,10 @@ module pgn_engine
   pgn_feature_buf #(
       .PORTS(FeaturePorts)
   ) u_feature_buf (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(fbuf_rst_n),
-      .port (feature_port)
+      .port_flush(feature_flush),
+      .port(feature_port)
   );
 
   pgn_gvec_store #(

@@ -143,9 +143,10 @@ module tb_engine_seq;
   pgn_feature_buf #(
       .PORTS(6)
   ) u_feature_buf (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .port (feature_port)
+      .port_flush(units_rst_n ? 6'b000000 : 6'b011110),
+      .port(feature_port)
   );
 
   pgn_gvec_store #(

@@ -71,7 +71,8 @@ module tb_unit_stub
     do @(posedge clk); while (!in_rd.req_ready);
     #1;
     in_rd.req_valid = 0;
-    do @(posedge clk); while (!in_rd.rsp_valid);
+    // The memory drops the read of a flushed unit
+    do @(posedge clk); while (!in_rd.rsp_valid && rst_n);
     data = in_rd.rsp_data;
     #1;
   endtask

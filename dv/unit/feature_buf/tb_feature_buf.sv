@@ -10,11 +10,14 @@ module tb_feature_buf;
   localparam int unsigned SameHalfCycle = 18000;
   localparam int unsigned ResetCycle = 25000;
   localparam int unsigned HalfWidth = WORD_W / 2;
+  localparam int unsigned FlushLongest = 24;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   int unsigned seed = 1;
   int unsigned errors = 0;
+  logic [Ports-1:0] flush = '0;
+  bit flushing = 1'b0;
 
   always #5 clk = ~clk;
 
@@ -24,9 +27,10 @@ module tb_feature_buf;
   pgn_feature_buf #(
       .PORTS(Ports)
   ) dut (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .port (feature_port)
+      .port_flush(flush),
+      .port(feature_port)
   );
 
   pgn_gvec_store #(
@@ -47,6 +51,7 @@ module tb_feature_buf;
       .clk   (clk),
       .rst_n (rst_n),
       .served(dut.grant),
+      .flush (flush),
       .port  (feature_port)
   );
 
@@ -64,8 +69,22 @@ module tb_feature_buf;
       .clk   (clk),
       .rst_n (rst_n),
       .served(gvec_served),
+      .flush ('0),
       .port  (gvec_port)
   );
+
+  // Flush a few clients at a time for 1 to 24 cycles, while their reads wait behind
+  // the other ports' requests
+  initial begin
+    @(posedge flushing);
+    while (flushing) begin
+      repeat ($urandom_range(300, 40)) @(negedge clk);
+      if (!flushing || !rst_n) continue;
+      flush = Ports'($urandom_range((1 << Ports) - 2, 1));
+      repeat ($urandom_range(FlushLongest, 1)) @(negedge clk);
+      flush = '0;
+    end
+  end
 
   initial begin
     void'($value$plusargs("seed=%d", seed));
@@ -73,6 +92,7 @@ module tb_feature_buf;
     $display("tb_feature_buf: seed %0d, %0d cycles", seed, Cycles);
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+    flushing = 1'b1;
     for (int unsigned cycle = 1; cycle <= Cycles; cycle++) begin
       @(negedge clk);
       if (cycle == ContendCycle) begin
@@ -86,6 +106,7 @@ module tb_feature_buf;
         u_gvec.same_half();
       end
       if (cycle == ResetCycle) begin
+        flush = '0;
         u_feature.random_traffic();
         u_gvec.random_traffic();
         $display("tb_feature_buf: reset in mid traffic at cycle %0d", cycle);
@@ -99,7 +120,15 @@ module tb_feature_buf;
             cycle, u_feature.reads, u_feature.writes, u_gvec.reads, u_gvec.writes);
       end
     end
+    flushing = 1'b0;
     errors = u_feature.errors + u_gvec.errors;
+    $display("tb_feature_buf: %0d port flushes, %0d with a request queued and %0d with a read in flight, %0d first reads after a flush answered",
+             u_feature.flushes, u_feature.flushed_queued, u_feature.flushed_in_flight,
+             u_feature.reads_after_flush);
+    if (u_feature.flushed_queued < 100 || u_feature.reads_after_flush < 100) begin
+      $display("ERROR: too few flushes of a port with a request queued");
+      errors++;
+    end
     $display("tb_feature_buf: worst wait %0d and %0d cycles, conflicts %0d and %0d",
              u_feature.worst_wait, u_gvec.worst_wait, u_feature.conflicts, u_gvec.conflicts);
     $display("tb_feature_buf: worst time from acceptance to service %0d, %0d contended cycles",

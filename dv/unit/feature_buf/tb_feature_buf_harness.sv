@@ -12,6 +12,7 @@ module tb_feature_buf_harness
     input logic clk,
     input logic rst_n,
     input logic [PORTS-1:0] served,
+    input logic [PORTS-1:0] flush,
     pgn_fbuf_if.client port[PORTS]
 );
 
@@ -34,6 +35,10 @@ module tb_feature_buf_harness
   int unsigned                              contended_cycles = 0;
   int unsigned                              ordering_errors = 0;
   int unsigned                              ordered_pairs = 0;
+  int unsigned                              flushes = 0;
+  int unsigned                              flushed_queued = 0;
+  int unsigned                              flushed_in_flight = 0;
+  int unsigned                              reads_after_flush = 0;
   traffic_e                                 traffic = TRAFFIC_RANDOM;
 
   // Flat copies of the port signals
@@ -76,9 +81,12 @@ module tb_feature_buf_harness
   } request_t;
   request_t queued[PORTS][$];
   logic [PORTS-1:0] ready_early;
+  logic [PORTS-1:0] flush_before = '0;
+  bit [PORTS-1:0] fresh = '0;
   logic rst_n_early = 1'b0;
   int unsigned cycle = 0;
   int unsigned wait_cycles[PORTS];
+  int unsigned flush_end[PORTS];
   int unsigned hot_base = 0;
 
   // Traffic phases
@@ -165,8 +173,12 @@ module tb_feature_buf_harness
         end
       end
 
-      // Check responses due now
+      // Check responses due now. A flushed client takes no responses, and every one that
+      // comes after its flush must answer a read made after it.
       for (int unsigned p = 0; p < PORTS; p++) begin
+        if (flush[p]) begin
+          continue;
+        end
         if (expected[p].size() != 0 && expected[p][0].due == cycle) begin
           expect_t item;
           item = expected[p].pop_front();
@@ -179,20 +191,30 @@ module tb_feature_buf_harness
               $display("ERROR %0t: port %0d read data %h, expected %h", $time, p, rsp_data[p],
                        item.data);
             end
+          end else if (fresh[p]) begin
+            reads_after_flush++;
+            fresh[p] = 1'b0;
           end
         end else if (rsp_valid[p] === 1'b1) begin
           errors++;
-          $display("ERROR %0t: port %0d read response not expected", $time, p);
+          if (flushes != 0) begin
+            $display("ERROR %0t: port %0d read response not expected, %0d cycles after a flush",
+                     $time, p, cycle - flush_end[p]);
+          end else begin
+            $display("ERROR %0t: port %0d read response not expected", $time, p);
+          end
         end
       end
 
       // Queue the accepted requests
       waiting_heads = 0;
       for (int unsigned p = 0; p < PORTS; p++) begin
-        if (queued[p].size() != 0) waiting_heads++;
+        if (queued[p].size() != 0 && !flush[p]) waiting_heads++;
       end
       for (int unsigned p = 0; p < PORTS; p++) begin
-        if (taken[p]) begin
+        if (flush[p]) begin
+          wait_cycles[p] = 0;
+        end else if (taken[p]) begin
           request_t request;
           request.accepted = cycle;
           request.write = req_write[p];
@@ -216,17 +238,20 @@ module tb_feature_buf_harness
         if (served[p]) begin
           request_t request;
           if (queued[p].size() == 0) begin
-            errors++;
-            $display("ERROR %0t: port %0d served with nothing queued", $time, p);
+            if (!flush[p]) begin
+              errors++;
+              $display("ERROR %0t: port %0d served with nothing queued", $time, p);
+            end
             continue;
           end
           request = queued[p][0];
           if (cycle - request.accepted > worst_service) worst_service = cycle - request.accepted;
 
-          // Check no older access to the same word and half waits on another port
+          // Check no older access to the same word and half waits on another port, other
+          // than one that a flush drops
           for (int unsigned q = 0; q < PORTS; q++) begin
             foreach (queued[q][i]) begin
-              if (q != p && queued[q][i].accepted < request.accepted &&
+              if (q != p && !flush[q] && queued[q][i].accepted < request.accepted &&
                   queued[q][i].word == request.word && (queued[q][i].half & request.half) != 0 &&
                   (queued[q][i].write || request.write)) begin
                 ordering_errors++;
@@ -271,7 +296,23 @@ module tb_feature_buf_harness
         errors++;
         $display("ERROR %0t: requests queued and none served", $time);
       end
+
+      // Forget what a flushed client asked for, as a unit held in reset does
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        if (flush[p]) begin
+          if (!flush_before[p]) begin
+            flushes++;
+            if (queued[p].size() != 0) flushed_queued++;
+            if (expected[p].size() != 0) flushed_in_flight++;
+          end
+          queued[p].delete();
+          expected[p].delete();
+          fresh[p] = 1'b1;
+          flush_end[p] = cycle;
+        end
+      end
     end
+    flush_before = flush;
 
     // Next requests, after the edge and after ready has settled from state
     #1;
@@ -281,7 +322,7 @@ module tb_feature_buf_harness
       hot_base = $urandom_range(WORDS_USED - 1);
     end
     for (int unsigned p = 0; p < PORTS; p++) begin
-      if (!rst_n) begin
+      if (!rst_n || flush[p]) begin
         req_valid[p] = 1'b0;
       end else if (!req_valid[p] || taken[p]) begin
         new_request(p);

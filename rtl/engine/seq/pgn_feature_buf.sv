@@ -7,9 +7,11 @@ module pgn_feature_buf
     parameter int unsigned WORDS = FEAT_WORDS,
     parameter int unsigned BANKS = FEAT_BANKS
 ) (
-    input logic              clk,
-    input logic              rst_n,
-          pgn_fbuf_if.memory port [PORTS]
+    input logic                    clk,
+    input logic                    rst_n,
+    // Ports whose client is flushed
+    input logic        [PORTS-1:0] port_flush,
+          pgn_fbuf_if.memory       port      [PORTS]
 );
 
   localparam int unsigned HalfWidth = WORD_W / 2;
@@ -125,6 +127,7 @@ module pgn_feature_buf
     ) u_queue (
         .clk(clk),
         .rst_n(rst_n),
+        .clear(port_flush[p]),
         .in_valid(req_valid[p]),
         .in_ready(req_ready[p]),
         .in_data(req_entry[p]),
@@ -163,13 +166,15 @@ module pgn_feature_buf
   // Hold a head while another port has an older request queued for the same word and half,
   // where either one writes. Accesses to one word then take effect in the order the ports
   // accepted them, as before the queues, and because a head only waits for older requests
-  // no wait closes a loop.
+  // no wait closes a loop. A flushed port's requests are dropped at the next edge, so its
+  // head is never granted and holds no other head.
   always_comb begin
     for (int unsigned p = 0; p < PORTS; p++) begin
       older_ahead[p] = 1'b0;
       for (int unsigned q = 0; q < PORTS; q++) begin
         for (int unsigned slot = 0; slot < 2; slot++) begin
-          if ((q != p) && queued[q][slot] && (entry[q][slot].write || head[p].write) &&
+          if ((q != p) && queued[q][slot] && !port_flush[q] &&
+              (entry[q][slot].write || head[p].write) &&
               older(entry[q][slot].stamp, head[p].stamp) &&
               (entry[q][slot].word == head[p].word) &&
               ((entry[q][slot].need & head[p].need) != '0)) begin
@@ -177,7 +182,7 @@ module pgn_feature_buf
           end
         end
       end
-      eligible[p] = head_valid[p] && !older_ahead[p];
+      eligible[p] = head_valid[p] && !older_ahead[p] && !port_flush[p];
     end
   end
 
@@ -286,7 +291,9 @@ module pgn_feature_buf
     end
   end
 
-  // Track granted reads to their response cycle
+  // Track granted reads to their response cycle. A flushed port's read in flight is
+  // discarded, because its client starts afresh after the flush and would take the
+  // word as the answer to its next read.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       half_read   <= '0;
@@ -294,7 +301,7 @@ module pgn_feature_buf
       read_second <= '0;
     end else begin
       half_read   <= half_en & ~half_we;
-      read_second <= read_first;
+      read_second <= read_first & ~port_flush;
       for (int unsigned p = 0; p < PORTS; p++) begin
         read_first[p] <= grant[p] && !head_write[p];
       end

@@ -5,6 +5,7 @@ module pgn_feature_buf_queue #(
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
+    input  logic                  clear,
     input  logic                  in_valid,
     output logic                  in_ready,
     input  logic [     WIDTH-1:0] in_data,
@@ -19,9 +20,10 @@ module pgn_feature_buf_queue #(
   assign in_ready = rst_n && !valid[1];
   assign push = in_valid && in_ready;
 
-  // Keep the head in place 0, moving the second entry up when the head leaves
+  // Keep the head in place 0, moving the second entry up when the head leaves. A clear
+  // drops both entries and the request taken in its cycle.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || clear) begin
       valid <= '0;
     end else if (pop && valid[0]) begin
       valid[0] <= valid[1] || push;
