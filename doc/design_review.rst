@@ -4,7 +4,8 @@ Design review
 The plan of Perugia-GNN was reviewed before design work by reviewers who had no part in
 it and worked concrete cases through it. A second reading of the plan and the
 requirements added the cases marked SR. The first synthesis of the landed design gave
-the findings marked FS, and a review of the revised plan the cases marked RR. Each row
+the findings marked FS, a review of the revised plan the cases marked RR, and a review of
+its revision for closure the cases marked CR. Each row
 gives the failing case, its severity, the fix, and the test or run that covers it. A cover marked *planned* has not been run
 yet, and the known issues in the README list it.
 
@@ -247,3 +248,16 @@ yet, and the known issues in the README list it.
      - An MSHR whose waiters have all expired is orphaned: it matches no lookup and is
        freed when its read completes.
      - top-level ``wdog_lost_fill``
+   * - CR-2
+     - A wave expired while its GEMM row read waited, ungranted, in a feature-memory
+       port queue. The flush reset the GEMM unit but not the queue, so the stale word
+       could answer the next wave's first row read with no fault. The walker's piece
+       reads and the loader's destination reads were exposed in the same way.
+     - high
+     - The feature memory drops the queued requests of the GEMM unit's and the routed
+       block's ports and discards their reads in flight in every cycle in which the
+       units are held in reset for the flush.
+     - feature memory testbench (ports flushed for 1 to 24 cycles under contention,
+       every response after a flush checked against a read made after it), feature
+       memory checker assertions ``a_no_response_after_flush``, ``a_flush_empties``,
+       ``a_flush_no_grant`` and ``a_flush_silent``, top-level case *planned*

@@ -216,6 +216,10 @@ reason.
   never returns. `MAC` shows that an expired graph had started its last pass, but no
   port shows whether the GEMM unit or the routed block held part of a chunk at the
   flush.
+- No top-level case yet expires a wave while a GEMM, walker or loader read waits
+  behind bank contention in a feature-memory port queue, so the flush's drop of such
+  reads is covered only by the feature memory testbench and its checker. The design
+  review lists the top-level case as planned.
 - `wdog_late_fill_same_slot` cannot choose the engine or the wave context of a wave,
   because the specification does not say which one takes it. The case makes every
   engine load a new wave when the late fill returns, and its second half relies on wave
