@@ -368,7 +368,7 @@ acceptance was service. Every request carries a stamp of its acceptance cycle, a
 waits while another port holds an older request for the same word and half where either
 one writes. A producer can therefore signal a consumer as soon as its write is accepted. A
 head only waits for older requests, so no wait closes a loop, and a head is granted within
-2 x *P* x *P* cycles for *P* ports (at most 20 in ``make test-unit T=feature_buf`` at seed 1, with six ports). A read
+2 x *P* x *P* cycles for *P* ports (at most 22 in ``make test-unit T=feature_buf`` at seed 1, with six ports). A read
 returns two cycles after its grant, so at least three cycles after acceptance and later
 when ports contend. Responses of one port stay in order, and at most four reads of a port
 are between acceptance and response.
@@ -397,17 +397,19 @@ units' requests at the feature memory. Its ``port_flush`` input is set for ports
 and 6 (the GEMM unit and the routed block) in every cycle in which those units are held
 in reset, from a reset stage of its own that follows the same ``unit_flush`` as theirs.
 While a port is flushed its queue is emptied at each clock edge, including the request
-taken at that edge, its head is not granted and holds no other port's head, and a read
-granted before the flush is answered at the latest in the flush's first cycle. The unit's
-first request after the flush therefore finds an empty queue and nothing in flight.
+taken at that edge, and no read response reaches the port after the flush's first cycle.
+The unit's first request after the flush therefore finds an empty queue and nothing in
+flight. The flush is kept off the grant chain, so a head queued before the flush can
+still be granted in its first cycle. A read granted then is not answered.
 
 The flush drops requests rather than waiting for the ports to drain. A queued head can
 wait up to 2 x *P* x *P* cycles behind older requests of other ports, so a wait would
 make the flush's length depend on the traffic of the waves being loaded and written
-back, while the drop fits in the flush's 16 cycles and adds only a clear on the queue's
-valid flops and a mask on the eligibility and the response flop, all driven by a
-register. A dropped write belongs to the expired wave and targets a region that the
-wave holds until its compute ends, so no other wave reads it.
+back, while the drop takes effect at the flush's first clock edge and adds only a clear
+on the queue's valid flops and a mask on the two response flops, all driven by a
+register. A write that is dropped, or granted in the flush's first cycle, belongs to the
+expired wave and targets a region that the wave holds until its compute ends, so no
+other wave reads it.
 
 ``pgn_gvec_store`` holds 16 words in one bank of two halves, addressed {buffer, graph,
 word}, with five ports. It keeps the grant in the request cycle and returns reads
@@ -959,9 +961,9 @@ graphs and acts on that wave alone, so the other waves of the engine run on.
   Over the same cycles the feature memory drops the units' queued requests and their
   reads in flight (see Feature memory and graph vector store), the graph vector store
   answers two cycles after acceptance and the routing tables at a fixed latency, so
-  nothing a unit requested can reach the next pass. The
-  routed block's scalar table takes the initial words of the wave being loaded during
-  the flush, because its RAM writes do not depend on the reset.
+  nothing a unit requested can reach the next pass. The routed block's scalar table
+  takes the initial words of the wave being loaded during the flush, because its RAM
+  writes do not depend on the reset.
 - A drain stops issuing requests (``wb_stop``) and finishes the bursts it issued. The
   context stops waiting for the wave's write responses, and the write-back forgets the
   wave's outstanding count, so the context is freed even when a response never

@@ -121,10 +121,11 @@ module tb_feature_buf;
       end
     end
     flushing = 1'b0;
-    errors = u_feature.errors + u_gvec.errors;
-    $display("tb_feature_buf: %0d port flushes, %0d with a request queued and %0d with a read in flight, %0d first reads after a flush answered",
-             u_feature.flushes, u_feature.flushed_queued, u_feature.flushed_in_flight,
-             u_feature.reads_after_flush);
+    errors   = u_feature.errors + u_gvec.errors;
+    $display(
+        "tb_feature_buf: %0d port flushes, %0d with a request queued, %0d with a read in flight",
+        u_feature.flushes, u_feature.flushed_queued, u_feature.flushed_in_flight);
+    $display("tb_feature_buf: %0d first reads after a flush answered", u_feature.reads_after_flush);
     if (u_feature.flushed_queued < 100 || u_feature.reads_after_flush < 100) begin
       $display("ERROR: too few flushes of a port with a request queued");
       errors++;

@@ -166,15 +166,13 @@ module pgn_feature_buf
   // Hold a head while another port has an older request queued for the same word and half,
   // where either one writes. Accesses to one word then take effect in the order the ports
   // accepted them, as before the queues, and because a head only waits for older requests
-  // no wait closes a loop. A flushed port's requests are dropped at the next edge, so its
-  // head is never granted and holds no other head.
+  // no wait closes a loop.
   always_comb begin
     for (int unsigned p = 0; p < PORTS; p++) begin
       older_ahead[p] = 1'b0;
       for (int unsigned q = 0; q < PORTS; q++) begin
         for (int unsigned slot = 0; slot < 2; slot++) begin
-          if ((q != p) && queued[q][slot] && !port_flush[q] &&
-              (entry[q][slot].write || head[p].write) &&
+          if ((q != p) && queued[q][slot] && (entry[q][slot].write || head[p].write) &&
               older(entry[q][slot].stamp, head[p].stamp) &&
               (entry[q][slot].word == head[p].word) &&
               ((entry[q][slot].need & head[p].need) != '0)) begin
@@ -182,7 +180,7 @@ module pgn_feature_buf
           end
         end
       end
-      eligible[p] = head_valid[p] && !older_ahead[p] && !port_flush[p];
+      eligible[p] = head_valid[p] && !older_ahead[p];
     end
   end
 
@@ -293,7 +291,8 @@ module pgn_feature_buf
 
   // Track granted reads to their response cycle. A flushed port's read in flight is
   // discarded, because its client starts afresh after the flush and would take the
-  // word as the answer to its next read.
+  // word as the answer to its next read. The flush stays off the grant chain, so a head
+  // queued before the flush may still be granted in its first cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       half_read   <= '0;
@@ -303,7 +302,7 @@ module pgn_feature_buf
       half_read   <= half_en & ~half_we;
       read_second <= read_first & ~port_flush;
       for (int unsigned p = 0; p < PORTS; p++) begin
-        read_first[p] <= grant[p] && !head_write[p];
+        read_first[p] <= grant[p] && !head_write[p] && !port_flush[p];
       end
     end
   end

@@ -70,7 +70,8 @@ module pgn_feature_buf_checker
         port_flush[p] && $past(port_flush[p]) |-> !read_second[p]);
 
     a_flush_no_grant :
-    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) port_flush[p] |-> !grant[p]);
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+        port_flush[p] && $past(port_flush[p]) |-> !grant[p]);
 
     a_flush_empties :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n)) port_flush[p] |=> !head_valid[p]);
@@ -108,7 +109,7 @@ module pgn_feature_buf_checker
     // Read data returns two cycles after the grant, unless a flush discards it
     a_read_latency :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n))
-        grant[p] && !head_write[p] |-> ##2 (read_second[p] || $past(
+        grant[p] && !head_write[p] && !port_flush[p] |-> ##2 (read_second[p] || $past(
         port_flush[p]
     )));
 
