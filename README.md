@@ -117,7 +117,7 @@ Measured results:
 | Barrier idle time, first 128 graphs | 8.5% (4.7% before the changes) | (no target on this subset) | `make perf-gin-128` |
 | Encoding-cache hit rate at the top, first 128 graphs | 97.8% | (no target on this subset) | `make perf-gin-128` |
 | Routed block at 2.5 ns, MPUs and gathers built once | 2.02 M cells, 385 k registers, -380 ps (-34 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
-| Feature memory at 2.5 ns | +173 ps (+40 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
+| Feature memory at 2.5 ns | +93 ps (+72 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
 | Scatter at 2.5 ns | +80 ps (+65 ps layout estimate) | met | `make synth-unit U=pgn_scatter` |
 | GEMM unit at 2.5 ns | +172 ps (+77 ps layout estimate) | met | `make synth-unit U=pgn_gemm` |
 | Edge processor at 2.5 ns | -193 ps (+8 ps layout estimate) | met | `make synth-unit U=pgn_edge_proc` |
