@@ -7,9 +7,11 @@ module pgn_feature_buf
     parameter int unsigned WORDS = FEAT_WORDS,
     parameter int unsigned BANKS = FEAT_BANKS
 ) (
-    input logic              clk,
-    input logic              rst_n,
-          pgn_fbuf_if.memory port [PORTS]
+    input logic                    clk,
+    input logic                    rst_n,
+    // Ports whose client is flushed
+    input logic        [PORTS-1:0] port_flush,
+          pgn_fbuf_if.memory       port      [PORTS]
 );
 
   localparam int unsigned HalfWidth = WORD_W / 2;
@@ -125,6 +127,7 @@ module pgn_feature_buf
     ) u_queue (
         .clk(clk),
         .rst_n(rst_n),
+        .clear(port_flush[p]),
         .in_valid(req_valid[p]),
         .in_ready(req_ready[p]),
         .in_data(req_entry[p]),
@@ -286,7 +289,10 @@ module pgn_feature_buf
     end
   end
 
-  // Track granted reads to their response cycle
+  // Track granted reads to their response cycle. A flushed port's read in flight is
+  // discarded, because its client starts afresh after the flush and would take the
+  // word as the answer to its next read. The flush stays off the grant chain, so a head
+  // queued before the flush may still be granted in its first cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       half_read   <= '0;
@@ -294,9 +300,9 @@ module pgn_feature_buf
       read_second <= '0;
     end else begin
       half_read   <= half_en & ~half_we;
-      read_second <= read_first;
+      read_second <= read_first & ~port_flush;
       for (int unsigned p = 0; p < PORTS; p++) begin
-        read_first[p] <= grant[p] && !head_write[p];
+        read_first[p] <= grant[p] && !head_write[p] && !port_flush[p];
       end
     end
   end

@@ -123,7 +123,7 @@ Measured results:
 | Barrier idle time, first 128 graphs | 8.5% (4.7% before the changes) | (no target on this subset) | `make perf-gin-128` |
 | Encoding-cache hit rate at the top, first 128 graphs | 97.8% | (no target on this subset) | `make perf-gin-128` |
 | Routed block at 2.5 ns, MPUs and gathers built once | 2.02 M cells, 385 k registers, -380 ps (-34 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
-| Feature memory at 2.5 ns | +173 ps (+40 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
+| Feature memory at 2.5 ns | +93 ps (+72 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
 | Scatter at 2.5 ns | +80 ps (+65 ps layout estimate) | met | `make synth-unit U=pgn_scatter` |
 | GEMM unit at 2.5 ns | +188 ps (+105 ps layout estimate) | met | `make synth-unit U=pgn_gemm` |
 | Edge processor at 2.5 ns | +16 ps (+78 ps layout estimate) | met | `make synth-unit U=pgn_edge_proc` |
@@ -226,6 +226,10 @@ reason.
   never returns. `MAC` shows that an expired graph had started its last pass, but no
   port shows whether the GEMM unit or the routed block held part of a chunk at the
   flush.
+- No top-level case yet expires a wave while a GEMM, walker or loader read waits
+  behind bank contention in a feature-memory port queue, so the flush's drop of such
+  reads is covered only by the feature memory testbench and its checker. The design
+  review lists the top-level case as planned.
 - `wdog_late_fill_same_slot` cannot choose the engine or the wave context of a wave,
   because the specification does not say which one takes it. The case makes every
   engine load a new wave when the late fill returns, and its second half relies on wave
