@@ -962,11 +962,14 @@ ignored, and the context is freed only after all reports have been sent and all 
 have completed. The command processor keeps no bit per graph. A graph is held by one of
 the staging RAM, the window, the wave register or an engine at a time, and the holder
 issues its record. Each job context counts the records still to come and the record
-writes still outstanding. When an image load fails, the front end flushes the window and
-records each graph not yet dispatched with ``WEIGHT_BUS``, unless no record and no
-dispatch of the job has happened yet, in which case the job writes no records. A graph
-of that job that comes back from an engine without a fault of its own is recorded with
-``WEIGHT_BUS`` too. Such a graph has run with the ring tiles of an image that did not
+writes still outstanding, starting from the job's graph count. When an image load
+fails, the front end stops issuing descriptor reads, waits for the reads in flight,
+and records with ``WEIGHT_BUS`` every graph not yet dispatched: those in its queue and
+the window, then each remaining graph index up to the job's graph count, whether its
+descriptor was staged or never read. This holds whatever the job had recorded or
+dispatched before the failure, so the number of records never depends on memory
+latency. A graph of that job that comes back from an engine without a fault of its own
+is recorded with ``WEIGHT_BUS`` too. Such a graph has run with the ring tiles of an image that did not
 load, because the barrier grants a failed layer, and its output slot has been written.
 
 **Cache epochs.** The 4-bit epoch is part of the cache key, and each lookup carries the

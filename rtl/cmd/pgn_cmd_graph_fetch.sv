@@ -37,7 +37,6 @@ module pgn_cmd_graph_fetch
     output logic                 flush_ready,
     input  logic          [31:0] flush_index,
     input  logic                 window_empty,
-    input  logic                 dispatched,
 
     // Records
     output logic    record_valid,
@@ -45,11 +44,9 @@ module pgn_cmd_graph_fetch
     output record_t record,
 
     // Job end
-    output logic             frontend_done,
-    output logic             frontend_slot,
-    output logic             silent_close,
-    output logic [CTX_W-1:0] silent_ctx,
-    output logic             busy
+    output logic frontend_done,
+    output logic frontend_slot,
+    output logic busy
 );
 
   localparam int unsigned QueueDepth = 4;
@@ -79,8 +76,6 @@ module pgn_cmd_graph_fetch
 
   front_state_e                                    state;
   graph_job_t                                      current;
-  logic                                            started;
-  logic                                            silent;
   logic                                            fail_seen;
 
   // Issue
@@ -137,7 +132,6 @@ module pgn_cmd_graph_fetch
   logic         [    QueueCountW-1:0]              queue_reserved;
   queued_t                                         queue_in;
 
-  logic                                            record_take;
   logic                                            queue_is_graph;
 
   assign fail_seen = (state != FRONT_IDLE) && failed[current.prog_slot];
@@ -357,8 +351,6 @@ module pgn_cmd_graph_fetch
         stage_head        <= '0;
         consume_index     <= '0;
         consume_remaining <= job.graph_count;
-      end else if ((state == FRONT_FLUSH_REST) && silent) begin
-        consume_remaining <= '0;
       end else if (read_stage || ((state == FRONT_FLUSH_REST) && (consume_remaining != '0) &&
                                   record_ready)) begin
         stage_head        <= stage_head + 1'b1;
@@ -437,23 +429,21 @@ module pgn_cmd_graph_fetch
       end
       FRONT_FLUSH_QUEUE: begin
         record.graph_index = queue_head.graph_index;
-        record_valid = queue_valid && !silent;
-        queue_pop = queue_valid && (silent || record_ready);
+        record_valid = queue_valid;
+        queue_pop = queue_valid && record_ready;
       end
       FRONT_FLUSH_WINDOW: begin
         record.graph_index = flush_index;
-        record_valid = flush_valid && !silent;
-        flush_ready = silent || record_ready;
+        record_valid = flush_valid;
+        flush_ready = record_ready;
       end
       FRONT_FLUSH_REST: begin
         record.graph_index = consume_index;
-        record_valid = (consume_remaining != '0) && !silent;
+        record_valid = (consume_remaining != '0);
       end
       default: ;
     endcase
   end
-
-  assign record_take = record_valid && record_ready;
 
   always_comb begin
     insert_graph.graph       = queue_head.staged.graph;
@@ -472,33 +462,22 @@ module pgn_cmd_graph_fetch
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state         <= FRONT_IDLE;
-      started       <= 1'b0;
-      silent        <= 1'b0;
       frontend_done <= 1'b0;
       frontend_slot <= 1'b0;
-      silent_close  <= 1'b0;
-      silent_ctx    <= '0;
     end else begin
       frontend_done <= 1'b0;
-      silent_close  <= 1'b0;
-      if (record_take || dispatched) begin
-        started <= 1'b1;
-      end
 
       case (state)
         FRONT_IDLE: begin
           if (job_valid) begin
-            started <= 1'b0;
-            silent  <= 1'b0;
-            state   <= FRONT_RUN;
+            state <= FRONT_RUN;
           end
         end
 
-        // A job whose weights failed before any record or dispatch writes no records
+        // Record every graph still held here once the job's weights fail
         FRONT_RUN: begin
           if (fail_seen) begin
-            silent <= !started;
-            state  <= FRONT_FLUSH_READS;
+            state <= FRONT_FLUSH_READS;
           end else if (input_done && window_empty) begin
             state <= FRONT_END;
           end
@@ -531,8 +510,6 @@ module pgn_cmd_graph_fetch
         FRONT_END: begin
           frontend_done <= 1'b1;
           frontend_slot <= current.prog_slot;
-          silent_close  <= silent;
-          silent_ctx    <= current.ctx;
           state         <= FRONT_IDLE;
         end
 

@@ -82,8 +82,6 @@ module pgn_cmd_proc
   record_t                                                         front_record;
   logic                                                            frontend_done;
   logic                                                            frontend_slot;
-  logic                                                            silent_close;
-  logic          [          CTX_W-1:0]                             silent_ctx;
 
   // Engines, flattened
   logic          [        ENGINES-1:0]                             wave_valid;
@@ -290,14 +288,11 @@ module pgn_cmd_proc
       .flush_ready(flush_ready),
       .flush_index(flush_index),
       .window_empty(window_empty),
-      .dispatched(dispatched),
       .record_valid(front_record_valid),
       .record_ready(front_record_ready),
       .record(front_record),
       .frontend_done(frontend_done),
       .frontend_slot(frontend_slot),
-      .silent_close(silent_close),
-      .silent_ctx(silent_ctx),
       .busy(graph_busy)
   );
 
@@ -342,8 +337,6 @@ module pgn_cmd_proc
       .weight_fail_detail(weight_fail_detail),
       .weight_done(weight_finish),
       .weight_done_slot(weight_finish_slot),
-      .silent_close(silent_close),
-      .silent_ctx(silent_ctx),
       .busy(record_busy),
       .front_valid(front_record_valid),
       .front_ready(front_record_ready),

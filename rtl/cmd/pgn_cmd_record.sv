@@ -19,8 +19,6 @@ module pgn_cmd_record
     input  logic       [     31:0] weight_fail_detail,
     input  logic                   weight_done,
     input  logic                   weight_done_slot,
-    input  logic                   silent_close,
-    input  logic       [CTX_W-1:0] silent_ctx,
     output logic                   busy,
 
     // Records from the graph front end
@@ -509,9 +507,7 @@ module pgn_cmd_record
         if (completion_done && context_head == CTX_W'(ctx)) begin
           context_valid[ctx] <= 1'b0;
         end
-        if (silent_close && silent_ctx == CTX_W'(ctx)) begin
-          context_remaining[ctx] <= '0;
-        end else if (record_here) begin
+        if (record_here) begin
           context_remaining[ctx] <= context_remaining[ctx] - 1'b1;
         end
         context_outstanding[ctx] <= context_outstanding[ctx] + OutstandingW'(record_here) -

@@ -230,7 +230,8 @@ module tb_cmd_proc;
   int                 cover_ring1_after_ring0 = 0;
   int                 cover_cq_full_cycles = 0;
   int                 cover_epoch_kept = 0;
-  int                 cover_silent_jobs = 0;
+  int                 cover_early_failures = 0;
+  int                 cover_unread_records = 0;
   int                 cover_sweep_rejected = 0;
   int                 cover_sweep_faulted = 0;
   int                 cover_sweep_held = 0;
@@ -373,6 +374,7 @@ module tb_cmd_proc;
     plan.recorded_at_failure = 0;
     plan.faulted_at_failure = 0;
     plan.failure_seen = 1'b0;
+    plan.failed_early = 1'b0;
     plan.poison_entry = 1'b0;
     plan.poison_header = 1'b0;
     plan.poison_passes = 1'b0;
@@ -1108,6 +1110,18 @@ module tb_cmd_proc;
            "job %0d graph %0d: code 0x%0h, expected 0x%0h", job_index, index, record.code, expected
            ));
     end
+    if (!graphs[graph_id].read) begin
+      cover_unread_records++;
+      if (record.code != ERR_WEIGHT_BUS) begin
+        fail($sformatf(
+             "job %0d graph %0d: code 0x%0h, descriptor never read", job_index, index, record.code
+             ));
+      end
+    end
+    if (!graphs[graph_id].dispatched && record.flags != '0) begin
+      fail($sformatf(
+           "job %0d graph %0d: flags %0h, never dispatched", job_index, index, record.flags));
+    end
     expected_flag = graphs[graph_id].ended && graphs[graph_id].overflow &&
         record.code != ERR_WEIGHT_BUS;
     if (record.code != ERR_WEIGHT_BUS && record.flags != {7'd0, expected_flag}) begin
@@ -1174,17 +1188,14 @@ module tb_cmd_proc;
     end
     if (jobs[job_index].accepted) begin
       if (jobs[job_index].records_done != jobs[job_index].graph_count) begin
-        if (!(jobs[job_index].weight_fail_layer >= 0 && jobs[job_index].records_written == 0 &&
-              !jobs[job_index].any_dispatched)) begin
-          fail($sformatf(
-               "job %0d completed with %0d of %0d records acknowledged",
-               job_index,
-               jobs[job_index].records_done,
-               jobs[job_index].graph_count
-               ));
-        end else begin
-          cover_silent_jobs++;
-        end
+        fail($sformatf(
+             "job %0d completed with %0d of %0d records acknowledged",
+             job_index,
+             jobs[job_index].records_done,
+             jobs[job_index].graph_count
+             ));
+      end else if (jobs[job_index].failed_early) begin
+        cover_early_failures++;
       end
     end else if (jobs[job_index].records_written != 0) begin
       fail($sformatf("job %0d failed before its graphs but wrote records", job_index));
@@ -1256,6 +1267,8 @@ module tb_cmd_proc;
   // Snapshot of a job when one of its images fails to load
   function automatic void weight_failure(int job_index);
     jobs[job_index].failure_seen = 1'b1;
+    jobs[job_index].failed_early = (jobs[job_index].records_written == 0) &&
+        !jobs[job_index].any_dispatched;
     for (int index = 0; index < jobs[job_index].graph_count; index++) begin
       int graph_id;
       graph_id = jobs[job_index].first_graph + index;
@@ -1500,7 +1513,7 @@ module tb_cmd_proc;
     options.weight_fail_layer = 3;
     options.image_latency = 400;
     batch.push_back(make_job(options));
-    options = default_options(1, 20);
+    options = default_options(1, 40);
     options.weight_fail_layer = 0;
     options.tiles = 1;
     options.desc_latency = 2000;
@@ -1639,8 +1652,7 @@ module tb_cmd_proc;
       for (int index = 0; index < jobs[job_index].graph_count; index++) begin
         int graph_id;
         graph_id = jobs[job_index].first_graph + index;
-        if (jobs[job_index].accepted && graphs[graph_id].records != 1 &&
-            !(jobs[job_index].weight_fail_layer >= 0 && jobs[job_index].records_written == 0)) begin
+        if (jobs[job_index].accepted && graphs[graph_id].records != 1) begin
           fail($sformatf(
                "job %0d graph %0d has %0d records", job_index, index, graphs[graph_id].records));
         end
@@ -1688,8 +1700,9 @@ module tb_cmd_proc;
              ));
       end
     end
+    // A reset can also end a job between a graph's log entry and its status record
     foreach (observed[key]) begin
-      if (!expected_errlog.exists(key)) begin
+      if (!expected_errlog.exists(key) && !abandoned_job(key[75:44])) begin
         fail($sformatf(
              "unexpected error log entry: job 0x%0h graph 0x%0h code 0x%0h",
              key[75:44],
@@ -1715,7 +1728,8 @@ module tb_cmd_proc;
       fail("waves of one and of two graphs not both seen");
     if (cover_cq_full_cycles == 0) fail("the completion ring never filled");
     if (cover_epoch_kept == 0 || model_changes < 3) fail("epoch kept and changed not both seen");
-    if (cover_silent_jobs == 0) fail("no job failed before any graph was sent");
+    if (cover_early_failures == 0) fail("no job failed on its weights before any graph was sent");
+    if (cover_unread_records == 0) fail("no record for a graph whose descriptor was never read");
     if (cover_status_write_errors == 0) fail("no status record write failed");
     if (cover_barrier_waits == 0) fail("no engine waited at the barrier");
     foreach (jobs[job_index]) begin

@@ -156,6 +156,7 @@ package tb_cmd_proc_pkg;
     int              recorded_at_failure;
     int              faulted_at_failure;
     bit              failure_seen;
+    bit              failed_early;
     bit              poison_entry;
     bit              poison_header;
     bit              poison_passes;
