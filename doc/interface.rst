@@ -1067,8 +1067,10 @@ Errors
 ------
 
 Every graph of a job that was taken from a ring gets exactly one status record, except
-that a job failing before any of its graphs is dispatched or recorded writes no status
-records. Every error is also entered in the error log. When a job breaks several
+that a job failing a check of its job descriptor, program or table configuration (codes
+0x40 to 0x48) writes no status records. A job whose layer image fails (``WEIGHT_BUS``)
+records every graph, as given under `Memory errors`_. Every error is also entered in
+the error log. When a job breaks several
 job-level rules, the code reported is the first met in the order job descriptor read,
 alignment, program read, header checks, pass checks, table configuration read, table
 configuration checks. A graph descriptor is checked in the order
@@ -1246,7 +1248,12 @@ Memory errors
    * - layer image
      - The job fails with ``WEIGHT_BUS``. Every graph of the job without a record gets
        one with that code, graphs already writing back finish normally, and the
-       completion entry carries ``WEIGHT_BUS``.
+       completion entry carries ``WEIGHT_BUS``. This holds whatever the job had
+       recorded or dispatched when the load failed, and also for a graph whose
+       descriptor was never read. The record of a graph that was never dispatched has
+       ``flags`` 0. The job's error-log record and the record of each graph with
+       ``WEIGHT_BUS`` carry bits [37:6] of the failed layer image's first address as
+       their detail word.
    * - graph arrays
      - The graph faults with ``LOAD_SLVERR`` or ``LOAD_DECERR``.
    * - embedding table, for a lookup
