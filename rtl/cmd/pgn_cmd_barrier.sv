@@ -76,6 +76,8 @@ module pgn_cmd_barrier
   logic          [      ENGINES-1:0]                    waiting;
   logic          [PROGRAM_SLOTS-1:0]                    open_step;
   logic          [PROGRAM_SLOTS-1:0]                    open_first;
+  logic          [      ENGINES-1:0]                    round_open;
+  logic          [      ENGINES-1:0]                    round_next;
 
   // True when position (round_a, layer_a) is more than one layer ahead of (round_b, layer_b)
   function automatic logic too_far(
@@ -115,6 +117,11 @@ module pgn_cmd_barrier
     assign holding[engine] = (state[engine] == ENGINE_HOLD);
     assign active[engine] = waiting[engine] || holding[engine];
     assign image_ready[engine] = resident[slot[engine]][layer[engine]] || failed[slot[engine]];
+
+    // Compare the engine's round with its job's open round and the one after, so that
+    // the open round's step selects a compare result instead of feeding another add
+    assign round_open[engine] = (round[engine] == open_round[slot[engine]]);
+    assign round_next[engine] = (round[engine] == open_round[slot[engine]] + 1'b1);
   end
 
   // Compare every pair of engines of the same job
@@ -158,7 +165,7 @@ module pgn_cmd_barrier
       if (grant_now[engine] && layer[engine] == '0) begin
         if (!open_valid[slot[engine]]) begin
           open_first[slot[engine]] = 1'b1;
-        end else if (round[engine] == open_round[slot[engine]] + 1'b1) begin
+        end else if (round_next[engine]) begin
           open_step[slot[engine]] = 1'b1;
         end
       end
@@ -216,7 +223,7 @@ module pgn_cmd_barrier
         for (int unsigned engine = 0; engine < ENGINES; engine++) begin
           if (grant_now[engine] && layer[engine] == '0 && slot[engine] == 1'(job_slot)) begin
             in_open[engine][job_slot] <= open_first[job_slot] ? (round[engine] == '0) :
-                (round[engine] == open_round[job_slot] + RoundW'(open_step[job_slot]));
+                (open_step[job_slot] ? round_next[engine] : round_open[engine]);
           end else if (open_step[job_slot]) begin
             in_open[engine][job_slot] <= 1'b0;
           end

@@ -135,7 +135,9 @@ module pgn_cmd_record
   logic                                                  stage_take;
   status_record_t                                        status;
   write_entry_t                                          record_write;
-  logic            [ JOB_CONTEXTS-1:0][ BEAT_ADDR_W-1:0] context_record_addr;
+  logic            [PROGRAM_SLOTS-1:0][ BEAT_ADDR_W-1:0] slot_status_base;
+  logic            [  BEAT_ADDR_W-1:0]                   arbiter_status_base;
+  logic            [  BEAT_ADDR_W-1:0]                   stage_status_base;
   logic                                                  graph_error_ready;
   logic                                                  queue_in_ready;
   logic                                                  queue_valid;
@@ -203,14 +205,22 @@ module pgn_cmd_record
   assign front_ready = grant[0];
   assign done_ready  = grant[Requesters-1:1];
 
+  // Select the status base beside the arbiter, so that the record address adds two
+  // registers with no context select in front of the adder
+  for (genvar slot = 0; slot < PROGRAM_SLOTS; slot++) begin : g_slot_base
+    assign slot_status_base[slot] = context_status_base[slot_context[slot]];
+  end
+
   always_comb begin
     arbiter_record      = front_record;
+    arbiter_status_base = context_status_base[front_record.ctx];
     arbiter_from_engine = 1'b0;
     arbiter_slot        = 1'b0;
     for (int unsigned engine = 0; engine < ENGINES; engine++) begin
       if (grant[engine+1]) begin
         arbiter_from_engine        = 1'b1;
         arbiter_slot               = done[engine].prog_slot;
+        arbiter_status_base        = slot_status_base[done[engine].prog_slot];
         arbiter_record.ctx         = slot_context[done[engine].prog_slot];
         arbiter_record.graph_index = done[engine].graph_index;
         arbiter_record.code        = done[engine].code;
@@ -241,6 +251,7 @@ module pgn_cmd_record
   always_ff @(posedge clk) begin
     if (grant_valid) begin
       stage_record      <= arbiter_record;
+      stage_status_base <= arbiter_status_base;
       stage_from_engine <= arbiter_from_engine;
     end
   end
@@ -267,14 +278,8 @@ module pgn_cmd_record
     status.graph_index = stage_record.graph_index;
   end
 
-  // Add the record offset to every context's status base and then select one, so
-  // that no context select sits in front of the adder
-  for (genvar ctx = 0; ctx < JOB_CONTEXTS; ctx++) begin : g_record_addr
-    assign context_record_addr[ctx] = context_status_base[ctx] +
-        BEAT_ADDR_W'(stage_record.graph_index[31:PositionW]);
-  end
-
-  assign record_write.addr = context_record_addr[stage_record.ctx];
+  assign record_write.addr = stage_status_base +
+      BEAT_ADDR_W'(stage_record.graph_index[31:PositionW]);
   assign record_write.payload = status;
   assign record_write.position = stage_record.graph_index[PositionW-1:0];
   assign record_write.ctx = stage_record.ctx;

@@ -125,7 +125,7 @@ Measured results:
 | Memory engine at 2.5 ns | +239 ps (+269 ps layout estimate) | met | `make synth-unit U=pgn_mem_engine` |
 | One engine at 2.5 ns, MPUs, gathers and trees built once | 2.85 M cells, -833 ps (-143 ps layout estimate) | met, within 2.3 M cells | `make synth-unit U=pgn_engine SYN_UNIT_KEEP="pgn_mpu pgn_gather pgn_gemm_tree"` |
 | Encoding cache at 2.5 ns | -331 ps (+75 ps layout estimate) | met | `make synth-unit U=pgn_enc_cache` |
-| Command processor at 2.5 ns | -1 ps (+54 ps layout estimate) | met | `make synth-unit U=pgn_cmd_proc` |
+| Command processor at 2.5 ns | +6 ps (+28 ps layout estimate) | met | `make synth-unit U=pgn_cmd_proc` |
 | Weight buffer at 2.5 ns | +141 ps (+69 ps layout estimate), 128 macros | met | `make synth-unit U=pgn_weight_buf` |
 | Host interface at 2.5 ns | -62 ps (+7 ps layout estimate) | met | `make synth-unit U=pgn_host_if` |
 | Whole top at 2.5 ns, engines, MPUs, gathers and trees built once | 21.77 M cells, 4.20 M registers, 3,178 macros, -1,459 ps (-18 ps layout estimate) | met | `make synth` |
@@ -176,12 +176,11 @@ reason.
   trip. The failing paths and their reasons are listed in the synthesis guide, section
   Results. Its flat synthesis ran out of memory, so its MPUs and gathers are built
   once.
-- The encoding cache, the command processor and the host interface meet 2.5 ns in the
-  layout estimate but not in the ideal-clock timing of `make synth-unit`. The cache
-  misses by 331 ps in the fill's address compare ahead of its accumulator add, the
-  command processor by 1 ps in the add of a status
-  record's address, and the host interface by 62 ps in the 64-bit counter adds, which
-  synthesis builds as ripple chains. `syn/README.rst` describes each path.
+- The encoding cache and the host interface meet 2.5 ns in the layout estimate but not
+  in the ideal-clock timing of `make synth-unit`. The cache misses by 331 ps in the
+  fill's address compare ahead of its accumulator add, and the host interface by 62 ps
+  in the 64-bit counter adds, which synthesis builds as ripple chains.
+  `syn/README.rst` describes each path.
 - A retiming of the encoding cache's fill and row request was withdrawn, because
   `fault_bus_weight` then failed at seed 1: an edge processor's slot fetch received
   cache responses after it had ended (the checker's `a_response_active`). The retiming
