@@ -4,7 +4,8 @@ Design review
 The plan of Perugia-GNN was reviewed before design work by reviewers who had no part in
 it and worked concrete cases through it. A second reading of the plan and the
 requirements added the cases marked SR. The first synthesis of the landed design gave
-the findings marked FS, and a review of the revised plan the cases marked RR. Each row
+the findings marked FS, and a review of the revised plan the cases marked RR. Cases
+marked CR were reported against the landed design. Each row
 gives the failing case, its severity, the fix, and the test or run that covers it. A cover marked *planned* has not been run
 yet, and the known issues in the README list it.
 
@@ -247,3 +248,16 @@ yet, and the known issues in the README list it.
      - An MSHR whose waiters have all expired is orphaned: it matches no lookup and is
        freed when its read completes.
      - top-level ``wdog_lost_fill``
+   * - CR-3
+     - A job whose first layer image failed before any of its graphs was recorded or
+       dispatched wrote no status records, so the number of records depended on memory
+       latency (``fault_bus_weight`` in Verilator, where the image error of the second
+       job came back before any of its descriptors had been checked).
+     - high
+     - The front end records every graph of the job that was not dispatched with
+       ``WEIGHT_BUS``, up to the job's graph count and including graphs whose
+       descriptors were never read, whatever was recorded or dispatched before the
+       failure.
+     - command processor testbench (an image error before any record or dispatch of a
+       job of 40 graphs whose last descriptors are never read, one record for every
+       graph), top-level ``fault_bus_weight`` (*planned* on the corrected design)

@@ -197,10 +197,12 @@ CPU second that ``fault_bus_job`` reached on a lightly loaded machine. The longe
      - fails, listed in ``dv/known_failing.txt``
 
 The CPU times were taken on a machine with a varying load, which is why they range from
-170 to 335 cycles a second. Both failures are Verilator's alone, because the simulator's runs of
-the same seed pass. ``fault_bus_weight`` completes the job after the one whose weight
+170 to 335 cycles a second. Both failures were seen only in Verilator, because the simulator's runs
+of the same seed pass. ``fault_bus_weight`` completes the job after the one whose weight
 load takes a bus error without a status record for any of its graphs, and fails the
-same way with another Verilator seed and on the model with one block per ALU slot.
+same way with another Verilator seed and on the model with one block per ALU slot. Its
+cause was a rule of the design that made the number of records depend on memory
+latency (see `Fault tests`_), not a difference between the simulators.
 ``fault_wdog_load`` reports the detail words ``80000402`` and ``80000000`` in two
 ``WATCHDOG`` records, which the case's phase mask refuses. The memory model draws its
 latencies from ``$urandom``, whose stream differs between the two simulators, so a
@@ -956,7 +958,22 @@ two-layer program of its own).
        answered 20,000 cycles late, so that the graphs wait for it at the barrier.
        Exactly one record per graph, no output from a ``WEIGHT_BUS`` graph, and a clean
        job on the same weights afterwards.
-     - passes (``run/sim``)
+
+       The case failed in Verilator alone, where the second job (0x102, whose first
+       image fails) completed without any status record. The design then followed a
+       rule that the specification does not have: a job whose image load failed before
+       any record or dispatch of the job wrote no records. That rule was the only way
+       for an accepted job to complete without records, because its count of records to
+       come otherwise falls by one per record. The memory model draws its latencies
+       from another random stream in Verilator, and there the image error came back
+       before any descriptor of the job had been checked and recorded (graphs 3 and 7,
+       which their descriptors reject, had no record either), so nothing had been
+       recorded or dispatched. In the simulator the descriptor checks came first. A
+       copy of the case whose descriptor reads of that job were answered 5,000 cycles
+       late failed the same way in the simulator. The front end now records every graph
+       of such a job with ``WEIGHT_BUS``. The case has not yet been run to its end on the
+       corrected design in either simulator.
+     - listed in ``dv/known_failing.txt`` for Verilator
    * - ``fault_bus_job``
      - ``JOB_BUS`` on ring 0 (DECERR) and ring 1 (SLVERR), with job ID 0 and the ring
        entry consumed, DECERR on status records 4 to 7 of a job, and SLVERR on the last

@@ -203,10 +203,14 @@ reason.
   Verilator model of the top simulates 200 to 335 cycles per CPU second (see "Verilator
   speed" in the verification document). The GIN batch of the system targets runs in the
   simulator only, because a Verilator run of its 1.85 million cycles would need hours.
-- `fault_bus_weight` fails in Verilator (`vl/fault_bus_weight` in
-  `dv/known_failing.txt`), while the simulator's run passes. The job after the one
-  whose weight load takes a bus error writes its completion entry without a status
-  record for any of its graphs, which is not diagnosed yet.
+- `fault_bus_weight` failed in Verilator (`vl/fault_bus_weight` in
+  `dv/known_failing.txt`), while the simulator's run passed. The job whose first layer
+  image fails wrote its completion entry without a status record for any of its
+  graphs, because the design wrote no records for a job whose image failed before any
+  record or dispatch, and in Verilator's memory timing that image failed before any
+  descriptor was checked. The design now records every graph of such a job, as the
+  specification requires. The case has not yet been run to its end on the corrected
+  design, in Verilator or in the simulator, so it stays listed.
 - `wdog_compute_mid_chunk` places its expiries inside a pass by releasing held edge
   rows at cycles taken from a run of the design at seed 1, because no port can stall a
   wave inside a chunk and the compute bound keeps a pass that is not stalled far from
