@@ -278,3 +278,16 @@ yet, and the known issues in the README list it.
        every response after a flush checked against a read made after it), feature
        memory checker assertions ``a_no_response_after_flush``, ``a_flush_empties``,
        ``a_flush_no_grant`` and ``a_flush_silent``, top-level case *planned*
+   * - CR-3
+     - A job whose first layer image failed before any of its graphs was recorded or
+       dispatched wrote no status records, so the number of records depended on memory
+       latency (``fault_bus_weight`` in Verilator, where the image error of the second
+       job came back before any of its descriptors had been checked).
+     - high
+     - The front end records every graph of the job that was not dispatched with
+       ``WEIGHT_BUS``, up to the job's graph count and including graphs whose
+       descriptors were never read, whatever was recorded or dispatched before the
+       failure.
+     - command processor testbench (an image error before any record or dispatch of a
+       job of 40 graphs whose last descriptors are never read, one record for every
+       graph), top-level ``fault_bus_weight`` (*planned* on the corrected design)

@@ -131,7 +131,7 @@ Measured results:
 | Memory engine at 2.5 ns | +239 ps (+269 ps layout estimate) | met | `make synth-unit U=pgn_mem_engine` |
 | One engine at 2.5 ns, MPUs, gathers and trees built once | 2.85 M cells, -833 ps (-143 ps layout estimate) | met, within 2.3 M cells | `make synth-unit U=pgn_engine SYN_UNIT_KEEP="pgn_mpu pgn_gather pgn_gemm_tree"` |
 | Encoding cache at 2.5 ns | +192 ps (+151 ps layout estimate) | met | `make synth-unit U=pgn_enc_cache` |
-| Command processor at 2.5 ns | +81 ps (+107 ps layout estimate) | met | `make synth-unit U=pgn_cmd_proc` |
+| Command processor at 2.5 ns | +6 ps (+28 ps layout estimate) | met | `make synth-unit U=pgn_cmd_proc` |
 | Weight buffer at 2.5 ns | +141 ps (+69 ps layout estimate), 128 macros | met | `make synth-unit U=pgn_weight_buf` |
 | Host interface at 2.5 ns | -62 ps (+7 ps layout estimate) | met | `make synth-unit U=pgn_host_if` |
 | Whole top at 2.5 ns, engines, MPUs, gathers and trees built once | 21.77 M cells, 4.20 M registers, 3,178 macros, -1,459 ps (-18 ps layout estimate) | met | `make synth` |
@@ -187,11 +187,9 @@ reason.
   trip. The failing paths and their reasons are listed in the synthesis guide, section
   Results. Its flat synthesis ran out of memory, so its MPUs and gathers are built
   once.
-- The command processor and the host interface meet 2.5 ns in the layout estimate but
-  not in the ideal-clock timing of `make synth-unit`. The command processor misses by
-  1 ps in the add of a status record's address, and the host interface by 62 ps in the
-  64-bit counter adds, which synthesis builds as ripple chains. `syn/README.rst`
-  describes each path.
+- The host interface meets 2.5 ns in the layout estimate but not in the ideal-clock
+  timing of `make synth-unit`. It misses by 62 ps in the 64-bit counter adds, which
+  synthesis builds as ripple chains. `syn/README.rst` describes the path.
 - A wave that ends with every graph reported while the slot fetch of its next layer
   waits on a table read that never returns keeps the engine's slot fetch busy until a
   load takes that wave's routing-table buffer or context. A wave loaded into the other
@@ -214,10 +212,14 @@ reason.
   Verilator model of the top simulates 200 to 335 cycles per CPU second (see "Verilator
   speed" in the verification document). The GIN batch of the system targets runs in the
   simulator only, because a Verilator run of its 1.85 million cycles would need hours.
-- `fault_bus_weight` fails in Verilator (`vl/fault_bus_weight` in
-  `dv/known_failing.txt`), while the simulator's run passes. The job after the one
-  whose weight load takes a bus error writes its completion entry without a status
-  record for any of its graphs, which is not diagnosed yet.
+- `fault_bus_weight` failed in Verilator (`vl/fault_bus_weight` in
+  `dv/known_failing.txt`), while the simulator's run passed. The job whose first layer
+  image fails wrote its completion entry without a status record for any of its
+  graphs, because the design wrote no records for a job whose image failed before any
+  record or dispatch, and in Verilator's memory timing that image failed before any
+  descriptor was checked. The design now records every graph of such a job, as the
+  specification requires. The case has not yet been run to its end on the corrected
+  design, in Verilator or in the simulator, so it stays listed.
 - `wdog_compute_mid_chunk` places its expiries inside a pass by releasing held edge
   rows at cycles taken from a run of the design at seed 1, because no port can stall a
   wave inside a chunk and the compute bound keeps a pass that is not stalled far from
