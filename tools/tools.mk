@@ -7,11 +7,15 @@
 SIM := poppy
 
 # Start the design in two states drawn from the seed, so no register
-# silently relies on X pessimism to pass.
+# silently relies on X pessimism to pass. SIM_START gives the start state a
+# seed of its own, or x to run the design in four states from X.
 #   $(call SIM_RUN,file list,top,seed,design scopes,plusargs)
 SIM_MAX_ERRORS ?= 100
+SIM_START ?=
+sim_two_state = $(if $(filter x,$(SIM_START)),,$(if $(strip $(2)),--two-state=random:$(or $(SIM_START),$(1)) \
+  $(foreach s,$(2),--two-state-scope $(s))))
 SIM_RUN = $(SIM) sim -f $(1) --top $(2) --seed $(3) --stop-after-errors $(SIM_MAX_ERRORS) \
-  $(if $(strip $(4)),--two-state=random:$(3) $(foreach s,$(4),--two-state-scope $(s))) \
+  $(call sim_two_state,$(3),$(4)) \
   $(5)
 
 # The same compile without the run
@@ -37,8 +41,10 @@ VL_BUILD = $(VL) --binary --timing --assert $(VL_COVERAGE) \
   -MAKEFLAGS OPT_FAST=$(VL_OPT) -MAKEFLAGS OPT_SLOW=$(VL_OPT) -MAKEFLAGS OPT_GLOBAL=$(VL_OPT) \
   -f $(1) --top-module $(2)
 
+# VL_START gives the random start state a seed of its own.
 #   $(call VL_RUN,top,build folder,seed,plusargs,coverage file)
-VL_RUN = $(2)/V$(1) +verilator+rand+reset+2 +verilator+seed+$(3) $(4) \
+VL_START ?=
+VL_RUN = $(2)/V$(1) +verilator+rand+reset+2 +verilator+seed+$(or $(VL_START),$(3)) $(4) \
   $(if $(5),+verilator+coverage+file+$(5))
 
 # Line and branch coverage, merged from the runs' coverage files into one LCOV file
