@@ -247,3 +247,14 @@ yet, and the known issues in the README list it.
      - An MSHR whose waiters have all expired is orphaned: it matches no lookup and is
        freed when its read completes.
      - top-level ``wdog_lost_fill``
+   * - CR-3
+     - A layer image that failed on its first burst before the job's first dispatch
+       left the job with no status records, while the same error after a dispatch
+       recorded every graph with ``WEIGHT_BUS``.
+     - high
+     - Every graph of the job without a record gets ``WEIGHT_BUS``, counted from the
+       job's graph count, whatever was dispatched.
+     - top-level ``fault_weight_before_dispatch`` (1,024 graphs, descriptors answered
+       only after the image error) and ``fault_weight_after_dispatch`` (256 graphs,
+       the failed burst answered after waves wait for it at the barrier), each with
+       exactly one ``WEIGHT_BUS`` record per graph and a clean job after it

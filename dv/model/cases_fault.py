@@ -14,6 +14,7 @@ gen = sys.modules.get("gen_case") or sys.modules["__main__"]
 case = gen.case
 
 HIGH_TAG = 0xBEEF << 48
+PERF_BARRIER_IDLE = 3
 
 
 # Graph corruption
@@ -583,6 +584,71 @@ def fault_bus_weight(seed):
     gcn_setup.submit(built, setup, batch[:8])
     built.wait(4)
     return gen.finish(built, 1)
+
+
+# Layer image errors at the first burst
+
+# Cycles at which the held descriptors or the held first image burst are answered
+DESC_RELEASE = 3_000
+IMAGE_RELEASE = 16_000
+
+# Engine cycles at the barrier that show waves dispatched before the image error returned
+BARRIER_WAIT_LEAST = 20_000
+
+
+def _first_burst_error(name, seed, salt, before, count):
+    """A job whose first image fails on its first burst, then a clean job."""
+    built = gen.new_case(name, seed)
+    built.settings["latency_max"] = 200
+    rng = gcn_setup.rng_for(seed, salt)
+    cfg = gcn.GcnConfig(graph_output=True)
+    setup = gen.place_gcn(built, rng, cfg)
+    batch = [gcn_setup.molecule(rng, int(rng.integers(4, 12)), name=f"molecule {i}")
+             for i in range(count)]
+    images = gcn.images(rng, cfg, setup.params)
+    weight_copy, offsets = built.weights(images)
+    assert offsets[0] == 0
+    built.read_error(weight_copy, weight_copy + 64, lay.RESP_SLVERR)
+    fields = built.job(setup.program_addr, setup.table_addr, weight_copy, batch, setup.stride)
+    if before:
+        # Answer no descriptor until long after the image error, so that no wave forms first
+        low = fields["graph_desc_addr"]
+        built.hold_reads(low, low + 64 * len(batch), count=len(batch), until=DESC_RELEASE)
+    else:
+        # Answer the failed burst late, so that waves wait for the image at the barrier
+        built.hold_reads(weight_copy, weight_copy + 64, count=1, until=IMAGE_RELEASE)
+        built.raw_lines.append(f"counter {PERF_BARRIER_IDLE} {BARRIER_WAIT_LEAST} {1 << 40}")
+    built.enable()
+    expect = built.submit(fields)
+    assert expect.code == lay.ERR_WEIGHT_BUS
+
+    # Every graph gets exactly one record, with WEIGHT_BUS
+    expect.log[:] = [entry for entry in expect.log if entry.graph >= len(batch)]
+    for index, graph in enumerate(expect.graphs):
+        graph.outcomes[:] = [model.Outcome(code=lay.ERR_WEIGHT_BUS)]
+        graph.words = {}
+        expect.log.append(model.LogExpect(graph=index, code=lay.ERR_WEIGHT_BUS,
+                                          sources=model.ALL_SOURCES))
+    expect.max_optional_faults = 0
+
+    # The next job runs clean on the good weights
+    gcn_setup.submit(built, setup, batch[:12])
+    built.wait(2)
+    return gen.finish(built, 1)
+
+
+@case
+def fault_weight_before_dispatch(seed):
+    """The first image burst of a job of 1,024 graphs fails before any wave is dispatched."""
+    return _first_burst_error("fault_weight_before_dispatch", seed, 113, before=True,
+                              count=1024)
+
+
+@case
+def fault_weight_after_dispatch(seed):
+    """The first image burst fails after the job's first waves wait for it at the barrier."""
+    return _first_burst_error("fault_weight_after_dispatch", seed, 114, before=False,
+                              count=256)
 
 
 @case

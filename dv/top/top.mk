@@ -54,6 +54,8 @@ TOP_CASES += \
   fault_bus_fill \
   fault_bus_desc \
   fault_bus_weight \
+  fault_weight_before_dispatch \
+  fault_weight_after_dispatch \
   fault_bus_job \
   fault_malformed \
   fault_wdog_load \
@@ -124,6 +126,8 @@ TOP_VL_TESTS := \
   fault_bus_fill \
   fault_bus_desc \
   fault_bus_weight \
+  fault_weight_before_dispatch \
+  fault_weight_after_dispatch \
   fault_bus_job
 
 # A Verilator run of the whole top takes several times as long as a run in the

@@ -210,6 +210,11 @@ reason.
   `dv/known_failing.txt`), while the simulator's run passes. The job after the one
   whose weight load takes a bus error writes its completion entry without a status
   record for any of its graphs, which is not diagnosed yet.
+- `fault_weight_before_dispatch` fails in both simulators (design review CR-3). When
+  the job's first image fails before any of its waves is dispatched, the job writes its
+  completion entry with no status record, where every graph must get one with
+  `WEIGHT_BUS`. The Verilator failure of `fault_bus_weight` has the same outcome on its
+  job whose first image fails.
 - `wdog_compute_mid_chunk` places its expiries inside a pass by releasing held edge
   rows at cycles taken from a run of the design at seed 1, because no port can stall a
   wave inside a chunk and the compute bound keeps a pass that is not stalled far from
