@@ -573,7 +573,8 @@ Testbench
        beat by beat. Random backpressure on AW, W and AR, random gaps on R and B.
        SLVERR and DECERR by address range, a write error range that first lets a set
        number of bursts pass, withheld reads that never return, the first read bursts
-       of a range held until a set cycle or for ever, the first write bursts of a range
+       of a range held until a set cycle, for ever, or a set number of cycles after
+       the first read of another range, the first write bursts of a range
        left without a response, and reads answered a set number of cycles late. A host
        step can end a range between jobs.
    * - protocol checks (``tb_protocol_checker``)
@@ -832,23 +833,26 @@ test in one simulator, and every top-level case shares one Verilator build of
        expiry that a run with the rows never answered gave (seed 1), and the fourth is
        never answered. ``WDOG_MEM_TERM`` is 512, so the compute bound is 97,024 cycles
        and every held lookup is answered or dropped within the encoding-cache checker's
-       100,000 cycles. A star may finish bit-exact or
-       carry ``WATCHDOG`` with the compute bit and layer 1 in its detail word, and at
-       least one must expire. Eight molecules share the job, and a second job of 16
+       100,000 cycles. Every star must carry ``WATCHDOG``, the three released ones
+       with detail 0x40000101 (compute, pass 1, layer 1) and the fourth with the
+       compute bit. Eight molecules share the job, and a second job of 16
        graphs that pair with none is submitted at once, so every engine takes a wave
        after the expiry, some of them loaded during the stall. Every other graph must
-       be bit-exact, and ``MAC`` and ``CONV_MAC`` must lie between the counts without
-       and with the stars' layer 1 GEMM.
+       be bit-exact. ``MAC`` and ``CONV_MAC`` must count part of each released star's
+       layer 1 GEMM and none of the fourth star's, so a release that comes after its
+       star's expiry fails the case, as a release early enough for the star to finish
+       does.
      - passes (``run/sim``)
    * - ``wdog_late_fill_same_slot``
      - GCN with ``WDOG_MEM_TERM`` at 1,024, in five jobs. A graph alone in its job
        expires in its load while its node 0 waits for a node-table row of group 0,
-       which returns at cycle 50,000. The next job puts a graph on every engine (eight
+       which returns 1,000 cycles after the next job's first read of its own held row.
+       The next job puts a graph on every engine (eight
        graphs of 33 to 40 nodes that declare all 32 slots), each with node 0's group 0
-       answered and its group 3 waiting for a row that returns 4,000 cycles after the
+       answered and its group 3 waiting for that row, which returns 4,000 cycles after the
        late fill, so the expired wave's engine is loading a new wave when the late data
        arrives. The sequence is repeated with a job of eight small graphs between the
-       expiry and the loads, and a late fill at cycle 125,000, so that a wave context
+       expiry and the loads, so that a wave context
        reused lowest first has been loaded twice since the expiry and its load bit
        matches the expired wave's again. Both expired graphs carry ``WATCHDOG`` with the
        load bit, and every other graph must be bit-exact.

@@ -55,8 +55,12 @@ HELD_EDGE_ROWS = ((0, 4), (0, 3), (1, 5), (1, 4))
 # Release cycles of the held rows. With the rows never answered, seed 1 logged the
 # expiries at about 99,500, 100,130 and 99,480 cycles, and each release lies 300, 800 and
 # 1,300 cycles before its expiry, so that these graphs expire inside the last pass. The
-# fourth row is never answered, so that one graph expires at any seed.
+# fourth row is never answered.
 MID_CHUNK_RELEASE = (99_200, 99_330, 98_180, 0)
+
+# The released graphs must expire in compute in pass 1, which is layer 1, and the graph
+# whose row never returns in compute at any pass
+EXPIRED_IN_LAST_PASS = (0xE000FFFF << 32) | 0x40000000 | (1 << 8) | 1
 
 
 def _clear_codes(graph, rows):
@@ -122,23 +126,26 @@ def wdog_compute_mid_chunk(seed):
                                    stride))
     second = built.submit(built.job(program_addr, table_addr, weight_base, after, stride))
 
-    # Let a stalled graph finish or expire in layer 1, and require one expiry
-    for index in range(len(stalled)):
+    # Every stalled graph expires, the released ones inside the last pass
+    for index, release in enumerate(MID_CHUNK_RELEASE):
         result = first.graphs[index]
-        result.outcomes.append(model.Outcome(code=lay.ERR_WATCHDOG))
+        result.outcomes[:] = [model.Outcome(code=lay.ERR_WATCHDOG)]
+        result.words = {}
+        detail = EXPIRED_IN_LAST_PASS if release else EXPIRED_IN_COMPUTE
         first.log.append(model.LogExpect(graph=index, code=lay.ERR_WATCHDOG,
-                                         sources=model.ALL_SOURCES,
-                                         detail=EXPIRED_IN_COMPUTE | (0xFF << 32) | 1,
-                                         required=False))
-    first.max_optional_faults = len(stalled)
-    built.raw_lines.append("optional 0 1")
+                                         sources=model.ALL_SOURCES, detail=detail))
+    first.max_optional_faults = 0
 
-    # Bound the GEMM counters by the stalled graphs' layer 1 GEMM, run or not
+    # Count each released graph's layer 1 GEMM, at least in part, and never the GEMM of
+    # the graph that stays stalled, so that a release after its expiry fails the case
     settled = sum(2 * _gemm_macs(graph) for graph in others + after)
-    layer0 = sum(_gemm_macs(graph) for graph in stalled)
+    settled += sum(_gemm_macs(graph) for graph in stalled)
     settled_conv = sum(_gemm_macs(graph) for graph in others + after)
-    built.raw_lines.append(f"counter {PERF_MAC} {settled + layer0} {settled + 2 * layer0}")
-    built.raw_lines.append(f"counter {PERF_CONV_MAC} {settled_conv} {settled_conv + layer0}")
+    released = [_gemm_macs(graph) for graph, release in zip(stalled, MID_CHUNK_RELEASE)
+                if release]
+    least = sum(released) - min(released) + 1
+    for counter, base in ((PERF_MAC, settled), (PERF_CONV_MAC, settled_conv)):
+        built.raw_lines.append(f"counter {counter} {base + least} {base + sum(released)}")
     for result in second.graphs:
         assert [outcome.code for outcome in result.outcomes] == [lay.ERR_NONE]
     built.wait(2)
@@ -147,11 +154,15 @@ def wdog_compute_mid_chunk(seed):
 
 # Late fills onto the same engine and wave context
 
-# Release cycles of the late fills. Seed 1 logged the expiries at 37,752 and 98,501
-# cycles, and the job between the second expiry and its loads ended at 108,166.
-LATE_FIRST = 50_000
-LATE_SECOND = 125_000
+# The late fills return this many cycles after the loading job's first table read, and the
+# loading job's held row this many cycles after that
+LATE_DELAY = 1_000
 LOAD_HOLD = 4_000
+
+
+def _hold_after(built, low, high, trigger, delay):
+    """Hold the first read burst touching a range until delay cycles after a trigger read."""
+    built.raw_lines.append(f"holdt {low:x} {high:x} 1 {trigger[0]:x} {trigger[1]:x} {delay}")
 
 
 def _node_code(graph_list, attr, code, replacement):
@@ -200,14 +211,12 @@ def wdog_late_fill_same_slot(seed):
         for graph in graph_list:
             graph.node_codes[0, 3] = code
 
-    # Return the expired graph's row late and the loading jobs' rows after it
-    releases = (LATE_FIRST, LATE_SECOND)
-    for code, release in zip(late, releases):
-        low, high = _table_row(built, setup, 0, code)
-        built.hold_reads(low, high, count=1, until=release)
-    for code, release in zip(waiting, releases):
-        low, high = _table_row(built, setup, 3, code)
-        built.hold_reads(low, high, count=1, until=release + LOAD_HOLD)
+    # Return each expired graph's row once its loading job has read its own held row, and
+    # that row after it, so that the late fill arrives while the loading waves wait
+    for late_code, waiting_code in zip(late, waiting):
+        trigger = _table_row(built, setup, 3, waiting_code)
+        _hold_after(built, *_table_row(built, setup, 0, late_code), trigger, LATE_DELAY)
+        _hold_after(built, *trigger, trigger, LATE_DELAY + LOAD_HOLD)
 
     # Run each expiry in a job of its own. A wave context reused lowest first meets the
     # first late fill in its next load and the second in the load after next.

@@ -41,6 +41,7 @@ module tb_axi_memory
     int unsigned beat;
     longint unsigned due;
     bit held;
+    Range release_on;
   endclass
 
   class BResp;
@@ -114,7 +115,17 @@ module tb_axi_memory
     foreach (reads[i]) begin
       if (seen.exists(reads[i].id)) continue;
       seen[reads[i].id] = 1;
-      if (!reads[i].held && reads[i].due <= cycle) ready.push_back(reads[i]);
+
+      // Move a triggered hold's release into the burst once its trigger has come
+      if (reads[i].release_on != null && reads[i].release_on.release_at != 0) begin
+        if (reads[i].due < reads[i].release_on.release_at) begin
+          reads[i].due = reads[i].release_on.release_at;
+        end
+        reads[i].release_on = null;
+      end
+      if (!reads[i].held && reads[i].release_on == null && reads[i].due <= cycle) begin
+        ready.push_back(reads[i]);
+      end
     end
     if (ready.size() == 0) return null;
     if (ready[0] != reads[0]) reorders++;
@@ -201,10 +212,17 @@ module tb_axi_memory
           failed_reads.push_back(range);
         end
         begin
-          automatic longint hold_until = read_hold(araddr, araddr + 64 * (arlen + 1));
-          if (hold_until < 0) burst.held = 1;
-          else if (hold_until > 0 && longint'(burst.due) < hold_until) burst.due = hold_until;
+          automatic Range hold = read_hold(araddr, araddr + 64 * (arlen + 1));
+          if (hold == null) begin
+          end else if (hold.trigger_high != 0) begin
+            burst.release_on = hold;
+          end else if (hold.skip == 0) begin
+            burst.held = 1;
+          end else if (longint'(burst.due) < longint'(hold.skip)) begin
+            burst.due = hold.skip;
+          end
         end
+        fire_triggers(araddr, araddr + 64 * (arlen + 1));
         if (read_ids.exists(arid)) begin
           error($sformatf("read ID %0d reused while a read with it is outstanding", arid));
         end

@@ -41,6 +41,12 @@ package tb_top_pkg;
     addr_t high;
     int resp;
     int skip;
+
+    // A hold released delay cycles after the first read burst touching the trigger range
+    addr_t trigger_low;
+    addr_t trigger_high;
+    int delay;
+    longint unsigned release_at;
   endclass
 
   Range read_errors[$];
@@ -55,14 +61,25 @@ package tb_top_pkg;
   Range held_reads[$];
   Range held_writes[$];
 
-  function automatic longint read_hold(input addr_t low, input addr_t high);
+  function automatic Range read_hold(input addr_t low, input addr_t high);
     foreach (held_reads[i]) begin
       if (held_reads[i].resp > 0 && low < held_reads[i].high && held_reads[i].low < high) begin
         held_reads[i].resp--;
-        return (held_reads[i].skip == 0) ? -1 : longint'(held_reads[i].skip);
+        return held_reads[i];
       end
     end
-    return 0;
+    return null;
+  endfunction
+
+  // Start the release of every triggered hold that a read burst touches
+  function automatic void fire_triggers(input addr_t low, input addr_t high);
+    foreach (held_reads[i]) begin
+      Range hold = held_reads[i];
+      if (hold.trigger_high != 0 && hold.release_at == 0 && low < hold.trigger_high &&
+          hold.trigger_low < high) begin
+        hold.release_at = cycle + longint'(hold.delay);
+      end
+    end
   endfunction
 
   function automatic bit write_hold(input addr_t low, input addr_t high);
@@ -296,6 +313,11 @@ package tb_top_pkg;
         void'($fscanf(fd, "%h %h %d %d", range.low, range.high, range.resp, range.skip));
         if (kind == "holdr") held_reads.push_back(range);
         else held_writes.push_back(range);
+      end else if (kind == "holdt") begin
+        Range range = new;
+        void'($fscanf(fd, "%h %h %d %h %h %d", range.low, range.high, range.resp,
+                      range.trigger_low, range.trigger_high, range.delay));
+        held_reads.push_back(range);
       end else if (kind == "errr" || kind == "errw" || kind == "hold") begin
         Range range = new;
         range.skip = 0;

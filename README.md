@@ -218,20 +218,23 @@ reason.
 - `wdog_compute_mid_chunk` places its expiries inside a pass by releasing held edge
   rows at cycles taken from a run of the design at seed 1, because no port can stall a
   wave inside a chunk and the compute bound keeps a pass that is not stalled far from
-  expiring. A change of the design's timing before the release, or another seed, can
-  move the three expiries out of the pass without failing the case, whose fourth row
-  never returns. `MAC` shows that an expired graph had started its last pass, but no
-  port shows whether the GEMM unit or the routed block held part of a chunk at the
-  flush.
+  expiring. A change of the design's timing or another seed can still move a release
+  away from its expiry, but the case then fails: every star must expire, the three
+  released ones with pass 1 and layer 1 in the detail word, and `MAC` must hold part
+  of each released star's layer 1 GEMM and none of the fourth star's. The detail word
+  alone cannot tell, because a star stalled before its last pass reports the same
+  pass and layer. No port shows whether the GEMM unit or the routed block held part of
+  a chunk at the flush.
 - `wdog_late_fill_same_slot` cannot choose the engine or the wave context of a wave,
   because the specification does not say which one takes it. The case makes every
   engine load a new wave when the late fill returns, and its second half relies on wave
-  contexts being reused lowest first. Its release cycles (50,000 and 125,000) also come
-  from a run at seed 1.
-- The tests compare the pass and layer of a `WATCHDOG` detail word only for expiries
-  in load and write-back, where both fields are zero. The model does not know which
-  pass a wave in compute had reached, so only the phase bit of a compute expiry is
-  checked.
+  contexts being reused lowest first. Each late fill is released 1,000 cycles after the
+  loading job's first read of its own held row, so it meets the loading waves at any
+  seed and timing.
+- The tests compare the pass and layer of a `WATCHDOG` detail word for expiries in
+  load and write-back, where both fields are zero, and for the released stars of
+  `wdog_compute_mid_chunk`. The model does not know which pass a wave in compute had
+  reached, so the other compute expiries are checked by their phase bit only.
 - A cache fill that never returns keeps its MSHR for good once it is orphaned, so the
   cache runs on with one MSHR fewer for each such fill (its way is freed). The
   specification allows freeing the MSHR too, since it fixes only the AXI ID, but the
