@@ -247,6 +247,16 @@ yet, and the known issues in the README list it.
      - An MSHR whose waiters have all expired is orphaned: it matches no lookup and is
        freed when its read completes.
      - top-level ``wdog_lost_fill``
+   * - CR-2
+     - A unit flushed by an expiry left a feature-memory read waiting in its port's
+       queue, and the stale word answered the next wave's first read.
+     - high
+     - The flush ends only when the flushed units have nothing queued or in flight at
+       their ports, or the queues drop their requests.
+     - top-level ``wdog_flush_contention`` (a star on every engine resumes 150 to
+       1,200 counted cycles before its compute bound and expires inside its
+       projecting and routing pass, and each engine's next waves are bit-exact). No
+       port shows whether a read was queued at the flush.
    * - CR-3
      - A layer image that failed on its first burst before the job's first dispatch
        left the job with no status records, while the same error after a dispatch

@@ -843,6 +843,17 @@ test in one simulator, and every top-level case shares one Verilator build of
        star's expiry fails the case, as a release early enough for the star to finish
        does.
      - passes (``run/sim``)
+   * - ``wdog_flush_contention``
+     - The program of ``wdog_compute_mid_chunk`` on eight stars of six nodes, one on
+       each engine, each with one edge on an edge-table row of its own. Each row is
+       held from its first read until 150 to 1,200 cycles before the star's compute
+       bound (97,024 cycles) counted from that read, so that the star expires inside
+       its projecting and routing pass while its GEMM rows, source pieces and
+       destination pieces contend for the feature memory. A second job of 24 graphs
+       is loaded during the stall and must be bit-exact. Every star must carry
+       ``WATCHDOG`` with detail 0x40000101, and ``MAC`` must count part of every
+       star's layer 1 GEMM.
+     - not yet run to its end
    * - ``wdog_late_fill_same_slot``
      - GCN with ``WDOG_MEM_TERM`` at 1,024, in five jobs. A graph alone in its job
        expires in its load while its node 0 waits for a node-table row of group 0,

@@ -152,6 +152,89 @@ def wdog_compute_mid_chunk(seed):
     return finish(built, 1)
 
 
+# Expiries while the flushed units may still have feature-memory reads queued
+
+# One held edge row for each engine's star, and how many counted cycles before its compute
+# bound each star's row returns. The compute bound of a star of six nodes is
+# 640 x 75 x 2 x 1 + 2 x 512 = 97,024 cycles, counted from about the star's first slot
+# read, which is the trigger of its own release.
+FLUSH_ROWS = ((0, 4), (0, 3), (0, 2), (0, 1), (1, 5), (1, 4), (1, 3), (1, 2))
+FLUSH_LEAD = (150, 250, 350, 500, 650, 800, 1_000, 1_200)
+FLUSH_BOUND = 640 * (64 + 6 + 5) * 2 * 1 + 2 * MID_CHUNK_TERM
+
+
+@case
+def wdog_flush_contention(seed):
+    """A star on every engine stalls before its projecting and routing pass and resumes
+    shortly before its compute bound, so that it expires while its GEMM rows, source
+    pieces and destination pieces contend for the feature memory. The engines' next
+    waves must be bit-exact."""
+    built = new_case("wdog_flush_contention", seed)
+    built.settings["latency_max"] = 200
+    built.settings["max_cycles"] = 600_000
+    rng = gcn_setup.rng_for(seed, 122)
+    cfg = gcn.GcnConfig(node_width=MID_CHUNK_WIDTH, hidden=MID_CHUNK_WIDTH, graph_output=False)
+    params = gcn.make_params(rng, cfg)
+    table_addr, _, edge_refs = built.tables(params["node_tables"], params["edge_tables"],
+                                            cfg.node_width, gcn.EDGE_ROW_WORDS, gcn.NODE_GROUPS)
+    w0 = gcn.gemm_tiles(rng, params["w0"])
+    w1 = gcn.gemm_tiles(rng, params["w1"])
+    weight_base, offsets = built.weights([{"data": w0}, {"data": w1}])
+    program, _ = asm.assemble(MID_CHUNK_PROGRAM.format(
+        offset0=offsets[0], tiles0=len(w0) // 1024, offset1=offsets[1], tiles1=len(w1) // 1024))
+    program_addr = built.program(program)
+    stride = 64 * 64
+
+    # Stars that pair with no graph, each with one edge on its own held row
+    stalled = []
+    for index, (attr, code) in enumerate(FLUSH_ROWS):
+        graph = gcn_setup.star(rng, 6, 0, name=f"stalled {index}")
+        _clear_codes(graph, FLUSH_ROWS)
+        graph.edge_codes[0, attr] = code
+        graph.num_slots = 32
+        stalled.append(graph)
+
+    # Each engine's next waves, loaded during the stall and run after the flush
+    after = [gcn_setup.molecule(rng, int(rng.integers(24, 41)), name=f"after {i}")
+             for i in range(24)]
+    for graph in after:
+        _clear_codes(graph, FLUSH_ROWS)
+        graph.num_slots = graph.slots_used(3)
+
+    # Release each row its lead before the star's bound, counted from the row's own read
+    row_bytes = 64 * gcn.EDGE_ROW_WORDS
+    for (attr, code), lead in zip(FLUSH_ROWS, FLUSH_LEAD):
+        low = edge_refs[attr][0] + code * row_bytes
+        built.raw_lines.append(f"holdt {low:x} {low + row_bytes:x} 1 {low:x} "
+                               f"{low + row_bytes:x} {FLUSH_BOUND - lead}")
+
+    built.reg_write(lay.REG_WDOG_MEM_TERM, MID_CHUNK_TERM)
+    built.enable()
+    first = built.submit(built.job(program_addr, table_addr, weight_base, stalled, stride))
+    second = built.submit(built.job(program_addr, table_addr, weight_base, after, stride))
+    for index, result in enumerate(first.graphs):
+        result.outcomes[:] = [model.Outcome(code=lay.ERR_WATCHDOG)]
+        result.words = {}
+        first.log.append(model.LogExpect(graph=index, code=lay.ERR_WATCHDOG,
+                                         sources=model.ALL_SOURCES,
+                                         detail=EXPIRED_IN_LAST_PASS))
+    first.max_optional_faults = 0
+    for result in second.graphs:
+        assert [outcome.code for outcome in result.outcomes] == [lay.ERR_NONE]
+
+    # Count part of every star's layer 1 GEMM, so that a star that expired before its
+    # row returned fails the case
+    base = sum(2 * _gemm_macs(graph) for graph in after)
+    base += sum(_gemm_macs(graph) for graph in stalled)
+    base_conv = sum(_gemm_macs(graph) for graph in after)
+    layer1 = [_gemm_macs(graph) for graph in stalled]
+    least = sum(layer1) - min(layer1) + 1
+    for counter, counted in ((PERF_MAC, base), (PERF_CONV_MAC, base_conv)):
+        built.raw_lines.append(f"counter {counter} {counted + least} {counted + sum(layer1)}")
+    built.wait(2)
+    return finish(built, 1)
+
+
 # Late fills onto the same engine and wave context
 
 # The late fills return this many cycles after the loading job's first table read, and the

@@ -66,7 +66,8 @@ TOP_CASES += \
 # Expiries in mid-pass and late fills after an expiry
 TOP_CASES += \
   wdog_compute_mid_chunk \
-  wdog_late_fill_same_slot
+  wdog_late_fill_same_slot \
+  wdog_flush_contention
 
 # The malformed run models and simulates 600 graphs
 TB_TIMEOUT_fault_malformed ?= 3600
@@ -140,6 +141,7 @@ TB_TIMEOUT_wdog_late_fill ?= 1800
 TB_TIMEOUT_wdog_lost_fill ?= 1800
 TB_TIMEOUT_wdog_compute_mid_chunk ?= 1800
 TB_TIMEOUT_wdog_late_fill_same_slot ?= 1800
+TB_TIMEOUT_wdog_flush_contention ?= 1800
 
 define top_case
 TB_F_$(1) := dv/top/tb.f
