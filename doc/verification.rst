@@ -38,6 +38,13 @@ cases (``TOP_LONGEST`` in ``dv/top/top.mk``), so the runs that finish last are s
 Make starts every other run before it comes back to the Verilator runs that waited for
 the build.
 
+Both simulators start the design from a random state drawn from the test's seed, which
+also seeds the case generator. ``SIM_START`` and ``VL_START`` give the start state a seed
+of its own, so that you can run the same case from other start states, and
+``SIM_START=x`` runs the design in the simulator in four states from X. ``make test``
+runs ``gcn_single`` once more in Verilator as ``gcn_single_start``, from start-state
+seed 7 (``START_STATE_SEED`` in ``dv/top/top.mk``) and in a work folder of its own.
+
 The four ALU slots of each MPU (``pgn_mpu_slots``) are verilated once as a hierarchical
 block (``dv/top/tb_top.vlt``), because a flat build emits the code of each of the 256
 slots apart. Verilator 5.052 built the GEMM adder trees, the GEMM rounding stage and the

@@ -167,3 +167,11 @@ PY_SCRIPT_model_check := dv/model/test_model.py
 GAT_PNA_CASES := gat_molecules gat_hub gat_large_logits pna_molecules pna_empty pna_hub \
   pna_star_layer mixed_models
 $(foreach case,$(GAT_PNA_CASES),$(eval TB_TIMEOUT_$(case) ?= 2400))
+
+# A short case again in Verilator, from another random start state than make test's seed
+# gives, in a work folder of its own
+START_STATE_SEED := 7
+$(eval $(call top_case,gcn_single_start,gcn_single))
+TB_ARGS_gcn_single_start += +workdir=build/top/vl/gcn_single_start
+TOP_VL_TESTS += gcn_single_start
+run/vl/gcn_single_start: VL_START = $(START_STATE_SEED)

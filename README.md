@@ -63,7 +63,8 @@ that the build needs. `make lint` runs Verilator `-Wall` and slang on the shippe
 lists, and `make elab` runs the synthesis tool's chip-rule lint on the whole top.
 `make test` runs every unit testbench in Verilator and in the simulator, every
 top-level test in the simulator, the short top-level tests (`TOP_VL_TESTS` in
-`dv/top/top.mk`) in Verilator, and the Python checks of the register header and the
+`dv/top/top.mk`) in Verilator, one of them again from another random start state, and
+the Python checks of the register header and the
 reference model. It ends with a `test: N passed, M failed` line. The top-level
 Verilator runs share one build of `tb_top`, which make starts first and runs the other
 tests while it builds.
