@@ -1389,3 +1389,33 @@ since and are no longer listed in ``dv/known_failing.txt``.
 Tests that take longer than about three minutes on an idle machine are ``gcn_watchdog``,
 whose watchdog bound is about 2.2 million cycles, and probably ``gcn_job_errors``,
 ``gcn_malformed`` and the five-layer GIN cases, which the Makefile allows an hour each.
+
+Initial state
+~~~~~~~~~~~~~
+
+Every top-level case is meant to pass from X in the simulator (``SIM_START=x``), from
+start-state seeds 2 and 3 in both simulators (``SIM_START`` and ``VL_START``), and from
+start-state seed 7 in Verilator (``gcn_single_start`` in ``make test``). Only part of
+this was run, on a machine loaded about eight times over, where two longer runs were
+stopped by the kernel for lack of memory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Outcome
+   * - ``irq_coal_mask``, ``SIM_START=x``
+     - Both graphs are bit-exact and the testbench's own checks pass, but the run fails
+       on the bound assertion ``a_read_addr_in_range`` of the node-operand store
+       (``u_routed.g_mpu[*].u_mpu.u_node_operands``) in all 64 MPUs, in every cycle
+       from cycle 15 to the end (cycle 10,948). The function unit's three ``unique
+       case`` statements also find no matching item once in every MPU at start-up.
+   * - ``top_regs``, ``SIM_START=x``
+     - The same assertion fails from cycle 15, and ``a_handshake_known`` of the GEMM
+       output queue and its prefetch stage (``u_gemm.u_out_queue``) fails from cycle
+       5,580 on. The run was stopped at cycle 6,847.
+   * - every other case, ``SIM_START=x``, and every case from seeds 2 and 3
+     - not run
+   * - ``gcn_single_start`` and every case from seeds 2 and 3 in Verilator
+     - not run, because the build of the top's model was stopped for lack of memory

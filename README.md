@@ -260,6 +260,12 @@ reason.
   table holds 27 rows, under the 30 that the requirements ask for. No new lines have
   been drawn to replace them. Two rows (M04 and M10) are waived as equivalent by
   reasoning, not by an equivalence proof.
+- From X in four states (`SIM_START=x`) the simulator fails `irq_coal_mask` and
+  `top_regs`, although their graphs are bit-exact: the read-address assertion of the
+  node-operand store fails in every MPU in every cycle from cycle 15, and `top_regs`
+  also fails the GEMM output queue's handshake assertion from cycle 5,580. No other
+  case has been run from X, and no case from further start-state seeds (see
+  "Initial state" in the verification document).
 - Line and branch coverage, the formal proofs and layout are not set up yet.
 - Each unit testbench was written by the unit's own designer. Only the top-level
   model and tests were written from the specification alone.
