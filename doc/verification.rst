@@ -1031,6 +1031,7 @@ two-layer program of its own).
        node-level and a graph-level output. The graph expires in its write-back (detail
        bit 29) with part of its output written, and a third job runs normally.
      - passes (``run/sim``)
+
 Performance run
 ~~~~~~~~~~~~~~~
 
