@@ -985,13 +985,15 @@ two-layer program of its own).
        returns before any wave of the job can form. Every graph must get exactly one
        record, with ``WEIGHT_BUS`` and no output, the completion entry carries
        ``WEIGHT_BUS``, and a clean job of 12 graphs follows.
-     - fails (design review CR-3, see the README)
+     - fails in the simulator (design review CR-3, see the README): the completion
+       entry is written at cycle 6,051 with no status record
    * - ``fault_weight_after_dispatch``
      - The same on a job of 256 graphs, with the failed burst answered at cycle 16,000,
        after the job's first waves have waited for the image at the barrier
        (``BARRIER_IDLE`` must reach 20,000 engine cycles). Every graph gets exactly one
        ``WEIGHT_BUS`` record.
-     - passes (``run/sim``)
+     - passed in the simulator with 1,024 graphs (25,228 cycles, ``BARRIER_IDLE``
+       57,164), not yet run with 256
    * - ``fault_bus_job``
      - ``JOB_BUS`` on ring 0 (DECERR) and ring 1 (SLVERR), with job ID 0 and the ring
        entry consumed, DECERR on status records 4 to 7 of a job, and SLVERR on the last
