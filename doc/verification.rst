@@ -986,7 +986,8 @@ two-layer program of its own).
        record, with ``WEIGHT_BUS`` and no output, the completion entry carries
        ``WEIGHT_BUS``, and a clean job of 12 graphs follows.
      - fails in the simulator (design review CR-3, see the README): the completion
-       entry is written at cycle 6,051 with no status record
+       entry is written at cycle 6,051 with no status record (run with the
+       descriptors held until cycle 6,000)
    * - ``fault_weight_after_dispatch``
      - The same on a job of 256 graphs, with the failed burst answered at cycle 16,000,
        after the job's first waves have waited for the image at the barrier
