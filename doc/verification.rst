@@ -1270,13 +1270,11 @@ times are long by a factor of two to eight.
        had started. The first job completes at 100,507 cycles and the second at
        106,864, and every other graph matches.
    * - ``wdog_late_fill_same_slot``
-     - 134 s, with the machine loaded about four times over
-     - The two expired graphs log ``WATCHDOG`` at 37,752 and 98,501 cycles. The loading
-       jobs complete at 60,652 and 135,855 cycles and the job between them at 108,166,
-       so both late fills arrive while a wave loads on every engine. All 24 other
-       graphs match. The second expiry's detail word is 0x80000402, whose pass 4 and
-       layer 2 are one past the end of the GCN program that the engines ran before (see
-       the known issues in the README).
+     - 4,074 s, with the machine loaded about eight times over
+     - With each late fill released from the loading job's own read, the two expired
+       graphs log ``WATCHDOG`` with detail 0x80000000 at 37,752 and 94,464 cycles. The
+       five jobs complete at 37,787, 57,008, 94,536, 103,668 and 124,853 cycles, and
+       all 24 other graphs match.
    * - ``gcn_float``
      - 61 s
      - Passes.
