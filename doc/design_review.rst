@@ -277,7 +277,10 @@ yet, and the known issues in the README list it.
      - feature memory testbench (ports flushed for 1 to 24 cycles under contention,
        every response after a flush checked against a read made after it), feature
        memory checker assertions ``a_no_response_after_flush``, ``a_flush_empties``,
-       ``a_flush_no_grant`` and ``a_flush_silent``, top-level case *planned*
+       ``a_flush_no_grant`` and ``a_flush_silent``, and top-level
+       ``wdog_flush_contention`` (a star on every engine expires inside its projecting
+       and routing pass, and each engine's next waves are bit-exact; no port shows
+       whether a read was queued at the flush)
    * - CR-3
      - A job whose first layer image failed before any of its graphs was recorded or
        dispatched wrote no status records, so the number of records depended on memory
@@ -290,4 +293,8 @@ yet, and the known issues in the README list it.
        failure.
      - command processor testbench (an image error before any record or dispatch of a
        job of 40 graphs whose last descriptors are never read, one record for every
-       graph), top-level ``fault_bus_weight`` (*planned* on the corrected design)
+       graph), top-level ``fault_bus_weight``, ``fault_weight_before_dispatch`` (1,024
+       graphs, descriptors answered only after the image error) and
+       ``fault_weight_after_dispatch`` (256 graphs, the failed burst answered after
+       waves wait for it at the barrier), each with exactly one ``WEIGHT_BUS`` record
+       per graph and a clean job after it

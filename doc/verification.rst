@@ -39,6 +39,13 @@ cases (``TOP_LONGEST`` in ``dv/top/top.mk``), so the runs that finish last are s
 Make starts every other run before it comes back to the Verilator runs that waited for
 the build.
 
+Both simulators start the design from a random state drawn from the test's seed, which
+also seeds the case generator. ``SIM_START`` and ``VL_START`` give the start state a seed
+of its own, so that you can run the same case from other start states, and
+``SIM_START=x`` runs the design in the simulator in four states from X. ``make test``
+runs ``gcn_single`` once more in Verilator as ``gcn_single_start``, from start-state
+seed 7 (``START_STATE_SEED`` in ``dv/top/top.mk``) and in a work folder of its own.
+
 The four ALU slots of each MPU (``pgn_mpu_slots``) are verilated once as a hierarchical
 block (``dv/top/tb_top.vlt``), because a flat build emits the code of each of the 256
 slots apart. Verilator 5.052 built the GEMM adder trees, the GEMM rounding stage and the
@@ -578,7 +585,8 @@ Testbench
        beat by beat. Random backpressure on AW, W and AR, random gaps on R and B.
        SLVERR and DECERR by address range, a write error range that first lets a set
        number of bursts pass, withheld reads that never return, the first read bursts
-       of a range held until a set cycle or for ever, the first write bursts of a range
+       of a range held until a set cycle, for ever, or a set number of cycles after
+       the first read of another range, the first write bursts of a range
        left without a response, and reads answered a set number of cycles late. A host
        step can end a range between jobs.
    * - protocol checks (``tb_protocol_checker``)
@@ -842,23 +850,37 @@ test in one simulator, and every top-level case shares one Verilator build of
        expiry that a run with the rows never answered gave (seed 1), and the fourth is
        never answered. ``WDOG_MEM_TERM`` is 512, so the compute bound is 97,024 cycles
        and every held lookup is answered or dropped within the encoding-cache checker's
-       100,000 cycles. A star may finish bit-exact or
-       carry ``WATCHDOG`` with the compute bit and layer 1 in its detail word, and at
-       least one must expire. Eight molecules share the job, and a second job of 16
+       100,000 cycles. Every star must carry ``WATCHDOG``, the three released ones
+       with detail 0x40000101 (compute, pass 1, layer 1) and the fourth with the
+       compute bit. Eight molecules share the job, and a second job of 16
        graphs that pair with none is submitted at once, so every engine takes a wave
        after the expiry, some of them loaded during the stall. Every other graph must
-       be bit-exact, and ``MAC`` and ``CONV_MAC`` must lie between the counts without
-       and with the stars' layer 1 GEMM.
+       be bit-exact. ``MAC`` and ``CONV_MAC`` must count part of each released star's
+       layer 1 GEMM and none of the fourth star's, so a release that comes after its
+       star's expiry fails the case, as a release early enough for the star to finish
+       does.
      - passes (``run/sim``)
+   * - ``wdog_flush_contention``
+     - The program of ``wdog_compute_mid_chunk`` on eight stars of six nodes, one on
+       each engine, each with one edge on an edge-table row of its own. Each row is
+       held from its first read until 150 to 1,200 cycles before the star's compute
+       bound (97,024 cycles) counted from that read, so that the star expires inside
+       its projecting and routing pass while its GEMM rows, source pieces and
+       destination pieces contend for the feature memory. A second job of 24 graphs
+       is loaded during the stall and must be bit-exact. Every star must carry
+       ``WATCHDOG`` with detail 0x40000101, and ``MAC`` must count part of every
+       star's layer 1 GEMM.
+     - not yet run to its end
    * - ``wdog_late_fill_same_slot``
      - GCN with ``WDOG_MEM_TERM`` at 1,024, in five jobs. A graph alone in its job
        expires in its load while its node 0 waits for a node-table row of group 0,
-       which returns at cycle 50,000. The next job puts a graph on every engine (eight
+       which returns 1,000 cycles after the next job's first read of its own held row.
+       The next job puts a graph on every engine (eight
        graphs of 33 to 40 nodes that declare all 32 slots), each with node 0's group 0
-       answered and its group 3 waiting for a row that returns 4,000 cycles after the
+       answered and its group 3 waiting for that row, which returns 4,000 cycles after the
        late fill, so the expired wave's engine is loading a new wave when the late data
        arrives. The sequence is repeated with a job of eight small graphs between the
-       expiry and the loads, and a late fill at cycle 125,000, so that a wave context
+       expiry and the loads, so that a wave context
        reused lowest first has been loaded twice since the expiry and its load bit
        matches the expired wave's again. Both expired graphs carry ``WATCHDOG`` with the
        load bit, and every other graph must be bit-exact.
@@ -1001,6 +1023,22 @@ two-layer program of its own).
        of such a job with ``WEIGHT_BUS``. The case has not yet been run to its end on the
        corrected design in either simulator.
      - listed in ``dv/known_failing.txt`` for Verilator
+   * - ``fault_weight_before_dispatch``
+     - The first burst of the first layer image of a job of 1,024 graphs fails with
+       SLVERR, and no graph descriptor is answered until 3,000 cycles, so the error
+       returns before any wave of the job can form. Every graph must get exactly one
+       record, with ``WEIGHT_BUS`` and no output, the completion entry carries
+       ``WEIGHT_BUS``, and a clean job of 12 graphs follows.
+     - fails in the simulator (design review CR-3, see the README): the completion
+       entry is written at cycle 6,051 with no status record (run with the
+       descriptors held until cycle 6,000)
+   * - ``fault_weight_after_dispatch``
+     - The same on a job of 256 graphs, with the failed burst answered at cycle 16,000,
+       after the job's first waves have waited for the image at the barrier
+       (``BARRIER_IDLE`` must reach 20,000 engine cycles). Every graph gets exactly one
+       ``WEIGHT_BUS`` record.
+     - passed in the simulator with 1,024 graphs (25,228 cycles, ``BARRIER_IDLE``
+       57,164), not yet run with 256
    * - ``fault_bus_job``
      - ``JOB_BUS`` on ring 0 (DECERR) and ring 1 (SLVERR), with job ID 0 and the ring
        entry consumed, DECERR on status records 4 to 7 of a job, and SLVERR on the last
@@ -1386,13 +1424,11 @@ times are long by a factor of two to eight.
        had started. The first job completes at 100,507 cycles and the second at
        106,864, and every other graph matches.
    * - ``wdog_late_fill_same_slot``
-     - 134 s, with the machine loaded about four times over
-     - The two expired graphs log ``WATCHDOG`` at 37,752 and 98,501 cycles. The loading
-       jobs complete at 60,652 and 135,855 cycles and the job between them at 108,166,
-       so both late fills arrive while a wave loads on every engine. All 24 other
-       graphs match. The second expiry's detail word is 0x80000402, whose pass 4 and
-       layer 2 are one past the end of the GCN program that the engines ran before (see
-       the known issues in the README).
+     - 4,074 s, with the machine loaded about eight times over
+     - With each late fill released from the loading job's own read, the two expired
+       graphs log ``WATCHDOG`` with detail 0x80000000 at 37,752 and 94,464 cycles. The
+       five jobs complete at 37,787, 57,008, 94,536, 103,668 and 124,853 cycles, and
+       all 24 other graphs match.
    * - ``gcn_float``
      - 61 s
      - Passes.
@@ -1516,3 +1552,33 @@ since and are no longer listed in ``dv/known_failing.txt``.
 Tests that take longer than about three minutes on an idle machine are ``gcn_watchdog``,
 whose watchdog bound is about 2.2 million cycles, and probably ``gcn_job_errors``,
 ``gcn_malformed`` and the five-layer GIN cases, which the Makefile allows an hour each.
+
+Initial state
+~~~~~~~~~~~~~
+
+Every top-level case is meant to pass from X in the simulator (``SIM_START=x``), from
+start-state seeds 2 and 3 in both simulators (``SIM_START`` and ``VL_START``), and from
+start-state seed 7 in Verilator (``gcn_single_start`` in ``make test``). Only part of
+this was run, on a machine loaded about eight times over, where two longer runs were
+stopped by the kernel for lack of memory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Outcome
+   * - ``irq_coal_mask``, ``SIM_START=x``
+     - Both graphs are bit-exact and the testbench's own checks pass, but the run fails
+       on the bound assertion ``a_read_addr_in_range`` of the node-operand store
+       (``u_routed.g_mpu[*].u_mpu.u_node_operands``) in all 64 MPUs, in every cycle
+       from cycle 15 to the end (cycle 10,948). The function unit's three ``unique
+       case`` statements also find no matching item once in every MPU at start-up.
+   * - ``top_regs``, ``SIM_START=x``
+     - The same assertion fails from cycle 15, and ``a_handshake_known`` of the GEMM
+       output queue and its prefetch stage (``u_gemm.u_out_queue``) fails from cycle
+       5,580 on. The run was stopped at cycle 6,847.
+   * - every other case, ``SIM_START=x``, and every case from seeds 2 and 3
+     - not run
+   * - ``gcn_single_start`` and every case from seeds 2 and 3 in Verilator
+     - not run, because the build of the top's model was stopped for lack of memory

@@ -55,8 +55,12 @@ HELD_EDGE_ROWS = ((0, 4), (0, 3), (1, 5), (1, 4))
 # Release cycles of the held rows. With the rows never answered, seed 1 logged the
 # expiries at about 99,500, 100,130 and 99,480 cycles, and each release lies 300, 800 and
 # 1,300 cycles before its expiry, so that these graphs expire inside the last pass. The
-# fourth row is never answered, so that one graph expires at any seed.
+# fourth row is never answered.
 MID_CHUNK_RELEASE = (99_200, 99_330, 98_180, 0)
+
+# The released graphs must expire in compute in pass 1, which is layer 1, and the graph
+# whose row never returns in compute at any pass
+EXPIRED_IN_LAST_PASS = (0xE000FFFF << 32) | 0x40000000 | (1 << 8) | 1
 
 
 def _clear_codes(graph, rows):
@@ -122,36 +126,126 @@ def wdog_compute_mid_chunk(seed):
                                    stride))
     second = built.submit(built.job(program_addr, table_addr, weight_base, after, stride))
 
-    # Let a stalled graph finish or expire in layer 1, and require one expiry
-    for index in range(len(stalled)):
+    # Every stalled graph expires, the released ones inside the last pass
+    for index, release in enumerate(MID_CHUNK_RELEASE):
         result = first.graphs[index]
-        result.outcomes.append(model.Outcome(code=lay.ERR_WATCHDOG))
+        result.outcomes[:] = [model.Outcome(code=lay.ERR_WATCHDOG)]
+        result.words = {}
+        detail = EXPIRED_IN_LAST_PASS if release else EXPIRED_IN_COMPUTE
         first.log.append(model.LogExpect(graph=index, code=lay.ERR_WATCHDOG,
-                                         sources=model.ALL_SOURCES,
-                                         detail=EXPIRED_IN_COMPUTE | (0xFF << 32) | 1,
-                                         required=False))
-    first.max_optional_faults = len(stalled)
-    built.raw_lines.append("optional 0 1")
+                                         sources=model.ALL_SOURCES, detail=detail))
+    first.max_optional_faults = 0
 
-    # Bound the GEMM counters by the stalled graphs' layer 1 GEMM, run or not
+    # Count each released graph's layer 1 GEMM, at least in part, and never the GEMM of
+    # the graph that stays stalled, so that a release after its expiry fails the case
     settled = sum(2 * _gemm_macs(graph) for graph in others + after)
-    layer0 = sum(_gemm_macs(graph) for graph in stalled)
+    settled += sum(_gemm_macs(graph) for graph in stalled)
     settled_conv = sum(_gemm_macs(graph) for graph in others + after)
-    built.raw_lines.append(f"counter {PERF_MAC} {settled + layer0} {settled + 2 * layer0}")
-    built.raw_lines.append(f"counter {PERF_CONV_MAC} {settled_conv} {settled_conv + layer0}")
+    released = [_gemm_macs(graph) for graph, release in zip(stalled, MID_CHUNK_RELEASE)
+                if release]
+    least = sum(released) - min(released) + 1
+    for counter, base in ((PERF_MAC, settled), (PERF_CONV_MAC, settled_conv)):
+        built.raw_lines.append(f"counter {counter} {base + least} {base + sum(released)}")
     for result in second.graphs:
         assert [outcome.code for outcome in result.outcomes] == [lay.ERR_NONE]
     built.wait(2)
     return finish(built, 1)
 
 
+# Expiries while the flushed units may still have feature-memory reads queued
+
+# One held edge row for each engine's star, and how many counted cycles before its compute
+# bound each star's row returns. The compute bound of a star of six nodes is
+# 640 x 75 x 2 x 1 + 2 x 512 = 97,024 cycles, counted from about the star's first slot
+# read, which is the trigger of its own release.
+FLUSH_ROWS = ((0, 4), (0, 3), (0, 2), (0, 1), (1, 5), (1, 4), (1, 3), (1, 2))
+FLUSH_LEAD = (150, 250, 350, 500, 650, 800, 1_000, 1_200)
+FLUSH_BOUND = 640 * (64 + 6 + 5) * 2 * 1 + 2 * MID_CHUNK_TERM
+
+
+@case
+def wdog_flush_contention(seed):
+    """A star on every engine stalls before its projecting and routing pass and resumes
+    shortly before its compute bound, so that it expires while its GEMM rows, source
+    pieces and destination pieces contend for the feature memory. The engines' next
+    waves must be bit-exact."""
+    built = new_case("wdog_flush_contention", seed)
+    built.settings["latency_max"] = 200
+    built.settings["max_cycles"] = 600_000
+    rng = gcn_setup.rng_for(seed, 122)
+    cfg = gcn.GcnConfig(node_width=MID_CHUNK_WIDTH, hidden=MID_CHUNK_WIDTH, graph_output=False)
+    params = gcn.make_params(rng, cfg)
+    table_addr, _, edge_refs = built.tables(params["node_tables"], params["edge_tables"],
+                                            cfg.node_width, gcn.EDGE_ROW_WORDS, gcn.NODE_GROUPS)
+    w0 = gcn.gemm_tiles(rng, params["w0"])
+    w1 = gcn.gemm_tiles(rng, params["w1"])
+    weight_base, offsets = built.weights([{"data": w0}, {"data": w1}])
+    program, _ = asm.assemble(MID_CHUNK_PROGRAM.format(
+        offset0=offsets[0], tiles0=len(w0) // 1024, offset1=offsets[1], tiles1=len(w1) // 1024))
+    program_addr = built.program(program)
+    stride = 64 * 64
+
+    # Stars that pair with no graph, each with one edge on its own held row
+    stalled = []
+    for index, (attr, code) in enumerate(FLUSH_ROWS):
+        graph = gcn_setup.star(rng, 6, 0, name=f"stalled {index}")
+        _clear_codes(graph, FLUSH_ROWS)
+        graph.edge_codes[0, attr] = code
+        graph.num_slots = 32
+        stalled.append(graph)
+
+    # Each engine's next waves, loaded during the stall and run after the flush
+    after = [gcn_setup.molecule(rng, int(rng.integers(24, 41)), name=f"after {i}")
+             for i in range(24)]
+    for graph in after:
+        _clear_codes(graph, FLUSH_ROWS)
+        graph.num_slots = graph.slots_used(3)
+
+    # Release each row its lead before the star's bound, counted from the row's own read
+    row_bytes = 64 * gcn.EDGE_ROW_WORDS
+    for (attr, code), lead in zip(FLUSH_ROWS, FLUSH_LEAD):
+        low = edge_refs[attr][0] + code * row_bytes
+        built.raw_lines.append(f"holdt {low:x} {low + row_bytes:x} 1 {low:x} "
+                               f"{low + row_bytes:x} {FLUSH_BOUND - lead}")
+
+    built.reg_write(lay.REG_WDOG_MEM_TERM, MID_CHUNK_TERM)
+    built.enable()
+    first = built.submit(built.job(program_addr, table_addr, weight_base, stalled, stride))
+    second = built.submit(built.job(program_addr, table_addr, weight_base, after, stride))
+    for index, result in enumerate(first.graphs):
+        result.outcomes[:] = [model.Outcome(code=lay.ERR_WATCHDOG)]
+        result.words = {}
+        first.log.append(model.LogExpect(graph=index, code=lay.ERR_WATCHDOG,
+                                         sources=model.ALL_SOURCES,
+                                         detail=EXPIRED_IN_LAST_PASS))
+    first.max_optional_faults = 0
+    for result in second.graphs:
+        assert [outcome.code for outcome in result.outcomes] == [lay.ERR_NONE]
+
+    # Count part of every star's layer 1 GEMM, so that a star that expired before its
+    # row returned fails the case
+    base = sum(2 * _gemm_macs(graph) for graph in after)
+    base += sum(_gemm_macs(graph) for graph in stalled)
+    base_conv = sum(_gemm_macs(graph) for graph in after)
+    layer1 = [_gemm_macs(graph) for graph in stalled]
+    least = sum(layer1) - min(layer1) + 1
+    for counter, counted in ((PERF_MAC, base), (PERF_CONV_MAC, base_conv)):
+        built.raw_lines.append(f"counter {counter} {counted + least} {counted + sum(layer1)}")
+    built.wait(2)
+    return finish(built, 1)
+
+
 # Late fills onto the same engine and wave context
 
-# Release cycles of the late fills. Seed 1 logged the expiries at 37,752 and 98,501
-# cycles, and the job between the second expiry and its loads ended at 108,166.
-LATE_FIRST = 50_000
-LATE_SECOND = 125_000
+# The late fills return this many cycles after the loading job's first table read, and the
+# loading job's held row this many cycles after that
+LATE_DELAY = 1_000
 LOAD_HOLD = 4_000
+
+
+def _hold_after(built, low, high, trigger, delay):
+    """Hold the first read burst touching a range until delay cycles after a trigger read."""
+    built.raw_lines.append(f"holdt {low:x} {high:x} 1 {trigger[0]:x} {trigger[1]:x} {delay}")
 
 
 def _node_code(graph_list, attr, code, replacement):
@@ -200,14 +294,12 @@ def wdog_late_fill_same_slot(seed):
         for graph in graph_list:
             graph.node_codes[0, 3] = code
 
-    # Return the expired graph's row late and the loading jobs' rows after it
-    releases = (LATE_FIRST, LATE_SECOND)
-    for code, release in zip(late, releases):
-        low, high = _table_row(built, setup, 0, code)
-        built.hold_reads(low, high, count=1, until=release)
-    for code, release in zip(waiting, releases):
-        low, high = _table_row(built, setup, 3, code)
-        built.hold_reads(low, high, count=1, until=release + LOAD_HOLD)
+    # Return each expired graph's row once its loading job has read its own held row, and
+    # that row after it, so that the late fill arrives while the loading waves wait
+    for late_code, waiting_code in zip(late, waiting):
+        trigger = _table_row(built, setup, 3, waiting_code)
+        _hold_after(built, *_table_row(built, setup, 0, late_code), trigger, LATE_DELAY)
+        _hold_after(built, *trigger, trigger, LATE_DELAY + LOAD_HOLD)
 
     # Run each expiry in a job of its own. A wave context reused lowest first meets the
     # first late fill in its next load and the second in the load after next.

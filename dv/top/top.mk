@@ -54,6 +54,8 @@ TOP_CASES += \
   fault_bus_fill \
   fault_bus_desc \
   fault_bus_weight \
+  fault_weight_before_dispatch \
+  fault_weight_after_dispatch \
   fault_bus_job \
   fault_malformed \
   fault_wdog_load \
@@ -70,7 +72,8 @@ TOP_CASES += \
 # Expiries in mid-pass and late fills after an expiry
 TOP_CASES += \
   wdog_compute_mid_chunk \
-  wdog_late_fill_same_slot
+  wdog_late_fill_same_slot \
+  wdog_flush_contention
 
 # The malformed run models and simulates 600 graphs
 TB_TIMEOUT_fault_malformed ?= 3600
@@ -130,6 +133,8 @@ TOP_VL_TESTS := \
   fault_bus_fill \
   fault_bus_desc \
   fault_bus_weight \
+  fault_weight_before_dispatch \
+  fault_weight_after_dispatch \
   fault_bus_job
 
 # A Verilator run of the whole top takes several times as long as a run in the
@@ -142,6 +147,7 @@ TB_TIMEOUT_wdog_late_fill ?= 1800
 TB_TIMEOUT_wdog_lost_fill ?= 1800
 TB_TIMEOUT_wdog_compute_mid_chunk ?= 1800
 TB_TIMEOUT_wdog_late_fill_same_slot ?= 1800
+TB_TIMEOUT_wdog_flush_contention ?= 1800
 
 # The top's model is built without coverage. With coverage, Verilator 5.052 writes a
 # hierarchical block whose symbol table names the testbench package's classes without
@@ -171,3 +177,11 @@ PY_SCRIPT_model_check := dv/model/test_model.py
 GAT_PNA_CASES := gat_molecules gat_hub gat_large_logits pna_molecules pna_empty pna_hub \
   pna_star_layer mixed_models
 $(foreach case,$(GAT_PNA_CASES),$(eval TB_TIMEOUT_$(case) ?= 2400))
+
+# A short case again in Verilator, from another random start state than make test's seed
+# gives, in a work folder of its own
+START_STATE_SEED := 7
+$(eval $(call top_case,gcn_single_start,gcn_single))
+TB_ARGS_gcn_single_start += +workdir=build/top/vl/gcn_single_start
+TOP_VL_TESTS += gcn_single_start
+run/vl/gcn_single_start: VL_START = $(START_STATE_SEED)

@@ -63,7 +63,8 @@ that the build needs. `make lint` runs Verilator `-Wall` and slang on the shippe
 lists, and `make elab` runs the synthesis tool's chip-rule lint on the whole top.
 `make test` runs every unit testbench in Verilator and in the simulator, every
 top-level test in the simulator, the short top-level tests (`TOP_VL_TESTS` in
-`dv/top/top.mk`) in Verilator, and the Python checks of the register header and the
+`dv/top/top.mk`) in Verilator, one of them again from another random start state, and
+the Python checks of the register header and the
 reference model. It ends with a `test: N passed, M failed` line. The top-level
 Verilator runs share one build of `tb_top`, which make starts first and runs the other
 tests while it builds.
@@ -223,24 +224,27 @@ reason.
 - `wdog_compute_mid_chunk` places its expiries inside a pass by releasing held edge
   rows at cycles taken from a run of the design at seed 1, because no port can stall a
   wave inside a chunk and the compute bound keeps a pass that is not stalled far from
-  expiring. A change of the design's timing before the release, or another seed, can
-  move the three expiries out of the pass without failing the case, whose fourth row
-  never returns. `MAC` shows that an expired graph had started its last pass, but no
-  port shows whether the GEMM unit or the routed block held part of a chunk at the
-  flush.
-- No top-level case yet expires a wave while a GEMM, walker or loader read waits
-  behind bank contention in a feature-memory port queue, so the flush's drop of such
-  reads is covered only by the feature memory testbench and its checker. The design
-  review lists the top-level case as planned.
+  expiring. A change of the design's timing or another seed can still move a release
+  away from its expiry, but the case then fails: every star must expire, the three
+  released ones with pass 1 and layer 1 in the detail word, and `MAC` must hold part
+  of each released star's layer 1 GEMM and none of the fourth star's. The detail word
+  alone cannot tell, because a star stalled before its last pass reports the same
+  pass and layer. No port shows whether the GEMM unit or the routed block held part of
+  a chunk at the flush.
+- `wdog_flush_contention` expires a star on every engine inside its projecting and
+  routing pass, and each engine's next waves must be bit-exact, but no port shows
+  whether a GEMM, walker or loader read was queued at the flush. The drop of such
+  reads is shown only by the feature memory testbench and its checker.
 - `wdog_late_fill_same_slot` cannot choose the engine or the wave context of a wave,
   because the specification does not say which one takes it. The case makes every
   engine load a new wave when the late fill returns, and its second half relies on wave
-  contexts being reused lowest first. Its release cycles (50,000 and 125,000) also come
-  from a run at seed 1.
-- The tests compare the pass and layer of a `WATCHDOG` detail word only for expiries
-  in load and write-back, where both fields are zero. The model does not know which
-  pass a wave in compute had reached, so only the phase bit of a compute expiry is
-  checked.
+  contexts being reused lowest first. Each late fill is released 1,000 cycles after the
+  loading job's first read of its own held row, so it meets the loading waves at any
+  seed and timing.
+- The tests compare the pass and layer of a `WATCHDOG` detail word for expiries in
+  load and write-back, where both fields are zero, and for the released stars of
+  `wdog_compute_mid_chunk`. The model does not know which pass a wave in compute had
+  reached, so the other compute expiries are checked by their phase bit only.
 - A cache fill that never returns keeps its MSHR for good once it is orphaned, so the
   cache runs on with one MSHR fewer for each such fill (its way is freed). The
   specification allows freeing the MSHR too, since it fixes only the AXI ID, but the
@@ -261,6 +265,12 @@ reason.
   table holds 27 rows, under the 30 that the requirements ask for. No new lines have
   been drawn to replace them. Two rows (M04 and M10) are waived as equivalent by
   reasoning, not by an equivalence proof.
+- From X in four states (`SIM_START=x`) the simulator fails `irq_coal_mask` and
+  `top_regs`, although their graphs are bit-exact: the read-address assertion of the
+  node-operand store fails in every MPU in every cycle from cycle 15, and `top_regs`
+  also fails the GEMM output queue's handshake assertion from cycle 5,580. No other
+  case has been run from X, and no case from further start-state seeds (see
+  "Initial state" in the verification document).
 - Line and branch coverage, the formal proofs and layout are not set up yet.
 - Each unit testbench was written by the unit's own designer. Only the top-level
   model and tests were written from the specification alone.
