@@ -65,7 +65,12 @@ if {$env(SYN_KEEP) ne ""} {
 }
 read_sdc $env(SYN_SDC)
 
-synthesize
+# Keep the inner stages for the equivalence checker where asked
+set stage_args {}
+if {[info exists env(SYN_STAGES)] && $env(SYN_STAGES)} {
+  lappend stage_args -stages $out/stages
+}
+synthesize {*}$stage_args
 
 # Write the netlist and reports
 write_netlist $out/$top.v

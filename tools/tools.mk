@@ -75,6 +75,12 @@ SYN_VT ?= RVT
 SYN_THREADS ?= $(shell nproc)
 SYN_TIMEOUT ?= 2400
 SYN_MEMORY_GB ?=
-SYN_RUN = SYN_PLATFORM='$(SYN_PLATFORM)' SYN_VT='$(SYN_VT)' SYN_THREADS=$(SYN_THREADS) \
+SYN_STAGES ?= 0
+SYN_RUN = SYN_PLATFORM='$(SYN_PLATFORM)' SYN_VT='$(SYN_VT)' SYN_THREADS=$(SYN_THREADS) SYN_STAGES=$(SYN_STAGES) \
   SYN_TIMEOUT=$(SYN_TIMEOUT) SYN_MEMORY_GB=$(SYN_MEMORY_GB) SYN_KEEP='$(5)' SYN_PATHS=$(or $(6),1) \
   tools/syn.sh $(1) $(2) $(3) $(4)
+
+# Layout
+# The stock open flow runs with the router in place of its OpenROAD binary.
+PNR_TOOL := laypnr
+PNR_FLOW_VARS = OPENROAD_EXE=$(shell command -v $(PNR_TOOL))
