@@ -84,3 +84,14 @@ SYN_RUN = SYN_PLATFORM='$(SYN_PLATFORM)' SYN_VT='$(SYN_VT)' SYN_THREADS=$(SYN_TH
 # The stock open flow runs with the router in place of its OpenROAD binary.
 PNR_TOOL := laypnr
 PNR_FLOW_VARS = OPENROAD_EXE=$(shell command -v $(PNR_TOOL))
+
+# Equivalence of a routed netlist with its RTL, guided by the stages of synthesis
+#   $(call EQ_RUN,top,netlist,stages folder,output folder,file lists and sources)
+EQ_TOOL := eqcheck
+EQ_WALL_S ?= 1800
+EQ_RUN = SYN_PLATFORM='$(SYN_PLATFORM)' SYN_VT='$(SYN_VT)' EQ_WALL_S=$(EQ_WALL_S) \
+  tools/eq.sh $(1) $(2) $(3) $(4) $(5)
+
+# Gate-level run of a netlist from X, with the cell models' timing checks off
+#   $(call SIM_GATE_RUN,file list,top,seed)
+SIM_GATE_RUN = $(SIM) sim -f $(1) --top $(2) --seed $(3) -nospecify
