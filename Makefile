@@ -201,6 +201,7 @@ run/py/%: FORCE
 
 include dv/mutants/mutants.mk
 include syn/synth.mk
+include pnr/pnr.mk
 
 FORCE:
 
