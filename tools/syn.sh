@@ -88,7 +88,9 @@ fi
 
 # Check that every report is there and has its figures
 reports=(results area cells memories estimate)
-if [[ $paths -ne 0 ]]; then
+if [[ $paths -eq 2 ]]; then
+  reports+=(paths endpoints)
+elif [[ $paths -ne 0 ]]; then
   reports+=(paths endpoints units unit_ends unit_paths register_ends drv)
 fi
 for report in "${reports[@]}"; do

@@ -87,6 +87,12 @@ if {!$env(SYN_PATHS)} {
 }
 report_checks -path_count 10 > $out/paths.rpt
 report_checks -path_count 1000 -format end > $out/endpoints.rpt
+
+# Stop at the worst paths and ends where asked (2), which spares the
+# per-instance summary its walk over every register of the whole top
+if {$env(SYN_PATHS) == 2} {
+  exit 0
+}
 report_check_types -max_slew -max_capacitance -max_fanout > $out/drv.rpt
 
 # Summarize setup slack by instance below the top
