@@ -66,9 +66,13 @@ module pgn_host_if
   logic    [              31:0]                   coal_pending;
   logic    [              31:0]                   coal_elapsed;
   logic                                           coal_fire;
-  logic    [ PERF_COUNTERS-1:0][            63:0] perf_count;
+  logic    [ PERF_COUNTERS-1:0][            31:0] perf_low;
+  logic    [ PERF_COUNTERS-1:0][            31:0] perf_upper;
+  logic    [ PERF_COUNTERS-1:0]                   perf_carry;
+  logic    [ PERF_COUNTERS-1:0][  PERF_ADD_W-1:0] perf_event;
   logic    [ PERF_COUNTERS-1:0][  PERF_ADD_W-1:0] perf_add_q;
   logic    [              31:0]                   perf_high;
+  logic                                           perf_high_carry;
 
   // Write channel state
   logic                                           write_fire;
@@ -312,26 +316,41 @@ module pgn_host_if
     end
   end
 
+  // Select each counter's event
+  always_comb begin
+    for (int counter = 0; counter < PERF_COUNTERS; counter++) begin
+      if (counter == PERF_CYCLES) begin
+        perf_event[counter] = PERF_ADD_W'(1);
+      end else if (counter == PERF_BUSY) begin
+        perf_event[counter] = PERF_ADD_W'(cmd.busy);
+      end else if (counter == PERF_GRAPHS) begin
+        perf_event[counter] = PERF_ADD_W'(cmd.graph_event);
+      end else if (counter == PERF_JOBS) begin
+        perf_event[counter] = PERF_ADD_W'(cmd.job_event);
+      end else begin
+        perf_event[counter] = perf_add_q[counter];
+      end
+    end
+  end
+
   // Performance counters
+  // The high half takes the low half's carry a cycle later, which keeps both adds at 32
+  // bits. A counter's value is therefore {perf_upper + perf_carry, perf_low}.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      perf_count <= '0;
+      perf_low   <= '0;
+      perf_upper <= '0;
+      perf_carry <= '0;
     end else if (write_fire && write_hit && write_addr == REG_PERF_CTRL && write_strb[0] &&
                  write_data[0]) begin
-      perf_count <= '0;
+      perf_low   <= '0;
+      perf_upper <= '0;
+      perf_carry <= '0;
     end else begin
       for (int counter = 0; counter < PERF_COUNTERS; counter++) begin
-        if (counter == PERF_CYCLES) begin
-          perf_count[counter] <= perf_count[counter] + 64'd1;
-        end else if (counter == PERF_BUSY) begin
-          perf_count[counter] <= perf_count[counter] + 64'(cmd.busy);
-        end else if (counter == PERF_GRAPHS) begin
-          perf_count[counter] <= perf_count[counter] + 64'(cmd.graph_event);
-        end else if (counter == PERF_JOBS) begin
-          perf_count[counter] <= perf_count[counter] + 64'(cmd.job_event);
-        end else begin
-          perf_count[counter] <= perf_count[counter] + 64'(perf_add_q[counter]);
-        end
+        {perf_carry[counter], perf_low[counter]} <= 33'(perf_low[counter]) +
+            33'(perf_event[counter]);
+        perf_upper[counter] <= perf_upper[counter] + 32'(perf_carry[counter]);
       end
     end
   end
@@ -344,7 +363,7 @@ module pgn_host_if
     counter = PERF_INDEX_W'((word - REG_PERF_BASE) >> 3);
     read_value = '0;
     if (word >= REG_PERF_BASE && word < REG_PERF_BASE + 16'(8 * PERF_COUNTERS)) begin
-      read_value = word[2] ? perf_high : perf_count[counter][31:0];
+      read_value = word[2] ? perf_high + 32'(perf_high_carry) : perf_low[counter];
     end else begin
       case (word)
         REG_ID: read_value = BLOCK_ID;
@@ -394,16 +413,18 @@ module pgn_host_if
   // Read response, capturing the high half of a counter
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s_axil_rvalid <= 1'b0;
-      s_axil_rdata  <= '0;
-      s_axil_rresp  <= RESP_OKAY;
-      perf_high     <= '0;
+      s_axil_rvalid   <= 1'b0;
+      s_axil_rdata    <= '0;
+      s_axil_rresp    <= RESP_OKAY;
+      perf_high       <= '0;
+      perf_high_carry <= 1'b0;
     end else if (read_fire) begin
       s_axil_rvalid <= 1'b1;
       s_axil_rdata  <= read_hit ? read_value : '0;
       s_axil_rresp  <= read_hit ? RESP_OKAY : RESP_SLVERR;
       if (read_hit && s_axil_araddr >= REG_PERF_BASE && !s_axil_araddr[2]) begin
-        perf_high <= perf_count[PERF_INDEX_W'((s_axil_araddr-REG_PERF_BASE)>>3)][63:32];
+        perf_high       <= perf_upper[PERF_INDEX_W'((s_axil_araddr-REG_PERF_BASE)>>3)];
+        perf_high_carry <= perf_carry[PERF_INDEX_W'((s_axil_araddr-REG_PERF_BASE)>>3)];
       end
     end else if (s_axil_rready) begin
       s_axil_rvalid <= 1'b0;
