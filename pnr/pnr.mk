@@ -10,6 +10,10 @@ PNR_CORES ?= 2
 PNR_UNITS ?= pgn_host_if pgn_engine_seq pgn_mem_engine pgn_feature_buf pgn_scatter \
   pgn_enc_cache pgn_cmd_proc
 
+# Core utilization in percent, lower for blocks whose ports need a longer edge
+PNR_UTILIZATION ?= 45
+PNR_UTILIZATION_pgn_mem_engine ?= 25
+
 .PHONY: pnr pnr-unit pnr-check eq eq-unit
 
 pnr:
@@ -29,7 +33,8 @@ pnr-unit:
 	@MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
 	  WORK_HOME=$(abspath $(PNR_DIR)/$(U)) DESIGN_NAME=$(U) \
 	  PNR_NETLIST=$(abspath $(PNR_DIR)/$(U)/syn/$(U)/$(U).v) PNR_SDC=$(abspath $(PNR_SDC)) \
-	  PNR_HOME=$(PNR_HOME) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_VARS) \
+	  PNR_HOME=$(PNR_HOME) NUM_CORES=$(PNR_CORES) \
+	  CORE_UTILIZATION=$(or $(PNR_UTILIZATION_$(U)),$(PNR_UTILIZATION)) $(PNR_FLOW_VARS) \
 	  > $(PNR_DIR)/$(U)/flow.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/$(U)/flow.log; echo "pnr: FAIL $(U) (flow stopped)"; exit 1; }
 	@$(MAKE) pnr-check U=$(U)
