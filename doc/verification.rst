@@ -641,6 +641,14 @@ design, with assertions on. ``make run/sim/<test>`` and ``make run/vl/<test>`` r
 test in one simulator, and every top-level case shares one Verilator build of
 ``tb_top``.
 
+The unit testbench ``host_if`` (``make test-unit T=host_if``) checks the performance
+counters of the host interface through their register reads over nine wraps of a low
+half. Counter 4 adds 65,535 and counter 5 adds 65,534 in every cycle. Each read of
+``PERF_LO`` and ``PERF_HI`` is compared with a 64-bit reference count at the edge that
+accepts the ``PERF_LO`` read, and a read of counter 4 is aimed at the cycle before, at
+and after each wrap, so the carry that the high half takes a cycle late is read while it
+is pending.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 62 20

@@ -49,6 +49,7 @@ cache, an AXI4-Lite control port and one 512-bit AXI4 memory port.
 | Verification | `doc/verification.rst` | The test plan and the status of every test. |
 | Design review | `doc/design_review.rst` | The review cases and the test or run that covers each. |
 | Synthesis | `syn/README.rst` | Constraints, runs and results. |
+| Layout | `pnr/README.rst` | Layout, equivalence and gate-level runs, and which blocks are laid out. |
 | Register header | `sw/pgn_regs.h` | Register offsets, error codes and memory formats for software. |
 | Tools | `tools/README.rst` | The tools that run each step, with their versions. |
 
@@ -68,6 +69,10 @@ build of `tb_top`, which make starts first and runs the other tests while it bui
 The longest top-level cases (`TOP_LONGEST` in `dv/top/top.mk`) start first.
 `make mutants` runs the deliberate test bugs of `dv/mutants/table.tsv`, and
 `make synth` and `make synth-unit U=MODULE` run synthesis (see `syn/README.rst`).
+`make pnr` lays out the blocks that `pnr/README.rst` lists, one at a time, and
+`make pnr-unit U=MODULE` one of them. `make eq` proves each routed netlist equal to its
+RTL, and `make gate-reset` runs the host interface's routed netlist through reset from
+unknown values. Layout runs outside CI.
 
 To work on one test, `make test-unit T=NAME` runs it in both simulators, and
 `make run/vl/NAME`, `make run/sim/NAME` and `make run/py/NAME` run it in one.
@@ -127,7 +132,7 @@ Measured results:
 | Encoding cache at 2.5 ns | -331 ps (+75 ps layout estimate) | met | `make synth-unit U=pgn_enc_cache` |
 | Command processor at 2.5 ns | -1 ps (+54 ps layout estimate) | met | `make synth-unit U=pgn_cmd_proc` |
 | Weight buffer at 2.5 ns | +141 ps (+69 ps layout estimate), 128 macros | met | `make synth-unit U=pgn_weight_buf` |
-| Host interface at 2.5 ns | -62 ps (+7 ps layout estimate) | met | `make synth-unit U=pgn_host_if` |
+| Host interface at 2.5 ns | +147 ps (+328 ps layout estimate) | met | `make synth-unit U=pgn_host_if` |
 | Whole top at 2.5 ns, engines, MPUs, gathers and trees built once | 21.77 M cells, 4.20 M registers, 3,178 macros, -1,459 ps (-18 ps layout estimate) | met | `make synth` |
 
 ## Known issues
@@ -176,12 +181,11 @@ reason.
   trip. The failing paths and their reasons are listed in the synthesis guide, section
   Results. Its flat synthesis ran out of memory, so its MPUs and gathers are built
   once.
-- The encoding cache, the command processor and the host interface meet 2.5 ns in the
-  layout estimate but not in the ideal-clock timing of `make synth-unit`. The cache
-  misses by 331 ps in the fill's address compare ahead of its accumulator add, the
-  command processor by 1 ps in the add of a status
-  record's address, and the host interface by 62 ps in the 64-bit counter adds, which
-  synthesis builds as ripple chains. `syn/README.rst` describes each path.
+- The encoding cache and the command processor meet 2.5 ns in the layout estimate but
+  not in the ideal-clock timing of `make synth-unit`. The cache misses by 331 ps in the
+  fill's address compare ahead of its accumulator add, and the command processor by
+  1 ps in the add of a status record's address, which synthesis builds as a ripple
+  chain. `syn/README.rst` describes each path.
 - A retiming of the encoding cache's fill and row request was withdrawn, because
   `fault_bus_weight` then failed at seed 1: an edge processor's slot fetch received
   cache responses after it had ended (the checker's `a_response_active`). The retiming
