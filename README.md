@@ -173,7 +173,22 @@ reason.
   -1,459 ps in the ideal-clock timing, -18 ps in the layout estimate (`make synth`).
   The estimate misses on paths into the borders of the kept engines. The top's path
   reports were not run, so the path behind its ideal-clock figure has not been read.
-  Layout (`make pnr`), the equivalence check and the gate-level test have not been run.
+- Layout (`make pnr`) covers three blocks so far. The host interface, the engine
+  sequencer and the memory engine are laid out at 2.5 ns with every net routed, no
+  router DRC violation and positive setup and hold slack at both corners, and the
+  routed netlists of the host interface and the engine sequencer are proved equal to
+  their RTL (`make eq-unit`). The feature memory, the scatter, the encoding cache and
+  the command processor are in the list of `make pnr` but have not been laid out yet,
+  and the edge processor, the weight buffer, the GEMM unit, the routed block, the
+  engine and the whole top are only synthesized. `pnr/README.rst` lists each block.
+- No reduced top is laid out, and no top-level test has run on a netlist. The RTL
+  cannot be built at a smaller size without changes: `pgn_top` with `ENGINES = 1` fails
+  to elaborate because the encoding cache sizes its ports by the package's
+  `NUM_ENGINES`, and the memory engine's client counts and the `CONFIG` register come
+  from the package as well. The smallest top that elaborates (two engines of two MPUs,
+  with a package copy) would hold about 2.8 M cells. `pnr/README.rst` gives the plan.
+  The reset check from unknown values runs on the host interface's routed netlist
+  only (`make gate-reset`), where it passes.
 - The routed block misses its budget of 1.5 M cells by about a third (2.02 M) and
   misses 2.5 ns by 34 ps in the layout estimate (380 ps in the ideal-clock timing). Its
   registers are within budget. Each MPU takes about 206,000 cells, mostly four ALU
