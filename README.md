@@ -176,8 +176,13 @@ reason.
   encoder's partial-sum add (see `syn/README.rst`).
 - The whole top misses 2.5 ns in both of its runs since the rework: 21.77 M cells and
   -1,459 ps in the ideal-clock timing, -18 ps in the layout estimate (`make synth`).
-  The estimate misses on paths into the borders of the kept engines. The top's path
-  reports were not run, so the path behind its ideal-clock figure has not been read.
+  The estimate misses on paths into the borders of the kept engines. Two runs of the
+  current design with path reports (`make synth SYN_TOP_PATHS=1` and
+  `SYN_TOP_PATHS=2`) were stopped by the kernel for lack of memory on a shared machine,
+  the first after its netlist (21.78 M cells, -17 ps in the layout estimate, on a path
+  from the edge processor's loader to the engine's memory read port) and the second
+  during synthesis. The paths behind the top's ideal-clock figure have still not been
+  read (see `syn/README.rst`, section Top paths).
 - Layout (`make pnr`) covers three blocks so far. The host interface, the engine
   sequencer and the memory engine are laid out at 2.5 ns with every net routed, no
   router DRC violation and positive setup and hold slack at both corners, and their
