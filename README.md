@@ -135,7 +135,7 @@ Measured results:
 | Host interface at 2.5 ns | +147 ps (+328 ps layout estimate) | met | `make synth-unit U=pgn_host_if` |
 | Whole top at 2.5 ns, engines, MPUs, gathers and trees built once | 21.77 M cells, 4.20 M registers, 3,178 macros, -1,459 ps (-18 ps layout estimate) | met | `make synth` |
 | Host interface layout at 2.5 ns, slow and fast corners | setup +898 and +1,277 ps, hold +35 and +28 ps, every net routed, 0 router DRC violations | no negative slack, every net routed, no violation | `make pnr-unit U=pgn_host_if` |
-| Engine sequencer layout, same checks | setup +578 and +1,280 ps, hold +17 and +14 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_engine_seq` |
+| Engine sequencer layout, same checks | setup +531 and +1,265 ps, hold +22 and +16 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_engine_seq` |
 | Memory engine layout, same checks | setup +331 and +1,241 ps, hold +47 and +19 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_mem_engine` |
 | Routed netlists of these three blocks against their RTL | proved equal, each | proved equal | `make eq-unit U=MODULE` |
 | Host interface routed netlist, reset from unknown values | every control and register output known after reset | every control output known | `make gate-reset` |
