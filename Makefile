@@ -98,6 +98,9 @@ help:
 	@echo "make test-unit T=NAME   one testbench in both simulators"
 	@echo "make mutants     deliberate one-line faults against their unit tests"
 	@echo "make synth       synthesis of the whole top; make synth-unit U=MODULE for one unit"
+	@echo "make pnr         layout of each listed block; make pnr-unit U=MODULE for one block"
+	@echo "make eq          equivalence of each routed netlist; make eq-unit U=MODULE for one"
+	@echo "make gate-reset  reset of a routed netlist from unknown values in the simulator"
 	@echo "tests: $(TESTS) $(PY_TESTS)"
 
 tools-check:
