@@ -101,6 +101,9 @@ help:
 	@echo "make formal      formal proofs of dv/formal"
 	@echo "make mutants     deliberate one-line faults against their unit tests"
 	@echo "make synth       synthesis of the whole top; make synth-unit U=MODULE for one unit"
+	@echo "make pnr         layout of each listed block; make pnr-unit U=MODULE for one block"
+	@echo "make eq          equivalence of each routed netlist; make eq-unit U=MODULE for one"
+	@echo "make gate-reset  reset of a routed netlist from unknown values in the simulator"
 	@echo "tests: $(TESTS) $(PY_TESTS)"
 
 tools-check:
@@ -241,6 +244,7 @@ run/py/%: FORCE
 
 include dv/mutants/mutants.mk
 include syn/synth.mk
+include pnr/pnr.mk
 
 FORCE:
 

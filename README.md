@@ -49,6 +49,7 @@ cache, an AXI4-Lite control port and one 512-bit AXI4 memory port.
 | Verification | `doc/verification.rst` | The test plan and the status of every test. |
 | Design review | `doc/design_review.rst` | The review cases and the test or run that covers each. |
 | Synthesis | `syn/README.rst` | Constraints, runs and results. |
+| Layout | `pnr/README.rst` | Layout, equivalence and gate-level runs, and which blocks are laid out. |
 | Register header | `sw/pgn_regs.h` | Register offsets, error codes and memory formats for software. |
 | Tools | `tools/README.rst` | The tools that run each step, with their versions. |
 
@@ -73,6 +74,10 @@ The longest top-level cases (`TOP_LONGEST` in `dv/top/top.mk`) start first.
 of the last `make test` reached, `make formal` runs the formal proofs of `dv/formal`,
 `make mutants` runs the deliberate test bugs of `dv/mutants/table.tsv`, and
 `make synth` and `make synth-unit U=MODULE` run synthesis (see `syn/README.rst`).
+`make pnr` lays out the blocks that `pnr/README.rst` lists, one at a time, and
+`make pnr-unit U=MODULE` one of them. `make eq` proves each routed netlist equal to its
+RTL, and `make gate-reset` runs the host interface's routed netlist through reset from
+unknown values. Layout runs outside CI.
 
 To work on one test, `make test-unit T=NAME` runs it in both simulators, and
 `make run/vl/NAME`, `make run/sim/NAME` and `make run/py/NAME` run it in one.
@@ -134,8 +139,13 @@ Measured results:
 | Encoding cache at 2.5 ns | +192 ps (+151 ps layout estimate) | met | `make synth-unit U=pgn_enc_cache` |
 | Command processor at 2.5 ns | +6 ps (+28 ps layout estimate) | met | `make synth-unit U=pgn_cmd_proc` |
 | Weight buffer at 2.5 ns | +141 ps (+69 ps layout estimate), 128 macros | met | `make synth-unit U=pgn_weight_buf` |
-| Host interface at 2.5 ns | -62 ps (+7 ps layout estimate) | met | `make synth-unit U=pgn_host_if` |
+| Host interface at 2.5 ns | +147 ps (+328 ps layout estimate) | met | `make synth-unit U=pgn_host_if` |
 | Whole top at 2.5 ns, engines, MPUs, gathers and trees built once | 21.77 M cells, 4.20 M registers, 3,178 macros, -1,459 ps (-18 ps layout estimate) | met | `make synth` |
+| Host interface layout at 2.5 ns, slow and fast corners | setup +898 and +1,277 ps, hold +35 and +28 ps, every net routed, 0 router DRC violations | no negative slack, every net routed, no violation | `make pnr-unit U=pgn_host_if` |
+| Engine sequencer layout, same checks | setup +531 and +1,265 ps, hold +22 and +16 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_engine_seq` |
+| Memory engine layout, same checks | setup +331 and +1,241 ps, hold +47 and +19 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_mem_engine` |
+| Routed netlists of these three blocks against their RTL | proved equal, each | proved equal | `make eq-unit U=MODULE` |
+| Host interface routed netlist, reset from unknown values | every control and register output known after reset | every control output known | `make gate-reset` |
 
 ## Known issues
 
@@ -178,9 +188,28 @@ reason.
   `syn/README.rst`).
 - The whole top misses 2.5 ns in both of its runs since the rework: 21.77 M cells and
   -1,459 ps in the ideal-clock timing, -18 ps in the layout estimate (`make synth`).
-  The estimate misses on paths into the borders of the kept engines. The top's path
-  reports were not run, so the path behind its ideal-clock figure has not been read.
-  Layout (`make pnr`), the equivalence check and the gate-level test have not been run.
+  The estimate misses on paths into the borders of the kept engines. Two runs of the
+  current design with path reports (`make synth SYN_TOP_PATHS=1` and
+  `SYN_TOP_PATHS=2`) were stopped by the kernel for lack of memory on a shared machine,
+  the first after its netlist (21.78 M cells, -17 ps in the layout estimate, on a path
+  from the edge processor's loader to the engine's memory read port) and the second
+  during synthesis. The paths behind the top's ideal-clock figure have still not been
+  read (see `syn/README.rst`, section Top paths).
+- Layout (`make pnr`) covers three blocks so far. The host interface, the engine
+  sequencer and the memory engine are laid out at 2.5 ns with every net routed, no
+  router DRC violation and positive setup and hold slack at both corners, and their
+  routed netlists are proved equal to their RTL (`make eq-unit`). The feature memory, the scatter, the encoding cache and
+  the command processor are in the list of `make pnr` but have not been laid out yet,
+  and the edge processor, the weight buffer, the GEMM unit, the routed block, the
+  engine and the whole top are only synthesized. `pnr/README.rst` lists each block.
+- No reduced top is laid out, and no top-level test has run on a netlist. The RTL
+  cannot be built at a smaller size without changes: `pgn_top` with `ENGINES = 1` fails
+  to elaborate because the encoding cache sizes its ports by the package's
+  `NUM_ENGINES`, and the memory engine's client counts and the `CONFIG` register come
+  from the package as well. The smallest top that elaborates (two engines of two MPUs,
+  with a package copy) would hold about 2.8 M cells. `pnr/README.rst` gives the plan.
+  The reset check from unknown values runs on the host interface's routed netlist
+  only (`make gate-reset`), where it passes.
 - The routed block misses its budget of 1.5 M cells by about a third (2.02 M) and
   misses 2.5 ns by 34 ps in the layout estimate (380 ps in the ideal-clock timing). Its
   registers are within budget. Each MPU takes about 206,000 cells, mostly four ALU
@@ -188,9 +217,6 @@ reason.
   trip. The failing paths and their reasons are listed in the synthesis guide, section
   Results. Its flat synthesis ran out of memory, so its MPUs and gathers are built
   once.
-- The host interface meets 2.5 ns in the layout estimate but not in the ideal-clock
-  timing of `make synth-unit`. It misses by 62 ps in the 64-bit counter adds, which
-  synthesis builds as ripple chains. `syn/README.rst` describes the path.
 - A wave that ends with every graph reported while the slot fetch of its next layer
   waits on a table read that never returns keeps the engine's slot fetch busy until a
   load takes that wave's routing-table buffer or context. A wave loaded into the other
