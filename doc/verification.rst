@@ -1028,7 +1028,8 @@ first step failed on ``a_response_active`` and the second because the fetch did 
 end (``make run/sim/edge_proc``, seed 1).
 
 With the fix and the retimed cache, ``fault_bus_weight`` passed at seeds 1 and 2 in
-the simulator, and ``wdog_late_fill`` and ``fault_bus_fill`` at seed 1. The edge processor testbench passed at seeds 1 and 3 in the simulator and
+the simulator, and ``wdog_late_fill``, ``fault_bus_fill`` and ``gcn_cache_groups`` at
+seed 1. The edge processor testbench passed at seeds 1 and 3 in the simulator and
 at seed 1 in Verilator, and the encoding cache testbench at seed 1 in both and at seed
 2 in the simulator. The engine testbench, whose cache is a model, passed at seed 1 in the
 simulator. At seed 2 the edge processor testbench stops on the node encoder checker's
@@ -1036,10 +1037,10 @@ simulator. At seed 2 the edge processor testbench stops on the node encoder chec
 before it reaches the new steps, and the design without the fix stops there in the
 same way. The other top-level cases that use the cache and the watchdog were not
 completed on the shared machine: ``wdog_late_fill_same_slot`` ran out of its 1,800 s at
-seed 1 after two of its five jobs had completed correctly, ``wdog_lost_fill`` was
-stopped by the machine running out of memory, and ``gcn_cache_groups``,
-``fault_wdog_compute_pair``, ``gin_pairs`` and every seed 2 run but
-``fault_bus_weight`` did not finish in the time given.
+seed 1 after two of its five jobs had completed correctly, ``wdog_lost_fill`` and
+``fault_wdog_compute_pair`` were stopped by the machine running out of memory, and
+``gin_pairs`` and every seed 2 run but ``fault_bus_weight`` did not finish in the time
+given.
 
 Performance run
 ~~~~~~~~~~~~~~~
