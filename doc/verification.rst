@@ -1231,10 +1231,13 @@ times are long by a factor of two to eight.
    * - ``pna_empty``
      - 1,201 s, with the machine loaded about ten times over
      - Matches, 47,815 cycles, with the accumulating PNA program.
-   * - ``pna_hub``, ``pna_star_layer``
+   * - ``pna_hub``
+     - 1,215 s, with the machine loaded about ten times over
+     - Matches, 46,461 cycles, with the accumulating PNA program.
+   * - ``pna_star_layer``
      - not yet run
-     - Passed with the earlier PNA program of four layers at width 80, and have not
-       run with the accumulating program.
+     - Passed with the earlier PNA program of four layers at width 80, and has not run
+       with the accumulating program.
    * - ``mixed_models``
      - 585 s
      - Matches, 118,409 cycles. An earlier run was stopped when the machine ran out of
