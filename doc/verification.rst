@@ -1225,10 +1225,10 @@ times are long by a factor of two to eight.
      - Matches, 63,546 cycles, with logits up to 9.8.
    * - ``pna_molecules``
      - 1,088 s, with the machine loaded about ten times over
-     - Matches, paired and alone, with the accumulating PNA program. An earlier version
-       that ran a 64-node molecule alone as its third job timed out at its 2,400 s limit
-       after its first two jobs matched at 57,881 cycles, because jobs run one after
-       another.
+     - Matches, 52,985 cycles, paired and alone, with the accumulating PNA program. An
+       earlier version that ran a 64-node molecule alone as its third job timed out at
+       its 2,400 s limit after its first two jobs matched at 57,881 cycles, because jobs
+       run one after another.
    * - ``pna_empty``
      - 1,201 s, with the machine loaded about ten times over
      - Matches, 47,815 cycles, with the accumulating PNA program.
