@@ -258,6 +258,6 @@ yet, and the known issues in the README list it.
        before to end.
      - top-level ``gin_early_start`` (both early starts on graphs of 48 to 64 nodes,
        bit-exact) and ``gin_empty_pair`` (a graph without edges in a pair under the
-       in-place program), ``program_random`` (both sequences in random programs,
-       *planned*) and ``gin_batch`` (``make perf-gin``, the 65% target on the in-place
+       in-place program), ``program_random`` (both sequences in random programs) and
+       ``gin_batch`` (``make perf-gin``, the 65% target on the in-place
        program, *planned*)

@@ -896,7 +896,7 @@ test in one simulator, and every top-level case shares one Verilator build of
        routed stage, in-place passes, an in-place pass right after a route-only pass
        and a GEMM-only pass right after an in-place pass, on molecules of 1 to 64 nodes
        and a random graph of 48 nodes and 400 edges.
-     - not yet run
+     - passes (``run/sim``)
    * - ``gcn_float``
      - The float64 check above.
      - passes
@@ -1097,11 +1097,11 @@ Cover points
    * - accumulating GEMM pass alone, with its own update reading the accumulated
        results, and under a routed stage, K-pieces of one product in program order
      - ``program_random``, ``pna_molecules``, ``pna_empty``, ``pna_hub``
-     - hit in the simulator (``pna_empty``)
+     - hit in the simulator (``pna_empty``, ``program_random``)
    * - in-place pass, in-place pass right after a route-only pass, GEMM-only pass right
        after an in-place pass, in-place program with a graph without edges in a pair
      - ``gin_early_start``, ``gin_empty_pair``, ``program_random``, GIN cases
-     - hit in the simulator (``gin_early_start``, ``gin_empty_pair``)
+     - hit in the simulator (``gin_early_start``, ``gin_empty_pair``, ``program_random``)
    * - three models in one batch
      - ``mixed_models``
      - hit
@@ -1299,6 +1299,9 @@ times are long by a factor of two to eight.
    * - ``gin_empty_pair``
      - 1,092 s, with the machine loaded about ten times over
      - Matches, 37,621 cycles, paired and alone.
+   * - ``program_random``
+     - 550 s, with the machine loaded about eight times over
+     - Matches, 65,382 cycles, both jobs bit-exact.
    * - ``gin_float``
      - 1,207 s
      - Passes on three seeds. The largest error of a layer is 1.7 LSB, at 0.12 of its

@@ -137,7 +137,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 reason.
 
 - The accumulating and in-place passes have run in the simulator in `gin_early_start`,
-  `gin_empty_pair`, `pna_empty`, `pna_hub` and `pna_molecules` only. `program_random`,
+  `gin_empty_pair`, `pna_empty`, `pna_hub`, `pna_molecules` and `program_random` only.
   `pna_star_layer`, `mixed_models`, the other GIN and GAT cases and `make perf-gin`
   have not yet run on them, so the GIN utilization figure below is that of the program
   with a batch-norm pass of its own.
