@@ -929,7 +929,7 @@ is pending.
        routed stage, in-place passes, an in-place pass right after a route-only pass
        and a GEMM-only pass right after an in-place pass, on molecules of 1 to 64 nodes
        and a random graph of 48 nodes and 400 edges.
-     - not yet run
+     - passes (``run/sim``)
    * - ``gcn_float``
      - The float64 check above.
      - passes
@@ -1273,11 +1273,11 @@ Cover points
    * - accumulating GEMM pass alone, with its own update reading the accumulated
        results, and under a routed stage, K-pieces of one product in program order
      - ``program_random``, ``pna_molecules``, ``pna_empty``, ``pna_hub``
-     - hit in the simulator (``pna_empty``)
+     - hit in the simulator (``pna_empty``, ``program_random``)
    * - in-place pass, in-place pass right after a route-only pass, GEMM-only pass right
        after an in-place pass, in-place program with a graph without edges in a pair
      - ``gin_early_start``, ``gin_empty_pair``, ``program_random``, GIN cases
-     - hit in the simulator (``gin_early_start``, ``gin_empty_pair``)
+     - hit in the simulator (``gin_early_start``, ``gin_empty_pair``, ``program_random``)
    * - three models in one batch
      - ``mixed_models``
      - hit
@@ -1400,17 +1400,21 @@ times are long by a factor of two to eight.
      - 145 s
      - Matches, 63,546 cycles, with logits up to 9.8.
    * - ``pna_molecules``
-     - 2,403 s, with the machine loaded about ten times over
-     - Timed out at its limit of 2,400 s in the version with a 64-node molecule run
-       alone, after its first two jobs matched at 57,881 cycles. The case now runs two
-       small graphs alone and has not run since.
+     - 1,088 s, with the machine loaded about ten times over
+     - Matches, 52,985 cycles, paired and alone, with the accumulating PNA program. An
+       earlier version that ran a 64-node molecule alone as its third job timed out at
+       its 2,400 s limit after its first two jobs matched at 57,881 cycles, because jobs
+       run one after another.
    * - ``pna_empty``
      - 1,201 s, with the machine loaded about ten times over
      - Matches, 47,815 cycles, with the accumulating PNA program.
-   * - ``pna_hub``, ``pna_star_layer``
+   * - ``pna_hub``
+     - 1,215 s, with the machine loaded about ten times over
+     - Matches, 46,461 cycles, with the accumulating PNA program.
+   * - ``pna_star_layer``
      - not yet run
-     - Passed with the earlier PNA program of four layers at width 80, and have not
-       run with the accumulating program.
+     - Passed with the earlier PNA program of four layers at width 80, and has not run
+       with the accumulating program.
    * - ``mixed_models``
      - 585 s
      - Matches, 118,409 cycles. An earlier run was stopped when the machine ran out of
@@ -1469,6 +1473,9 @@ times are long by a factor of two to eight.
    * - ``gin_empty_pair``
      - 1,092 s, with the machine loaded about ten times over
      - Matches, 37,621 cycles, paired and alone.
+   * - ``program_random``
+     - 550 s, with the machine loaded about eight times over
+     - Matches, 65,382 cycles, both jobs bit-exact.
    * - ``gin_float``
      - 1,207 s
      - Passes on three seeds. The largest error of a layer is 1.7 LSB, at 0.12 of its
