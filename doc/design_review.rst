@@ -256,8 +256,12 @@ yet, and the known issues in the README list it.
        a GEMM-only pass starts once the GEMM stage of the pass before it has finished,
        following that pass's update writes. Rows that emit still wait for the pass
        before to end.
-     - top-level ``gin_early_start`` (both early starts on graphs of 48 to 64 nodes,
-       bit-exact) and ``gin_empty_pair`` (a graph without edges in a pair under the
+     - GEMM testbench (in-place passes write the staging buffer only), routed
+       testbench (an in-place pass in each random wave), engine sequencer testbench
+       (both early starts in every wave of its first program, with checker assertions
+       that an early start waits for the running GEMM stage and that its emitting rows
+       wait for the pass before), top-level ``gin_early_start`` (both early starts on
+       graphs of 48 to 64 nodes, bit-exact) and ``gin_empty_pair`` (a graph without edges in a pair under the
        in-place program), ``program_random`` (both sequences in random programs,
        *planned*) and ``gin_batch`` (``make perf-gin``, the 65% target on the in-place
        program, *planned*)
