@@ -137,10 +137,12 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 reason.
 
 - The accumulating and in-place passes have run in the simulator in `gin_early_start`,
-  `gin_empty_pair` and `pna_empty` only. `program_random`, `pna_molecules`, `pna_hub`,
-  `pna_star_layer`, `mixed_models`, the other GIN and GAT cases and `make perf-gin`
-  have not yet run on them, so the GIN utilization figure below is that of the program
-  with a batch-norm pass of its own.
+  `gin_empty_pair`, `pna_empty`, `gin_pairs`, `gin_vn_sum` and `gin_fused_bn` only.
+  `program_random`, `pna_molecules`, `pna_hub`, `pna_star_layer`, `mixed_models`,
+  `gin_vn_mean`, `gin_tables`, the GAT cases and `make perf-gin` have not yet run on
+  them, so the GIN utilization figure below is that of the program with a batch-norm
+  pass of its own. A run of `make perf-gin` on the in-place program was stopped
+  unfinished on a loaded machine.
 - GEMM MAC utilization on the GIN batch misses its target of 65%, at 62.2%
   (`make perf-gin`). The early GEMM start and the four edge-piece registers raised it
   from 59.0%, and barrier idle rose from 8.0% to 11.9%, so the batch took 1,851,829
