@@ -741,13 +741,16 @@ passes before it. Inside a pass the route stage follows the GEMM stage column gr
 column group, so a pass whose route stage (``route_en``, or a bypass update) writes the
 region that its own GEMM stage reads is refused with ``PROGRAM_FORMAT``.
 
-A pass whose route stage writes the GEMM's output region is an in-place pass. It must
-have ``gemm_en`` and ``upd_len`` not zero, ``route_en`` = 0, no pooling, no
-``gemm_in_gvec``, no ``gemm_acc``, and ``dst_region`` = ``out_region`` =
-``gemm_out_region``. Its GEMM results are seen only as the update's ``DST`` and ``SRC``
-operands and are never stored, and after the pass the region holds the update results.
-Any other pass whose route stage writes ``gemm_out_region`` is refused with
-``PROGRAM_FORMAT``.
+A pass with ``gemm_en`` whose bypass update writes the GEMM's output region
+(``out_region`` = ``gemm_out_region``) is an in-place pass, unless it pools or has
+``gemm_in_gvec``, because such an update writes the graph vector store. An in-place
+pass must have ``upd_len`` not zero, no ``gemm_acc``, and ``dst_region`` =
+``out_region`` = ``gemm_out_region``. Its GEMM results are seen only as the update's
+``DST`` and ``SRC`` operands and are never stored, and after the pass the region holds
+the update results. A pass with ``gemm_en`` and ``route_en`` whose ``out_region`` is
+``gemm_out_region`` is refused with ``PROGRAM_FORMAT``, with or without pooling, and so
+is a bypass update into ``gemm_out_region`` that breaks the rules of an in-place pass.
+In a pass without ``gemm_en`` the field ``gemm_out_region`` is not used.
 
 Back-to-back GEMMs, such as the two linear layers of an MLP, are written as the feedback
 pass: a GEMM pass with ``route_en`` = 0 whose ``gemm_in_region`` is the region that the
@@ -1185,8 +1188,9 @@ Error codes
        output region is its input region, a routed pass whose ``out_region`` is its
        ``src_region`` or ``dst_region``, or a pass without pooling or ``gemm_in_gvec``
        whose GEMM stage reads the region that its route stage (``route_en``, or
-       ``upd_len`` not zero) writes as ``out_region``, a pass whose route stage writes
-       ``gemm_out_region`` and that is not an in-place pass (see `Pass semantics`_), or
+       ``upd_len`` not zero) writes as ``out_region``, a pass with ``gemm_en`` whose
+       route stage writes ``gemm_out_region`` and that is not an in-place pass (see
+       `Pass semantics`_), or
        a pass with ``gemm_acc`` without ``gemm_en``, with pooling, with
        ``gemm_in_gvec``, or with ``gemm_shift`` above 23. Job-level.
    * - 0x43
