@@ -970,9 +970,10 @@ two-layer program of its own).
        which their descriptors reject, had no record either), so nothing had been
        recorded or dispatched. In the simulator the descriptor checks came first. A
        copy of the case whose descriptor reads of that job were answered 5,000 cycles
-       late failed the same way in the simulator. The front end now records every graph
-       of such a job with ``WEIGHT_BUS``. The case has not yet been run to its end on the
-       corrected design in either simulator.
+       late failed the same way in the simulator, and passed there once the front end
+       recorded every graph of such a job with ``WEIGHT_BUS``, as it now does. The case
+       itself has not yet been run to its end in Verilator on the corrected design,
+       because both builds of the top were killed when the machine ran out of memory.
      - listed in ``dv/known_failing.txt`` for Verilator
    * - ``fault_bus_job``
      - ``JOB_BUS`` on ring 0 (DECERR) and ring 1 (SLVERR), with job ID 0 and the ring
