@@ -260,4 +260,5 @@ yet, and the known issues in the README list it.
        failure.
      - command processor testbench (an image error before any record or dispatch of a
        job of 40 graphs whose last descriptors are never read, one record for every
-       graph), top-level ``fault_bus_weight`` (*planned* on the corrected design)
+       graph), top-level ``fault_bus_weight`` in the simulator (in Verilator
+       *planned*)

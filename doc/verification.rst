@@ -972,9 +972,10 @@ two-layer program of its own).
        copy of the case whose descriptor reads of that job were answered 5,000 cycles
        late failed the same way in the simulator, and passed there once the front end
        recorded every graph of such a job with ``WEIGHT_BUS``, as it now does. The case
-       itself has not yet been run to its end in Verilator on the corrected design,
-       because both builds of the top were killed when the machine ran out of memory.
-     - listed in ``dv/known_failing.txt`` for Verilator
+       itself passes in the simulator on the corrected design, and has not yet been run
+       in Verilator on it, because both builds of the top were killed when the machine
+       ran out of memory.
+     - passes (``run/sim``), listed in ``dv/known_failing.txt`` for Verilator
    * - ``fault_bus_job``
      - ``JOB_BUS`` on ring 0 (DECERR) and ring 1 (SLVERR), with job ID 0 and the ring
        entry consumed, DECERR on status records 4 to 7 of a job, and SLVERR on the last

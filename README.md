@@ -209,8 +209,9 @@ reason.
   graphs, because the design wrote no records for a job whose image failed before any
   record or dispatch, and in Verilator's memory timing that image failed before any
   descriptor was checked. The design now records every graph of such a job, as the
-  specification requires. The case has not yet been run to its end on the corrected
-  design, in Verilator or in the simulator, so it stays listed.
+  specification requires, and the simulator's run passes on it. The case has not yet
+  been run in Verilator on the corrected design, because both builds of the top were
+  killed when the machine ran out of memory, so it stays listed.
 - `wdog_compute_mid_chunk` places its expiries inside a pass by releasing held edge
   rows at cycles taken from a run of the design at seed 1, because no port can stall a
   wave inside a chunk and the compute bound keeps a pass that is not stalled far from
