@@ -1027,10 +1027,12 @@ two-layer program of its own).
        which their descriptors reject, had no record either), so nothing had been
        recorded or dispatched. In the simulator the descriptor checks came first. A
        copy of the case whose descriptor reads of that job were answered 5,000 cycles
-       late failed the same way in the simulator. The front end now records every graph
-       of such a job with ``WEIGHT_BUS``. The case has not yet been run to its end on the
-       corrected design in either simulator.
-     - listed in ``dv/known_failing.txt`` for Verilator
+       late failed the same way in the simulator, and passed there once the front end
+       recorded every graph of such a job with ``WEIGHT_BUS``, as it now does. The case
+       itself passes in the simulator on the corrected design, and has not yet been run
+       in Verilator on it, because both builds of the top were killed when the machine
+       ran out of memory.
+     - passes (``run/sim``), listed in ``dv/known_failing.txt`` for Verilator
    * - ``fault_weight_before_dispatch``
      - The first burst of the first layer image of a job of 1,024 graphs fails with
        SLVERR, and no graph descriptor is answered until 3,000 cycles, so the error
