@@ -993,8 +993,8 @@ two-layer program of its own).
        after the job's first waves have waited for the image at the barrier
        (``BARRIER_IDLE`` must reach 20,000 engine cycles). Every graph gets exactly one
        ``WEIGHT_BUS`` record.
-     - passed in the simulator with 1,024 graphs (25,228 cycles, ``BARRIER_IDLE``
-       57,164), not yet run with 256
+     - passes (``run/sim``, 25,448 cycles, ``BARRIER_IDLE`` 57,164, the failed job
+       complete at 18,550)
    * - ``fault_bus_job``
      - ``JOB_BUS`` on ring 0 (DECERR) and ring 1 (SLVERR), with job ID 0 and the ring
        entry consumed, DECERR on status records 4 to 7 of a job, and SLVERR on the last
