@@ -849,7 +849,9 @@ test in one simulator, and every top-level case shares one Verilator build of
        layer 1 GEMM and none of the fourth star's, so a release that comes after its
        star's expiry fails the case, as a release early enough for the star to finish
        does.
-     - passes (``run/sim``)
+     - passed before these checks were added, and the seed-1 run recorded under
+       Results meets them (``MAC`` 1,378,304, the top of its range). The case with
+       the checks was not run to its end.
    * - ``wdog_flush_contention``
      - The program of ``wdog_compute_mid_chunk`` on eight stars of six nodes, one on
        each engine, each with one edge on an edge-table row of its own. Each row is
