@@ -253,7 +253,7 @@ yet, and the known issues in the README list it.
      - high
      - The flush ends only when the flushed units have nothing queued or in flight at
        their ports, or the queues drop their requests.
-     - top-level ``wdog_flush_contention`` (a star on every engine resumes 150 to
+     - *planned*: top-level ``wdog_flush_contention`` (a star on every engine resumes 150 to
        1,200 counted cycles before its compute bound and expires inside its
        projecting and routing pass, and each engine's next waves are bit-exact). No
        port shows whether a read was queued at the flush.
