@@ -253,8 +253,8 @@ yet, and the known issues in the README list it.
      - high
      - The flush ends only when the flushed units have nothing queued or in flight at
        their ports, or the queues drop their requests.
-     - *planned*: top-level ``wdog_flush_contention`` (a star on every engine resumes 150 to
-       1,200 counted cycles before its compute bound and expires inside its
+     - *planned*: top-level ``wdog_flush_contention`` (a star on four engines resumes 150 to
+       1,000 counted cycles before its compute bound and expires inside its
        projecting and routing pass, and each engine's next waves are bit-exact). No
        port shows whether a read was queued at the flush.
    * - CR-3

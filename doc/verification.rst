@@ -853,13 +853,14 @@ test in one simulator, and every top-level case shares one Verilator build of
        Results meets them (``MAC`` 1,378,304, the top of its range). The case with
        the checks was not run to its end.
    * - ``wdog_flush_contention``
-     - The program of ``wdog_compute_mid_chunk`` on eight stars of six nodes, one on
-       each engine, each with one edge on an edge-table row of its own. Each row is
-       held from its first read until 150 to 1,200 cycles before the star's compute
+     - The program of ``wdog_compute_mid_chunk`` on four stars of six nodes, each
+       alone in its wave and with one edge on an edge-table row of its own. Each row is
+       held from its first read until 150 to 1,000 cycles before the star's compute
        bound (97,024 cycles) counted from that read, so that the star expires inside
        its projecting and routing pass while its GEMM rows, source pieces and
        destination pieces contend for the feature memory. A second job of 24 graphs
-       is loaded during the stall and must be bit-exact. Every star must carry
+       is loaded during the stall and must be bit-exact. Only four rows are held,
+       because each held fill keeps an MSHR of the encoding cache. Every star must carry
        ``WATCHDOG`` with detail 0x40000101, and ``MAC`` must count part of every
        star's layer 1 GEMM.
      - not yet run to its end

@@ -154,18 +154,20 @@ def wdog_compute_mid_chunk(seed):
 
 # Expiries while the flushed units may still have feature-memory reads queued
 
-# One held edge row for each engine's star, and how many counted cycles before its compute
-# bound each star's row returns. The compute bound of a star of six nodes is
+# One held edge row for each star, and how many counted cycles before its compute bound
+# each star's row returns. The compute bound of a star of six nodes is
 # 640 x 75 x 2 x 1 + 2 x 512 = 97,024 cycles, counted from about the star's first slot
-# read, which is the trigger of its own release.
-FLUSH_ROWS = ((0, 4), (0, 3), (0, 2), (0, 1), (1, 5), (1, 4), (1, 3), (1, 2))
-FLUSH_LEAD = (150, 250, 350, 500, 650, 800, 1_000, 1_200)
+# read, which is the trigger of its own release. Hold four rows only, because each
+# held fill keeps one of the cache's eight MSHRs, and with all eight held the next
+# waves' lookups are refused until their loads expire.
+FLUSH_ROWS = ((0, 4), (0, 3), (1, 5), (1, 4))
+FLUSH_LEAD = (150, 400, 700, 1_000)
 FLUSH_BOUND = 640 * (64 + 6 + 5) * 2 * 1 + 2 * MID_CHUNK_TERM
 
 
 @case
 def wdog_flush_contention(seed):
-    """A star on every engine stalls before its projecting and routing pass and resumes
+    """A star on four engines stalls before its projecting and routing pass and resumes
     shortly before its compute bound, so that it expires while its GEMM rows, source
     pieces and destination pieces contend for the feature memory. The engines' next
     waves must be bit-exact."""
