@@ -849,9 +849,9 @@ test in one simulator, and every top-level case shares one Verilator build of
        layer 1 GEMM and none of the fourth star's, so a release that comes after its
        star's expiry fails the case, as a release early enough for the star to finish
        does.
-     - passed before these checks were added, and the seed-1 run recorded under
-       Results meets them (``MAC`` 1,378,304, the top of its range). The case with
-       the checks was not run to its end.
+     - passes (``run/sim``). A copy whose first row is released at cycle 101,500,
+       after that star's expiry at 99,516, fails: all four detail words still read
+       0x40000101, but ``MAC`` reads 1,372,160, one below its range.
    * - ``wdog_flush_contention``
      - The program of ``wdog_compute_mid_chunk`` on four stars of six nodes, each
        alone in its wave and with one edge on an edge-table row of its own. Each row is

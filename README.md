@@ -232,8 +232,7 @@ reason.
   contexts being reused lowest first. Each late fill is released 1,000 cycles after the
   loading job's first read of its own held row, so it meets the loading waves at any
   seed and timing.
-- `wdog_flush_contention` (design review CR-2) and `wdog_compute_mid_chunk` with its
-  new checks have not been run to their end. The flush case releases each star's row a
+- `wdog_flush_contention` (design review CR-2) has not been run to its end. The flush case releases each star's row a
   set number of cycles after the row's first read, which comes shortly after the
   star's compute count starts, so a star's lead into its pass is short by that gap.
 - The tests compare the pass and layer of a `WATCHDOG` detail word for expiries in
