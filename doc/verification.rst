@@ -867,15 +867,18 @@ is pending.
        layer 1 GEMM and none of the fourth star's, so a release that comes after its
        star's expiry fails the case, as a release early enough for the star to finish
        does.
-     - passes (``run/sim``)
+     - passes (``run/sim``). A copy whose first row is released at cycle 101,500,
+       after that star's expiry at 99,516, fails: all four detail words still read
+       0x40000101, but ``MAC`` reads 1,372,160, one below its range.
    * - ``wdog_flush_contention``
-     - The program of ``wdog_compute_mid_chunk`` on eight stars of six nodes, one on
-       each engine, each with one edge on an edge-table row of its own. Each row is
-       held from its first read until 150 to 1,200 cycles before the star's compute
+     - The program of ``wdog_compute_mid_chunk`` on four stars of six nodes, each
+       alone in its wave and with one edge on an edge-table row of its own. Each row is
+       held from its first read until 150 to 1,000 cycles before the star's compute
        bound (97,024 cycles) counted from that read, so that the star expires inside
        its projecting and routing pass while its GEMM rows, source pieces and
        destination pieces contend for the feature memory. A second job of 24 graphs
-       is loaded during the stall and must be bit-exact. Every star must carry
+       is loaded during the stall and must be bit-exact. Only four rows are held,
+       because each held fill keeps an MSHR of the encoding cache. Every star must carry
        ``WATCHDOG`` with detail 0x40000101, and ``MAC`` must count part of every
        star's layer 1 GEMM.
      - not yet run to its end
@@ -1047,8 +1050,8 @@ two-layer program of its own).
        after the job's first waves have waited for the image at the barrier
        (``BARRIER_IDLE`` must reach 20,000 engine cycles). Every graph gets exactly one
        ``WEIGHT_BUS`` record.
-     - passed in the simulator with 1,024 graphs (25,228 cycles, ``BARRIER_IDLE``
-       57,164), not yet run with 256
+     - passes (``run/sim``, 25,448 cycles, ``BARRIER_IDLE`` 57,164, the failed job
+       complete at 18,550)
    * - ``fault_bus_job``
      - ``JOB_BUS`` on ring 0 (DECERR) and ring 1 (SLVERR), with job ID 0 and the ring
        entry consumed, DECERR on status records 4 to 7 of a job, and SLVERR on the last
