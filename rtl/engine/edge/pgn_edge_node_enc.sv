@@ -412,10 +412,12 @@ module pgn_edge_node_enc
   // A response ends on its last word, or at once when it carries no data
   assign stage3_end = stage3_valid && (stage3_last || (stage3_status != CACHE_OK));
 
+  // Count no response that ends after a cancel has freed its slot. The count was cleared
+  // with the slot, and a response still in stages 2 and 3 would wrap it.
   always_comb begin
     for (int unsigned slot = 0; slot < NODE_SLOTS; slot++) begin
       lookup_up[slot]   = issue && (pick_slot == slot_t'(slot));
-      lookup_down[slot] = stage3_end && (stage3_slot == slot_t'(slot));
+      lookup_down[slot] = stage3_end && (stage3_slot == slot_t'(slot)) && slot_busy[slot];
     end
   end
 
