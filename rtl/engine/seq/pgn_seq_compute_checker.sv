@@ -22,6 +22,7 @@ module pgn_seq_compute_checker
     input logic                 early_start,
     input logic                 early_finished,
     input logic [CHUNK_IDX_W:0] gemm_upstream,
+    input logic                 early_route,
     input logic                 route_start,
     input logic                 route_busy,
     input logic                 route_done,
@@ -71,6 +72,12 @@ module pgn_seq_compute_checker
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) gemm_ahead && route_run && !route_finished &&
       !route_done |-> (gemm_upstream < (CHUNK_IDX_W + 1)'(MAX_CHUNKS)));
 
+  // An early GEMM whose pass has an update emits nothing before that pass's route stage
+  // has started, whose start clears the staging buffer's counts
+  a_early_emit_waits_route :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) early_route |->
+      (gemm_upstream < (CHUNK_IDX_W + 1)'(MAX_CHUNKS)));
+
   a_route_done_expected :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) route_done |-> route_run && !route_finished);
 
@@ -106,6 +113,7 @@ bind pgn_seq_compute pgn_seq_compute_checker u_checker (
     .early_start(ahead == AHEAD_START),
     .early_finished(early_finished),
     .gemm_upstream(gemm_ctrl.upstream_chunks),
+    .early_route(early_route),
     .route_start(route_ctrl.start),
     .route_busy(route_ctrl.busy),
     .route_done(route_ctrl.done),
