@@ -1091,6 +1091,7 @@ two-layer program of its own).
        node-level and a graph-level output. The graph expires in its write-back (detail
        bit 29) with part of its output written, and a third job runs normally.
      - passes (``run/sim``)
+
 Slot fetch of a wave that ended early
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1575,6 +1576,27 @@ since and are no longer listed in ``dv/known_failing.txt``.
 Tests that take longer than about three minutes on an idle machine are ``gcn_watchdog``,
 whose watchdog bound is about 2.2 million cycles, and probably ``gcn_job_errors``,
 ``gcn_malformed`` and the five-layer GIN cases, which the Makefile allows an hour each.
+
+Node encoder lookup count after a cancel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The edge processor testbench at seed 2 (``make run/sim/edge_proc SEED=2``) stopped on
+the node encoder checker's ``a_no_underflow`` (slot 11, at 4,292,285 ns) in a step that
+flushes the loading wave, and then on ``a_free_when_idle`` in every cycle. A cache
+response was taken for slot 11 in the cycle in which the load was cancelled. In the next
+cycle the cancel freed every waiting slot and cleared its count of outstanding lookups,
+while the response was still in the encoder's second stage, and when it ended in the
+third stage it counted down from zero. The count wrapped to 15 on a free slot, and
+because taking a new node into a slot does not reset the count, the next node placed
+there would never have completed, so its load would have stalled. A top-level
+watchdog case with eight held edge rows stopped on the same pair of assertions (engine 4,
+slot 0, cycle 39,365), which is taken to be the same fault with the watchdog's cancel
+but was not run again.
+
+A lookup that ends now counts down only on a slot that is still busy. A slot freed in
+the normal way has no lookups left, so the gate drops only responses that end after a
+cancel has freed their slot. The testbench passes at seeds 1, 2 and 3 in the simulator
+and at seed 1 in Verilator.
 
 Initial state
 ~~~~~~~~~~~~~
