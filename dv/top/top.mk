@@ -78,6 +78,10 @@ TOP_CASES += \
 # The malformed run models and simulates 600 graphs
 TB_TIMEOUT_fault_malformed ?= 3600
 
+# The malformed GCN run simulates about 220,000 cycles, which a loaded machine takes
+# more than the default limit to run
+TB_TIMEOUT_gcn_malformed ?= 2400
+
 
 TOP_TESTS += top_regs $(TOP_CASES)
 
