@@ -189,7 +189,7 @@ module pgn_mpu
   ) u_node_operands (
       .clk  (clk),
       .rst_n(rst_n),
-      .ren  (1'b1),
+      .ren  (update_allowed || message_allowed),
       .raddr(NodeAddrWidth'({read_parity, read_node})),
       .rdata(node_read),
       .wen  (mcast.dst_valid),
@@ -473,7 +473,8 @@ module pgn_mpu
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Read the node operands of the item that may enter. The read does not wait for the
-  // exit decision, which keeps it off the loop-back path.
+  // exit decision, which keeps it off the loop-back path. It is enabled only when an
+  // aggregate or a message is waiting, because the queue heads are unknown otherwise.
   assign read_node   = update_allowed ? update_head.node : target_index;
   assign read_parity = update_allowed ? update_head.parity : head.parity;
 
