@@ -1006,8 +1006,15 @@ module tb_gemm;
   function automatic void build_plan();
     pass_cfg_t cfg;
 
-    // Start in the first cycle after reset
-    plan_check(random_cfg("after reset"), random_ports());
+    // Start in the first cycle after reset. The pass is staged, so the staging buffer
+    // sees the output queue's head before any entry of the queue was written.
+    cfg = random_cfg("after reset");
+    cfg.pool = POOL_NONE;
+    cfg.gvec = 1'b0;
+    cfg.acc = 1'b0;
+    cfg.in_place = 1'b1;
+    cfg.live[0] = 1'b1;
+    plan_check(cfg, random_ports());
 
     // Utilization at full width on ideal ports
     plan.push_back('{kind: KIND_UTILIZATION, cfg: full_cfg("utilization 64", 64),

@@ -28,7 +28,7 @@ module tb_gemm_stage_model
     ready_draw <= ($urandom_range(99) < ready_percent);
   end
 
-  assign stage.wr_ready = rst_n && ready_draw && (int'(stage.wr_chunk) < released + 2);
+  assign stage.wr_ready = rst_n && ready_draw && (32'(stage.wr_chunk) < released + 2);
 
   always @(posedge clk) begin
     if (!rst_n || start) begin

@@ -793,7 +793,9 @@ module pgn_gemm
   assign out_req_wdata = {head.chunk, head.chunk};
   assign write_taken = to_gvec ? gvec_out_req_ready :
       (head_written || out_req_ready || pass_stage_only);
-  assign stage_taken = !pass_stage || head_staged || stage.wr_ready;
+  // Use the staging buffer's ready only with a write request, because it compares the
+  // head's group, which is unknown while the queue is empty
+  assign stage_taken = !stage.wr_valid || stage.wr_ready;
   assign head_ready = write_taken && stage_taken;
   assign pop = head_valid && head_ready;
 
