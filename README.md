@@ -170,11 +170,13 @@ reason.
   before it reads. The 1,024-word feature memory holds the program's two regions, the
   load region and the drain region at 256 words each, so a third program region does
   not fit. Useful MACs are 99.5% of the MACs issued, so padding costs almost nothing.
-- The early GEMM start, the written-chunk count of the routed block and the four
-  edge-piece registers have not been through the design review. Only the whole top
-  (`make synth`) has been synthesized with them, not the routed block or the engine
-  alone. The edge-piece registers add 512 flops to each MPU and two inputs to each ALU
-  operand select, against a routed block that is already over its cell budget.
+- The in-place pass, the accumulating GEMM pass and its old-value reads, the feature
+  memory's drop of a flushed unit's requests, the hold of an early GEMM's upstream count
+  until its pass's route stage starts, and the edge processor's abort of an ended wave's
+  slot fetch were built after the review of the revision for closure and have not been
+  reviewed themselves. The early GEMM start, the written-chunk counts and the four
+  edge-piece registers were worked through in that review, which found no failing case
+  in them.
 - One engine, synthesized with its MPUs, gathers and reduction trees built once, has
   2.85 M cells against its budget of 2.3 M and misses 2.5 ns by 833 ps in the
   ideal-clock timing (143 ps in the layout estimate), in the two runs allowed after the
@@ -291,16 +293,40 @@ reason.
 - The testbench fails a stalled run after 300,000 cycles without a status record or
   completion entry. On a heavily loaded machine the wall-clock limit of a run can come
   first.
-- Mutant rows M01, M25 and M26 left the table because their lines are gone, so the
-  table holds 27 rows, under the 30 that the requirements ask for. No new lines have
-  been drawn to replace them. Two rows (M04 and M10) are waived as equivalent by
-  reasoning, not by an equivalence proof.
-- From X in four states (`SIM_START=x`) the simulator fails `irq_coal_mask` and
-  `top_regs`, although their graphs are bit-exact: the read-address assertion of the
-  node-operand store fails in every MPU in every cycle from cycle 15, and `top_regs`
-  also fails the GEMM output queue's handshake assertion from cycle 5,580. No other
-  case has been run from X, and no case from further start-state seeds (see
-  "Initial state" in the verification document).
+- The mutant table holds 30 rows again: rows M01, M25 and M26 left it when their lines
+  were gone, and a new draw added M31 to M33. M33, which lets an early GEMM's upstream
+  count reach the last chunk before its pass's route stage starts, survived the engine
+  sequencer testbench and `gin_early_start`, because in every case run the route stage
+  starts sooner than the GEMM's pipeline emits a row. It is killed by a checker
+  property of that documented hold (`a_early_emit_waits_route`), not by a functional
+  failure, so the hazard itself has no test. Two rows (M04 and M10) are waived as
+  equivalent by reasoning, not by an equivalence proof.
+- From X in four states (`SIM_START=x`) the simulator ran only `irq_coal_mask` and
+  `top_regs` of the top-level cases, and the unit testbenches of the MPU, the function
+  unit, the GEMM unit, the engine and the routed block. Two faults that it showed are
+  fixed: the MPU's node-operand store was read every cycle at an address taken from
+  unreset queue storage, and the GEMM's output queue took the staging buffer's ready
+  for an empty head whose group was unknown. The function unit's three `unique case`
+  statements still warn once at time zero, before the first clock, on selects that are
+  data registers loaded only with an input (its checker asserts the select known
+  whenever an input is taken). No other case has run from X, and no case from further
+  start-state seeds in either simulator, so the customer's sweep of every case from two
+  more Verilator seeds and from X is not done (see "Initial state" in the verification
+  document).
 - Line and branch coverage, the formal proofs and layout are not set up yet.
+- PNA runs two layers at width 64, not four at width 80 as before: a general update
+  transformation over the node's features and its twelve scaled aggregates takes
+  thirteen accumulating K-pieces a layer, and four such layers do not fit the
+  specification's limit of 31 passes.
+- An accumulating pass costs one extra cycle per row and column group for its old-value
+  read, 79.4% MAC utilization on one 64-node pass at width 128 against 98.7% for a plain
+  pass (`make test-unit T=gemm`).
+- The top-level model expects `DESC_BUS` for a graph whose descriptor read fails, while
+  the specification lets such a graph carry `WEIGHT_BUS` when its job's image fails
+  before it is recorded. No case makes both errors meet.
+- The rewritten performance counters of the host interface (two 32-bit halves with a
+  registered carry) have not been proved equal to the former design. Two attempts of
+  the equivalence checker ran out of time, so they rest on the host interface's unit
+  testbench and the top-level register and interrupt cases.
 - Each unit testbench was written by the unit's own designer. Only the top-level
   model and tests were written from the specification alone.
