@@ -1614,15 +1614,26 @@ stopped by the kernel for lack of memory.
    * - Run
      - Outcome
    * - ``irq_coal_mask``, ``SIM_START=x``
-     - Both graphs are bit-exact and the testbench's own checks pass, but the run fails
-       on the bound assertion ``a_read_addr_in_range`` of the node-operand store
-       (``u_routed.g_mpu[*].u_mpu.u_node_operands``) in all 64 MPUs, in every cycle
-       from cycle 15 to the end (cycle 10,948). The function unit's three ``unique
-       case`` statements also find no matching item once in every MPU at start-up.
+     - Failed first: both graphs were bit-exact, but the bound assertion
+       ``a_read_addr_in_range`` of the node-operand store
+       (``u_routed.g_mpu[*].u_mpu.u_node_operands``) failed in all 64 MPUs in every cycle
+       from cycle 15. The store's read enable was tied high, so its address came every
+       cycle from the heads of the input and aggregate queues, whose storage is not
+       reset. The read is now enabled only when an item may enter, and the case passes
+       from X. The function unit's three ``unique case`` statements still warn once at
+       time zero, before the first clock, on selects that are data registers loaded only
+       with an input.
    * - ``top_regs``, ``SIM_START=x``
-     - The same assertion fails from cycle 15, and ``a_handshake_known`` of the GEMM
-       output queue and its prefetch stage (``u_gemm.u_out_queue``) fails from cycle
-       5,580 on. The run was stopped at cycle 6,847.
+     - Failed first on the same assertion, and on ``a_handshake_known`` of the GEMM
+       output queue and its prefetch stage (``u_gemm.u_out_queue``) from cycle 5,580. In
+       a staged pass the queue's head took the staging buffer's ready even when the
+       queue was empty, and that ready compares the head's column group, which was
+       unknown before the first entry. The head now takes the ready only with a write
+       request. The GEMM testbench runs a staged pass first and compares the group in
+       four states, so it fails without the fix. The case passes from X.
+   * - unit testbenches of the MPU, function unit, GEMM unit, engine and routed block,
+       ``SIM_START=x``
+     - pass
    * - every other case, ``SIM_START=x``, and every case from seeds 2 and 3
      - not run
    * - ``gcn_single_start`` and every case from seeds 2 and 3 in Verilator
