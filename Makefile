@@ -192,13 +192,15 @@ run/vl/%: FORCE
 
 # The top-level cases build their shared model as a target of their own. A run still
 # calls the build itself, which then finds it up to date or, after a failed build,
-# fails with the build's log.
+# fails with the build's log. The build leaves make's job slots to the other runs and
+# compiles with its own jobs, because with a shared slot it compiled one file at a time
+# while every slot ran a test, and every Verilator run of the top waited for it.
 $(TOP_TESTS:%=run/vl/%): vl-build/$(firstword $(TOP_TESTS))
 
 vl-build/%: FORCE
 	@mkdir -p $(call tb_vl_dir,$*) $(BUILD)/vl-build
 	@echo "  build $(call tb_vl_dir,$*)/V$(call tb_top,$*)"
-	@timeout $(TB_BUILD_TIMEOUT) flock $(call tb_vl_dir,$*)/.lock dv/scripts/build_once.sh $(call tb_vl_dir,$*)/V$(call tb_top,$*) $(call VL_BUILD,$(call tb_f,$*),$(call tb_top,$*),$(call tb_vl_dir,$*),$(TB_VL_ARGS_$*) $(call tb_vl_coverage,$*)) \
+	@timeout $(TB_BUILD_TIMEOUT) env -u MAKEFLAGS -u MFLAGS flock $(call tb_vl_dir,$*)/.lock dv/scripts/build_once.sh $(call tb_vl_dir,$*)/V$(call tb_top,$*) $(call VL_BUILD,$(call tb_f,$*),$(call tb_top,$*),$(call tb_vl_dir,$*),$(TB_VL_ARGS_$*) $(call tb_vl_coverage,$*)) \
 	  > $(BUILD)/vl-build/$*.log 2>&1 \
 	  && echo "  built $(call tb_vl_dir,$*)/V$(call tb_top,$*)" || echo "  build of $(call tb_vl_dir,$*)/V$(call tb_top,$*) failed, log $(BUILD)/vl-build/$*.log"
 
