@@ -29,8 +29,10 @@ elif [[ -f $failed && -z $(newer_than "$failed") ]]; then
   exit 1
 fi
 
-# Start from an empty folder, keeping the lock that serializes the build
-find "$folder" -mindepth 1 -maxdepth 1 ! -name .lock -exec rm -rf {} +
+# Start from an empty folder, keeping the lock that serializes the build and the log
+# and command of a unit testbench's run, which shares the folder
+find "$folder" -mindepth 1 -maxdepth 1 ! -name .lock ! -name build.log ! -name build.cmd \
+  -exec rm -rf {} +
 if ! "$@"; then
   touch "$failed"
   exit 1
