@@ -122,12 +122,12 @@ Measured results:
 | Encoding-cache hit rate on the specified workload, unit testbench | 97.7% (seed 1 in the simulator, 96.9% in Verilator) | 95% | `make test-unit T=enc_cache` |
 | Routed stage on a 40-node molecular graph | 86.0 cycles per chunk | at most 115 (the review's cost bound for this graph) | `make test-unit T=routed` |
 | Malformed run, 300 graphs with 30 malformed (15 kinds, twice each), seed 1 | 270 of 270 valid graphs bit-identical to the clean run, 30 of 30 malformed graphs with the right code | every valid graph identical, every malformed graph with its code | `make run/sim/fault_malformed` |
-| GEMM MAC utilization, five-layer GIN, 1,024 graphs | 62.2% | at least 65% | `make perf-gin` |
-| Barrier idle time, same batch | 11.9% | under 15% | `make perf-gin` |
-| Encoding-cache hit rate at the top, same batch | 98.0% | at least 95% | `make perf-gin` |
-| GEMM MAC utilization, first 128 graphs of the same batch | 64.6% (61.0% before the changes) | (no target on this subset) | `make perf-gin-128` |
-| Barrier idle time, first 128 graphs | 8.5% (4.7% before the changes) | (no target on this subset) | `make perf-gin-128` |
-| Encoding-cache hit rate at the top, first 128 graphs | 97.8% | (no target on this subset) | `make perf-gin-128` |
+| GEMM MAC utilization, five-layer GIN, 1,024 graphs, in-place program | 65.4% (62.2% with a batch-norm pass of its own) | at least 65% | `make perf-gin` (the same run in `make test`) |
+| Barrier idle time, same batch | 16.3% (11.9% before), MISS | under 15% | `make perf-gin` (the same run in `make test`) |
+| Encoding-cache hit rate at the top, same batch | 98.0% | at least 95% | `make perf-gin` (the same run in `make test`) |
+| GEMM MAC utilization, first 128 graphs of the same batch, program with a batch-norm pass | 64.6% | (no target on this subset) | `make perf-gin-128` |
+| Barrier idle time, first 128 graphs, same program | 8.5% | (no target on this subset) | `make perf-gin-128` |
+| Encoding-cache hit rate at the top, first 128 graphs, same program | 97.8% | (no target on this subset) | `make perf-gin-128` |
 | Routed block at 2.5 ns, MPUs and gathers built once | 2.02 M cells, 385 k registers, -380 ps (-34 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
 | Feature memory at 2.5 ns | +93 ps (+72 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
 | Scatter at 2.5 ns | +80 ps (+65 ps layout estimate) | met | `make synth-unit U=pgn_scatter` |
@@ -157,19 +157,18 @@ reason.
   `pna_star_layer`, `mixed_models`, the other GIN and GAT cases and `make perf-gin`
   have not yet run on them, so the GIN utilization figure below is that of the program
   with a batch-norm pass of its own.
-- GEMM MAC utilization on the GIN batch misses its target of 65%, at 62.2%
-  (`make perf-gin`). The early GEMM start and the four edge-piece registers raised it
-  from 59.0%, and barrier idle rose from 8.0% to 11.9%, so the batch took 1,851,829
-  busy cycles against 1,874,221 before. Of the engines' layer cycles, 62.5% issued
-  GEMM rows, 14.9% went to routed passes and 9.7% to update-only passes (the batch
-  norm) while the GEMM was idle, 11.9% to the barrier, and 1.0% to GEMM drain, pass
-  switches and tile waits. Without the barrier the engines would reach 71%, so the
-  slowest engine of each layer, which sets the pace for the others, is now the largest
-  loss after the two passes without a GEMM. The GEMM cannot overlap the rest of a
-  routed or update-only pass, because that pass writes the region that the GEMM pass
-  before it reads. The 1,024-word feature memory holds the program's two regions, the
-  load region and the drain region at 256 words each, so a third program region does
-  not fit. Useful MACs are 99.5% of the MACs issued, so padding costs almost nothing.
+- Barrier idle time on the GIN batch misses its target of under 15%, at 16.3%
+  (`make perf-gin`, the same run in `make test`), while GEMM MAC utilization meets 65%
+  at 65.4% and the hit rate 95% at 98.0%. The in-place pass removed the update-only
+  batch-norm passes, which took 9.7% of the layer cycles, and the batch took 1,838,379
+  busy cycles against 1,851,829 before. Of the engines' layer cycles, 65.7% issued GEMM
+  rows, 16.3% waited at the barrier, 15.6% went to routed passes while the GEMM was
+  idle, 1.0% to feature-memory read waits, 0.8% to GEMM drain and 0.5% to pass
+  switches, tile waits and setup. With each layer shorter by its batch-norm pass, the
+  engine that finishes a layer last sets the pace for a larger share of the others'
+  time. Only one run of the in-place program has measured it. The figures of the first
+  128 graphs (`make perf-gin-128`) are still those of the program with a batch-norm pass
+  of its own.
 - The in-place pass, the accumulating GEMM pass and its old-value reads, the feature
   memory's drop of a flushed unit's requests, the hold of an early GEMM's upstream count
   until its pass's route stage starts, and the edge processor's abort of an ended wave's
