@@ -1489,17 +1489,20 @@ times are long by a factor of two to eight.
        to 0.997, where the reciprocal term dominates. The whole program differs from
        float64 by up to 7.4 LSB, unchecked.
    * - ``gin_batch`` (``make perf-gin``)
-     - 754 s
-     - Passes. 62.2% utilization, 11.9% barrier idle and a 98.0% hit rate in 1,851,829
-       busy cycles. The run before the early GEMM start and the four edge-piece
-       registers gave 59.0%, 8.0% and 98.0%.
+     - 3,234 s, on a machine loaded two to three times over
+     - Passes on the in-place program. 65.4% utilization, 16.3% barrier idle (over its
+       target of 15%) and a 98.0% hit rate in 1,838,379 busy cycles. The program with a
+       batch-norm pass of its own gave 62.2%, 11.9% and 98.0% in 1,851,829 busy cycles,
+       and before the early GEMM start and the four edge-piece registers 59.0%, 8.0% and
+       98.0%.
        The reference model generates this case in about 9 s of CPU on its own
        (``PGN_MODEL_WORKERS=1 python3 -B dv/model/gen_case.py gin_batch --seed 1``) and
        in about 18 s of wall time with its worker processes, on a loaded machine.
    * - ``gin_batch_128`` (``make perf-gin-128``)
      - 785 s
-     - Passes. 64.6% utilization, 8.5% barrier idle and a 97.8% hit rate, on a loaded
-       machine.
+     - Passes on the program with a batch-norm pass of its own. 64.6% utilization, 8.5%
+       barrier idle and a 97.8% hit rate, on a loaded machine. Not run on the in-place
+       program.
 
 ``gin_float`` was run before the testbench checked the performance counters at the end
 of every case and before the design refused a pass that writes its own GEMM input
