@@ -110,6 +110,12 @@ buffer with its own destination-piece port, and an MPU pipeline without a shared
 Interrupt coalescing, the performance counters and the fault paths (descriptor and
 graph checks, bus errors on every kind of traffic, the watchdog flush, wave-tagged
 encoding-cache deliveries and orphaned MSHRs) are built and tested at the top.
+A GEMM pass can accumulate into its output region, which PNA uses for its dense update,
+and a GEMM pass with an update sequence can write its results in place through the
+staging buffer, which GIN, GIN with a virtual node and GAT use. A watchdog flush drops
+the flushed units' queued feature-memory requests, and a job whose layer image fails
+records every one of its graphs. The stream and arbitration cells are proved formally
+at small sizes (`make formal`), and three blocks are laid out at 2.5 ns.
 
 Measured results:
 
