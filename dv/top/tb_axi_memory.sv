@@ -213,6 +213,9 @@ module tb_axi_memory
         end
         begin
           automatic Range hold = read_hold(araddr, araddr + 64 * (arlen + 1));
+          if (hold != null) begin
+            $display("%s [%0d]: read of held range %0h taken", tb_name, cycle, hold.low);
+          end
           if (hold == null) begin
           end else if (hold.trigger_high != 0) begin
             burst.release_on = hold;
