@@ -282,8 +282,8 @@ yet, and the known issues in the README list it.
        every response after a flush checked against a read made after it), feature
        memory checker assertions ``a_no_response_after_flush``, ``a_flush_empties``,
        ``a_flush_no_grant`` and ``a_flush_silent``, and top-level
-       ``wdog_flush_contention`` (a star on four engines resumes 150 to 1,000 counted
-       cycles before its compute bound and expires inside its projecting and routing
+       ``wdog_flush_contention`` (a star on four engines resumes 300 to 900 cycles
+       before its expiry and expires inside its projecting and routing
        pass, and each engine's next waves are bit-exact; no port shows whether a read
        was queued at the flush)
    * - CR-3

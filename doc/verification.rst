@@ -854,9 +854,11 @@ is pending.
        run a two-layer program at width 32 whose second layer projects and routes in
        one pass, with five 16-lane table ops in the message sequence and nine in the
        update. One edge-table row of each star is held when the star fetches its layer
-       1 slot vectors. Three rows are released 300, 800 and 1,300 cycles before the
-       expiry that a run with the rows never answered gave (seed 1), and the fourth is
-       never answered. ``WDOG_MEM_TERM`` is 512, so the compute bound is 97,024 cycles
+       1 slot vectors. Three rows are released 300, 650 and 1,000 cycles before their
+       stars' expiries, and the fourth is never answered. Each release is timed from
+       the row's own first read, less the counted compute cycles that the star had
+       spent before that read in a run of the current design at seed 1 (37, 128 and
+       493 cycles). ``WDOG_MEM_TERM`` is 512, so the compute bound is 97,024 cycles
        and every held lookup is answered or dropped within the encoding-cache checker's
        100,000 cycles. Every star must carry ``WATCHDOG``, the three released ones
        with detail 0x40000101 (compute, pass 1, layer 1) and the fourth with the
@@ -867,21 +869,24 @@ is pending.
        layer 1 GEMM and none of the fourth star's, so a release that comes after its
        star's expiry fails the case, as a release early enough for the star to finish
        does.
-     - passes (``run/sim``). A copy whose first row is released at cycle 101,500,
-       after that star's expiry at 99,516, fails: all four detail words still read
-       0x40000101, but ``MAC`` reads 1,372,160, one below its range.
+     - passes (``run/sim``). On an earlier design a copy whose first row was
+       released at cycle 101,500, after that star's expiry at 99,516, failed: all four
+       detail words still read 0x40000101, but ``MAC`` read 1,372,160, one below its
+       range.
    * - ``wdog_flush_contention``
      - The program of ``wdog_compute_mid_chunk`` on four stars of six nodes, each
        alone in its wave and with one edge on an edge-table row of its own. Each row is
-       held from its first read until 150 to 1,000 cycles before the star's compute
-       bound (97,024 cycles) counted from that read, so that the star expires inside
-       its projecting and routing pass while its GEMM rows, source pieces and
-       destination pieces contend for the feature memory. A second job of 24 graphs
-       is loaded during the stall and must be bit-exact. Only four rows are held,
-       because each held fill keeps an MSHR of the encoding cache. Every star must carry
+       held from its first read until 300, 500, 700 and 900 cycles before the star's
+       expiry, so that the star expires inside its projecting and routing pass while
+       its GEMM rows, source pieces and destination pieces contend for the feature
+       memory. The release is timed from the row's read as for
+       ``wdog_compute_mid_chunk``, with the counted cycles before the read taken from
+       a run of the current design at seed 1 (18, 474, 120 and 487 cycles). A second
+       job of 24 graphs is loaded during the stall and must be bit-exact. Only four
+       rows are held, because each held fill keeps an MSHR of the encoding cache. Every star must carry
        ``WATCHDOG`` with detail 0x40000101, and ``MAC`` must count part of every
        star's layer 1 GEMM.
-     - not yet run to its end
+     - passes (``run/sim``)
    * - ``wdog_late_fill_same_slot``
      - GCN with ``WDOG_MEM_TERM`` at 1,024, in five jobs. A graph alone in its job
        expires in its load while its node 0 waits for a node-table row of group 0,
@@ -1438,12 +1443,19 @@ times are long by a factor of two to eight.
      - The held graph faults in its load, and the second job, with two copies of the
        graph, completes at 62,606 cycles and matches.
    * - ``wdog_compute_mid_chunk``
-     - 45 s
-     - All four stars expire with detail 0x40000101 (compute, pass 1, layer 1). ``MAC``
-       reads 1,378,304, the count with the layer 1 GEMM of the three released stars and
-       without that of the fourth, so the released stars expired after their last pass
-       had started. The first job completes at 100,507 cycles and the second at
-       106,864, and every other graph matches.
+     - 58 s
+     - All four stars expire with detail 0x40000101 (compute, pass 1, layer 1), the
+       released ones at 99,524 to 99,952 cycles. ``MAC`` reads 1,378,304, the count with
+       the layer 1 GEMM of the three released stars and without that of the fourth, so
+       the released stars expired after their last pass had started. The first job
+       completes at 99,989 cycles and the second at 104,973, and every other graph
+       matches.
+   * - ``wdog_flush_contention``
+     - 70 s
+     - All four stars expire with detail 0x40000101 at 99,376 to 100,030 cycles, and
+       ``MAC`` reads 1,615,872, the count with the layer 1 GEMM of every star. The
+       first job completes at 100,095 cycles and the second at 107,901, and its 24
+       graphs match.
    * - ``wdog_late_fill_same_slot``
      - 4,074 s, with the machine loaded about eight times over
      - With each late fill released from the loading job's own read, the two expired

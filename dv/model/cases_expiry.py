@@ -49,14 +49,21 @@ pass gemm route gemm_in=1 gemm_out=2 in_width=32 tile=0 shift=12 out_width=32
 MID_CHUNK_WIDTH = 32
 MID_CHUNK_TERM = 512
 
+# Compute bound of a star of six nodes under the two-pass program
+STAR_BOUND = 640 * (64 + 6 + 5) * 2 * 1 + 2 * MID_CHUNK_TERM
+
 # Edge rows held for the stalled graphs, one (attribute, code) each
 HELD_EDGE_ROWS = ((0, 4), (0, 3), (1, 5), (1, 4))
 
-# Release cycles of the held rows. With the rows never answered, seed 1 logged the
-# expiries at about 99,500, 100,130 and 99,480 cycles, and each release lies 300, 800 and
-# 1,300 cycles before its expiry, so that these graphs expire inside the last pass. The
-# fourth row is never answered.
-MID_CHUNK_RELEASE = (99_200, 99_330, 98_180, 0)
+# Counted compute cycles of each stalled graph before its held row's first read, and how
+# many cycles before its expiry the row returns. The gaps come from runs at seed 1,
+# where the graphs expired 96,987, 96,896, 96,531 and 95,930 cycles after their rows'
+# reads against a bound of 97,024. A release timed from the read follows the
+# graph when the other engines shift its start, and the leads stay clear of both ends
+# of the pass, whose output writes began 1,352 cycles after a release. The fourth row
+# is never answered.
+MID_CHUNK_GAP = (37, 128, 493)
+MID_CHUNK_LEAD = (300, 650, 1_000)
 
 # The released graphs must expire in compute in pass 1, which is layer 1, and the graph
 # whose row never returns in compute at any pass
@@ -69,6 +76,11 @@ def _clear_codes(graph, rows):
     for attr, code in rows:
         column = graph.edge_codes[:, attr]
         graph.edge_codes[:, attr] = np.where(column == code, 0, column)
+
+
+def _hold_after(built, low, high, trigger, delay):
+    """Hold the first read burst touching a range until delay cycles after a trigger read."""
+    built.raw_lines.append(f"holdt {low:x} {high:x} 1 {trigger[0]:x} {trigger[1]:x} {delay}")
 
 
 def _gemm_macs(graph):
@@ -114,11 +126,13 @@ def wdog_compute_mid_chunk(seed):
         _clear_codes(graph, HELD_EDGE_ROWS)
         graph.num_slots = graph.slots_used(3)
 
-    # Hold each stalled graph's row until its release
+    # Release each row its lead before the graph's expiry, timed from the row's own read
     row_bytes = 64 * gcn.EDGE_ROW_WORDS
-    for (attr, code), release in zip(HELD_EDGE_ROWS, MID_CHUNK_RELEASE):
-        low = edge_refs[attr][0] + code * row_bytes
-        built.hold_reads(low, low + row_bytes, count=1, until=release)
+    rows = [(edge_refs[attr][0] + code * row_bytes, edge_refs[attr][0] + (code + 1) * row_bytes)
+            for attr, code in HELD_EDGE_ROWS]
+    for row, gap, lead in zip(rows, MID_CHUNK_GAP, MID_CHUNK_LEAD):
+        _hold_after(built, *row, row, STAR_BOUND - gap - lead)
+    built.hold_reads(*rows[-1], count=1)
 
     built.reg_write(lay.REG_WDOG_MEM_TERM, MID_CHUNK_TERM)
     built.enable()
@@ -127,11 +141,11 @@ def wdog_compute_mid_chunk(seed):
     second = built.submit(built.job(program_addr, table_addr, weight_base, after, stride))
 
     # Every stalled graph expires, the released ones inside the last pass
-    for index, release in enumerate(MID_CHUNK_RELEASE):
+    for index in range(len(HELD_EDGE_ROWS)):
         result = first.graphs[index]
         result.outcomes[:] = [model.Outcome(code=lay.ERR_WATCHDOG)]
         result.words = {}
-        detail = EXPIRED_IN_LAST_PASS if release else EXPIRED_IN_COMPUTE
+        detail = EXPIRED_IN_LAST_PASS if index < len(MID_CHUNK_LEAD) else EXPIRED_IN_COMPUTE
         first.log.append(model.LogExpect(graph=index, code=lay.ERR_WATCHDOG,
                                          sources=model.ALL_SOURCES, detail=detail))
     first.max_optional_faults = 0
@@ -141,8 +155,7 @@ def wdog_compute_mid_chunk(seed):
     settled = sum(2 * _gemm_macs(graph) for graph in others + after)
     settled += sum(_gemm_macs(graph) for graph in stalled)
     settled_conv = sum(_gemm_macs(graph) for graph in others + after)
-    released = [_gemm_macs(graph) for graph, release in zip(stalled, MID_CHUNK_RELEASE)
-                if release]
+    released = [_gemm_macs(graph) for graph in stalled[:len(MID_CHUNK_LEAD)]]
     least = sum(released) - min(released) + 1
     for counter, base in ((PERF_MAC, settled), (PERF_CONV_MAC, settled_conv)):
         built.raw_lines.append(f"counter {counter} {base + least} {base + sum(released)}")
@@ -154,15 +167,15 @@ def wdog_compute_mid_chunk(seed):
 
 # Expiries while the flushed units may still have feature-memory reads queued
 
-# One held edge row for each star, and how many counted cycles before its compute bound
-# each star's row returns. The compute bound of a star of six nodes is
-# 640 x 75 x 2 x 1 + 2 x 512 = 97,024 cycles, counted from about the star's first slot
-# read, which is the trigger of its own release. Hold four rows only, because each
-# held fill keeps one of the cache's eight MSHRs, and with all eight held the next
-# waves' lookups are refused until their loads expire.
+# One held edge row for each star, and how many cycles before the star's expiry it
+# returns. Each row is released from its own first read, which comes the given gap of
+# counted cycles after the star's compute starts. The gaps come from seed 1, where the
+# stars expired 97,006, 96,550, 96,904 and 96,537 cycles after their rows' reads. Hold
+# four rows only, because each held fill keeps one of the cache's eight MSHRs, and with
+# all eight held the next waves' lookups are refused until their loads expire.
 FLUSH_ROWS = ((0, 4), (0, 3), (1, 5), (1, 4))
-FLUSH_LEAD = (150, 400, 700, 1_000)
-FLUSH_BOUND = 640 * (64 + 6 + 5) * 2 * 1 + 2 * MID_CHUNK_TERM
+FLUSH_GAP = (18, 474, 120, 487)
+FLUSH_LEAD = (300, 500, 700, 900)
 
 
 @case
@@ -203,12 +216,12 @@ def wdog_flush_contention(seed):
         _clear_codes(graph, FLUSH_ROWS)
         graph.num_slots = graph.slots_used(3)
 
-    # Release each row its lead before the star's bound, counted from the row's own read
+    # Release each row its lead before the star's expiry, timed from the row's own read
     row_bytes = 64 * gcn.EDGE_ROW_WORDS
-    for (attr, code), lead in zip(FLUSH_ROWS, FLUSH_LEAD):
+    for (attr, code), gap, lead in zip(FLUSH_ROWS, FLUSH_GAP, FLUSH_LEAD):
         low = edge_refs[attr][0] + code * row_bytes
-        built.raw_lines.append(f"holdt {low:x} {low + row_bytes:x} 1 {low:x} "
-                               f"{low + row_bytes:x} {FLUSH_BOUND - lead}")
+        row = (low, low + row_bytes)
+        _hold_after(built, *row, row, STAR_BOUND - gap - lead)
 
     built.reg_write(lay.REG_WDOG_MEM_TERM, MID_CHUNK_TERM)
     built.enable()
@@ -243,11 +256,6 @@ def wdog_flush_contention(seed):
 # loading job's held row this many cycles after that
 LATE_DELAY = 1_000
 LOAD_HOLD = 4_000
-
-
-def _hold_after(built, low, high, trigger, delay):
-    """Hold the first read burst touching a range until delay cycles after a trigger read."""
-    built.raw_lines.append(f"holdt {low:x} {high:x} 1 {trigger[0]:x} {trigger[1]:x} {delay}")
 
 
 def _node_code(graph_list, attr, code, replacement):

@@ -250,11 +250,16 @@ reason.
   specification requires, and the simulator's run passes on it. The case has not yet
   been run in Verilator on the corrected design, because both builds of the top were
   killed when the machine ran out of memory, so it stays listed.
-- `wdog_compute_mid_chunk` places its expiries inside a pass by releasing held edge
-  rows at cycles taken from a run of the design at seed 1, because no port can stall a
-  wave inside a chunk and the compute bound keeps a pass that is not stalled far from
-  expiring. A change of the design's timing or another seed can still move a release
-  away from its expiry, but the case then fails: every star must expire, the three
+- `wdog_compute_mid_chunk` and `wdog_flush_contention` place their expiries inside a
+  pass by releasing held edge rows, because no port can stall a wave inside a chunk and
+  the compute bound keeps a pass that is not stalled far from expiring. Each release is
+  timed from the row's own first read, so a shift of the star's start moves it along,
+  but it also subtracts the compute cycles that the star had counted before that read,
+  and these gaps (18 to 493 cycles) are taken from a run of the current design at seed
+  1. The pass lasts about 1,350 cycles after a release, so the leads of 300 to 1,000
+  cycles keep each expiry well inside it. A larger change of the design's timing
+  or another seed can still move a release out of its pass, but the cases then fail.
+  In `wdog_compute_mid_chunk` every star must expire, the three
   released ones with pass 1 and layer 1 in the detail word, and `MAC` must hold part
   of each released star's layer 1 GEMM and none of the fourth star's. The detail word
   alone cannot tell, because a star stalled before its last pass reports the same
@@ -270,9 +275,6 @@ reason.
   contexts being reused lowest first. Each late fill is released 1,000 cycles after the
   loading job's first read of its own held row, so it meets the loading waves at any
   seed and timing.
-- `wdog_flush_contention` (design review CR-2) has not been run to its end. The flush case releases each star's row a
-  set number of cycles after the row's first read, which comes shortly after the
-  star's compute count starts, so a star's lead into its pass is short by that gap.
 - The tests compare the pass and layer of a `WATCHDOG` detail word for expiries in
   load and write-back, where both fields are zero, and for the released stars of
   `wdog_compute_mid_chunk`. The model does not know which pass a wave in compute had
