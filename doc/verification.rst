@@ -869,10 +869,9 @@ is pending.
        layer 1 GEMM and none of the fourth star's, so a release that comes after its
        star's expiry fails the case, as a release early enough for the star to finish
        does.
-     - passes (``run/sim``). On an earlier design a copy whose first row was
-       released at cycle 101,500, after that star's expiry at 99,516, failed: all four
-       detail words still read 0x40000101, but ``MAC`` read 1,372,160, one below its
-       range.
+     - passes (``run/sim``). A copy whose first row is released 300 cycles after
+       that star's expiry fails at seed 1. All four detail words still read
+       0x40000101, but ``MAC`` reads 1,372,160, one below its range.
    * - ``wdog_flush_contention``
      - The program of ``wdog_compute_mid_chunk`` on four stars of six nodes, each
        alone in its wave and with one edge on an edge-table row of its own. Each row is
@@ -886,7 +885,8 @@ is pending.
        rows are held, because each held fill keeps an MSHR of the encoding cache. Every star must carry
        ``WATCHDOG`` with detail 0x40000101, and ``MAC`` must count part of every
        star's layer 1 GEMM.
-     - passes (``run/sim``)
+     - passes (``run/sim``). A copy whose fourth row returns 300 cycles after that
+       star's expiry fails at seed 1 with ``MAC`` at 1,609,728, one below its range.
    * - ``wdog_late_fill_same_slot``
      - GCN with ``WDOG_MEM_TERM`` at 1,024, in five jobs. A graph alone in its job
        expires in its load while its node 0 waits for a node-table row of group 0,
