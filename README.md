@@ -158,11 +158,13 @@ Measured results:
 Each line is a failing test, a missed target or a feature not yet built, with its
 reason.
 
-- The accumulating and in-place passes have run in the simulator in `gin_early_start`,
-  `gin_empty_pair`, `pna_empty`, `pna_hub`, `pna_molecules` and `program_random` only.
-  `pna_star_layer`, `mixed_models`, the other GIN and GAT cases and `make perf-gin`
-  have not yet run on them, so the GIN utilization figure below is that of the program
-  with a batch-norm pass of its own.
+- The last run of the whole suite (`.ci/run`) preceded four changes: the node
+  encoder's count of lookups ended after a cancel, the MPU's node-operand read enable,
+  the GEMM output queue's staging ready, and the re-aimed releases of
+  `wdog_compute_mid_chunk` and `wdog_flush_contention`. After them only the tests of
+  the units they touch were run (edge processor, MPU, GEMM unit, routed block, engine
+  sequencer, `top_regs` and `irq_coal_mask` from X, and the two watchdog cases), in
+  the simulator and, for the unit testbenches, in Verilator.
 - Barrier idle time on the GIN batch misses its target of under 15%, at 16.3%
   (`make perf-gin`, the same run in `make test`), while GEMM MAC utilization meets 65%
   at 65.4% and the hit rate 95% at 98.0%. The in-place pass removed the update-only
