@@ -237,7 +237,7 @@ coverage:
 	  echo "coverage: merging $$(echo $$files | wc -w) runs"; \
 	  $(call VL_COV_MERGE,$(BUILD)/coverage/rtl.info,$$files) > $(BUILD)/coverage/merge.log 2>&1 \
 	    || { echo "coverage: merge failed, log $(BUILD)/coverage/merge.log"; exit 1; }
-	@dv/scripts/coverage_report.py --target $(COVERAGE_TARGET) $(BUILD)/coverage/rtl.info \
+	@dv/scripts/coverage_report.py --target $(COVERAGE_TARGET) --root . $(BUILD)/coverage/rtl.info \
 	  | tee $(BUILD)/coverage/report.txt
 	@grep -q "^RESULT: PASS" $(BUILD)/coverage/report.txt
 

@@ -4,9 +4,10 @@
 Reads the LCOV file that the coverage merge writes from every Verilator run of
 make test, keeps the design's own source files and prints line and branch
 coverage per unit folder and in all. Exits 1 when the file is missing or holds a
-line it cannot parse, or when no RTL file is in it. A figure under the target is
-reported as MISS and does not change the exit status, because a missed target is
-listed in the known issues rather than failing the build.
+line it cannot parse, or when no RTL file is in it. A figure under the target, or a
+design file that no run measured, is reported as MISS and does not change the exit
+status, because a missed target is listed in the known issues rather than failing the
+build.
 """
 
 import argparse
@@ -20,6 +21,7 @@ EXCLUDED = {
     "rtl/*/*_checker.sv": "bound assertion checkers, not design logic",
     "rtl/macro_models/*": "simulation models of the PDK's memory macros, replaced in layout",
     "rtl/pkg/*": "type and constant definitions only",
+    "rtl/if/*": "interfaces with their modports, no statements",
     "rtl/*/*_pkg.sv": "type and constant definitions only",
 }
 
@@ -65,6 +67,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("info", type=pathlib.Path)
     parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--root", type=pathlib.Path, default=None, help="repository root")
     args = parser.parse_args()
 
     if not args.info.is_file():
@@ -110,10 +113,23 @@ def main():
     for pattern, reason in EXCLUDED.items():
         print(f"  {pattern}: {reason}")
 
-    # Compare with the target
+    # List the design files that no run measured
+    measured = set(lines) | set(branches)
+    root = args.info.resolve().parents[2] if args.root is None else args.root
+    unmeasured = sorted(
+        str(path.relative_to(root)) for path in (root / "rtl").rglob("*.sv")
+        if not excluded(str(path.relative_to(root))) and str(path.relative_to(root)) not in measured)
+    print(f"not measured: {len(unmeasured)} files that no coverage run compiled")
+    for path in unmeasured:
+        print(f"  {path}")
+
+    # Compare with the target, which covers every design file
     for name, value in (("line", line_percent), ("branch", branch_percent)):
-        verdict = "met" if value >= args.target else "MISS"
-        print(f"coverage: {name} {value:.1f}% against {args.target:.0f}%: {verdict}")
+        if unmeasured:
+            verdict = f"MISS ({len(unmeasured)} files not measured)"
+        else:
+            verdict = "met" if value >= args.target else "MISS"
+        print(f"coverage: {name} {value:.1f}% of the measured files against {args.target:.0f}%: {verdict}")
     print("RESULT: PASS")
     return 0
 
