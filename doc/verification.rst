@@ -1036,27 +1036,26 @@ two-layer program of its own).
        recorded or dispatched. In the simulator the descriptor checks came first. A
        copy of the case whose descriptor reads of that job were answered 5,000 cycles
        late failed the same way in the simulator, and passed there once the front end
-       recorded every graph of such a job with ``WEIGHT_BUS``, as it now does. The case
-       itself passes in the simulator on the corrected design, and has not yet been run
-       in Verilator on it, because both builds of the top were killed when the machine
-       ran out of memory.
-     - passes (``run/sim``), listed in ``dv/known_failing.txt`` for Verilator
+       recorded every graph of such a job with ``WEIGHT_BUS``, as it now does. On the
+       corrected design the case passes in both simulators (in Verilator in 254.8 s, in
+       the last ``.ci/run``).
+     - passes in both simulators
    * - ``fault_weight_before_dispatch``
      - The first burst of the first layer image of a job of 1,024 graphs fails with
        SLVERR, and no graph descriptor is answered until 3,000 cycles, so the error
        returns before any wave of the job can form. Every graph must get exactly one
        record, with ``WEIGHT_BUS`` and no output, the completion entry carries
        ``WEIGHT_BUS``, and a clean job of 12 graphs follows.
-     - fails in the simulator (design review CR-3, see the README): the completion
-       entry is written at cycle 6,051 with no status record (run with the
-       descriptors held until cycle 6,000)
+     - passes in both simulators on the corrected design (the last ``.ci/run``). On the
+       design before it, with the descriptors held until cycle 6,000, the completion
+       entry was written at cycle 6,051 with no status record (design review CR-3)
    * - ``fault_weight_after_dispatch``
      - The same on a job of 256 graphs, with the failed burst answered at cycle 16,000,
        after the job's first waves have waited for the image at the barrier
        (``BARRIER_IDLE`` must reach 20,000 engine cycles). Every graph gets exactly one
        ``WEIGHT_BUS`` record.
-     - passes (``run/sim``, 25,448 cycles, ``BARRIER_IDLE`` 57,164, the failed job
-       complete at 18,550)
+     - passes in both simulators (``run/sim``: 25,448 cycles, ``BARRIER_IDLE`` 57,164,
+       the failed job complete at 18,550)
    * - ``fault_bus_job``
      - ``JOB_BUS`` on ring 0 (DECERR) and ring 1 (SLVERR), with job ID 0 and the ring
        entry consumed, DECERR on status records 4 to 7 of a job, and SLVERR on the last

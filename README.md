@@ -242,21 +242,15 @@ reason.
   layout must place. `pgn_ram_1r1w` addresses a tile with the tile's own address
   width, so a shape with fewer words than its macro would read beyond the address
   port; the gather pads its stores to 32 words to avoid it.
-- `make test` took 57 minutes on 8 cores within a run of `.ci/run` that took about
-  68 minutes in all, over the aim of about 30 minutes but inside the CI limit of 120.
-  Its 57 top-level Verilator runs need 3.5 to 4.2 million cycles in all, and the
-  Verilator model of the top simulates 200 to 335 cycles per CPU second (see "Verilator
-  speed" in the verification document). The GIN batch of the system targets runs in the
-  simulator only, because a Verilator run of its 1.85 million cycles would need hours.
-- `fault_bus_weight` failed in Verilator (`vl/fault_bus_weight` in
-  `dv/known_failing.txt`), while the simulator's run passed. The job whose first layer
-  image fails wrote its completion entry without a status record for any of its
-  graphs, because the design wrote no records for a job whose image failed before any
-  record or dispatch, and in Verilator's memory timing that image failed before any
-  descriptor was checked. The design now records every graph of such a job, as the
-  specification requires, and the simulator's run passes on it. The case has not yet
-  been run in Verilator on the corrected design, because both builds of the top were
-  killed when the machine ran out of memory, so it stays listed.
+- The last `.ci/run`, on a machine that other work loaded two to three times over, took
+  about 88 minutes, 81 of them in `make test`, against the aim of about 30. The top's
+  Verilator model took 63 minutes of that to build, because it compiled one file at a
+  time in make's shared job slots while every slot ran a test. It now builds with its
+  own compile jobs, which no whole run has timed yet. The GIN batch took 54 minutes in
+  the simulator in the same run and is the longest test. Only the short top-level cases
+  (`TOP_VL_TESTS`) run in Verilator in `make test`, so a fault that only Verilator's
+  start state or timing shows in a longer case is found only by `make test-top-vl`,
+  which was not run on the current design.
 - `wdog_compute_mid_chunk` and `wdog_flush_contention` place their expiries inside a
   pass by releasing held edge rows, because no port can stall a wave inside a chunk and
   the compute bound keeps a pass that is not stalled far from expiring. Each release is
@@ -322,7 +316,20 @@ reason.
   start-state seeds in either simulator, so the customer's sweep of every case from two
   more Verilator seeds and from X is not done (see "Initial state" in the verification
   document).
-- Line and branch coverage, the formal proofs and layout are not set up yet.
+- Line and branch coverage misses its target: the unit testbenches reach 96.4% of
+  the lines and 97.2% of the branches of the files they compile (`make coverage`, after
+  the last whole run), but the top's model is built without coverage (Verilator 5.052
+  fails to compile its hierarchical build with it), so files that only the top
+  compiles (the weight buffer, the memory engine's and the top's own modules, the
+  macro wrappers) are not measured, and the command processor's files were measured
+  only after that run. Checkers, packages, interfaces and the macro models are left
+  out, each with its reason. The test plan's cover points are not reported by
+  `make coverage`.
+- The formal proofs cover the stream and arbitration cells (FIFO in its flop forms,
+  skid buffer, round-robin arbiter, credit counter) at small sizes (`make formal`). The
+  RAM form of the FIFO did not finish, and the units' own protocols (the memory
+  engine's reordering, the cache's MSHR ownership, one status record per graph) have
+  no proof.
 - PNA runs two layers at width 64, not four at width 80 as before: a general update
   transformation over the node's features and its twelve scaled aggregates takes
   thirteen accumulating K-pieces a layer, and four such layers do not fit the
