@@ -134,6 +134,8 @@ Measured results:
 | GEMM MAC utilization, first 128 graphs of the same batch, program with a batch-norm pass | 64.6% | (no target on this subset) | `make perf-gin-128` |
 | Barrier idle time, first 128 graphs, same program | 8.5% | (no target on this subset) | `make perf-gin-128` |
 | Encoding-cache hit rate at the top, first 128 graphs, same program | 97.8% | (no target on this subset) | `make perf-gin-128` |
+| Line and branch coverage, unit testbenches in Verilator | 96.4% of lines and 97.2% of branches of the files they compile, 17 design files not measured, MISS | 90% of the RTL | `make coverage` after `make test` |
+| Formal proofs of the FIFO, skid buffer, arbiter and credit counter | 5 of 5 proved without a bound | every property proved | `make formal` |
 | Routed block at 2.5 ns, MPUs and gathers built once | 2.02 M cells, 385 k registers, -380 ps (-34 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
 | Feature memory at 2.5 ns | +93 ps (+72 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
 | Scatter at 2.5 ns | +80 ps (+65 ps layout estimate) | met | `make synth-unit U=pgn_scatter` |
