@@ -323,8 +323,9 @@ reason.
   the last whole run), but the top's model is built without coverage (Verilator 5.052
   fails to compile its hierarchical build with it), so files that only the top
   compiles (the weight buffer, the memory engine's and the top's own modules, the
-  macro wrappers) are not measured, and the command processor's files were measured
-  only after that run. Checkers, packages, interfaces and the macro models are left
+  macro wrappers) are not measured. The command processor's testbench failed to build
+  with coverage in that run (a loop that Verilator cannot order once coverage counters
+  are in, now waived), so its eleven files are not in the figure either. Checkers, packages, interfaces and the macro models are left
   out, each with its reason. The test plan's cover points are not reported by
   `make coverage`.
 - The formal proofs cover the stream and arbitration cells (FIFO in its flop forms,
