@@ -214,6 +214,14 @@ Register map
      - Watchdog memory term *M* in [19:0], the cycles allowed for one dependent round
        trip to memory (see `Watchdog`_). Bits [31:20] read as 0. A wave takes the value
        that the register holds when the wave is dispatched.
+   * - 0x094
+     - ``BARRIER_LEAD``
+     - RW
+     - see text
+     - Barrier lead in [3:0], 1 to 15 (see `Layer barrier`_). A written 0 is held as 1,
+       and a read returns the value held. Bits [31:4] read as 0. A job takes the value
+       that the register holds when it enters its program slot, which can be before the
+       previous job completes.
    * - 0x0A0
      - ``ERRLOG_COUNT``
      - RO
@@ -1268,6 +1276,23 @@ Memory errors
    * - status record or completion entry
      - Logged with source 0 and ``WRITE_SLVERR`` or ``WRITE_DECERR``. The record or
        entry counts as written.
+
+Layer barrier
+~~~~~~~~~~~~~
+
+Each engine computes the layers of a wave in order and asks the layer barrier for each
+layer before it starts it. An engine's position in its job is the pair of its wave
+round and its layer, ordered by round and then by layer, where a round follows the last
+layer of the round before it. A wave that starts joins the latest round that an engine
+of its job has started, or opens the next round when the engine's previous wave already
+belongs to it. A request is granted once the layer's image is resident (or its load has
+failed) and the request is at most *LEAD* positions ahead of every other engine of the
+same job that waits at the barrier or computes a granted layer. *LEAD* is the value of
+``BARRIER_LEAD`` when the job entered its program slot. With *LEAD* = 1 every engine
+stays within one layer of the slowest, and with a larger lead the faster engines run
+further ahead. The slowest active engine of a job is always granted once its image is
+resident. The lead decides only which requests are granted and when, so outputs,
+status records and error codes are the same at every lead.
 
 Watchdog
 ~~~~~~~~

@@ -53,6 +53,10 @@
 #define PGN_REG_WDOG_MEM_TERM      0x0090u
 #define PGN_WDOG_MEM_TERM_RESET    40960u
 
+/* Layer barrier */
+#define PGN_REG_BARRIER_LEAD       0x0094u
+#define PGN_BARRIER_LEAD_MASK      0xFu
+
 /* Error log */
 #define PGN_REG_ERRLOG_COUNT       0x00A0u
 #define PGN_REG_ERRLOG_OVERFLOW    0x00A4u

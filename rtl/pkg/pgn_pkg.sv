@@ -418,6 +418,7 @@ package pgn_pkg;
   localparam logic [15:0] REG_IRQ_COAL_COUNT = 16'h0088;
   localparam logic [15:0] REG_IRQ_COAL_TIMER = 16'h008C;
   localparam logic [15:0] REG_WDOG_MEM_TERM = 16'h0090;
+  localparam logic [15:0] REG_BARRIER_LEAD = 16'h0094;
   localparam logic [15:0] REG_ERRLOG_COUNT = 16'h00A0;
   localparam logic [15:0] REG_ERRLOG_OVERFLOW = 16'h00A4;
   localparam logic [15:0] REG_ERRLOG_POP = 16'h00A8;
@@ -432,6 +433,9 @@ package pgn_pkg;
   // Watchdog memory term, cycles per dependent memory round trip
   localparam int unsigned WDOG_MEM_TERM_W = 20;
   localparam logic [WDOG_MEM_TERM_W-1:0] WDOG_MEM_TERM_RESET = 20'd40960;
+
+  // Barrier lead, positions an engine may run ahead of its job's slowest engine
+  localparam int unsigned BARRIER_LEAD_W = 4;
 
   // Watchdog cycles per item and chunk: a message and an update sequence of table ops
   localparam int unsigned WDOG_CHUNK_ITEM_CYCLES = 16 * (MSG_OPS + UPD_OPS);
