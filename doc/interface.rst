@@ -217,7 +217,7 @@ Register map
    * - 0x094
      - ``BARRIER_LEAD``
      - RW
-     - see text
+     - 1
      - Barrier lead in [3:0], 1 to 15 (see `Layer barrier`_). A written 0 is held as 1,
        and a read returns the value held. Bits [31:4] read as 0. A job takes the value
        that the register holds when it enters its program slot, which can be before the
