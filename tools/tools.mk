@@ -31,14 +31,16 @@ VL_TB_CONFIG := dv/scripts/tb_waivers.vlt
 
 #   $(call VL_BUILD,file list,top,build folder,more options)
 # The C++ of the whole top is large, so it is compiled at a low optimisation level.
-# At -O2 a top-level run took 5% less CPU time and the build 83% more.
+# At -O2 a top-level run took 5% less CPU time and the build 83% more. The start-up
+# code (constructors and initial values) runs once, so it is not optimised at all.
 VL_OPT ?= -O1
+VL_OPT_SLOW ?= -O0
 VL_COVERAGE ?= --coverage-line --coverage-user
 VL_BUILD = $(VL) --binary --timing --assert \
   --x-assign unique --x-initial unique \
   $(VL_TB_CONFIG) $(4) \
   -j $(VL_BUILD_JOBS) -Mdir $(3) \
-  -MAKEFLAGS OPT_FAST=$(VL_OPT) -MAKEFLAGS OPT_SLOW=$(VL_OPT) -MAKEFLAGS OPT_GLOBAL=$(VL_OPT) \
+  -MAKEFLAGS OPT_FAST=$(VL_OPT) -MAKEFLAGS OPT_SLOW=$(VL_OPT_SLOW) -MAKEFLAGS OPT_GLOBAL=$(VL_OPT) \
   -f $(1) --top-module $(2)
 
 # VL_START gives the random start state a seed of its own.
