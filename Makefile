@@ -85,17 +85,18 @@ tb_dut = $(or $(TB_DUT_$(1)),$(call tb_top,$(1)).dut)
 tb_seed = $(or $(TB_SEED_$(1)),$(SEED))
 tb_args = +seed=$(call tb_seed,$(1)) $(TB_ARGS_$(1))
 tb_timeout = $(or $(TB_TIMEOUT_$(1)),$(TB_TIMEOUT))
-tb_vl_timeout = $(or $(TB_TIMEOUT_$(1)),$(TB_VL_TIMEOUT_$(1)),$(TB_TIMEOUT))
+tb_vl_timeout = $(or $(TB_VL_TIMEOUT_$(1)),$(TB_TIMEOUT_$(1)),$(TB_TIMEOUT))
 tb_vl_coverage = $(if $(filter undefined,$(origin TB_VL_COVERAGE_$(1))),$(VL_COVERAGE),$(TB_VL_COVERAGE_$(1)))
 
-.PHONY: help lint elab test test-top-vl test-unit coverage formal tools-check clean
+.PHONY: help lint elab test test-top-vl test-top-sim test-unit coverage formal tools-check clean
 
 help:
 	@echo "make lint        Verilator and slang lint of every shipped file list"
 	@echo "make elab        synthesis chip-rule lint ($(TOP), or each common cell)"
-	@echo "make test        unit testbenches and top-level tests in both simulators, and the"
-	@echo "                 Python tests"
+	@echo "make test        unit testbenches in both simulators, top-level tests in Verilator,"
+	@echo "                 the GIN batch in the simulator, and the Python tests"
 	@echo "make test-top-vl top-level tests in Verilator only"
+	@echo "make test-top-sim top-level tests in the simulator only"
 	@echo "make test-unit T=NAME   one testbench in both simulators"
 	@echo "make coverage    line and branch coverage of the last make test's Verilator runs"
 	@echo "make formal      formal proofs of dv/formal"
@@ -134,11 +135,13 @@ elab: tools-check
 PY_TESTS += regs
 PY_SCRIPT_regs := sw/test/check_regs.py
 
-# Top-level tests run in the simulator and in Verilator, the longest cases
+# Top-level tests run in Verilator, the longest cases
 # (TOP_LONGEST) first, so that the last runs to finish are short ones. The Verilator
 # runs wait for their one shared build (below). Make starts every other run while it
-# builds, and comes back to them once the last of those has started.
-TOP_SIMS ?= vl sim
+# builds, and comes back to them once the last of those has started. make test-top-sim
+# runs the same cases in the simulator, outside make test, and TOP_SIMS="vl sim" puts
+# them back into make test.
+TOP_SIMS ?= vl
 TOP_VL_TESTS ?= $(TOP_TESTS)
 longest_first = $(foreach t,$(TOP_LONGEST),$(filter $(t),$(1))) $(filter-out $(TOP_LONGEST),$(1))
 TOP_VL_RUNS := $(if $(filter vl,$(TOP_SIMS)),$(addprefix vl/,$(call longest_first,$(TOP_VL_TESTS))))
@@ -166,6 +169,12 @@ test-top-vl: tools-check
 	@rm -f $(TOP_TESTS:%=$(BUILD)/vl/%/result)
 	@$(MAKE) -k -j$(JOBS) $(addprefix run/vl/,$(call longest_first,$(TOP_TESTS))) || true
 	@dv/scripts/summarize.sh $(BUILD) $(KNOWN_FAILING) $(TOP_TESTS:%=vl/%)
+
+test-top-sim: tools-check
+	@echo "test-top-sim: $(words $(TOP_TESTS)) runs, $(JOBS) jobs, seed $(SEED)"
+	@rm -f $(TOP_TESTS:%=$(BUILD)/sim/%/result)
+	@$(MAKE) -k -j$(JOBS) $(addprefix run/sim/,$(call longest_first,$(TOP_TESTS))) || true
+	@dv/scripts/summarize.sh $(BUILD) $(KNOWN_FAILING) $(TOP_TESTS:%=sim/%)
 
 test-unit: tools-check
 	@test -n "$(T)" || { echo "test-unit: set T=NAME"; exit 1; }
