@@ -13,9 +13,10 @@ Running the tests
 -----------------
 
 Every top-level test runs on one testbench, ``tb_top``, and is named by the case that it
-runs. ``make test`` runs each of them in the simulator and the short ones
-(``TOP_VL_TESTS`` in ``dv/top/top.mk``) also in Verilator, and ``make test-top-vl`` runs
-every one of them in Verilator. You run one test in both with
+runs. ``make test`` runs each of them in Verilator, and ``make test-top-sim`` runs each
+of them in the simulator. The simulator's runs stay out of ``make test`` to keep CI
+within its time, and ``make test TOP_SIMS="vl sim"`` puts them back in. ``make test-top-vl`` runs the
+Verilator runs alone. You run one test in both with
 
 .. code-block:: sh
 
@@ -30,12 +31,12 @@ its progress and ends with ``RESULT: PASS`` or ``RESULT: FAIL (<n> errors)``.
 
 All top-level cases share one Verilator build of ``tb_top`` in ``build/vl/tb_top``.
 ``make test`` builds it as a target of its own (``vl-build/top_regs``, logged in
-``build/vl-build/``) and runs the simulator tests and the unit testbenches while it
-builds. The Verilator runs of the top-level cases wait for that target, and each of them
-then calls the build under a lock and finds it up to date. A failed build leaves a
+``build/vl-build/``) and runs the GIN batch in the simulator and the unit testbenches
+while it builds. The Verilator runs of the top-level cases wait for that target, and
+each of them then calls the build under a lock and finds it up to date. A failed build leaves a
 ``.failed`` mark in the build folder, and every later run fails at once until a source
-changes or you delete the mark. Both lists of top-level runs start with the longest
-cases (``TOP_LONGEST`` in ``dv/top/top.mk``), so the runs that finish last are short.
+changes or you delete the mark. The top-level runs start with the longest cases
+(``TOP_LONGEST`` in ``dv/top/top.mk``), so the runs that finish last are short.
 Make starts every other run before it comes back to the Verilator runs that waited for
 the build.
 
@@ -52,25 +53,85 @@ slots apart. Verilator 5.052 built the GEMM adder trees, the GEMM rounding stage
 MPU function stage as hierarchical blocks too, but kept them flat in the top because
 they have parameters or a bound checker, so they are not listed. A build, including the
 wait for the lock, may take ``TB_BUILD_TIMEOUT`` seconds (3,600). The run that follows
-has a limit of its own, ``TOP_VL_TIMEOUT`` (3,600 s) in Verilator and ``TB_TIMEOUT``
-(900 s) in the simulator, unless ``TB_TIMEOUT_<test>`` sets one for both.
+has a limit of its own, ``TOP_VL_TIMEOUT`` (5,400 s) for every top-level case in
+Verilator, and in the simulator ``TB_TIMEOUT`` (900 s) unless ``TB_TIMEOUT_<test>`` sets
+one.
 
 Verilator speed
 ~~~~~~~~~~~~~~~
 
-A profile of ``gcn_single`` (``perf record`` at 499 samples a second on the model that
-``make run/vl/gcn_single`` builds) put 34% of the time in the library of the ALU slot,
-when each of the 256 slots was a hierarchical block of its own, and no more than 6% of
-it in the slot's own logic. Every call copies 5,742 input bits and 1,758 output bits in
-four-state form and checks every input for a change, and the wrapper that Verilator
-writes calls the library on both clock edges. With the four slots of an MPU in one
-block the calls take about 8%. The rest of the time is the
-design's own logic: the engines (mostly the GEMM trees) 26%, the MPUs 17%, the ALU slots
-14%, the gathers 12%, the MPU function stages 9% and the sampling for assertions 4%. The
-testbench takes less than 1%.
+Verilator 5.052 emits the code of every instance of a module apart, unless the code of
+the instances comes out identical, in which case they share one copy. The top's model
+therefore holds 275 MB of C++, 28% of it start-up code. The code of two instances
+differs for three reasons, each seen in the model's C++:
 
-The table compares the models on ``gcn_window`` (44,300 cycles, seed 1), run side by
-side with the command that ``make run/vl/gcn_window`` runs, on a machine that other
+* Verilator reads the inputs of a module that it keeps whole straight from the signals
+  that drive them, and these differ from instance to instance.
+* A bound checker puts its instance's name into each assertion message and samples the
+  signals that it checks into variables named for that instance.
+* Every call of a function is inlined with temporaries numbered apart.
+
+The four ALU slots of each MPU (``pgn_mpu_slots``) are therefore verilated once as a
+hierarchical block, a library that the top calls 64 times a cycle
+(``dv/top/tb_top.vlt``).
+
+Keeping every signal of a module public (a ``public -module NAME -var "*"`` line in a
+Verilator configuration file) gives each instance inputs of its own, and the instances
+then share most of their code. It cut the fast C++ of the slot library from 6.6 MB to
+2.0 MB, and with each GEMM reduction tree kept a module of its own (``no_inline``) that
+of the GEMM unit testbench from 4.5 MB to 2.7 MB. The runs became slower, though. With
+the ALU slot public, the MPU unit testbench took 54 and 58 CPU seconds against 18 and 18 (two runs
+each, side by side), and with the trees public and kept apart, the GEMM unit testbench
+took 6.1 to 6.8 against 4.1 to 5.0 (three runs each). The setting is therefore not used.
+
+A profile of ``gcn_window`` (``perf record`` at 499 samples a second, seed 1) on the
+model that ``make test`` builds splits the run's time as the table shows. The run took
+215 CPU seconds for 43,238 cycles (201 cycles per CPU second) on a machine that other
+work loaded about six times over.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Part of the model
+     - Share of the run
+   * - Engine logic other than the MPUs and gathers, eight copies (mostly the GEMM
+       trees, the scatter, the edge processor and the sequencer)
+     - 27.0%
+   * - MPUs, without their ALU slots and function stage
+     - 18.1%
+   * - ALU slots, their logic in the library
+     - 11.0%
+   * - ALU slots, the library's evaluation and its check of every input for a change
+     - 5.6%
+   * - ALU slots, the calls from the top, which copy the ports in four-state form
+     - 2.6%
+   * - MPU function stages
+     - 7.8%
+   * - Gathers
+     - 6.3%
+   * - Gather finish stages
+     - 4.6%
+   * - Assertion control checks
+     - 4.6%
+   * - Sampling for assertions
+     - 4.4%
+   * - Top-level units (command processor, cache, memory engine, host interface)
+     - 3.1%
+   * - Verilator's runtime library, the C library and the rest
+     - 2.9%
+
+Two costs come from the way the model is driven rather than from the design. The
+wrapper that Verilator writes for the slot library calls it at every change of the
+clock, and it writes the library's output again at the falling edge, so the MPUs'
+logic that follows the slots runs at both edges. Because the testbench holds the
+checkers off with ``$assertoff`` until the first reset has passed the reset tree,
+Verilator checks the assertion control at every evaluation of every assertion (the
+"assertion control checks" above). The models of the routed block's and the GEMM
+unit's testbenches, which do not use ``$assertoff``, carry no such check.
+
+The table compares earlier models on ``gcn_window`` (44,300 cycles, seed 1), run side
+by side with the command that ``make run/vl/gcn_window`` runs, on a machine that other
 work loaded four to five times over. The CPU time of a run is its own, as Verilator
 reports it, and excludes the case generator. The CPU time of a build is that of the
 command that ``make run/vl/gcn_single`` runs with four jobs, the kernel's share
@@ -98,26 +159,32 @@ machine, which rose from about 10 to about 35 over the three builds.
      - 215 s, against 227 s for ``-O1`` run beside it
      - 206, against 195
 
-The model stays at ``-O1``, because ``-O2`` saved 5% of a run for 83% more build time.
-Several copies of a run share the machine in ``make test``, so a model with more than
-one thread (``--threads``) would not shorten it. The ALU slots would cost less in a flat
-build, but it did not finish in an earlier attempt, where it wrote 687 MB of C++.
+The model stays at ``-O1``, because ``-O2`` saved 5% of a run for 83% more build time,
+and its start-up code is compiled at ``-O0``. Several copies of a run share the machine
+in ``make test``, so a model with more than one thread (``--threads``) would not
+shorten it. A flat build of the slots did not finish in an earlier attempt, where it
+wrote 687 MB of C++, and a flat build of 16 slots wrote 41 MB.
 
 Time of make test
 ~~~~~~~~~~~~~~~~~
 
-The 55 top-level cases run about 3.5 to 4.2 million cycles in all. The cycles of 42 of
-them were measured in Verilator or by earlier runs, and those of the other 13 were
-estimated from the simulator's time, at 200 to 430 cycles per second of it (the cases
-with both figures spread that widely). At 200 to 260 cycles per CPU second the Verilator
-runs take 220 to 350 CPU minutes. The simulator's runs of every test took 16 minutes on
-8 cores (see Results), the unit testbenches in Verilator take about 2 CPU minutes each
-(the MPU's did), and the top's model takes 23 CPU minutes to build. On 8 cores
-``make test`` should therefore take 50 to 70 minutes, or 45 to 50 at the 335 cycles per
-CPU second that ``fault_bus_job`` reached on a lightly loaded machine. The longest case,
-``fault_malformed`` (334,000 cycles), starts once the model is built and takes about
-25 minutes in Verilator. This estimate has not been checked by a run of the whole
-``make test``.
+The 63 top-level tests run about 4 million cycles in all, and ``make test`` runs every
+one of them in Verilator, with ``gcn_single`` a second time. At the 201 cycles per CPU
+second that ``gcn_window`` reached on a heavily loaded machine (see "Verilator speed"),
+these runs take about 330 CPU minutes, or 41 minutes on 8 cores. At the 335 cycles per
+CPU second that ``fault_bus_job`` reached on a lightly loaded machine, they take about
+200 CPU minutes, or 25 minutes. The top's model took 23 CPU minutes to build, the unit
+testbenches take about 2 CPU minutes each in Verilator (the MPU's did), and the GIN
+batch (1.84 million cycles) runs in the simulator beside them, where it took 10 to 15
+minutes on a lightly loaded machine and 54 minutes in a whole run on a loaded one. On 8
+cores ``make test`` should therefore take about 35 to 55 minutes. The longest case,
+``fault_malformed`` (334,000 cycles), starts once the model is built and takes 17 to 28
+minutes at these rates. These are estimates from the rates above. No whole ``make test``
+has run with every top-level case in Verilator.
+
+The simulator's runs of the top-level cases are in ``make test-top-sim``, outside CI.
+The idle phases of the cases (interrupt timers, watchdog expiries) are set by the case
+generator and were left as they are, so every case checks what it checked before.
 
 .. list-table::
    :header-rows: 1

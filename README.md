@@ -63,13 +63,14 @@ This is the command that `.ci/run` runs after it has installed the Debian packag
 that the build needs. `make lint` runs Verilator `-Wall` and slang on the shipped file
 lists, and `make elab` runs the synthesis tool's chip-rule lint on the whole top.
 `make test` runs every unit testbench in Verilator and in the simulator, every
-top-level test in the simulator, the short top-level tests (`TOP_VL_TESTS` in
-`dv/top/top.mk`) in Verilator, one of them again from another random start state, and
-the Python checks of the register header and the
-reference model. It ends with a `test: N passed, M failed` line. The top-level
+top-level test in Verilator, one of them again from another random start state, the
+GIN batch in the simulator (see below), and the Python checks of the register header
+and the reference model. It ends with a `test: N passed, M failed` line. The top-level
 Verilator runs share one build of `tb_top`, which make starts first and runs the other
-tests while it builds.
-The longest top-level cases (`TOP_LONGEST` in `dv/top/top.mk`) start first.
+tests while it builds. The GIN batch and then the longest top-level
+cases (`TOP_LONGEST` in `dv/top/top.mk`) start first, and `JOBS` and the build's
+compile jobs default to the number of cores (`nproc`). The top-level tests run in the
+simulator with `make test-top-sim`, which CI does not run, to keep it within its time.
 `make coverage` reports the line and branch coverage of the RTL that the Verilator runs
 of the last `make test` reached, `make formal` runs the formal proofs of `dv/formal`,
 `make mutants` runs the deliberate test bugs of `dv/mutants/table.tsv`, and
@@ -81,8 +82,9 @@ unknown values. Layout runs outside CI.
 
 To work on one test, `make test-unit T=NAME` runs it in both simulators, and
 `make run/vl/NAME`, `make run/sim/NAME` and `make run/py/NAME` run it in one.
-`make test-top-vl` runs every top-level test in Verilator. The tools and the step that
-each one runs are listed in `tools/README.rst`.
+`make test-top-vl` runs every top-level test in Verilator and `make test-top-sim` every
+one in the simulator. The tools and the step that each one runs are listed in
+`tools/README.rst`.
 
 `make perf-gin` runs the five-layer GIN batch of 1,024 graphs on which the utilization,
 barrier-idle and encoding-cache targets are specified, in the simulator, and prints the
@@ -244,15 +246,20 @@ reason.
   layout must place. `pgn_ram_1r1w` addresses a tile with the tile's own address
   width, so a shape with fewer words than its macro would read beyond the address
   port; the gather pads its stores to 32 words to avoid it.
-- The last `.ci/run`, on a machine that other work loaded two to three times over, took
-  about 88 minutes, 81 of them in `make test`, against the aim of about 30. The top's
-  Verilator model took 63 minutes of that to build, because it compiled one file at a
-  time in make's shared job slots while every slot ran a test. It now builds with its
-  own compile jobs, which no whole run has timed yet. The GIN batch took 54 minutes in
-  the simulator in the same run and is the longest test. Only the short top-level cases
-  (`TOP_VL_TESTS`) run in Verilator in `make test`, so a fault that only Verilator's
-  start state or timing shows in a longer case is found only by `make test-top-vl`,
-  which was not run on the current design.
+- The last measured `.ci/run`, on a clean clone with an empty HOME on 8 cores, took
+  6,859 s (114 minutes) against a limit of 120 and an aim of 30, when `make test` ran
+  every top-level case in the simulator and only the short ones in Verilator. `make test`
+  now runs every top-level case in Verilator and none in the simulator
+  (`make test-top-sim` runs those), which the verification document estimates at 35 to
+  55 minutes on 8 cores ("Time of make test"). Neither `make test` nor `.ci/run` has been
+  timed in this form. The Verilator model of the top runs about 200 to 335 cycles per
+  CPU second, a tenth of the simulator's speed. Verilator emits the code of each
+  engine, MPU and gather apart, and a profile puts 27% of a run in the engines' logic,
+  18% in the MPUs and 19% in their ALU slots ("Verilator speed"). The GIN batch took 54
+  minutes in the simulator in a loaded whole run and is the longest test.
+- Most top-level cases have not run in Verilator on the current design, only the short
+  ones that `make test` ran there before, so the first `make test` that runs them all
+  may show failures that only Verilator's start state or memory timing brings out.
 - `wdog_compute_mid_chunk` and `wdog_flush_contention` place their expiries inside a
   pass by releasing held edge rows, because no port can stall a wave inside a chunk and
   the compute bound keeps a pass that is not stalled far from expiring. Each release is
