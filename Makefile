@@ -204,7 +204,7 @@ run/vl/%: FORCE
 # fails with the build's log. The build leaves make's job slots to the other runs and
 # compiles with its own jobs, because with a shared slot it compiled one file at a time
 # while every slot ran a test, and every Verilator run of the top waited for it.
-$(TOP_TESTS:%=run/vl/%): vl-build/$(firstword $(TOP_TESTS))
+$(addprefix run/vl/,$(sort $(TOP_TESTS) $(TOP_VL_TESTS))): vl-build/$(firstword $(TOP_TESTS))
 
 vl-build/%: FORCE
 	@mkdir -p $(call tb_vl_dir,$*) $(BUILD)/vl-build
