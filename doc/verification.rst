@@ -1290,8 +1290,11 @@ are left out of the figures, each with its reason in ``dv/scripts/coverage_repor
 The top-level cases add nothing to the figures yet. The top's Verilator model is built
 without coverage, because with it Verilator 5.052 writes a hierarchical block (the ALU
 slots of an MPU) whose symbol table names the testbench package's classes without their
-definitions, and the C++ compile fails. A flat build of the top is too large to compile
-(see "Verilator speed"), and the simulator counts no line or branch coverage.
+definitions, and the C++ compile fails. The same hierarchical build with coverage, but
+with a small top that instantiates the slots and imports the testbench package, compiled
+and wrote the slots' coverage, so the failure lies in the whole top's build, which has
+not been repeated. A flat build of the top is too large to compile (see "Verilator
+speed"), and the simulator counts no line or branch coverage.
 
 Cover points
 ------------
