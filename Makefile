@@ -206,6 +206,8 @@ vl-build/%: FORCE
 
 # Formal proofs of dv/formal, each a task of its .sby file
 FORMAL_TASKS ?= fifo_flops fifo_pass_through skid arb credit
+# RAM form of the FIFO and the feature memory queue
+FORMAL_TASKS += fifo_ram fbuf_queue
 FORMAL_TIMEOUT ?= 900
 formal:
 	@echo "formal: $(FORMAL_TASKS)"

@@ -8,3 +8,6 @@ pgn_credit.sv
 fv_stream.sv
 fv_rr_arb.sv
 fv_credit.sv
+fv_storage.sv
+pgn_feature_buf_queue.sv
+fv_fbuf_queue.sv

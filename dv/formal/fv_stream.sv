@@ -58,6 +58,66 @@ module fv_stream #(
     assert property (@(posedge clk) !started || !rst_n || (count == occupancy));
     a_ready_when_room :
     assert property (@(posedge clk) !started || !rst_n || (occupancy == Capacity) || in_ready);
+
+    // Lemmas of the RAM form, which let induction close without walking the whole depth
+    if ((DEPTH * WIDTH > 4096) || (DEPTH > 32)) begin : g_ram_lemmas
+      localparam int unsigned PrefetchDepth = 3;
+
+      int unsigned ram_count;
+      int unsigned read_pointer;
+      int unsigned write_pointer;
+      int unsigned returning;
+      int unsigned prefetched;
+      int unsigned prefetch_read;
+      int unsigned prefetch_write;
+      int unsigned position;
+      logic        in_prefetch;
+      logic        in_flight;
+      logic        in_ram;
+
+      assign ram_count = 32'(u_dut.g_ram.ram_count);
+      assign read_pointer = 32'(u_dut.g_ram.read_pointer);
+      assign write_pointer = 32'(u_dut.g_ram.write_pointer);
+      assign returning = 32'(u_dut.g_ram.read_returning);
+      assign prefetched = 32'(u_dut.g_ram.prefetch_count);
+      assign prefetch_read = 32'(u_dut.g_ram.u_prefetch.read_pointer);
+      assign prefetch_write = 32'(u_dut.g_ram.u_prefetch.write_pointer);
+
+      // Locate the marked entry
+      assign in_prefetch = marked && (32'(ahead) < prefetched);
+      assign in_flight = marked && (returning != 0) && (32'(ahead) == prefetched);
+      assign in_ram = marked && (32'(ahead) >= prefetched + returning);
+      assign position = (read_pointer + 32'(ahead) - prefetched - returning) % DEPTH;
+
+      l_split :
+      assert property (@(posedge clk) !started || !rst_n ||
+                       (32'(count) == ram_count + returning + prefetched));
+      l_ram_pointers :
+      assert property (@(posedge clk) !started || !rst_n ||
+                       ((read_pointer < DEPTH) && (write_pointer == (read_pointer + ram_count) % DEPTH)));
+      l_prefetch_room :
+      assert property (@(posedge clk) !started || !rst_n ||
+                       (prefetched + returning <= PrefetchDepth));
+      l_prefetch_pointers :
+      assert property (@(posedge clk) !started || !rst_n || ((prefetch_read < PrefetchDepth) &&
+                       (prefetch_write == (prefetch_read + prefetched) % PrefetchDepth)));
+      l_marked_held :
+      assert property (@(posedge clk) !started || !rst_n || !marked || (ahead < occupancy));
+      for (genvar slot = 0; slot < PrefetchDepth; slot++) begin : g_prefetch_slot
+        l_marked_prefetch :
+        assert property (@(posedge clk) !started || !rst_n || !in_prefetch ||
+                         ((prefetch_read + 32'(ahead)) % PrefetchDepth != slot) ||
+                         (u_dut.g_ram.u_prefetch.u_storage.words[slot] == marked_data));
+      end
+      l_marked_in_flight :
+      assert property (@(posedge clk) !started || !rst_n || !in_flight ||
+                       (u_dut.g_ram.ram_rdata == marked_data));
+      for (genvar word = 0; word < DEPTH; word++) begin : g_ram_word
+        l_marked_ram :
+        assert property (@(posedge clk) !started || !rst_n || !in_ram || (position != word) ||
+                         (u_dut.g_ram.u_ram.u_storage.words[word] == marked_data));
+      end
+    end
   end else begin : g_skid
     pgn_skid #(
         .WIDTH(WIDTH)

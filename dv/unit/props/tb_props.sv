@@ -7,15 +7,20 @@ module tb_props;
 
   logic                      clk = 1'b0;
   logic                      rst_n;
-  logic [       Streams-1:0] in_valid;
-  logic [       Streams-1:0] out_ready;
-  logic [       Streams-1:0] mark;
-  logic [               3:0] data      [Streams];
-  logic [               3:0] req;
+  logic        [Streams-1:0] in_valid;
+  logic        [Streams-1:0] out_ready;
+  logic        [Streams-1:0] mark;
+  logic        [        3:0] data        [Streams];
+  logic        [        3:0] req;
   logic                      hold;
   logic                      take;
   logic                      give;
-  logic [       Streams-1:0] in_ready;
+  logic                      queue_clear;
+  logic                      queue_valid;
+  logic        [        3:0] queue_data;
+  logic                      queue_pop;
+  logic                      queue_mark;
+  logic        [Streams-1:0] in_ready;
   int unsigned               seed;
 
   always #5 clk = !clk;
@@ -89,19 +94,31 @@ module tb_props;
   fv_rr_arb #(
       .N(4)
   ) u_arb (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .req(req),
-      .hold(hold)
+      .req  (req),
+      .hold (hold)
   );
 
   fv_credit #(
       .CREDITS(5)
   ) u_credit (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .take (take),
+      .give (give)
+  );
+
+  fv_fbuf_queue #(
+      .WIDTH(4)
+  ) u_fbuf_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .take(take),
-      .give(give)
+      .clear(queue_clear),
+      .in_valid(queue_valid),
+      .in_data(queue_data),
+      .pop(queue_pop),
+      .mark(queue_mark)
   );
 
   // Drive random inputs within the proofs' assumptions
@@ -119,6 +136,11 @@ module tb_props;
     hold = 1'b0;
     take = 1'b0;
     give = 1'b0;
+    queue_clear = 1'b0;
+    queue_valid = 1'b0;
+    queue_data = '0;
+    queue_pop = 1'b0;
+    queue_mark = 1'b0;
     for (int stream = 0; stream < Streams; stream++) begin
       data[stream] = '0;
     end
@@ -139,6 +161,11 @@ module tb_props;
       hold = (($urandom % 4) == 0) && ((u_arb.granted_before & req) != '0);
       take = (($urandom % 2) == 0) && u_credit.available;
       give = (($urandom % 2) == 0) && ((u_credit.outstanding != '0) || take);
+      queue_clear = ($urandom % 64) == 0;
+      queue_valid = ($urandom % 4) != 0;
+      queue_data = 4'($urandom);
+      queue_pop = ($urandom % 3) != 0;
+      queue_mark = ($urandom % 8) == 0;
       if (cycle % 5000 == 4999) begin
         $display("tb_props: %0d cycles", cycle + 1);
       end
