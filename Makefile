@@ -208,6 +208,8 @@ vl-build/%: FORCE
 FORMAL_TASKS ?= fifo_flops fifo_pass_through skid arb credit
 # RAM form of the FIFO and the feature memory queue
 FORMAL_TASKS += fifo_ram fbuf_queue
+# Watchdog bounds and counting
+FORMAL_TASKS += watchdog_bounds watchdog_count
 FORMAL_TIMEOUT ?= 900
 formal:
 	@echo "formal: $(FORMAL_TASKS)"

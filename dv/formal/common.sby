@@ -6,14 +6,20 @@ arb
 credit
 fifo_ram stream other_engine
 fbuf_queue
+watchdog_bounds other_engine
+watchdog_count other_engine
 
 [options]
 mode prove
 fifo_ram: depth 12
+watchdog_bounds: depth 8
+watchdog_count: depth 12
 
 [engines]
 ~other_engine: abc pdr
 fifo_ram: smtbmc
+watchdog_bounds: smtbmc
+watchdog_count: smtbmc
 
 [script]
 fifo_flops: read_slang -f files.f --top fv_stream -G KIND=0 -G WIDTH=4 -G DEPTH=4 -G PASS_THROUGH=0 -G LATENCY=0
@@ -27,6 +33,12 @@ arb: prep -top fv_rr_arb
 credit: prep -top fv_credit
 fbuf_queue: read_slang -f files.f --top fv_fbuf_queue -G WIDTH=4
 fbuf_queue: prep -top fv_fbuf_queue
+watchdog_bounds: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv MAX_NODES=2 MAX_EDGES=2 MAX_PASSES=1 MAX_LAYERS=2
+watchdog_bounds: read_slang pgn_pkg_proof.sv pgn_watchdog.sv fv_storage.sv fv_watchdog.sv --top fv_watchdog -G PART=0 -G CONTEXTS=2 -G MAX_MEM_TERM=15
+watchdog_bounds: prep -top fv_watchdog
+watchdog_count: read_slang pgn_pkg.sv pgn_watchdog.sv fv_storage.sv fv_watchdog.sv --top fv_watchdog -G PART=1 -G CONTEXTS=2
+watchdog_count: cutpoint fv_watchdog/u_dut.memory_bound fv_watchdog/u_dut.compute_bound
+watchdog_count: prep -top fv_watchdog
 
 [files]
 files.f
@@ -43,3 +55,7 @@ fv_credit.sv
 fv_storage.sv
 ../../rtl/engine/seq/pgn_feature_buf_queue.sv
 fv_fbuf_queue.sv
+../../rtl/pkg/pgn_pkg.sv
+resize_pkg.py
+../../rtl/engine/seq/pgn_watchdog.sv
+fv_watchdog.sv

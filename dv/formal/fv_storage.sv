@@ -15,13 +15,3 @@ module fv_storage #(
   end
 
 endmodule
-
-bind pgn_fifo_flops fv_storage #(
-    .WORDS(DEPTH),
-    .WIDTH(WIDTH)
-) u_storage (.storage(storage));
-
-bind pgn_ram_1r1w fv_storage #(
-    .WORDS(WORDS),
-    .WIDTH(WIDTH)
-) u_storage (.storage(g_flops.memory));

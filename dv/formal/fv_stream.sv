@@ -191,3 +191,14 @@ module fv_stream #(
   assert property (@(posedge clk) !started || rst_n || !in_ready);
 
 endmodule
+
+// Storage words that the RAM form's lemmas read
+bind pgn_fifo_flops fv_storage #(
+    .WORDS(DEPTH),
+    .WIDTH(WIDTH)
+) u_storage (.storage(storage));
+
+bind pgn_ram_1r1w fv_storage #(
+    .WORDS(WORDS),
+    .WIDTH(WIDTH)
+) u_storage (.storage(g_flops.memory));
