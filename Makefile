@@ -210,6 +210,8 @@ FORMAL_TASKS ?= fifo_flops fifo_pass_through skid arb credit
 FORMAL_TASKS += fifo_ram fbuf_queue
 # Watchdog bounds and counting
 FORMAL_TASKS += watchdog_bounds watchdog_count
+# Memory engine read path, bounded
+FORMAL_TASKS += mem_read
 FORMAL_TIMEOUT ?= 900
 formal:
 	@echo "formal: $(FORMAL_TASKS)"

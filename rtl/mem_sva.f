@@ -1,2 +1,3 @@
 rtl/mem/pgn_mem_read_checker.sv
 rtl/mem/pgn_mem_write_checker.sv
+rtl/mem/pgn_mem_read_route_checker.sv

@@ -6,12 +6,15 @@ arb
 credit
 fifo_ram stream other_engine
 fbuf_queue
+mem_read other_engine bounded
 watchdog_bounds other_engine
 watchdog_count other_engine
 
 [options]
-mode prove
+~bounded: mode prove
+bounded: mode bmc
 fifo_ram: depth 12
+mem_read: depth 16
 watchdog_bounds: depth 8
 watchdog_count: depth 12
 
@@ -20,6 +23,7 @@ watchdog_count: depth 12
 fifo_ram: smtbmc
 watchdog_bounds: smtbmc
 watchdog_count: smtbmc
+bounded: abc bmc3
 
 [script]
 fifo_flops: read_slang -f files.f --top fv_stream -G KIND=0 -G WIDTH=4 -G DEPTH=4 -G PASS_THROUGH=0 -G LATENCY=0
@@ -33,6 +37,9 @@ arb: prep -top fv_rr_arb
 credit: prep -top fv_credit
 fbuf_queue: read_slang -f files.f --top fv_fbuf_queue -G WIDTH=4
 fbuf_queue: prep -top fv_fbuf_queue
+mem_read: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv MAX_READS=2 AXI_ID_W=1 MAX_BURST_BEATS=2 RD_CLIENTS=2 WR_CLIENTS=2 WBUF_READ_LIMIT=1 MEM_TAG_W=3 AXI_ADDR_W=16
+mem_read: read_slang -f mem.f --top fv_mem_read -G MAX_BEATS=4
+mem_read: prep -top fv_mem_read
 watchdog_bounds: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv MAX_NODES=2 MAX_EDGES=2 MAX_PASSES=1 MAX_LAYERS=2
 watchdog_bounds: read_slang pgn_pkg_proof.sv pgn_watchdog.sv fv_storage.sv fv_watchdog.sv --top fv_watchdog -G PART=0 -G CONTEXTS=2 -G MAX_MEM_TERM=15
 watchdog_bounds: prep -top fv_watchdog
@@ -57,5 +64,10 @@ fv_storage.sv
 fv_fbuf_queue.sv
 ../../rtl/pkg/pgn_pkg.sv
 resize_pkg.py
+mem.f
+../../rtl/mem/pgn_mem_burst_size.sv
+../../rtl/mem/pgn_mem_id_pool.sv
+../../rtl/mem/pgn_mem_read.sv
+fv_mem_read.sv
 ../../rtl/engine/seq/pgn_watchdog.sv
 fv_watchdog.sv
