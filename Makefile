@@ -212,6 +212,8 @@ FORMAL_TASKS += fifo_ram fbuf_queue
 FORMAL_TASKS += watchdog_bounds watchdog_count
 # Memory engine read path, bounded
 FORMAL_TASKS += mem_read
+# Feature memory ports, bounded
+FORMAL_TASKS += fbuf
 FORMAL_TIMEOUT ?= 900
 formal:
 	@echo "formal: $(FORMAL_TASKS)"

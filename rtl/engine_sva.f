@@ -20,6 +20,7 @@ rtl/engine/routed/pgn_scatter_stage_checker.sv
 rtl/engine/seq/pgn_engine_seq_checker.sv
 rtl/engine/seq/pgn_feature_buf_checker.sv
 rtl/engine/seq/pgn_feature_buf_queue_checker.sv
+rtl/engine/seq/pgn_feature_buf_order_checker.sv
 rtl/engine/seq/pgn_gvec_store_checker.sv
 rtl/engine/seq/pgn_program_store_checker.sv
 rtl/engine/seq/pgn_region_alloc_checker.sv

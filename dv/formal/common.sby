@@ -6,6 +6,7 @@ arb
 credit
 fifo_ram stream other_engine
 fbuf_queue
+fbuf other_engine bounded
 mem_read other_engine bounded
 watchdog_bounds other_engine
 watchdog_count other_engine
@@ -14,6 +15,7 @@ watchdog_count other_engine
 ~bounded: mode prove
 bounded: mode bmc
 fifo_ram: depth 12
+fbuf: depth 14
 mem_read: depth 16
 watchdog_bounds: depth 8
 watchdog_count: depth 12
@@ -37,6 +39,8 @@ arb: prep -top fv_rr_arb
 credit: prep -top fv_credit
 fbuf_queue: read_slang -f files.f --top fv_fbuf_queue -G WIDTH=4
 fbuf_queue: prep -top fv_fbuf_queue
+fbuf: read_slang -f files.f -f fbuf.f --top fv_feature_buf -G PORTS=2 -G WORDS=2 -G BANKS=1
+fbuf: prep -top fv_feature_buf
 mem_read: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv MAX_READS=2 AXI_ID_W=1 MAX_BURST_BEATS=2 RD_CLIENTS=2 WR_CLIENTS=2 WBUF_READ_LIMIT=1 MEM_TAG_W=3 AXI_ADDR_W=16
 mem_read: read_slang -f mem.f --top fv_mem_read -G MAX_BEATS=4
 mem_read: prep -top fv_mem_read
@@ -62,7 +66,13 @@ fv_credit.sv
 fv_storage.sv
 ../../rtl/engine/seq/pgn_feature_buf_queue.sv
 fv_fbuf_queue.sv
+fbuf.f
 ../../rtl/pkg/pgn_pkg.sv
+../../rtl/if/pgn_fbuf_if.sv
+../../rtl/common/pgn_ram_sp_macro.sv
+../../rtl/common/pgn_ram_sp.sv
+../../rtl/engine/seq/pgn_feature_buf.sv
+fv_feature_buf.sv
 resize_pkg.py
 mem.f
 ../../rtl/mem/pgn_mem_burst_size.sv

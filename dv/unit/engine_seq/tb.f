@@ -12,6 +12,7 @@ rtl/if/pgn_mem_wr_if.sv
 -f rtl/engine/seq.f
 rtl/engine/seq/pgn_feature_buf_checker.sv
 rtl/engine/seq/pgn_feature_buf_queue_checker.sv
+rtl/engine/seq/pgn_feature_buf_order_checker.sv
 rtl/engine/seq/pgn_gvec_store_checker.sv
 rtl/engine/seq/pgn_region_alloc_checker.sv
 rtl/engine/seq/pgn_wtile_mux_checker.sv
