@@ -1163,53 +1163,172 @@ issued MACs and the cycles outside layers.
 Formal proofs
 -------------
 
-``make formal`` proves the stream and arbitration cells that every unit builds on, at
-small sizes, with SymbiYosys and Yosys ``read_slang``. Each harness in ``dv/formal``
-instantiates one cell, and its properties are clocked assertions of one expression, so
-that the same lines run as concurrent assertions in the simulator too
-(``make test-unit T=props`` drives every harness with random stimulus that keeps to the
-proofs' assumptions). A stream harness marks one entry chosen by the solver and follows
-it to the head of the buffer, so a proof covers order, data, loss and duplication of
-every entry.
+``make formal`` proves the stream cells and the units' own protocols at small sizes,
+with SymbiYosys and Yosys ``read_slang``. Each harness in ``dv/formal`` instantiates one
+cell or unit, and its properties are clocked assertions of one expression. The cells'
+harnesses also run in the simulator (``make test-unit T=props`` drives each with random
+stimulus that keeps to the proofs' assumptions), and the units' properties are written
+again as concurrent assertions in bound checkers, which the unit testbenches run. A
+stream or unit harness marks one entry or request chosen by the solver and follows it,
+so a proof covers order, data, loss and duplication of every one.
+
+A unit whose sizes come from the package is proved with a resized copy of it.
+``dv/formal/resize_pkg.py`` writes the copy in the proof's work folder, and it stops
+the proof when a constant it is told to set is not declared exactly once. Where PDR
+does not finish, the harness adds lemmas about the unit's internal state (named
+``l_*``) and the proof is closed by k-induction. A lemma is an assertion like any
+other, so a wrong lemma fails the proof. A bounded task proves its properties on every
+trace up to its depth only.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 38 40
+   :widths: 18 30 40 12
 
    * - Task
-     - Cell and size
+     - Cell or unit and size
      - Properties
+     - Proof
    * - ``fifo_flops``
      - ``pgn_fifo``, 4 entries of 4 bits
      - The marked entry leaves after those ahead of it with its own data, nothing is
        offered that was not written, the count equals the entries held, ready whenever
        there is room, never ready in reset, an entry is offered in the cycle after it
-       is written. Unbounded (PDR).
+       is written.
+     - PDR
    * - ``fifo_pass_through``
      - ``pgn_fifo`` with ``PASS_THROUGH``, 3 entries
-     - The same. Unbounded (PDR).
+     - The same.
+     - PDR
+   * - ``fifo_ram``
+     - ``pgn_fifo`` in its RAM form, 33 entries of 1 bit
+     - The same, with an entry offered within 3 cycles.
+     - k-induction, depth 12
    * - ``skid``
      - ``pgn_skid``, 4 bits
-     - The stream properties, with an entry offered within one cycle. Unbounded (PDR).
+     - The stream properties, with an entry offered within one cycle.
+     - PDR
    * - ``arb``
      - ``pgn_rr_arb``, 4 requesters
      - One grant at most, only to a requester, a grant whenever a request waits and
        nothing is held, a held grant stays, the index names the grant, and a requester
-       that keeps asking is granted within 3 other grants. Unbounded (PDR).
+       that keeps asking is granted within 3 other grants.
+     - PDR
    * - ``credit``
      - ``pgn_credit``, 5 credits
      - Credits held and credits out add up to the total, and ``available`` follows the
-       count. Unbounded (PDR).
+       count.
+     - PDR
+   * - ``fbuf_queue``
+     - ``pgn_feature_buf_queue``, 4 bits
+     - The marked request reaches the head after those ahead of it with its own data,
+       the valid places match the requests held, never more than two, ready with room,
+       and a clear drops every request, the one taken in its cycle included.
+     - PDR
+   * - ``fbuf``
+     - ``pgn_feature_buf``, 2 ports, 2 words in one bank
+     - A marked read returns the data of the marked write in every half that no later
+       write covered, where later means accepted in a later cycle (writes accepted in
+       the same cycle as either are left out, and so is a write whose port is flushed
+       before its grant). Every port's reads are answered in order, never more
+       than 4 await an answer, and no answer comes without a read. Data is followed on
+       the lowest and highest bit of each half. The harness also bounds the answer time
+       at 4 x ports\ :sup:`2` + 3 = 19 cycles, which lies beyond the depth, so that
+       bound is not proved.
+     - bounded, depth 14
+   * - ``mem_read``
+     - ``pgn_mem_read``, 2 clients, 2 IDs, bursts of up to 2 beats, requests of up to
+       4 beats, 3-bit tags, 16-bit addresses
+     - A memory model answers each burst by its ID in any order across IDs, interleaves
+       their beats, keeps each ID's beats in order and returns each beat's own address
+       as data. An ID is reused only after its last beat, so never more bursts are open
+       than IDs. Every answer with the marked request's tag reaches its client with its
+       wave, a beat place inside the request and the data of that place's address, the
+       marked beat arrives no more than once, and exactly once when everything has
+       drained. Clients number their requests, so a client's tags in flight differ.
+     - bounded, depth 16
+   * - ``watchdog_bounds``
+     - ``pgn_watchdog``, 2 contexts, package resized to 2 nodes, 2 edges, 1 pass and
+       2 layers, inputs up to 1 and *M* up to 15
+     - The load and compute bounds that reach a context 4 cycles after its arm are
+       those of the formula in the interface specification (section Watchdog) for
+       the inputs of that arm.
+     - k-induction, depth 8
+   * - ``watchdog_count``
+     - ``pgn_watchdog``, 2 contexts, full-size package, bounds left free
+     - A wave that runs one cycle past the bound of its current phase expires, and no
+       wave expires sooner, for every bound value. The bound registers are cut, so
+       the solver may give them any value. The model takes the design's order when
+       several phase events meet in one cycle (disarm, arm, compute, write-back, run),
+       which the interface specification does not state.
+     - k-induction, depth 12
 
-The RAM form of ``pgn_fifo`` (more than 32 entries) has no proof. At its smallest size,
-34 entries of 2 bits, PDR did not finish in 10 minutes, and a bounded proof had reached
-14 of the 40 cycles that fill the buffer after 3 minutes on a loaded machine. Its
-harness runs in the simulator with the others (``u_fifo_ram`` in ``tb_props``, an entry
-offered within 3 cycles). Each proof fails when a one-line fault is planted in a copy of its cell (a read pointer
-that stays, a priority that does not move, a credit returned twice, a skid register that
-drops its word). The units' own protocols (the memory engine's ID reordering, the
-cache's MSHR ownership and the command processor's one record per graph) are checked
-by concurrent assertions in simulation only and have no formal proof yet.
+The harnesses take their rules from the documents: the feature memory's order of
+accesses to one word from the architecture description (section Feature memory and
+graph vector store), and the watchdog's phase bounds and expiry cycle from the interface
+specification (section Watchdog). The last ``make formal JOBS=2`` took 318 s on a machine shared with other jobs
+(a load of about 60 on 8 cores). The longest tasks were ``mem_read`` (222 s),
+``fifo_ram`` (157 s), ``fbuf`` (144 s) and ``watchdog_count`` (64 s), and the others
+took under 10 s each. On a machine shared with other
+jobs, PDR did not finish on the feature memory (2 ports with 4 words in 2 banks, and
+with 2 words in one bank) or on the memory engine's read path (3 clients with 4 IDs,
+and 2 clients with 2 IDs) within 13 to 15 minutes, so those two tasks are bounded. A
+bounded run of the watchdog with its multipliers in reached only 21 cycles in 10
+minutes, so its proof is split into the bound arithmetic and the counting.
+
+Each proof fails when a one-line fault is planted in a copy of its cell or unit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Task
+     - Planted fault
+     - Failure
+   * - ``fifo_ram``
+     - A RAM read issues with the prefetch buffer full
+     - ``l_prefetch_room``, cycle 7
+   * - ``fifo_ram``
+     - The RAM count rises on a write that is read in the same cycle
+     - ``l_split``, ``l_ram_pointers``
+   * - ``fbuf_queue``
+     - The head refills from the input instead of the second place
+     - ``a_order_and_data``, cycle 5
+   * - ``fbuf``
+     - A head no longer waits for an older request to the same word
+     - ``a_read_data``, cycle 7
+   * - ``mem_read``
+     - A beat's place leaves out the beats its ID has already returned
+     - ``a_answer_matches``, cycle 8
+   * - ``watchdog_bounds``
+     - The load bound counts two round trips instead of four
+     - ``a_load_bound``, cycle 6
+   * - ``watchdog_count``
+     - A phase expires when one cycle is left instead of none
+     - ``a_fault_in_bound``, cycle 8
+
+The cells of the earlier proofs failed in the same way (a read pointer that stays, a
+priority that does not move, a credit returned twice, a skid register that drops its
+word).
+
+The bound checkers ``pgn_feature_buf_queue_checker``, ``pgn_feature_buf_order_checker``,
+``pgn_watchdog_bound_checker`` and ``pgn_mem_read_route_checker`` carry the units'
+properties into simulation. The queue is checked against a model in acceptance order.
+The order checker follows one write at a time and the next read of its word from a
+later cycle, and checks the read's data in every half that no other write covered. The
+watchdog's bounds are checked against the formula and its expiry cycle against a count
+of each phase, and every read beat is checked against the beats its client asked for
+by tag, wave and place. With the planted feature memory fault above, the order checker
+fails 53 times in the feature memory testbench in the simulator. The memory engine's
+address-as-data check has no bound checker. In simulation, the memory engine
+testbench's read clients compare each beat's data with the word at its address.
+
+These are not proved: the memory engine's write path (write responses matched to their
+writes), the command processor's record path and write-back (one status record per
+dispatched graph, a faulted graph's writes inside its output slot), and the encoding
+cache's MSHR properties (no entry of an old table generation returned, every waiter
+answered once or faulted, an orphaned MSHR matching no lookup). Whatever of these the
+units' own checkers assert runs in simulation only, and those checkers were not
+compared with this list property by property.
 
 Coverage
 --------

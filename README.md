@@ -114,8 +114,10 @@ A GEMM pass can accumulate into its output region, which PNA uses for its dense 
 and a GEMM pass with an update sequence can write its results in place through the
 staging buffer, which GIN, GIN with a virtual node and GAT use. A watchdog flush drops
 the flushed units' queued feature-memory requests, and a job whose layer image fails
-records every one of its graphs. The stream and arbitration cells are proved formally
-at small sizes (`make formal`), and three blocks are laid out at 2.5 ns.
+records every one of its graphs. The stream and arbitration cells, the feature memory
+queue and the watchdog are proved formally at small sizes, and the feature memory's
+ports and the memory engine's read path to a bounded depth (`make formal`). Three
+blocks are laid out at 2.5 ns.
 
 Measured results:
 
@@ -135,7 +137,7 @@ Measured results:
 | Barrier idle time, first 128 graphs, same program | 8.5% | (no target on this subset) | `make perf-gin-128` |
 | Encoding-cache hit rate at the top, first 128 graphs, same program | 97.8% | (no target on this subset) | `make perf-gin-128` |
 | Line and branch coverage, unit testbenches in Verilator | 96.4% of lines and 97.2% of branches of the files they compile, 17 design files not measured, MISS | 90% of the RTL | `make coverage` after `make test` |
-| Formal proofs of the FIFO, skid buffer, arbiter and credit counter | 5 of 5 proved without a bound | every property proved | `make formal` |
+| Formal proofs at small sizes | 9 of 11 tasks proved without a bound, the feature memory's ports to 14 cycles and the memory engine's read path to 16 cycles; the memory engine's write path, the command processor's records and write-back and the encoding cache's MSHRs have no proof, MISS | every property proved | `make formal` |
 | Routed block at 2.5 ns, MPUs and gathers built once | 2.02 M cells, 385 k registers, -380 ps (-34 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
 | Feature memory at 2.5 ns | +93 ps (+72 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
 | Scatter at 2.5 ns | +80 ps (+65 ps layout estimate) | met | `make synth-unit U=pgn_scatter` |
@@ -328,11 +330,16 @@ reason.
   are in, now waived), so its eleven files are not in the figure either. Checkers, packages, interfaces and the macro models are left
   out, each with its reason. The test plan's cover points are not reported by
   `make coverage`.
-- The formal proofs cover the stream and arbitration cells (FIFO in its flop forms,
-  skid buffer, round-robin arbiter, credit counter) at small sizes (`make formal`). The
-  RAM form of the FIFO did not finish, and the units' own protocols (the memory
-  engine's reordering, the cache's MSHR ownership, one status record per graph) have
-  no proof.
+- The formal proofs (`make formal`) miss their goal. The stream cells (the FIFO in all
+  three forms, the skid buffer, the arbiter, the credit counter), the feature memory
+  queue and the watchdog are proved without a bound, the watchdog's bound arithmetic
+  only for inputs up to 1 and a memory term up to 15 with a resized package. The
+  feature memory's ports (read data in acceptance order, answers in order)
+  are proved to a depth of 14 cycles and the memory engine's read path (routing, beat
+  places, no loss or duplication, ID reuse) to 16 cycles, because PDR did not finish on
+  either in 13 minutes. The memory engine's write responses, the command processor's
+  one record per graph and its faulted-graph write bounds, and the encoding cache's
+  MSHR properties have no proof, and were not attempted.
 - PNA runs two layers at width 64, not four at width 80 as before: a general update
   transformation over the node's features and its twelve scaled aggregates takes
   thirteen accumulating K-pieces a layer, and four such layers do not fit the
