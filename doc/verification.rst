@@ -1317,8 +1317,10 @@ The order checker follows one write at a time and the next read of its word from
 later cycle, and checks the read's data in every half that no other write covered. The
 watchdog's bounds are checked against the formula and its expiry cycle against a count
 of each phase, and every read beat is checked against the beats its client asked for
-by tag, wave and place. With the planted feature memory fault above, the order checker
-fails 53 times in the feature memory testbench in the simulator. The memory engine's
+by tag, wave and place. With the planted faults above, each new checker fails its
+testbench in the simulator: the order checker in the feature memory testbench
+(53 failures), the route checker in the memory engine testbench and the watchdog bound
+checker in the sequencer testbench. The memory engine's
 address-as-data check has no bound checker. In simulation, the memory engine
 testbench's read clients compare each beat's data with the word at its address.
 
