@@ -215,6 +215,14 @@ vl-build/%: FORCE
 
 # Formal proofs of dv/formal, each a task of its .sby file
 FORMAL_TASKS ?= fifo_flops fifo_pass_through skid arb credit
+# RAM form of the FIFO and the feature memory queue
+FORMAL_TASKS += fifo_ram fbuf_queue
+# Watchdog bounds and counting
+FORMAL_TASKS += watchdog_bounds watchdog_count
+# Memory engine read path, bounded
+FORMAL_TASKS += mem_read
+# Feature memory ports, bounded
+FORMAL_TASKS += fbuf
 FORMAL_TIMEOUT ?= 900
 formal:
 	@echo "formal: $(FORMAL_TASKS)"

@@ -11,11 +11,14 @@ rtl/if/pgn_mem_wr_if.sv
 -f rtl/macro_models.f
 -f rtl/engine/seq.f
 rtl/engine/seq/pgn_feature_buf_checker.sv
+rtl/engine/seq/pgn_feature_buf_queue_checker.sv
+rtl/engine/seq/pgn_feature_buf_order_checker.sv
 rtl/engine/seq/pgn_gvec_store_checker.sv
 rtl/engine/seq/pgn_region_alloc_checker.sv
 rtl/engine/seq/pgn_wtile_mux_checker.sv
 rtl/engine/seq/pgn_writeback_checker.sv
 rtl/engine/seq/pgn_watchdog_checker.sv
+rtl/engine/seq/pgn_watchdog_bound_checker.sv
 rtl/engine/seq/pgn_seq_compute_checker.sv
 rtl/engine/seq/pgn_engine_seq_checker.sv
 rtl/engine/seq/pgn_program_store_checker.sv
