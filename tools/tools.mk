@@ -51,6 +51,10 @@ VL_RUN = $(2)/V$(1) +verilator+rand+reset+2 +verilator+seed+$(or $(VL_START),$(3
 #   $(call VL_COV_MERGE,output file,coverage files)
 VL_COV_MERGE = verilator_coverage --write-info $(1) $(2)
 
+# The same runs merged into one coverage file, which keeps the covergroup bins
+#   $(call VL_COV_MERGE_DATA,output file,coverage files)
+VL_COV_MERGE_DATA = verilator_coverage --write $(1) $(2)
+
 # Verilator lint
 VL_LINT_CONFIG := rtl/lint_waivers.vlt
 
