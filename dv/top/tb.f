@@ -5,4 +5,5 @@
 dv/top/tb_top_pkg.sv
 dv/top/tb_axi_memory.sv
 dv/top/tb_protocol_checker.sv
+-f dv/cover/cover.f
 dv/top/tb_top.sv

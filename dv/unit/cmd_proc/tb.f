@@ -10,3 +10,4 @@ dv/unit/cmd_proc/tb_cmd_proc_read_port.sv
 dv/unit/cmd_proc/tb_cmd_proc_write_port.sv
 dv/unit/cmd_proc/tb_cmd_proc_engine.sv
 dv/unit/cmd_proc/tb_cmd_proc.sv
+dv/cover/tb_cover_window.sv

@@ -21,3 +21,4 @@ dv/unit/edge_proc/tb_edge_pkg.sv
 dv/unit/edge_proc/tb_edge_mem_model.sv
 dv/unit/edge_proc/tb_edge_cache_model.sv
 dv/unit/edge_proc/tb_edge_proc.sv
+dv/cover/tb_cover_edge.sv

@@ -7,3 +7,4 @@
 dv/unit/enc_cache/tb_enc_cache_pkg.sv
 dv/unit/enc_cache/tb_enc_cache_memory.sv
 dv/unit/enc_cache/tb_enc_cache.sv
+dv/cover/tb_cover_cache.sv

@@ -23,3 +23,4 @@ dv/unit/engine_seq/tb_seq_plan.sv
 dv/unit/engine_seq/tb_edge_stub.sv
 dv/unit/engine_seq/tb_unit_stub.sv
 dv/unit/engine_seq/tb_engine_seq.sv
+dv/cover/tb_cover_pass.sv

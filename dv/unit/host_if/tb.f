@@ -4,3 +4,4 @@
 rtl/host/pgn_host_if.sv
 -f rtl/host_sva.f
 dv/unit/host_if/tb_host_if.sv
+dv/cover/tb_cover_host.sv

@@ -14,3 +14,4 @@ rtl/engine/routed/pgn_gather_checker.sv
 rtl/engine/routed/pgn_gather_finish_checker.sv
 dv/unit/routed/tb_routed_model_pkg.sv
 dv/unit/mpu/tb_mpu.sv
+dv/cover/tb_cover_gather.sv
