@@ -97,7 +97,8 @@ help:
 	@echo "                 Python tests"
 	@echo "make test-top-vl top-level tests in Verilator only"
 	@echo "make test-unit T=NAME   one testbench in both simulators"
-	@echo "make coverage    line and branch coverage of the last make test's Verilator runs"
+	@echo "make coverage    line and branch coverage and cover points of the last make test's"
+	@echo "                 Verilator runs"
 	@echo "make formal      formal proofs of dv/formal"
 	@echo "make mutants     deliberate one-line faults against their unit tests"
 	@echo "make synth       synthesis of the whole top; make synth-unit U=MODULE for one unit"
@@ -228,7 +229,8 @@ formal/%: FORCE
 	    echo "FAIL exit $$status, log $(BUILD)/formal/$*.log" > $(abspath $(BUILD)/formal/$*.result); \
 	  fi
 
-# Coverage of the Verilator runs that the last make test left
+# Coverage of the Verilator runs that the last make test left: line and branch
+# coverage of the RTL, and the test plan's cover points, which fail on a bin never hit
 COVERAGE_TARGET ?= 90
 coverage:
 	@files=$$(ls $(BUILD)/vl/*/coverage.dat 2> /dev/null || true); \
@@ -237,9 +239,17 @@ coverage:
 	  echo "coverage: merging $$(echo $$files | wc -w) runs"; \
 	  $(call VL_COV_MERGE,$(BUILD)/coverage/rtl.info,$$files) > $(BUILD)/coverage/merge.log 2>&1 \
 	    || { echo "coverage: merge failed, log $(BUILD)/coverage/merge.log"; exit 1; }
+	@files=$$(ls $(BUILD)/vl/*/coverage.dat); \
+	  $(call VL_COV_MERGE_DATA,$(BUILD)/coverage/merged.dat,$$files) > $(BUILD)/coverage/merge_data.log 2>&1 \
+	    || { echo "coverage: merge failed, log $(BUILD)/coverage/merge_data.log"; exit 1; }
 	@dv/scripts/coverage_report.py --target $(COVERAGE_TARGET) --root . $(BUILD)/coverage/rtl.info \
 	  | tee $(BUILD)/coverage/report.txt
+	@echo "coverage: cover points"
+	@dv/scripts/cover_points.py --root . $(BUILD)/coverage/merged.dat \
+	  | tee $(BUILD)/coverage/cover_points.txt
 	@grep -q "^RESULT: PASS" $(BUILD)/coverage/report.txt
+	@grep -q "^RESULT: PASS" $(BUILD)/coverage/cover_points.txt \
+	  || { echo "coverage: FAIL, a cover point was never hit"; exit 1; }
 
 run/py/%: FORCE
 	@dv/scripts/run_tb.sh py $* $(BUILD)/py/$* $(TB_TIMEOUT) '' 'python3 -B $(PY_SCRIPT_$*)'
