@@ -1229,6 +1229,180 @@ definitions, and the C++ compile fails. A flat build of the top is too large to 
 Cover points
 ------------
 
+The cover points are covergroups in ``dv/cover``. The port monitor
+(``tb_cover_ports``) is placed in ``tb_top`` and samples what the ports show: status
+records and completion entries as the block writes them (each alone in its beat under
+16 strobes, told apart by their valid words), register writes, and resets with the
+traffic in flight when they begin and the register accesses taken at the first
+accepting edge after they end. The other modules are bound into the units whose
+internal state a point needs, and the bindings are listed only in ``dv/cover/cover.f``
+and in the file lists of the unit testbenches that carry them. Every bin is a plain
+coverpoint value or a plain cross, because Verilator 5.052 ignores ``binsof``.
+
+``make coverage`` merges the coverage files of the last ``make test`` into one file
+(``build/coverage/merged.dat``) and ``dv/scripts/cover_points.py`` prints every bin with
+its hits. It fails when a bin is never hit, and when a covergroup declared under
+``dv/cover`` or in a unit testbench is in no coverage file, because no run compiled it.
+A bin that no test can reach is excluded in the script with its reason:
+
+* ``cg_op`` ``scw`` in a message sequence, which the specification allows only in an
+  update sequence and the case generator never writes.
+* ``cg_pairing`` a wave formed from the only graph of a full window, because a full
+  window holds 16 graphs.
+
+The simulator runs the same covergroups but writes no coverage file. With
+``+cover_report`` (for example ``make run/sim/gcn_single
+TB_ARGS_gcn_single="+case=gcn_single +cover_report"``) a run prints the share of bins
+hit for each point at its end, once for every bound instance.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Covergroup
+     - Bins
+     - Tests meant to hit them
+   * - ``cg_pass``, each pass as the engine sequencer sets it up
+     - The four pass kinds (GEMM or bypass, routed or bypass), pooling none, sum and
+       mean, a plain, accumulating, graph-vector-input or in-place pass, and a GEMM
+       started under the pass before.
+     - Every GCN test (kinds), ``gin_vn_sum``, ``gin_vn_mean`` (pooling, graph vector),
+       ``program_random`` (accumulating, in-place), ``gin_early_start``
+   * - ``cg_op``, the ops within ``msg_len`` and ``upd_len`` of each pass
+     - Every opcode, crossed with the message and update sequence.
+     - ``mpu_ops``, ``mpu_operands``, ``gat_molecules``, ``pna_molecules``,
+       ``program_random``
+   * - ``cg_scaler``, ops of a routed pass that read ``SSC`` or ``DSC``
+     - The pass's aggregator crossed with the scalar value read (s0 to s3).
+     - ``pna_molecules``, ``pna_empty``, ``gcn_single``, ``gat_molecules``
+   * - ``cg_aggregator``, each aggregate that a gather unit returns
+     - Sum, min, max, mean and standard deviation.
+     - ``mpu_ops``, ``pna_molecules``, the MPU testbench
+   * - ``cg_softmax_max``, each aggregate of a max pass
+     - A row maximum inside the EXP range, and one at or above ``EXP_OVERFLOW_MIN``,
+       which would saturate EXP without the subtraction of the maximum.
+     - ``gat_molecules``, ``gat_large_logits``
+   * - ``cg_graph_corner``, graph sizes at the start of a load, in-degrees as the
+       scalar values are set, row-pointer faults at the end of a load
+     - One node, no edges, an isolated node in a graph with edges, one node receiving
+       every edge of its graph (two or more), a row pointer that runs backward
+       (``ROWPTR_ORDER``), and a last row pointer that is not the edge count
+       (``ROWPTR_END``).
+     - ``gcn_empty``, ``pna_empty``, ``gcn_star``, ``gat_hub``, ``gcn_graph_errors``,
+       ``fault_graph_checks``, the edge processor's testbench
+   * - ``cg_cache_lookup``
+     - Hit, miss, merge into a fill in flight, and a lookup refused while every MSHR
+       is busy.
+     - The encoding cache's testbench, every GCN test
+   * - ``cg_cache_fill``, each fill as it ends
+     - Installed, stale (the epoch changed while it was in flight, so it is installed
+       without becoming valid) and orphaned (every waiter expired).
+     - The encoding cache's testbench, ``wdog_late_fill``
+   * - ``cg_cache_epoch``, each start of an epoch
+     - Cold cache, warm cache (tables rewritten while entries are valid), and fills in
+       flight.
+     - ``gcn_tables``, ``gin_tables``, the encoding cache's testbench
+   * - ``cg_cache_orphan``
+     - An MSHR orphaned, and its way taken by a later fill while its read is still
+       out.
+     - ``wdog_lost_fill``, the encoding cache's testbench
+   * - ``cg_pairing``, each wave as the window forms it
+     - Paired with the largest graph first or the partner first, alone because no
+       graph fits beside it, or alone as the only graph left, crossed with a full window
+       and the end of a job.
+     - ``gcn_window``, ``gin_pairs``, ``gcn_random1``, the command processor's testbench
+   * - ``cg_irq_coalescing``, each batch that sets ``COMPLETION``
+     - Ended by the count, by the timer, or by both at once (the reset values).
+     - ``irq_coal_count``, ``irq_coal_timer``, ``irq_coal_both``, every other test
+   * - ``cg_rings``
+     - A job taken from ring 0, from ring 1, and a full completion ring.
+     - ``gcn_order``, ``mixed_models``, ``top_regs``
+   * - ``cg_status_record``, each status record written
+     - Success and every graph-level code (0x01 to 0x06, 0x10 to 0x17, 0x20 to 0x26,
+       0x30), and the overflow flag clear and set.
+     - ``gcn_graph_errors``, ``gcn_desc_bus``, ``gcn_watchdog``, ``gcn_window``, the
+       ``fault_*`` tests
+   * - ``cg_completion``, each completion entry written
+     - Success, ``WEIGHT_BUS`` and every job-level code (0x40 to 0x48), and
+       ``graphs_faulted`` zero and not zero.
+     - ``gcn_job_errors``, ``fault_job_checks``, ``fault_bus_job``,
+       ``fault_bus_weight``, ``gcn_graph_errors``
+   * - ``cg_register_write``
+     - A write to every writable register.
+     - ``top_regs``
+   * - ``cg_reset``, each reset after the first
+     - Begun with no traffic or with bursts or register accesses in flight, and one
+       cycle or several cycles long.
+     - ``top_regs``
+   * - ``cg_first_access``
+     - A register read and a register write accepted at the first accepting edge
+       after a reset, edge 3 of the interface specification's section Reset.
+     - ``top_regs``
+
+Cover points measured
+~~~~~~~~~~~~~~~~~~~~~
+
+The covergroups were counted in Verilator by the unit testbenches that carry them
+(``make test-unit T=NAME``, seed 1), and the bins hit are those that ``make coverage``
+printed from these six coverage files. The top-level cases ran in the simulator with
+``+cover_report``, which gives only the share of bins per bound instance, so the table
+gives the largest share that one instance reached. The top's Verilator model with the
+covergroups has not been built, because the machine had far less free memory than that
+build needs, so ``make coverage`` has not counted any bin that only the top reaches and
+fails on them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 34
+
+   * - Covergroup
+     - Unit testbench in Verilator
+     - Top-level cases in the simulator
+   * - ``cg_cache_lookup``, ``cg_cache_epoch``, ``cg_cache_orphan``
+     - every bin (``enc_cache``)
+     - ``cg_cache_lookup`` every bin (``top_regs``)
+   * - ``cg_cache_fill``
+     - installed and stale, orphaned never (``enc_cache``, whose lost fill never
+       returns)
+     - not hit yet, ``wdog_late_fill`` should hit it
+   * - ``cg_pairing``
+     - every bin (``cmd_proc``)
+     - 75% of outcomes (``top_regs``)
+   * - ``cg_aggregator``, ``cg_softmax_max``
+     - every bin (``mpu``)
+     - 40% of aggregators (``top_regs``)
+   * - ``cg_graph_corner``
+     - every bin but one node receiving every edge (``edge_proc``, whose random
+       graphs hold no star)
+     - none in ``top_regs`` and ``gcn_single``. ``gcn_star`` should hit one node
+       receiving every edge, and its run with ``+cover_report`` was killed when the
+       machine ran out of memory.
+   * - ``cg_pass``
+     - every bin but accumulating, graph-vector input, bypass and routed, and mean
+       pooling (``engine_seq``)
+     - every pass kind (``gcn_single``, ``top_regs``)
+   * - ``cg_op``, ``cg_scaler``
+     - NOP in an update sequence only (``engine_seq``, whose passes carry no ops)
+     - 3 of 16 opcodes and 2 of 20 aggregator and scaler pairs (``top_regs``)
+   * - ``cg_irq_coalescing``, ``cg_rings``
+     - none (``host_if`` tests the counters only)
+     - every ring bin, one coalescing reason (``top_regs``)
+   * - ``cg_reset``, ``cg_first_access``
+     - no unit testbench
+     - every bin (``top_regs``)
+   * - ``cg_register_write``
+     - no unit testbench
+     - 18 of 19 registers (``top_regs``). No top-level test writes ``BARRIER_LEAD``.
+   * - ``cg_status_record``, ``cg_completion``
+     - no unit testbench
+     - success and ``NODE_COUNT``, and success with ``graphs_faulted`` zero and not zero
+       (``top_regs``)
+
+The bin for a row maximum above the EXP range counts every max aggregate, not only a
+GAT logit, so the MPU testbench hits it with its random messages.
+
+The runs also count these cases themselves, outside the covergroups.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30

@@ -71,8 +71,9 @@ Verilator runs share one build of `tb_top`, which make starts first and runs the
 tests while it builds.
 The longest top-level cases (`TOP_LONGEST` in `dv/top/top.mk`) start first.
 `make coverage` reports the line and branch coverage of the RTL that the Verilator runs
-of the last `make test` reached, `make formal` runs the formal proofs of `dv/formal`,
-`make mutants` runs the deliberate test bugs of `dv/mutants/table.tsv`, and
+of the last `make test` reached and the hits of every bin of the test plan's cover
+points (`dv/cover`), and fails on a bin never hit. `make formal` runs the formal
+proofs of `dv/formal`, `make mutants` runs the deliberate test bugs of `dv/mutants/table.tsv`, and
 `make synth` and `make synth-unit U=MODULE` run synthesis (see `syn/README.rst`).
 `make pnr` lays out the blocks that `pnr/README.rst` lists, one at a time, and
 `make pnr-unit U=MODULE` one of them. `make eq` proves each routed netlist equal to its
@@ -326,8 +327,14 @@ reason.
   macro wrappers) are not measured. The command processor's testbench failed to build
   with coverage in that run (a loop that Verilator cannot order once coverage counters
   are in, now waived), so its eleven files are not in the figure either. Checkers, packages, interfaces and the macro models are left
-  out, each with its reason. The test plan's cover points are not reported by
-  `make coverage`.
+  out, each with its reason.
+- The test plan's cover points (`dv/cover`, listed in the verification document's
+  section Cover points) are reported by `make coverage`, which fails on a bin never
+  hit. Most of them are hit only by top-level cases, and the top's Verilator model is
+  built without coverage, so `make coverage` fails on them until that build counts
+  coverage. The unit testbenches of the encoding cache, the host interface, the
+  command processor, the engine sequencer, the edge processor and the MPU carry the
+  points of their own unit.
 - The formal proofs cover the stream and arbitration cells (FIFO in its flop forms,
   skid buffer, round-robin arbiter, credit counter) at small sizes (`make formal`). The
   RAM form of the FIFO did not finish, and the units' own protocols (the memory
