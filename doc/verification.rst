@@ -1342,14 +1342,15 @@ hit for each point at its end, once for every bound instance.
 Cover points measured
 ~~~~~~~~~~~~~~~~~~~~~
 
-The covergroups were counted in Verilator by the unit testbenches that carry them
+The covergroups were counted in Verilator by the six unit testbenches that carry them
 (``make test-unit T=NAME``, seed 1), and the bins hit are those that ``make coverage``
-printed from these six coverage files. The top-level cases ran in the simulator with
+printed from their coverage files. The top-level cases ran in the simulator with
 ``+cover_report``, which gives only the share of bins per bound instance, so the table
-gives the largest share that one instance reached. The top's Verilator model with the
-covergroups has not been built, because the machine had far less free memory than that
-build needs, so ``make coverage`` has not counted any bin that only the top reaches and
-fails on them.
+gives the largest share that one instance reached in ``gcn_single``, ``top_regs``,
+``irq_coal_timer`` and ``gcn_star`` (seed 1, each passing). The top's Verilator model
+with the covergroups has not been built, because the machine had far less free memory
+than that build needs, so ``make coverage`` has not counted any bin that only the top
+reaches and fails on them.
 
 .. list-table::
    :header-rows: 1
@@ -1374,9 +1375,9 @@ fails on them.
    * - ``cg_graph_corner``
      - every bin but one node receiving every edge (``edge_proc``, whose random
        graphs hold no star)
-     - none in ``top_regs`` and ``gcn_single``. ``gcn_star`` should hit one node
-       receiving every edge, and its run with ``+cover_report`` was killed when the
-       machine ran out of memory.
+     - 2 of 6 bins in ``gcn_star``, whose stars of 64, 33 and 9 nodes can reach only
+       an isolated node and one node receiving every edge, none in ``top_regs`` and
+       ``gcn_single``
    * - ``cg_pass``
      - every bin but accumulating, graph-vector input, bypass and routed, and mean
        pooling (``engine_seq``)
@@ -1386,7 +1387,8 @@ fails on them.
      - 3 of 16 opcodes and 2 of 20 aggregator and scaler pairs (``top_regs``)
    * - ``cg_irq_coalescing``, ``cg_rings``
      - none (``host_if`` tests the counters only)
-     - every ring bin, one coalescing reason (``top_regs``)
+     - every ring bin and one coalescing reason (``top_regs``), two of the three
+       coalescing reasons (``irq_coal_timer``)
    * - ``cg_reset``, ``cg_first_access``
      - no unit testbench
      - every bin (``top_regs``)
