@@ -1347,7 +1347,7 @@ The covergroups were counted in Verilator by the six unit testbenches that carry
 printed from their coverage files. The top-level cases ran in the simulator with
 ``+cover_report``, which gives only the share of bins per bound instance, so the table
 gives the largest share that one instance reached in ``gcn_single``, ``top_regs``,
-``irq_coal_timer`` and ``gcn_star`` (seed 1, each passing). The top's Verilator model
+``irq_coal_timer``, ``gcn_star`` and ``gcn_graph_errors`` (seed 1, each passing). The top's Verilator model
 with the covergroups has not been built, because the machine had far less free memory
 than that build needs, so ``make coverage`` has not counted any bin that only the top
 reaches and fails on them.
@@ -1397,8 +1397,9 @@ reaches and fails on them.
      - 18 of 19 registers (``top_regs``). No top-level test writes ``BARRIER_LEAD``.
    * - ``cg_status_record``, ``cg_completion``
      - no unit testbench
-     - success and ``NODE_COUNT``, and success with ``graphs_faulted`` zero and not zero
-       (``top_regs``)
+     - success with ``graphs_faulted`` zero and not zero (``top_regs``), and 21 of the
+       23 record codes, all but ``WEIGHT_BUS`` and ``WATCHDOG``
+       (``gcn_graph_errors``)
 
 The bin for a row maximum above the EXP range counts every max aggregate, not only a
 GAT logit, so the MPU testbench hits it with its random messages.
