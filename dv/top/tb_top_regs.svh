@@ -79,6 +79,7 @@ task automatic check_reset_values(input string when);
   table_.push_back('{REG_IRQ_COAL_COUNT, 0, "IRQ_COAL_COUNT"});
   table_.push_back('{REG_IRQ_COAL_TIMER, 0, "IRQ_COAL_TIMER"});
   table_.push_back('{REG_WDOG_MEM_TERM, 32'(WDOG_MEM_TERM_RESET), "WDOG_MEM_TERM"});
+  table_.push_back('{REG_BARRIER_LEAD, 32'(BARRIER_LEAD_RESET), "BARRIER_LEAD"});
   table_.push_back('{REG_ERRLOG_COUNT, 0, "ERRLOG_COUNT"});
   table_.push_back('{REG_ERRLOG_OVERFLOW, 0, "ERRLOG_OVERFLOW"});
   table_.push_back('{REG_ERRLOG_JOB, 0, "ERRLOG_JOB"});
@@ -329,6 +330,25 @@ task automatic access_types();
   reg_check(REG_CTRL, 1, 32'h1, "CTRL");
   reg_write(REG_CTRL, 0);
 
+  // Barrier lead, a written 0 held as 1 and the bits above the field dropped
+  reg_write(REG_BARRIER_LEAD, 0);
+  reg_check(REG_BARRIER_LEAD, 1, 32'hFFFF_FFFF, "BARRIER_LEAD after writing 0");
+  reg_write(REG_BARRIER_LEAD, 32'hFFFF_FFF7);
+  reg_check(REG_BARRIER_LEAD, 7, 32'hFFFF_FFFF, "BARRIER_LEAD after writing FFFFFFF7");
+  reg_write(REG_BARRIER_LEAD, 32'h0000_0010);
+  reg_check(REG_BARRIER_LEAD, 1, 32'hFFFF_FFFF, "BARRIER_LEAD after writing 10");
+  reg_write(REG_BARRIER_LEAD, 32'hFFFF_FFFF);
+  reg_check(REG_BARRIER_LEAD, 15, 32'hFFFF_FFFF, "BARRIER_LEAD after writing FFFFFFFF");
+  reg_write(REG_BARRIER_LEAD, 32'h0000_0003, 4'b1110);
+  reg_check(REG_BARRIER_LEAD, 15, 32'hFFFF_FFFF, "BARRIER_LEAD after a write without byte 0");
+  reg_write(REG_BARRIER_LEAD, 32'hFFFF_FF05, 4'b0001);
+  reg_check(REG_BARRIER_LEAD, 5, 32'hFFFF_FFFF, "BARRIER_LEAD after a write of byte 0");
+  reg_write(REG_BARRIER_LEAD, 32'h0000_00F0, 4'b0001);
+  reg_check(REG_BARRIER_LEAD, 1, 32'hFFFF_FFFF, "BARRIER_LEAD after writing F0 to byte 0");
+
+  // Leave a lead other than the reset value, which the reset in traffic must restore
+  reg_write(REG_BARRIER_LEAD, 32'(BARRIER_LEAD_RESET) % 15 + 1);
+
   // A doorbell on a ring that is disabled leaves the ring pending
   reg_write(REG_RING0_HEAD, 3);
   reg_check(REG_RING0_HEAD, 3, 32'hFFFF_FFFF, "RING0_HEAD");
@@ -360,7 +380,7 @@ task automatic unmapped_addresses();
       16'h0054,
       16'h0074,
       16'h007C,
-      16'h0094,
+      16'h0098,
       16'h009C,
       16'h00AC,
       16'h00C0,
