@@ -203,6 +203,23 @@ class Case:
     def reg_write(self, offset, value):
         self.steps.append(f"regw {offset:x} {value:x}")
 
+    def reg_check(self, offset, value, mask=0xFFFFFFFF):
+        """Host read of a register that must show a value under a mask."""
+        self.steps.append(f"regr {offset:x} {value:x} {mask:x}")
+
+    def watch(self, low, high):
+        """A range whose first read the testbench notes, returning its number."""
+        self.raw_lines.append(f"watch {low:x} {high:x}")
+        return sum(line.startswith("watch ") for line in self.raw_lines) - 1
+
+    def seen(self, watch):
+        """Wait until a read of a watched range has been taken."""
+        self.steps.append(f"seen {watch}")
+
+    def snap(self, snapshot):
+        """Read every performance counter into a numbered snapshot."""
+        self.steps.append(f"snap {snapshot}")
+
     def poke(self, addr, data):
         """Host write to memory between jobs."""
         if self.initial is None:

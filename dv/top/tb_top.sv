@@ -509,6 +509,8 @@ module tb_top;
         "regw":   reg_write(16'(step.a), 32'(step.b));
         "regr":   reg_check(16'(step.a), 32'(step.b), 32'(step.c));
         "perf":   report_counters();
+        "snap":   snap_counters(int'(step.a));
+        "seen":   wait_seen(int'(step.a));
         "until":  poll_register(16'(step.a), 32'(step.b), 32'(step.c), step.d);
         "irq": begin
           if (irq !== step.a[0]) error($sformatf("irq is %b, expected %0d", irq, step.a));
@@ -516,6 +518,17 @@ module tb_top;
         default:  error($sformatf("unknown step %s", step.kind));
       endcase
     end
+  endtask
+
+  // Wait for the first read of a watched range
+  task automatic wait_seen(input int watch);
+    if (watch >= watches.size()) begin
+      error($sformatf("step waits for watch %0d, which does not exist", watch));
+      return;
+    end
+    while (watches[watch].seen_at == 0) @(negedge clk);
+    $display("%s [%0d]: first read of watched range %0h taken at cycle %0d", tb_name, cycle,
+             watches[watch].low, watches[watch].seen_at);
   endtask
 
   // Print every performance counter, low half first so that the high half is captured

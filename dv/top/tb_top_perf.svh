@@ -22,6 +22,48 @@ task automatic read_counter(input int index, output longint unsigned value);
   value = {high, low};
 endtask
 
+// Counter snapshots taken by the case's steps, by snapshot and counter
+longint unsigned snapshot_values[int];
+
+task automatic snap_counters(input int snapshot);
+  longint unsigned value;
+  string text = "";
+  for (int index = 0; index < PERF_COUNTERS; index++) begin
+    read_counter(index, value);
+    snapshot_values[snapshot*PERF_COUNTERS+index] = value;
+    text = {text, $sformatf(" %0d", value)};
+  end
+  $display("%s [%0d]: snapshot %0d, counters%s", tb_name, cycle, snapshot, text);
+endtask
+
+function automatic longint unsigned snapshot_growth(input int counter, input int from,
+                                                   input int to);
+  if (!snapshot_values.exists(from * PERF_COUNTERS + counter) ||
+      !snapshot_values.exists(to * PERF_COUNTERS + counter)) begin
+    error($sformatf("counter %0d: snapshot %0d or %0d was never taken", counter, from, to));
+    return 0;
+  end
+  return snapshot_values[to*PERF_COUNTERS+counter] - snapshot_values[from*PERF_COUNTERS+counter];
+endfunction
+
+// Growth of a counter between two snapshots against its growth between two others
+function automatic void check_counter_above();
+  foreach (counter_above[i]) begin
+    CounterAbove above = counter_above[i];
+    longint unsigned first = snapshot_growth(above.counter, above.from_a, above.to_a);
+    longint unsigned second = snapshot_growth(above.counter, above.from_b, above.to_b);
+    $display("%s: counter %0d grew by %0d from snapshot %0d to %0d and by %0d from %0d to %0d",
+             tb_name, above.counter, first, above.from_a, above.to_a, second, above.from_b,
+             above.to_b);
+    if (100 * first <= longint'(above.percent) * second) begin
+      error($sformatf(
+            "counter %0d grew by %0d from snapshot %0d to %0d, not above %0d%% of its growth %0d from %0d to %0d",
+            above.counter, first, above.from_a, above.to_a, above.percent, second, above.from_b,
+            above.to_b));
+    end
+  end
+endfunction
+
 // Compare the counters with what the testbench counted, once the block is idle
 task automatic check_counters();
   longint unsigned value[PERF_COUNTERS];
@@ -72,6 +114,8 @@ task automatic check_counters();
                     value[PERF_CONV_BUSY]));
   if (records != 0 && value[PERF_MAC_ACTIVE] == 0 && value[PERF_LAYER_BUSY] != 0)
     error("MAC counted nothing over a run with layers");
+
+  check_counter_above();
 
   // Ranges that the case gives
   foreach (counter_ranges[i]) begin

@@ -47,6 +47,9 @@ package tb_top_pkg;
     addr_t trigger_high;
     int delay;
     longint unsigned release_at;
+
+    // First read burst that touched a watched range
+    longint unsigned seen_at;
   endclass
 
   Range read_errors[$];
@@ -90,6 +93,17 @@ package tb_top_pkg;
       end
     end
     return 0;
+  endfunction
+
+  // Ranges whose first read the case waits for or compares with other events
+  Range watches[$];
+
+  function automatic void note_watches(input addr_t low, input addr_t high);
+    foreach (watches[i]) begin
+      if (watches[i].seen_at == 0 && low < watches[i].high && watches[i].low < high) begin
+        watches[i].seen_at = cycle;
+      end
+    end
   endfunction
 
   // Read bursts that returned SLVERR or DECERR on any beat
@@ -258,6 +272,25 @@ package tb_top_pkg;
   // Jobs in which at least b graphs must take an alternative outcome, by job index in a
   Step optional_minimums[$];
 
+  // Graphs that must not expire when their first array read, watch c, came after the
+  // first WATCHDOG record (job index in a, graph in b), and how many must do so
+  Step late_graphs[$];
+  int unsigned late_minimum = 0;
+  longint unsigned first_watchdog = 0;
+
+  // A counter's growth between two snapshots that must exceed a share of its growth
+  // between two others
+  class CounterAbove;
+    int counter;
+    int from_a;
+    int to_a;
+    int from_b;
+    int to_b;
+    int percent;
+  endclass
+
+  CounterAbove counter_above[$];
+
   addr_t ring_base[2];
   int unsigned ring_size[2];
   int submits = 0;
@@ -413,6 +446,23 @@ package tb_top_pkg;
         step.kind = kind;
         void'($fscanf(fd, "%d %d", step.a, step.b));
         optional_minimums.push_back(step);
+      end else if (kind == "watch") begin
+        Range range = new;
+        void'($fscanf(fd, "%h %h", range.low, range.high));
+        range.seen_at = 0;
+        watches.push_back(range);
+      end else if (kind == "late") begin
+        Step step = new;
+        step.kind = kind;
+        void'($fscanf(fd, "%d %d %d", step.a, step.b, step.c));
+        late_graphs.push_back(step);
+      end else if (kind == "latemin") begin
+        void'($fscanf(fd, "%d", late_minimum));
+      end else if (kind == "above") begin
+        CounterAbove above = new;
+        void'($fscanf(fd, "%d %d %d %d %d %d", above.counter, above.from_a, above.to_a,
+                      above.from_b, above.to_b, above.percent));
+        counter_above.push_back(above);
       end else if (kind == "end") begin
         break;
       end else begin
@@ -434,7 +484,8 @@ package tb_top_pkg;
           void'($fscanf(fd, "%h %h", step.a, step.data));
         end else if (kind == "heal") begin
           void'($fscanf(fd, "%h %h", step.a, step.b));
-        end else if (kind == "enable" || kind == "wait" || kind == "delay") begin
+        end else if (kind == "enable" || kind == "wait" || kind == "delay" || kind == "seen" ||
+                     kind == "snap") begin
           void'($fscanf(fd, "%d", step.a));
         end else if (kind == "regw") begin
           void'($fscanf(fd, "%h %h", step.a, step.b));
@@ -530,6 +581,7 @@ package tb_top_pkg;
     end
     graph.code = code;
     graph.flag = flags & 1;
+    if (code == ERR_WATCHDOG && first_watchdog == 0) first_watchdog = cycle;
     if (chosen == null) begin
       error($sformatf("%s: status code %02h, expected one of%s", name, code, code_list(graph)));
       return;
@@ -948,6 +1000,30 @@ package tb_top_pkg;
     end
   endfunction
 
+  // Graphs whose wave started after the first expiry must not expire themselves
+  function automatic void check_late();
+    int unsigned started_after = 0;
+    foreach (late_graphs[i]) begin
+      GraphExp graph = jobs[late_graphs[i].a].graphs[late_graphs[i].b];
+      Range first_read = watches[late_graphs[i].c];
+      if (first_watchdog == 0 || first_read.seen_at <= first_watchdog) continue;
+      started_after++;
+      if (graph.code == ERR_WATCHDOG) begin
+        error($sformatf(
+              "%s: WATCHDOG, but its first array read at cycle %0d came after the first WATCHDOG record at %0d",
+              graph_name(graph), first_read.seen_at, first_watchdog));
+      end
+    end
+    if (late_graphs.size() > 0) begin
+      $display("%s: first WATCHDOG record at cycle %0d, %0d of %0d graphs started after it",
+               tb_name, first_watchdog, started_after, late_graphs.size());
+      if (started_after < late_minimum) begin
+        error($sformatf("%0d graphs started after the first WATCHDOG record, at least %0d needed",
+                        started_after, late_minimum));
+      end
+    end
+  endfunction
+
   // Checks after the last job
   function automatic void check_final();
     foreach (jobs[j]) begin
@@ -1006,6 +1082,7 @@ package tb_top_pkg;
         end
       end
     end
+    check_late();
     check_same();
     check_log();
   endfunction
