@@ -278,6 +278,10 @@ package tb_top_pkg;
   int unsigned late_minimum = 0;
   longint unsigned first_watchdog = 0;
 
+  // Graphs that must not expire when the first read of watch c came more than d cycles
+  // before the first WATCHDOG record (job index in a, graph in b)
+  Step early_graphs[$];
+
   // A counter's growth between two snapshots that must exceed a share of its growth
   // between two others
   class CounterAbove;
@@ -456,6 +460,11 @@ package tb_top_pkg;
         step.kind = kind;
         void'($fscanf(fd, "%d %d %d", step.a, step.b, step.c));
         late_graphs.push_back(step);
+      end else if (kind == "early") begin
+        Step step = new;
+        step.kind = kind;
+        void'($fscanf(fd, "%d %d %d %d", step.a, step.b, step.c, step.d));
+        early_graphs.push_back(step);
       end else if (kind == "latemin") begin
         void'($fscanf(fd, "%d", late_minimum));
       end else if (kind == "above") begin
@@ -1012,6 +1021,16 @@ package tb_top_pkg;
         error($sformatf(
               "%s: WATCHDOG, but its first array read at cycle %0d came after the first WATCHDOG record at %0d",
               graph_name(graph), first_read.seen_at, first_watchdog));
+      end
+    end
+    foreach (early_graphs[i]) begin
+      GraphExp graph = jobs[early_graphs[i].a].graphs[early_graphs[i].b];
+      Range first_read = watches[early_graphs[i].c];
+      if (graph.code == ERR_WATCHDOG && first_read.seen_at != 0 &&
+          first_read.seen_at + early_graphs[i].d < first_watchdog) begin
+        error($sformatf(
+              "%s: WATCHDOG, but the read of %0h that fails it was taken at cycle %0d, long before the first WATCHDOG record at %0d",
+              graph_name(graph), first_read.low, first_read.seen_at, first_watchdog));
       end
     end
     if (late_graphs.size() > 0) begin
