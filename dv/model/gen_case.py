@@ -1038,6 +1038,7 @@ import cases_gin  # noqa: E402,F401
 import cases_expiry  # noqa: E402,F401
 import cases_gin_perf  # noqa: E402,F401
 import cases_program  # noqa: E402,F401
+import cases_release  # noqa: E402,F401
 
 
 def main():

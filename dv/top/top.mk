@@ -75,6 +75,17 @@ TOP_CASES += \
   wdog_late_fill_same_slot \
   wdog_flush_contention
 
+# The barrier lead, slot fetches that end with their wave, and a fill that never returns
+TOP_CASES += \
+  lead_zero \
+  lead_slot_wait \
+  lead_identical_gin \
+  lead_identical_gat \
+  lead_mid_job \
+  lead_faults \
+  wave_end_fetch \
+  mshr_held_fill
+
 # The malformed run models and simulates 600 graphs
 TB_TIMEOUT_fault_malformed ?= 3600
 
@@ -152,6 +163,16 @@ TB_TIMEOUT_wdog_lost_fill ?= 1800
 TB_TIMEOUT_wdog_compute_mid_chunk ?= 1800
 TB_TIMEOUT_wdog_late_fill_same_slot ?= 1800
 TB_TIMEOUT_wdog_flush_contention ?= 1800
+
+# The lead cases run GIN and GAT jobs three or four times, and the others wait out an
+# expiry of about 90,000 cycles or a batch of 100 graphs
+TB_TIMEOUT_lead_identical_gin ?= 2400
+TB_TIMEOUT_lead_identical_gat ?= 2400
+TB_TIMEOUT_lead_mid_job ?= 2400
+TB_TIMEOUT_lead_slot_wait ?= 1800
+TB_TIMEOUT_lead_faults ?= 1800
+TB_TIMEOUT_wave_end_fetch ?= 1800
+TB_TIMEOUT_mshr_held_fill ?= 1800
 
 # The top's model is built without coverage. With coverage, Verilator 5.052 writes a
 # hierarchical block whose symbol table names the testbench package's classes without
