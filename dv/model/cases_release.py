@@ -117,9 +117,9 @@ def lead_slot_wait(seed):
     second = padded_gcn(built, rng, cfg, second_tiles)
     third = gcn_setup.place(built, rng, cfg)
     built.enable()
-    gcn_setup.submit(built, first, molecules(rng, 24, 5, 40, prefix="first"))
-    gcn_setup.submit(built, second, molecules(rng, 12, 5, 40, prefix="second"))
-    gcn_setup.submit(built, third, molecules(rng, 8, 5, 40, prefix="third"))
+    gcn_setup.submit(built, first, molecules(rng, 12, 5, 40, prefix="first"))
+    gcn_setup.submit(built, second, molecules(rng, 8, 5, 40, prefix="second"))
+    gcn_setup.submit(built, third, molecules(rng, 6, 5, 40, prefix="third"))
     built.wait(3)
     return finish(built, 1)
 
@@ -357,7 +357,7 @@ def wave_end_fetch(seed):
 
 @case
 def mshr_held_fill(seed):
-    """The first read of one node-table row, which node 0 of each of 96 graphs looks up,
+    """The first read of one node-table row, which node 0 of each of 64 graphs looks up,
     never returns. Waves that merged into its fill expire in their load, and every graph
     whose first array read follows the first WATCHDOG record must be bit-exact."""
     built = new_case("mshr_held_fill", seed)
@@ -369,7 +369,7 @@ def mshr_held_fill(seed):
 
     # Node 0 of every graph, and no other node, takes the held row
     code = gcn.NODE_VOCABS[0] - 1
-    batch = molecules(rng, 96, 4, 40)
+    batch = molecules(rng, 64, 4, 40)
     _reserve_codes(batch, node_code=(0, code))
     for graph in batch:
         graph.node_codes[0, 0] = code

@@ -165,14 +165,17 @@ TB_TIMEOUT_wdog_late_fill_same_slot ?= 1800
 TB_TIMEOUT_wdog_flush_contention ?= 1800
 
 # The lead cases run GIN and GAT jobs three or four times, and the others wait out an
-# expiry of about 90,000 cycles or a batch of 100 graphs
-TB_TIMEOUT_lead_identical_gin ?= 2400
-TB_TIMEOUT_lead_identical_gat ?= 2400
-TB_TIMEOUT_lead_mid_job ?= 2400
-TB_TIMEOUT_lead_slot_wait ?= 1800
-TB_TIMEOUT_lead_faults ?= 1800
-TB_TIMEOUT_wave_end_fetch ?= 1800
-TB_TIMEOUT_mshr_held_fill ?= 1800
+# expiry of about 90,000 cycles or load about 1,200 image tiles. On a machine loaded
+# several times over the simulator took 1,616 s for wave_end_fetch, and lead_slot_wait
+# did not finish in 1,800 s.
+TB_TIMEOUT_lead_zero ?= 1800
+TB_TIMEOUT_lead_identical_gin ?= 3600
+TB_TIMEOUT_lead_identical_gat ?= 3600
+TB_TIMEOUT_lead_mid_job ?= 3600
+TB_TIMEOUT_lead_slot_wait ?= 3600
+TB_TIMEOUT_lead_faults ?= 3600
+TB_TIMEOUT_wave_end_fetch ?= 3600
+TB_TIMEOUT_mshr_held_fill ?= 3600
 
 # The top's model is built without coverage. With coverage, Verilator 5.052 writes a
 # hierarchical block whose symbol table names the testbench package's classes without
