@@ -588,7 +588,9 @@ Testbench
        of a range held until a set cycle, for ever, or a set number of cycles after
        the first read of another range, the first write bursts of a range
        left without a response, and reads answered a set number of cycles late. A host
-       step can end a range between jobs.
+       step can end a range between jobs. The cycle of the first read of a watched
+       range is noted, for a host step that waits for it and for the check of graphs
+       that start after an expiry.
    * - protocol checks (``tb_protocol_checker``)
      - Concurrent assertions on both ports, listed below.
    * - scoreboard (``tb_top_pkg``)
@@ -643,6 +645,15 @@ The scoreboard checks these.
 * A performance counter that the case gives a range for (``counter`` in the case file)
   ends inside it, and a job for which the case gives a minimum (``optional``) has at
   least that many graphs that took an alternative outcome.
+* A counter's growth between two snapshots that the host took (``snap`` steps) exceeds
+  the share that the case gives (``above``) of its growth between two other snapshots.
+* A graph that the case marks (``late``) must not carry ``WATCHDOG`` when the first read
+  of its arrays came after the first ``WATCHDOG`` status record of the run, and at least
+  the number of marked graphs that the case gives (``latemin``) must have started
+  after that record.
+* A graph that the case marks (``early``) must not carry ``WATCHDOG`` when the first
+  read of a watched range, whose error should record it, came more than a given number
+  of cycles before the first ``WATCHDOG`` record.
 * After the last job, ``STATUS`` is idle, ``TAIL`` equals ``HEAD``, ``CQ_PROD`` equals
   ``CQ_CONS``, the error log is empty and ``GENERATION`` is the last job's.
 
@@ -679,8 +690,11 @@ is pending.
        masking, ring 0 before ring 1, error-log overflow, pop and clear, counter clear,
        a reset during a 24-graph job with a read taken at the last accepting edge and
        refused at every later edge, followed by the first-cycle access, reset values and
-       a new job, and a full completion ring.
-     - passes (``run/sim``)
+       a new job, and a full completion ring. ``BARRIER_LEAD`` must hold a written 0 as
+       1, drop the bits above [3:0], honour its byte strobes, and return to its reset
+       value after the reset in traffic.
+     - passed before the ``BARRIER_LEAD`` checks were added. It fails on this design,
+       which has no such register, and is listed in ``dv/known_failing.txt`` (not run)
    * - ``gcn_single``
      - One graph with a graph-level and a node-level output.
      - passes (``run/sim``)
@@ -938,6 +952,84 @@ is pending.
        and a GEMM-only pass right after an in-place pass, on molecules of 1 to 64 nodes
        and a random graph of 48 nodes and 400 edges.
      - passes (``run/sim``)
+   * - ``lead_zero``
+     - ``BARRIER_LEAD`` written 0, 0x1F, 0x10, 0xFFFFFFF7 and 0 must read 1, 15, 1, 7
+       and 1. A GCN job with a graph-level output (three layers) then runs at the lead
+       held for 0 on 16 graphs (two large molecules, a random graph of 48 nodes and 600
+       edges, and molecules of 1 to 40 nodes), so the slowest engine must be granted at
+       every layer. The register is read again while the job runs and after it. Every
+       graph must be bit-exact.
+     - fails on this design, see below
+   * - ``lead_slot_wait``
+     - Three node-level GCN jobs submitted at once. The first has layer images of 512
+       and 300 tiles and 12 molecules, and the second images of 300 and 100 tiles and
+       8 molecules, so the second cannot enter its program slot beside the first and
+       must wait for it. The third has images of a few tiles and six molecules, and fits beside
+       the second.
+       The unused tiles of each image hold zeros. Every graph of the three jobs must be
+       bit-exact, so an image loaded over one that a running job still reads fails the
+       case.
+     - passes (``run/sim``)
+   * - ``lead_identical_gin``
+     - Five-layer GIN with a graph-level output on molecules of 64, 52 and 1 to 40
+       nodes and a dense graph of 20 nodes and 200 edges, run at the reset value of
+       ``BARRIER_LEAD``, then at 1, then at 15, each job after the one before has
+       completed. Every graph must be bit-exact in each run and equal, word for word,
+       to its first run. The counters are read after each job, so that the run prints
+       the barrier idle time at each lead.
+     - fails on this design, see below
+   * - ``lead_identical_gat``
+     - The same for GAT on molecules of 1 to 64 nodes and a random graph of 40 nodes
+       and 300 edges.
+     - fails on this design, see below
+   * - ``lead_mid_job``
+     - The same GIN job four times, each with a new generation so that each starts
+       with a cold cache, on two molecules of 64 nodes and 26 of one to three nodes.
+       The lead is 1 for the first job, is written 15 once the first job's graph
+       arrays are read (so the job has entered its program slot), and is written 1
+       again in the same way in the third job. The first and fourth jobs must
+       therefore run at 1 and the second and third at 15. ``BARRIER_IDLE`` over each
+       of the first and fourth jobs must exceed twice its count over each of the
+       second and third, see below.
+     - fails on this design, see below
+   * - ``lead_faults``
+     - At lead 15, a two-node graph that declares every slot runs the two-layer
+       program of ``fault_wdog_compute``, and the first read of its layer 1 edge row
+       never returns, so its wave stays in compute until it expires (a bound of about
+       88,000 cycles with ``WDOG_MEM_TERM`` at 1,024). One hundred molecules of 3 to 12
+       nodes share the job, so the other engines run up to the lead past the stalled
+       wave and then wait at the barrier until it expires and leaves it. One molecule
+       has a column index beyond its node count and one a row pointer whose last entry
+       is not its edge count. The held graph must carry ``WATCHDOG`` with the compute
+       bit, the malformed ones ``COL_RANGE`` and ``ROWPTR_END``, at most one other graph
+       (a partner of the held graph) may expire, and every other graph must be
+       bit-exact.
+     - fails on this design, see below
+   * - ``wave_end_fetch``
+     - A graph of two nodes and two edges runs the program of ``fault_wdog_compute``.
+       Its first edge takes slot 0 with an edge row whose first read never returns,
+       and its second takes slot 1 with a row that answers SLVERR 2,000 cycles after
+       the held row's read. Its layer 1 slot fetch therefore has both reads
+       outstanding, the failed fill records the graph with ``FILL_SLVERR``, and its
+       wave ends with every graph recorded while the held read is still outstanding.
+       A fetch that waits for the held row before it asks for the other one lets the
+       wave expire instead, so ``WATCHDOG`` is accepted for the graph and for one
+       partner, but for the graph only while the failing row has not been read. Once
+       it has, more than 10,000 cycles before the first ``WATCHDOG`` record, the graph
+       must carry ``FILL_SLVERR``. Fifteen molecules share its job and a second job of 24 molecules
+       follows at once, so every engine takes new waves. Every graph of the second
+       job must be bit-exact and none may carry ``WATCHDOG``.
+     - fails, listed in ``dv/known_failing.txt``, see below
+   * - ``mshr_held_fill``
+     - Node 0 of each of 64 molecules of 4 to 40 nodes, and no other node, takes one
+       code of node attribute 0, and the first read of that table row never returns.
+       ``WDOG_MEM_TERM`` is 1,024, so the waves that merge into the held fill expire in
+       their load at about 25,000 to 70,000 cycles, each bound apart. Any graph may
+       carry ``WATCHDOG`` and at least one must. A graph whose first array read comes
+       after the first ``WATCHDOG`` record, which follows the first expiry, must not
+       carry it, and at least eight graphs must start that late. Every graph without
+       ``WATCHDOG`` must be bit-exact.
+     - did not finish, listed in ``dv/known_failing.txt``, see below
    * - ``gcn_float``
      - The float64 check above.
      - passes
@@ -958,6 +1050,91 @@ is pending.
 Each run also prints, for every job with records, how many of its graphs were
 bit-exact, how many faulted with an expected code, and how many did neither. Every
 error-log record is printed with the cycle at which the host popped it.
+
+Barrier lead, slot fetch and held fill cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lead changes only which barrier requests are granted and when, so no output, record
+or code can show it. ``lead_mid_job`` observes it through ``BARRIER_IDLE``. Its job
+holds two waves of a 64-node molecule and about 13 waves of one to three nodes. At lead
+1 the engines with small waves wait at the barrier for most of each large wave's five
+layers, and at lead 15 they can run three rounds ahead and finish the small waves
+without waiting. The host reads every counter after each job (``snap`` steps), and the
+barrier idle count of each job at lead 1 must exceed twice that of each job at lead 15.
+A write that took effect at once would run nearly all of the first job at 15 and nearly
+all of the third at 1, which brings the two pairs together. The write is made once the
+job's graph arrays are first read, because a wave's watchdog bound is computed from the
+program when the wave is dispatched, so no graph is loaded before its job has entered
+its program slot. The factor of two is a property of this workload and was chosen by
+reasoning, because the design on which the case was written has no lead to measure.
+
+Every job of ``lead_identical_gin``, ``lead_identical_gat`` and ``lead_mid_job`` is
+submitted after the job before it has completed, so it enters its program slot after
+the last write of the register. A job submitted while another runs can enter its slot
+before that job completes, and a write made after the completion then reaches only the
+job after it.
+
+In ``wave_end_fetch`` the wave ends because its only graph is recorded, not because it
+expires: a fill of its layer 1 slot fetch fails while another fill of the same fetch is
+held for good. The held read keeps its AXI ID and its MSHR, so the later graphs avoid
+both combinations. Which engine and wave context the graph takes is not specified, so
+the case keeps every engine busy with new waves after it.
+
+In ``mshr_held_fill`` the first expiry is not seen at the ports, but its status record
+follows it, so a graph whose arrays are first read after the first ``WATCHDOG`` record
+looks up the held combination after the first expiry and must find a new fill. A graph
+that started earlier may have merged into the held fill and may expire.
+
+The interface specification's Watchdog section still reads a fill again only once every
+wave that waits on it has expired, the rule that the revision for release replaces. The
+case follows the newer rule, so it asks more than that section until the section is
+updated.
+
+The design on which these cases were written has no ``BARRIER_LEAD`` register: a write
+to 0x094 is answered SLVERR and a read returns 0. The runs below were made at seed 1
+in the simulator (``make run/sim/<case>``) on a machine loaded five to eight times over
+and short of memory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Case
+     - Time
+     - Result
+   * - ``lead_slot_wait``
+     - 730 s
+     - Passes. The three jobs complete at 81,525, 98,394 and 102,914 cycles, and all
+       26 graphs are bit-exact.
+   * - ``wave_end_fetch``
+     - 1,616 s
+     - Passed in its first run, before the check of the failing fill's record was
+       added, with the ended graph recorded as ``WATCHDOG`` (detail 0x40000101,
+       compute, pass 1, layer 1) at cycle 94,024. The held row was read at cycle
+       5,169 and the failing row at cycle 5,638, and the failing row's SLVERR was
+       released from cycle 7,169, so by the specification the graph should have been
+       recorded with ``FILL_SLVERR`` about 86,000 cycles before it expired. The other 15 graphs of its job and the 24 of
+       the job after it were bit-exact. The check added after this run refuses that
+       record, so the case fails on this design by reasoning. The two runs with the
+       check were stopped by the machine running out of memory.
+   * - ``mshr_held_fill``
+     - stopped at its limit of 3,600 s
+     - Did not finish. By cycle 241,632, 55 of the 64 graphs had been recorded, every
+       one with ``WATCHDOG`` in its load, the first popped from the error log at cycle
+       48,398, and no output word had been written. Waves that expire some 190,000
+       cycles after the first expiry, against load bounds of at most about 76,000
+       counted cycles, point to later waves merging into the held fill, but the check
+       of graphs that started after the first record runs at the end of the run and
+       was not reached.
+   * - ``lead_zero``
+     - 669 s
+     - Fails with 19 errors, every one on 0x094: each write is answered SLVERR and
+       each read returns 0. The job completes at 42,543 cycles with all 16 graphs
+       bit-exact, at lead 1 with ``BARRIER_IDLE`` at 13,127 of 46,888 layer cycles.
+
+``lead_identical_gin``, ``lead_identical_gat``, ``lead_mid_job``, ``lead_faults`` and
+``top_regs`` were not run on this design. Each writes ``BARRIER_LEAD`` and reads it
+back, so each fails on it as ``lead_zero`` does.
 
 Fault tests
 ~~~~~~~~~~~

@@ -233,7 +233,28 @@ reason.
   load takes that wave's routing-table buffer or context. A wave loaded into the other
   buffer meanwhile cannot fetch its slots and can expire. Ending the fetch when the
   wave finishes needs the sequencer to tell the edge processor, which it does not yet.
-  This follows from the design and has not been run.
+  `wave_end_fetch` aims at this, but on the current design its wave does not end by
+  its record: the graph whose second fill was answered SLVERR from cycle 7,169 is
+  recorded with `WATCHDOG` at cycle 94,024 instead of `FILL_SLVERR` (seed 1,
+  `make run/sim/wave_end_fetch`). The case passed in that run, which accepted the
+  expiry, and now fails on this record. The two runs with the stricter check were
+  stopped by the machine running out of memory. Its 39 other graphs, 15 in its own job and
+  24 in the job after it, were bit-exact.
+- The barrier lead register `BARRIER_LEAD` is specified but not yet in the design. A
+  write to 0x094 is answered SLVERR and a read returns 0, so `top_regs` and the lead
+  cases `lead_zero`, `lead_identical_gin`, `lead_identical_gat`, `lead_mid_job` and
+  `lead_faults` fail on it and are listed in `dv/known_failing.txt`. Only `lead_zero`
+  was run on the current design, where its 19 errors are all on that register and its
+  16 graphs are bit-exact (see the verification document, section Barrier lead, slot
+  fetch and held fill cases). `lead_slot_wait` needs no register and passes.
+- `mshr_held_fill` checks the rule of the revision for release, under which an MSHR
+  stops matching new lookups as soon as the wave of any of its waiters expires. The
+  interface specification's Watchdog section still reads a fill again only once every
+  wave that waits on it has expired, so the case asks more than that section until it
+  is updated. On the current design the case did not finish in its 3,600 s (seed 1,
+  `make run/sim/mshr_held_fill`): the 55 graphs recorded by cycle 241,632 all
+  carried `WATCHDOG` and no output was written. The check of the graphs that started
+  after the first expiry, which runs at the end, was not reached.
 - The routed stage takes 86.0 cycles per chunk on the 40-node molecule. This meets the
   review's cost bound (115) but not the architecture's estimate of about 1.5N plus a
   small overhead (about 80).
