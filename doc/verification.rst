@@ -1085,10 +1085,10 @@ follows it, so a graph whose arrays are first read after the first ``WATCHDOG`` 
 looks up the held combination after the first expiry and must find a new fill. A graph
 that started earlier may have merged into the held fill and may expire.
 
-The interface specification's Watchdog section still reads a fill again only once every
-wave that waits on it has expired, the rule that the revision for release replaces. The
-case follows the newer rule, so it asks more than that section until the section is
-updated.
+The case follows the rule that an MSHR stops matching new lookups as soon as the wave
+of any of its waiters expires, and stays allocated until its read returns. The interface
+specification's Watchdog section still reads a fill again only once every wave that
+waits on it has expired, so the case asks more than that section until it is updated.
 
 The design on which these cases were written has no ``BARRIER_LEAD`` register: a write
 to 0x094 is answered SLVERR and a read returns 0. The runs below were made at seed 1

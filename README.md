@@ -247,11 +247,11 @@ reason.
   was run on the current design, where its 19 errors are all on that register and its
   16 graphs are bit-exact (see the verification document, section Barrier lead, slot
   fetch and held fill cases). `lead_slot_wait` needs no register and passes.
-- `mshr_held_fill` checks the rule of the revision for release, under which an MSHR
-  stops matching new lookups as soon as the wave of any of its waiters expires. The
-  interface specification's Watchdog section still reads a fill again only once every
-  wave that waits on it has expired, so the case asks more than that section until it
-  is updated. On the current design the case did not finish in its 3,600 s (seed 1,
+- `mshr_held_fill` checks the rule that an MSHR stops matching new lookups as soon
+  as the wave of any of its waiters expires, and stays allocated until its read
+  returns. The interface specification's Watchdog section still reads a fill again
+  only once every wave that waits on it has expired, so the case asks more than that
+  section until it is updated. On the current design the case did not finish in its 3,600 s (seed 1,
   `make run/sim/mshr_held_fill`): the 55 graphs recorded by cycle 241,632 all
   carried `WATCHDOG` and no output was written. The check of the graphs that started
   after the first expiry, which runs at the end, was not reached.
