@@ -694,7 +694,9 @@ is pending.
        1, drop the bits above [3:0], honour its byte strobes, and return to its reset
        value after the reset in traffic.
      - passed before the ``BARRIER_LEAD`` checks were added. It fails on this design,
-       which has no such register, and is listed in ``dv/known_failing.txt`` (not run)
+       which has no such register, and is listed in ``dv/known_failing.txt``. A run at
+       seed 1 gave 24 errors, all on 0x094, up to the error-log checks at about cycle
+       17,300, where it reached its limit of 900 s on the loaded machine
    * - ``gcn_single``
      - One graph with a graph-level and a node-level output.
      - passes (``run/sim``)
@@ -1132,9 +1134,13 @@ and short of memory.
        each read returns 0. The job completes at 42,543 cycles with all 16 graphs
        bit-exact, at lead 1 with ``BARRIER_IDLE`` at 13,127 of 46,888 layer cycles.
 
-``lead_identical_gin``, ``lead_identical_gat``, ``lead_mid_job``, ``lead_faults`` and
-``top_regs`` were not run on this design. Each writes ``BARRIER_LEAD`` and reads it
-back, so each fails on it as ``lead_zero`` does.
+``top_regs`` ran at seed 1 until its limit of 900 s, through the reset values, access
+types, unmapped addresses, ring priority and error-log checks (about 17,300 cycles),
+with 24 errors, every one on 0x094. The reset in traffic, after which the register must
+read its reset value again, was not reached. ``lead_identical_gin``,
+``lead_identical_gat``, ``lead_mid_job`` and ``lead_faults`` were not run on this
+design. Each writes ``BARRIER_LEAD`` and reads it back, so each fails on it as
+``lead_zero`` does.
 
 Fault tests
 ~~~~~~~~~~~
