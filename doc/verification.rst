@@ -1109,16 +1109,14 @@ and short of memory.
      - Passes. The three jobs complete at 81,525, 98,394 and 102,914 cycles, and all
        26 graphs are bit-exact.
    * - ``wave_end_fetch``
-     - 1,616 s
-     - Passed in its first run, before the check of the failing fill's record was
-       added, with the ended graph recorded as ``WATCHDOG`` (detail 0x40000101,
-       compute, pass 1, layer 1) at cycle 94,024. The held row was read at cycle
-       5,169 and the failing row at cycle 5,638, and the failing row's SLVERR was
-       released from cycle 7,169, so by the specification the graph should have been
-       recorded with ``FILL_SLVERR`` about 86,000 cycles before it expired. The other 15 graphs of its job and the 24 of
-       the job after it were bit-exact. The check added after this run refuses that
-       record, so the case fails on this design by reasoning. The two runs with the
-       check were stopped by the machine running out of memory.
+     - 1,209 s
+     - Fails with one error. The held row is read at cycle 5,169 and the failing row
+       at cycle 5,638, and the failing row's SLVERR is released from cycle 7,169, so
+       by the specification the graph should be recorded with ``FILL_SLVERR``. It is
+       recorded with ``WATCHDOG`` instead (detail 0x40000101, compute, pass 1, layer
+       1, the record written at cycle 94,009), so its wave ends by expiry. The other
+       15 graphs of its job and the 24 of the job after it are bit-exact. An earlier
+       run without the check of that record passed in 1,616 s on the same cycles.
    * - ``mshr_held_fill``
      - stopped at its limit of 3,600 s
      - Did not finish. By cycle 241,632, 55 of the 64 graphs had been recorded, every

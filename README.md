@@ -236,9 +236,7 @@ reason.
   `wave_end_fetch` aims at this, but on the current design its wave does not end by
   its record: the graph whose second fill was answered SLVERR from cycle 7,169 is
   recorded with `WATCHDOG` at cycle 94,024 instead of `FILL_SLVERR` (seed 1,
-  `make run/sim/wave_end_fetch`). The case passed in that run, which accepted the
-  expiry, and now fails on this record. The two runs with the stricter check were
-  stopped by the machine running out of memory. Its 39 other graphs, 15 in its own job and
+  `make run/sim/wave_end_fetch`), so the case fails on that record. Its 39 other graphs, 15 in its own job and
   24 in the job after it, were bit-exact.
 - The barrier lead register `BARRIER_LEAD` is specified but not yet in the design. A
   write to 0x094 is answered SLVERR and a read returns 0, so `top_regs` and the lead
