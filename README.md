@@ -235,15 +235,16 @@ reason.
   wave finishes needs the sequencer to tell the edge processor, which it does not yet.
   `wave_end_fetch` aims at this, but on the current design its wave does not end by
   its record: the graph whose second fill was answered SLVERR from cycle 7,169 is
-  recorded with `WATCHDOG` at cycle 94,024 instead of `FILL_SLVERR` (seed 1,
-  `make run/sim/wave_end_fetch`), so the case fails on that record. Its 39 other graphs, 15 in its own job and
-  24 in the job after it, were bit-exact.
+  recorded with `WATCHDOG` at cycle 94,009 instead of `FILL_SLVERR` (seed 1,
+  `make run/sim/wave_end_fetch`), so the case fails on that record. Its 39 other
+  graphs, 15 in its own job and 24 in the job after it, were bit-exact.
 - The barrier lead register `BARRIER_LEAD` is specified but not yet in the design. A
   write to 0x094 is answered SLVERR and a read returns 0, so `top_regs` and the lead
   cases `lead_zero`, `lead_identical_gin`, `lead_identical_gat`, `lead_mid_job` and
-  `lead_faults` fail on it and are listed in `dv/known_failing.txt`. Only `lead_zero`
-  was run on the current design, where its 19 errors are all on that register and its
-  16 graphs are bit-exact (see the verification document, section Barrier lead, slot
+  `lead_faults` fail on it and are listed in `dv/known_failing.txt`. On the current
+  design `lead_zero` ran to its end with 19 errors, all on that register, and its 16
+  graphs bit-exact, and `top_regs` gave 24 such errors up to its time limit. The others
+  were not run (see the verification document, section Barrier lead, slot
   fetch and held fill cases). `lead_slot_wait` needs no register and passes.
 - `mshr_held_fill` checks the rule that an MSHR stops matching new lookups as soon
   as the wave of any of its waiters expires, and stays allocated until its read
