@@ -61,6 +61,7 @@ module pgn_host_if
   logic    [              31:0]                   irq_coal_count;
   logic    [              31:0]                   irq_coal_timer;
   logic    [              31:0]                   errlog_overflow;
+  logic    [BARRIER_LEAD_W-1:0]                   barrier_lead;
 
   // Interrupt coalescing
   logic    [              31:0]                   coal_pending;
@@ -132,7 +133,7 @@ module pgn_host_if
       REG_CTRL, REG_RING0_BASE_LO, REG_RING0_BASE_HI, REG_RING0_SIZE, REG_RING0_HEAD,
       REG_RING1_BASE_LO, REG_RING1_BASE_HI, REG_RING1_SIZE, REG_RING1_HEAD, REG_CQ_BASE_LO,
       REG_CQ_BASE_HI, REG_CQ_SIZE, REG_CQ_CONS, REG_IRQ_STATUS, REG_IRQ_MASK, REG_IRQ_COAL_COUNT,
-      REG_IRQ_COAL_TIMER, REG_WDOG_MEM_TERM, REG_ERRLOG_OVERFLOW:
+      REG_IRQ_COAL_TIMER, REG_WDOG_MEM_TERM, REG_BARRIER_LEAD, REG_ERRLOG_OVERFLOW:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -147,6 +148,14 @@ module pgn_host_if
       return value[RING_SIZE_W-1:0];
     end
     return '0;
+  endfunction
+
+  // Hold a written lead of 0 as 1, the smallest lead
+  function automatic logic [BARRIER_LEAD_W-1:0] legal_lead(input logic [31:0] value);
+    if (value[BARRIER_LEAD_W-1:0] == '0) begin
+      return BARRIER_LEAD_W'(1);
+    end
+    return value[BARRIER_LEAD_W-1:0];
   endfunction
 
   // Wrap an index into a ring
@@ -174,6 +183,7 @@ module pgn_host_if
       irq_coal_count <= '0;
       irq_coal_timer <= '0;
       wdog_mem_term <= WDOG_MEM_TERM_RESET;
+      barrier_lead <= BARRIER_LEAD_RESET;
       errlog_overflow <= '0;
     end else begin
       // Advance tails and the producer index
@@ -234,6 +244,8 @@ module pgn_host_if
           REG_IRQ_COAL_TIMER: irq_coal_timer <= merge(irq_coal_timer, write_data, write_strb);
           REG_WDOG_MEM_TERM:
           wdog_mem_term <= WDOG_MEM_TERM_W'(merge(32'(wdog_mem_term), write_data, write_strb));
+          REG_BARRIER_LEAD:
+          barrier_lead <= legal_lead(merge(32'(barrier_lead), write_data, write_strb));
           REG_ERRLOG_OVERFLOW: errlog_overflow <= '0;
           default: ;
         endcase
@@ -397,6 +409,7 @@ module pgn_host_if
         REG_IRQ_COAL_COUNT: read_value = irq_coal_count;
         REG_IRQ_COAL_TIMER: read_value = irq_coal_timer;
         REG_WDOG_MEM_TERM: read_value = 32'(wdog_mem_term);
+        REG_BARRIER_LEAD: read_value = 32'(barrier_lead);
         REG_ERRLOG_COUNT: read_value = 32'(errlog_count);
         REG_ERRLOG_OVERFLOW: read_value = errlog_overflow;
         REG_ERRLOG_JOB: read_value = errlog_out_valid ? errlog_head.job_id : '0;
@@ -448,5 +461,6 @@ module pgn_host_if
   assign cmd.cq_size = cq_size;
   assign cmd.cq_prod = cq_prod;
   assign cmd.cq_cons = cq_cons;
+  assign cmd.barrier_lead = barrier_lead;
 
 endmodule

@@ -3,25 +3,26 @@
 interface pgn_host_cmd_if;
   import pgn_pkg::*;
 
-  logic                                     enable;
-  logic    [           1:0][AXI_ADDR_W-1:0] ring_base;
-  logic    [           1:0][          16:0] ring_size;
-  logic    [           1:0][          15:0] ring_head;
-  logic    [           1:0][          15:0] ring_tail;
-  logic    [           1:0]                 ring_advance;
-  logic    [AXI_ADDR_W-1:0]                 cq_base;
-  logic    [          16:0]                 cq_size;
-  logic    [          15:0]                 cq_prod;
-  logic    [          15:0]                 cq_cons;
-  logic                                     cq_push;
-  logic                                     errlog_valid;
-  logic                                     errlog_ready;
-  errlog_t                                  errlog;
-  logic                                     busy;
-  logic    [          31:0]                 generation;
-  logic    [   EPOCH_W-1:0]                 epoch;
-  logic                                     graph_event;
-  logic                                     job_event;
+  logic                                         enable;
+  logic    [               1:0][AXI_ADDR_W-1:0] ring_base;
+  logic    [               1:0][          16:0] ring_size;
+  logic    [               1:0][          15:0] ring_head;
+  logic    [               1:0][          15:0] ring_tail;
+  logic    [               1:0]                 ring_advance;
+  logic    [    AXI_ADDR_W-1:0]                 cq_base;
+  logic    [              16:0]                 cq_size;
+  logic    [              15:0]                 cq_prod;
+  logic    [              15:0]                 cq_cons;
+  logic                                         cq_push;
+  logic                                         errlog_valid;
+  logic                                         errlog_ready;
+  errlog_t                                      errlog;
+  logic                                         busy;
+  logic    [              31:0]                 generation;
+  logic    [       EPOCH_W-1:0]                 epoch;
+  logic                                         graph_event;
+  logic                                         job_event;
+  logic    [BARRIER_LEAD_W-1:0]                 barrier_lead;
 
   modport host(
       output enable,
@@ -42,7 +43,8 @@ interface pgn_host_cmd_if;
       input generation,
       input epoch,
       input graph_event,
-      input job_event
+      input job_event,
+      output barrier_lead
   );
 
   modport command(
@@ -64,7 +66,8 @@ interface pgn_host_cmd_if;
       output generation,
       output epoch,
       output graph_event,
-      output job_event
+      output job_event,
+      input barrier_lead
   );
 
   modport monitor(
@@ -86,6 +89,7 @@ interface pgn_host_cmd_if;
       input generation,
       input epoch,
       input graph_event,
-      input job_event
+      input job_event,
+      input barrier_lead
   );
 endinterface
