@@ -4,18 +4,21 @@
 // the job's open round, the latest round any engine of the job has started, or opens the next
 // round when the engine's own last wave already belongs to the open round. Positions are
 // ordered by round, then layer, and a round follows the last layer of the round before it.
+// Each engine keeps its position as one number, the base of its round (round x layers) plus
+// its layer, so that the distance between two engines is a single subtraction.
 //
-// A request is granted when its image is resident and no active engine of the same job (one
-// waiting or holding a grant) is more than one position behind it. The active engine with
-// the lowest position is never blocked, and a granted engine never waits on the barrier again
-// before its layer_done, so the lowest engine always advances or leaves and no engine that
-// waits can hold back the engine it waits for. An engine between layers counts as inactive,
-// so a wave that ends early never keeps the others waiting.
+// A request is granted when its image is resident and it is at most the job's lead ahead of
+// every active engine of the same job (one waiting or holding a grant). The active engine
+// with the lowest position is never blocked, and a granted engine never waits on the barrier
+// again before its layer_done, so the lowest engine always advances or leaves and no engine
+// that waits can hold back the engine it waits for. An engine between layers counts as
+// inactive, so a wave that ends early never keeps the others waiting.
 
 module pgn_cmd_barrier
   import pgn_pkg::*;
 #(
-    parameter int unsigned ENGINES = NUM_ENGINES
+    parameter int unsigned ENGINES = NUM_ENGINES,
+    parameter int unsigned POSITION_W = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,17 +38,16 @@ module pgn_cmd_barrier
     input logic [PROGRAM_SLOTS-1:0]                             failed,
 
     // Jobs entering a slot
-    input logic                  accept,
-    input logic                  accept_slot,
-    input logic [     LAYER_W:0] accept_layers,
-    input logic [MAX_LAYERS-1:0] accept_conv,
+    input logic                      accept,
+    input logic                      accept_slot,
+    input logic [         LAYER_W:0] accept_layers,
+    input logic [    MAX_LAYERS-1:0] accept_conv,
+    input logic [BARRIER_LEAD_W-1:0] accept_lead,
 
     // Engines in a layer, and in a layer that routes
     output logic [ENGINES-1:0] in_layer,
     output logic [ENGINES-1:0] in_conv
 );
-
-  localparam int unsigned RoundW = 16;
 
   typedef enum logic [1:0] {
     ENGINE_IDLE,
@@ -53,45 +55,43 @@ module pgn_cmd_barrier
     ENGINE_HOLD
   } engine_state_e;
 
-  engine_state_e [      ENGINES-1:0]                    state;
-  logic          [      ENGINES-1:0]                    slot;
-  logic          [      ENGINES-1:0][      LAYER_W-1:0] layer;
-  logic          [      ENGINES-1:0][       RoundW-1:0] round;
-  logic          [      ENGINES-1:0][PROGRAM_SLOTS-1:0] in_open;
-  logic          [PROGRAM_SLOTS-1:0][       RoundW-1:0] open_round;
-  logic          [PROGRAM_SLOTS-1:0]                    open_valid;
-  logic          [PROGRAM_SLOTS-1:0][        LAYER_W:0] num_layers;
-  logic          [PROGRAM_SLOTS-1:0][   MAX_LAYERS-1:0] conv_mask;
+  engine_state_e [      ENGINES-1:0]                     state;
+  logic          [      ENGINES-1:0]                     slot;
+  logic          [      ENGINES-1:0][       LAYER_W-1:0] layer;
+  logic          [      ENGINES-1:0][    POSITION_W-1:0] base;
+  logic          [      ENGINES-1:0][    POSITION_W-1:0] position;
+  logic          [      ENGINES-1:0][ PROGRAM_SLOTS-1:0] in_open;
+  logic          [PROGRAM_SLOTS-1:0][    POSITION_W-1:0] open_base;
+  logic          [PROGRAM_SLOTS-1:0][    POSITION_W-1:0] next_base;
+  logic          [PROGRAM_SLOTS-1:0]                     open_valid;
+  logic          [PROGRAM_SLOTS-1:0][         LAYER_W:0] num_layers;
+  logic          [PROGRAM_SLOTS-1:0][BARRIER_LEAD_W-1:0] lead;
+  logic          [PROGRAM_SLOTS-1:0][    MAX_LAYERS-1:0] conv_mask;
 
-  logic          [      ENGINES-1:0]                    capture;
-  logic          [      ENGINES-1:0][       RoundW-1:0] capture_round;
-  logic          [      ENGINES-1:0]                    active;
-  logic          [      ENGINES-1:0]                    blocked;
-  logic          [      ENGINES-1:0]                    blocked_q;
-  logic          [      ENGINES-1:0]                    ready_q;
-  logic                                                 captured_q;
-  logic          [      ENGINES-1:0]                    grant_now;
-  logic          [      ENGINES-1:0]                    image_ready;
-  logic          [      ENGINES-1:0]                    holding;
-  logic          [      ENGINES-1:0]                    waiting;
-  logic          [PROGRAM_SLOTS-1:0]                    open_step;
-  logic          [PROGRAM_SLOTS-1:0]                    open_first;
-  logic          [      ENGINES-1:0]                    round_open;
-  logic          [      ENGINES-1:0]                    round_next;
+  logic          [      ENGINES-1:0]                     capture;
+  logic          [      ENGINES-1:0][    POSITION_W-1:0] capture_base;
+  logic          [      ENGINES-1:0]                     active;
+  logic          [      ENGINES-1:0]                     blocked;
+  logic          [      ENGINES-1:0]                     blocked_q;
+  logic          [      ENGINES-1:0]                     ready_q;
+  logic                                                  captured_q;
+  logic          [      ENGINES-1:0]                     grant_now;
+  logic          [      ENGINES-1:0]                     image_ready;
+  logic          [      ENGINES-1:0]                     holding;
+  logic          [      ENGINES-1:0]                     waiting;
+  logic          [PROGRAM_SLOTS-1:0]                     open_step;
+  logic          [PROGRAM_SLOTS-1:0]                     open_first;
+  logic          [      ENGINES-1:0]                     round_open;
+  logic          [      ENGINES-1:0]                     round_next;
 
-  // True when position (round_a, layer_a) is more than one layer ahead of (round_b, layer_b)
-  function automatic logic too_far(
-      input logic [RoundW-1:0] round_a, input logic [LAYER_W-1:0] layer_a,
-      input logic [RoundW-1:0] round_b, input logic [LAYER_W-1:0] layer_b,
-      input logic [LAYER_W:0] layers);
-    logic [RoundW-1:0] difference;
-    difference = round_a - round_b;
-    if (difference == '0) begin
-      return (LAYER_W + 1)'(layer_a) > (LAYER_W + 1)'(layer_b) + 1'b1;
-    end else if (difference == RoundW'(1)) begin
-      return !((layer_a == '0) && ((LAYER_W + 1)'(layer_b) + 1'b1 == layers));
-    end
-    return !difference[RoundW-1];
+  // True when position_a is more than the lead ahead of position_b. Positions wrap, and
+  // engines of one job are never half the range apart, so the difference is signed.
+  function automatic logic too_far(input logic [POSITION_W-1:0] position_a,
+                                   input logic [POSITION_W-1:0] position_b,
+                                   input logic [BARRIER_LEAD_W-1:0] limit);
+    logic [POSITION_W-1:0] difference;
+    difference = position_a - position_b;
+    return !difference[POSITION_W-1] && (difference > POSITION_W'(limit));
   endfunction
 
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_capture
@@ -102,14 +102,14 @@ module pgn_cmd_barrier
     // A new wave joins the open round, or opens the next one
     always_comb begin
       if (req_layer[engine] != '0) begin
-        capture_round[engine] = (slot[engine] == request_slot) ? round[engine] :
-            open_round[request_slot];
+        capture_base[engine] = (slot[engine] == request_slot) ? base[engine] :
+            open_base[request_slot];
       end else if (!open_valid[request_slot]) begin
-        capture_round[engine] = '0;
+        capture_base[engine] = '0;
       end else if (in_open[engine][request_slot]) begin
-        capture_round[engine] = open_round[request_slot] + 1'b1;
+        capture_base[engine] = next_base[request_slot];
       end else begin
-        capture_round[engine] = open_round[request_slot];
+        capture_base[engine] = open_base[request_slot];
       end
     end
 
@@ -118,10 +118,10 @@ module pgn_cmd_barrier
     assign active[engine] = waiting[engine] || holding[engine];
     assign image_ready[engine] = resident[slot[engine]][layer[engine]] || failed[slot[engine]];
 
-    // Compare the engine's round with its job's open round and the one after, so that
-    // the open round's step selects a compare result instead of feeding another add
-    assign round_open[engine] = (round[engine] == open_round[slot[engine]]);
-    assign round_next[engine] = (round[engine] == open_round[slot[engine]] + 1'b1);
+    // The base of the job's next round is kept in a register, so that the open round's
+    // step selects a compare result instead of feeding another add
+    assign round_open[engine] = (base[engine] == open_base[slot[engine]]);
+    assign round_next[engine] = (base[engine] == next_base[slot[engine]]);
   end
 
   // Compare every pair of engines of the same job
@@ -130,7 +130,7 @@ module pgn_cmd_barrier
       blocked[engine] = 1'b0;
       for (int unsigned other = 0; other < ENGINES; other++) begin
         if (other != engine && active[other] && slot[other] == slot[engine] && too_far(
-                round[engine], layer[engine], round[other], layer[other], num_layers[slot[engine]]
+                position[engine], position[other], lead[slot[engine]]
             )) begin
           blocked[engine] = 1'b1;
         end
@@ -177,11 +177,14 @@ module pgn_cmd_barrier
       state      <= '{default: ENGINE_IDLE};
       slot       <= '0;
       layer      <= '0;
-      round      <= '0;
+      base       <= '0;
+      position   <= '0;
       in_open    <= '0;
-      open_round <= '0;
+      open_base  <= '0;
+      next_base  <= '0;
       open_valid <= '0;
       num_layers <= '0;
+      lead       <= '0;
       grant      <= '0;
     end else begin
       grant <= grant_now;
@@ -190,10 +193,11 @@ module pgn_cmd_barrier
         case (state[engine])
           ENGINE_IDLE: begin
             if (capture[engine]) begin
-              state[engine] <= ENGINE_WAIT;
-              slot[engine]  <= req_prog_slot[engine];
-              layer[engine] <= req_layer[engine];
-              round[engine] <= capture_round[engine];
+              state[engine]    <= ENGINE_WAIT;
+              slot[engine]     <= req_prog_slot[engine];
+              layer[engine]    <= req_layer[engine];
+              base[engine]     <= capture_base[engine];
+              position[engine] <= capture_base[engine] + POSITION_W'(req_layer[engine]);
             end
           end
           ENGINE_WAIT: begin
@@ -216,13 +220,15 @@ module pgn_cmd_barrier
       for (int unsigned job_slot = 0; job_slot < PROGRAM_SLOTS; job_slot++) begin
         if (open_first[job_slot]) begin
           open_valid[job_slot] <= 1'b1;
-          open_round[job_slot] <= '0;
+          open_base[job_slot]  <= '0;
+          next_base[job_slot]  <= POSITION_W'(num_layers[job_slot]);
         end else if (open_step[job_slot]) begin
-          open_round[job_slot] <= open_round[job_slot] + 1'b1;
+          open_base[job_slot] <= next_base[job_slot];
+          next_base[job_slot] <= next_base[job_slot] + POSITION_W'(num_layers[job_slot]);
         end
         for (int unsigned engine = 0; engine < ENGINES; engine++) begin
           if (grant_now[engine] && layer[engine] == '0 && slot[engine] == 1'(job_slot)) begin
-            in_open[engine][job_slot] <= open_first[job_slot] ? (round[engine] == '0) :
+            in_open[engine][job_slot] <= open_first[job_slot] ? (base[engine] == '0) :
                 (open_step[job_slot] ? round_next[engine] : round_open[engine]);
           end else if (open_step[job_slot]) begin
             in_open[engine][job_slot] <= 1'b0;
@@ -230,10 +236,11 @@ module pgn_cmd_barrier
         end
       end
 
-      // A job entering a slot starts its rounds afresh
+      // A job entering a slot starts its rounds afresh, with the lead it was given
       if (accept) begin
         open_valid[accept_slot] <= 1'b0;
         num_layers[accept_slot] <= accept_layers;
+        lead[accept_slot]       <= accept_lead;
         for (int unsigned engine = 0; engine < ENGINES; engine++) begin
           in_open[engine][accept_slot] <= 1'b0;
         end

@@ -253,6 +253,7 @@ module pgn_cmd_proc
       .accept_slot(accept_slot),
       .accept_layers(accept_layers),
       .accept_conv(accept_conv),
+      .accept_lead(host.barrier_lead),
       .in_layer(layer_active),
       .in_conv(conv_active)
   );
