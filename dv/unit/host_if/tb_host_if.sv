@@ -1,4 +1,4 @@
-// Host interface performance counter testbench
+// Host interface register and counter testbench
 
 module tb_host_if;
   import pgn_pkg::*;
@@ -23,6 +23,11 @@ module tb_host_if;
   logic [1:0] rresp;
   logic rvalid;
   logic rready = 1'b0;
+  logic [AXIL_ADDR_W-1:0] awaddr = '0;
+  logic awvalid = 1'b0;
+  logic [AXIL_DATA_W-1:0] wdata = '0;
+  logic [3:0] wstrb = '0;
+  logic wvalid = 1'b0;
   logic awready, wready, bvalid;
   logic [1:0] bresp;
   logic irq;
@@ -46,13 +51,13 @@ module tb_host_if;
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
-      .s_axil_awaddr('0),
+      .s_axil_awaddr(awaddr),
       .s_axil_awprot('0),
-      .s_axil_awvalid(1'b0),
+      .s_axil_awvalid(awvalid),
       .s_axil_awready(awready),
-      .s_axil_wdata('0),
-      .s_axil_wstrb('0),
-      .s_axil_wvalid(1'b0),
+      .s_axil_wdata(wdata),
+      .s_axil_wstrb(wstrb),
+      .s_axil_wvalid(wvalid),
       .s_axil_wready(wready),
       .s_axil_bresp(bresp),
       .s_axil_bvalid(bvalid),
@@ -135,6 +140,40 @@ module tb_host_if;
     rready = 1'b0;
   endtask
 
+  // Write one register, address and data together
+  task automatic write_register(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] data,
+                                input logic [3:0] strobes);
+    @(negedge clk);
+    awaddr  = address;
+    wdata   = data;
+    wstrb   = strobes;
+    awvalid = 1'b1;
+    wvalid  = 1'b1;
+    do @(posedge clk); while (!awready);
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    if (!bvalid || bresp != RESP_OKAY) begin
+      errors++;
+      $display("ERROR %0t: no OKAY response to a write of 0x%04h", $time, address);
+    end
+  endtask
+
+  // Write the barrier lead and check what the register and the command side hold
+  task automatic check_lead(input logic [31:0] data, input logic [3:0] strobes,
+                            input logic [BARRIER_LEAD_W-1:0] want);
+    logic [31:0] value;
+    logic [63:0] unused;
+    write_register(REG_BARRIER_LEAD, data, strobes);
+    read_register(REG_BARRIER_LEAD, 0, value, unused);
+    if (value !== 32'(want) || cmd.barrier_lead !== want) begin
+      errors++;
+      $display(
+          "ERROR %0t: BARRIER_LEAD after 0x%08h under strobes %b reads 0x%08h, drives %0d, not %0d",
+          $time, data, strobes, value, cmd.barrier_lead, want);
+    end
+  endtask
+
   // Read both halves of a counter and check them against the reference
   task automatic check_counter(input int counter);
     logic [31:0] low;
@@ -173,6 +212,20 @@ module tb_host_if;
     perf_add[SlowCounter] = SlowAdd;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+
+    // Barrier lead: the reset value, every lead, a written 0 held as 1, upper bits dropped
+    $display("tb_host_if: barrier lead register");
+    check_lead(32'(BARRIER_LEAD_RESET), 4'h0, BARRIER_LEAD_RESET);
+    for (int unsigned lead = 1; lead < (1 << BARRIER_LEAD_W); lead++) begin
+      check_lead(32'(lead), 4'hF, BARRIER_LEAD_W'(lead));
+    end
+    check_lead(32'h0000_0000, 4'hF, BARRIER_LEAD_W'(1));
+    check_lead(32'hFFFF_FFF5, 4'hF, BARRIER_LEAD_W'(5));
+    check_lead(32'hFFFF_FFF0, 4'hF, BARRIER_LEAD_W'(1));
+    check_lead(32'h0000_0009, 4'hF, BARRIER_LEAD_W'(9));
+    check_lead(32'h0000_0003, 4'hE, BARRIER_LEAD_W'(9));
+    check_lead(32'h0000_0000, 4'h0, BARRIER_LEAD_W'(9));
+    check_lead(32'h0000_0000, 4'h1, BARRIER_LEAD_W'(1));
 
     // Read the two fast counters in turn, and aim a read of the fast counter at each of
     // the cycles around a wrap of its low half
