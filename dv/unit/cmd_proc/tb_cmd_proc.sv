@@ -6,6 +6,7 @@ module tb_cmd_proc;
 
   localparam int Engines = NUM_ENGINES;
   localparam int TimeoutCycles = 300000;
+  localparam int LeadsTested[5] = '{1, 2, 3, 4, 15};
   localparam int Ring0Size = 8;
   localparam int Ring1Size = 4;
   localparam int CqSize = 4;
@@ -99,6 +100,10 @@ module tb_cmd_proc;
   assign host_cmd.cq_cons = reg_cq_cons;
   assign host_cmd.errlog_ready = errlog_ready;
 
+  // Barrier lead, held as the host interface holds it
+  logic [BARRIER_LEAD_W-1:0] reg_barrier_lead = BARRIER_LEAD_RESET;
+  assign host_cmd.barrier_lead = reg_barrier_lead;
+
   // Tails and the producer index follow the command processor, the error log stalls at random
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -172,6 +177,10 @@ module tb_cmd_proc;
   logic [Engines-1:0] engine_wave_valid;
   logic [Engines-1:0] engine_done_ready;
   logic [Engines-1:0] engine_grant;
+  logic [Engines-1:0] engine_request;
+  logic [Engines-1:0] engine_request_slot;
+  logic [Engines-1:0][LAYER_W-1:0] engine_request_layer;
+  logic [Engines-1:0] engine_layer_done;
 
   for (genvar engine = 0; engine < Engines; engine++) begin : g_engine
     assign engine_idle[engine] = dispatch[engine].idle;
@@ -179,6 +188,10 @@ module tb_cmd_proc;
     assign engine_wave_valid[engine] = dispatch[engine].wave_valid;
     assign engine_done_ready[engine] = dispatch[engine].done_ready;
     assign engine_grant[engine] = barrier[engine].grant;
+    assign engine_request[engine] = barrier[engine].req_valid;
+    assign engine_request_slot[engine] = barrier[engine].req_prog_slot;
+    assign engine_request_layer[engine] = barrier[engine].req_layer;
+    assign engine_layer_done[engine] = barrier[engine].layer_done;
 
     tb_cmd_proc_engine #(
         .INDEX(engine)
@@ -274,6 +287,9 @@ module tb_cmd_proc;
       REG_CQ_BASE_HI: reg_cq_base[AXI_ADDR_W-1:32] <= data[AXI_ADDR_W-33:0];
       REG_CQ_SIZE: reg_cq_size <= data[16:0];
       REG_CQ_CONS: reg_cq_cons <= data[15:0];
+      REG_BARRIER_LEAD:
+      reg_barrier_lead <= (data[BARRIER_LEAD_W-1:0] == '0) ? BARRIER_LEAD_W'(1) :
+          data[BARRIER_LEAD_W-1:0];
       default: fail($sformatf("no register at 0x%0h in the host model", addr));
     endcase
     repeat (2) @(posedge clk);
@@ -1430,6 +1446,202 @@ module tb_cmd_proc;
   end
 
   // --------------------------------------------------------------------------
+  // Barrier lead model
+  //
+  // The model keeps each engine's round and layer by the rules of the layer barrier, and
+  // checks every grant against the lead of the grant's job. A grant leaves the barrier two
+  // cycles after the inputs it was decided on, so the model runs on the inputs of the cycle
+  // before and checks each grant against the state that those inputs left.
+
+  typedef enum int {
+    LeadIdle,
+    LeadWait,
+    LeadHold
+  } lead_state_e;
+
+  lead_state_e                                lead_state           [      Engines];
+  int                                         lead_slot            [      Engines];
+  int                                         lead_layer           [      Engines];
+  int                                         lead_round           [      Engines];
+  int                                         lead_last_round      [      Engines] [PROGRAM_SLOTS];
+  bit                                         lead_last_valid      [      Engines] [PROGRAM_SLOTS];
+  int                                         lead_open_round      [PROGRAM_SLOTS];
+  bit                                         lead_open_valid      [PROGRAM_SLOTS];
+  int                                         lead_layers          [PROGRAM_SLOTS];
+  int                                         lead_value           [PROGRAM_SLOTS];
+  int                                         lead_ahead_max       [int];
+  int                                         lead_grants          [int];
+  logic            [Engines-1:0]              lead_request_q;
+  logic            [Engines-1:0]              lead_request_slot_q;
+  logic            [Engines-1:0][LAYER_W-1:0] lead_request_layer_q;
+  logic            [Engines-1:0]              lead_done_q;
+  logic                                       lead_load_q;
+  logic                                       lead_load_slot_q;
+  program_header_t                            lead_load_header_q;
+
+  function automatic int lead_position(int engine);
+    return lead_round[engine] * lead_layers[lead_slot[engine]] + lead_layer[engine];
+  endfunction
+
+  function automatic bit lead_active(int engine);
+    return lead_state[engine] != LeadIdle;
+  endfunction
+
+  // Check the grants against the state before them
+  function automatic void lead_check_grants(logic [Engines-1:0] granted);
+    for (int engine = 0; engine < Engines; engine++) begin
+      int slowest;
+      bit others;
+      if (!granted[engine]) continue;
+      if (lead_state[engine] != LeadWait) begin
+        fail($sformatf("barrier granted engine %0d, which was not waiting", engine));
+        continue;
+      end
+      others  = 1'b0;
+      slowest = lead_position(engine);
+      for (int other = 0; other < Engines; other++) begin
+        if (other == engine || !lead_active(other) || lead_slot[other] != lead_slot[engine]) begin
+          continue;
+        end
+        others = 1'b1;
+        if (lead_position(other) < slowest) slowest = lead_position(other);
+      end
+      if (!others) continue;
+      if (lead_position(engine) - slowest > lead_value[lead_slot[engine]]) begin
+        fail($sformatf(
+             "barrier granted engine %0d at position %0d with an engine at %0d, lead %0d",
+             engine,
+             lead_position(
+                 engine
+             ),
+             slowest,
+             lead_value[lead_slot[engine]]
+             ));
+      end
+      if (!lead_ahead_max.exists(lead_value[lead_slot[engine]])) begin
+        lead_ahead_max[lead_value[lead_slot[engine]]] = 0;
+        lead_grants[lead_value[lead_slot[engine]]] = 0;
+      end
+      lead_grants[lead_value[lead_slot[engine]]]++;
+      if (lead_position(engine) - slowest > lead_ahead_max[lead_value[lead_slot[engine]]]) begin
+        lead_ahead_max[lead_value[lead_slot[engine]]] = lead_position(engine) - slowest;
+      end
+    end
+  endfunction
+
+  // Step the model by one cycle of barrier inputs and grants
+  function automatic void lead_step(logic [Engines-1:0] granted);
+    int capture_round[Engines];
+    bit open_first[PROGRAM_SLOTS];
+    bit open_step[PROGRAM_SLOTS];
+
+    // Rounds of new requests, from the rounds as they stood
+    for (int engine = 0; engine < Engines; engine++) begin
+      int slot;
+      slot = int'(lead_request_slot_q[engine]);
+      if (lead_request_layer_q[engine] != '0) begin
+        capture_round[engine] = (lead_slot[engine] == slot) ? lead_round[engine] :
+            lead_open_round[slot];
+      end else if (!lead_open_valid[slot]) begin
+        capture_round[engine] = 0;
+      end else if (lead_last_valid[engine][slot] &&
+                   lead_last_round[engine][slot] == lead_open_round[slot]) begin
+        capture_round[engine] = lead_open_round[slot] + 1;
+      end else begin
+        capture_round[engine] = lead_open_round[slot];
+      end
+    end
+
+    // Open rounds move with the grants of layer 0
+    for (int slot = 0; slot < PROGRAM_SLOTS; slot++) begin
+      open_first[slot] = 1'b0;
+      open_step[slot]  = 1'b0;
+    end
+    for (int engine = 0; engine < Engines; engine++) begin
+      if (granted[engine] && lead_layer[engine] == 0) begin
+        if (!lead_open_valid[lead_slot[engine]]) begin
+          open_first[lead_slot[engine]] = 1'b1;
+        end else if (lead_round[engine] == lead_open_round[lead_slot[engine]] + 1) begin
+          open_step[lead_slot[engine]] = 1'b1;
+        end
+        lead_last_round[engine][lead_slot[engine]] = lead_round[engine];
+        lead_last_valid[engine][lead_slot[engine]] = 1'b1;
+      end
+    end
+    for (int slot = 0; slot < PROGRAM_SLOTS; slot++) begin
+      if (open_first[slot]) begin
+        lead_open_valid[slot] = 1'b1;
+        lead_open_round[slot] = 0;
+      end else if (open_step[slot]) begin
+        lead_open_round[slot]++;
+      end
+    end
+
+    // Engine states
+    for (int engine = 0; engine < Engines; engine++) begin
+      case (lead_state[engine])
+        LeadIdle: begin
+          if (lead_request_q[engine]) begin
+            lead_state[engine] = LeadWait;
+            lead_slot[engine]  = int'(lead_request_slot_q[engine]);
+            lead_layer[engine] = int'(lead_request_layer_q[engine]);
+            lead_round[engine] = capture_round[engine];
+          end
+        end
+        LeadWait: begin
+          if (granted[engine]) begin
+            lead_state[engine] = LeadHold;
+          end else if (!lead_request_q[engine]) begin
+            lead_state[engine] = LeadIdle;
+          end
+        end
+        default: begin
+          if (lead_done_q[engine]) lead_state[engine] = LeadIdle;
+        end
+      endcase
+    end
+
+    // A job that enters a slot starts its rounds afresh, at the lead the host holds
+    if (lead_load_q) begin
+      lead_open_valid[lead_load_slot_q] = 1'b0;
+      lead_layers[lead_load_slot_q] = int'(lead_load_header_q.num_layers);
+      lead_value[lead_load_slot_q] = int'(reg_barrier_lead);
+      for (int engine = 0; engine < Engines; engine++) begin
+        lead_last_valid[engine][lead_load_slot_q] = 1'b0;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (lead_state[engine]) begin
+        lead_state[engine] = LeadIdle;
+        lead_slot[engine]  = 0;
+        lead_layer[engine] = 0;
+        lead_round[engine] = 0;
+        for (int slot = 0; slot < PROGRAM_SLOTS; slot++) lead_last_valid[engine][slot] = 1'b0;
+      end
+      for (int slot = 0; slot < PROGRAM_SLOTS; slot++) begin
+        lead_open_valid[slot] = 1'b0;
+        lead_open_round[slot] = 0;
+      end
+      lead_request_q = '0;
+      lead_done_q    = '0;
+      lead_load_q    = 1'b0;
+    end else begin
+      lead_check_grants(engine_grant);
+      lead_step(engine_grant);
+      lead_request_q       = engine_request;
+      lead_request_slot_q  = engine_request_slot;
+      lead_request_layer_q = engine_request_layer;
+      lead_done_q          = engine_layer_done;
+      lead_load_q          = job.load_valid && job.load_index == '0;
+      lead_load_slot_q     = job.load_slot;
+      lead_load_header_q   = program_header_t'(job.load_data);
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Software
 
   task automatic post_job(int job_index);
@@ -1624,6 +1836,22 @@ module tb_cmd_proc;
     end
     foreach (batch[position]) post_job(batch[position]);
     wait_jobs(1 + batch.size(), 150000);
+
+    // Two jobs at each lead, five layers on engines that run at different speeds
+    $display("phase 4c: barrier leads");
+    foreach (LeadsTested[index]) begin
+      int done_before;
+      done_before = cq_pushes;
+      write_register(REG_BARRIER_LEAD, 32'(LeadsTested[index]));
+      batch.delete();
+      for (int ring = 0; ring < 2; ring++) begin
+        options = default_options(ring, 40);
+        options.layers = 5;
+        batch.push_back(make_job(options));
+      end
+      foreach (batch[position]) post_job(batch[position]);
+      wait_jobs(done_before + batch.size(), 150000);
+    end
 
     // Drain and read back the registers
     repeat (200) @(posedge clk);
@@ -1828,6 +2056,19 @@ module tb_cmd_proc;
     if (cover_unread_records == 0) fail("no record for a graph whose descriptor was never read");
     if (cover_status_write_errors == 0) fail("no status record write failed");
     if (cover_barrier_waits == 0) fail("no engine waited at the barrier");
+    foreach (LeadsTested[index]) begin
+      int lead;
+      lead = LeadsTested[index];
+      if (!lead_grants.exists(lead)) begin
+        fail($sformatf("no grant checked at lead %0d", lead));
+      end else begin
+        $display("  lead %0d: %0d grants checked, at most %0d positions ahead of the slowest",
+                 lead, lead_grants[lead], lead_ahead_max[lead]);
+        if (lead > 1 && lead_ahead_max[lead] < 2) begin
+          fail($sformatf("no grant more than one position ahead at lead %0d", lead));
+        end
+      end
+    end
     foreach (jobs[job_index]) begin
       if (jobs[job_index].failure_seen && jobs[job_index].any_dispatched) begin
         $display("  job %0d weights failed with %0d rejected, %0d faulted, %0d in engines",
