@@ -205,7 +205,7 @@ vl-build/%: FORCE
 	  && echo "  built $(call tb_vl_dir,$*)/V$(call tb_top,$*)" || echo "  build of $(call tb_vl_dir,$*)/V$(call tb_top,$*) failed, log $(BUILD)/vl-build/$*.log"
 
 # Formal proofs of dv/formal, each a task of its .sby file
-FORMAL_TASKS ?= fifo_flops fifo_pass_through skid arb credit
+FORMAL_TASKS ?= fifo_flops fifo_pass_through skid arb credit barrier
 FORMAL_TIMEOUT ?= 900
 formal:
 	@echo "formal: $(FORMAL_TASKS)"
