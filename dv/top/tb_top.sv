@@ -330,6 +330,47 @@ module tb_top;
 
   // Ring and completion set-up
 
+  // Running counters, read from the host interface's registers without a bus access
+  function automatic longint unsigned running_counter(int index);
+    return {
+      dut.u_host_if.perf_upper[index] + 32'(dut.u_host_if.perf_carry[index]),
+      dut.u_host_if.perf_low[index]
+    };
+  endfunction
+
+  // Print the running figures every +perf_every=N cycles, so that part of a long run
+  // still gives its barrier idle and utilization
+  initial begin
+    longint unsigned every;
+    if ($value$plusargs("perf_every=%d", every) && every != 0) begin
+      forever begin
+        longint unsigned idle, layer, conv_mac, conv_busy;
+        repeat (every) @(posedge clk);
+        idle = running_counter(PERF_BARRIER_IDLE);
+        layer = running_counter(PERF_LAYER_BUSY);
+        conv_mac = running_counter(PERF_CONV_MAC);
+        conv_busy = running_counter(PERF_CONV_BUSY);
+        $display("%s [%0d]: running %0d graphs, barrier idle %0d of %0d layer cycles (%.1f%%), %0d MACs in %0d convolution cycles (%.1f%%)",
+                 tb_name, cycle, running_counter(PERF_GRAPHS), idle, layer,
+                 layer == 0 ? 0.0 : 100.0 * real'(idle) / real'(layer), conv_mac, conv_busy,
+                 conv_busy == 0 ? 0.0 : 100.0 * real'(conv_mac) / (512.0 * real'(conv_busy)));
+      end
+    end
+  end
+
+  // Write the barrier lead of +barrier_lead=N before the first job
+  task automatic set_barrier_lead();
+    int unsigned lead;
+    logic [31:0] held;
+    if ($value$plusargs("barrier_lead=%d", lead)) begin
+      reg_write(REG_BARRIER_LEAD, 32'(lead));
+      reg_read(REG_BARRIER_LEAD, held);
+      $display("%s: barrier lead %0d written, %0d held", tb_name, lead, held);
+    end else begin
+      $display("%s: barrier lead %0d (reset value)", tb_name, BARRIER_LEAD_RESET);
+    end
+  endtask
+
   task automatic configure_rings();
     for (int ring = 0; ring < 2; ring++) begin
       reg_write(REG_RING0_BASE_LO + 16'(32 * ring), ring_base[ring][31:0]);
@@ -621,6 +662,7 @@ module tb_top;
     if (case_name == "regs") begin
       register_test();
     end else begin
+      set_barrier_lead();
       configure_rings();
       service_enable = 1'b1;
       run_steps();
