@@ -56,7 +56,7 @@
 /* Layer barrier */
 #define PGN_REG_BARRIER_LEAD       0x0094u
 #define PGN_BARRIER_LEAD_MASK      0xFu
-#define PGN_BARRIER_LEAD_RESET     1u
+#define PGN_BARRIER_LEAD_RESET     2u
 
 /* Error log */
 #define PGN_REG_ERRLOG_COUNT       0x00A0u

@@ -436,7 +436,7 @@ package pgn_pkg;
 
   // Barrier lead, positions an engine may run ahead of its job's slowest engine
   localparam int unsigned BARRIER_LEAD_W = 4;
-  localparam logic [BARRIER_LEAD_W-1:0] BARRIER_LEAD_RESET = 4'd1;
+  localparam logic [BARRIER_LEAD_W-1:0] BARRIER_LEAD_RESET = 4'd2;
 
   // Watchdog cycles per item and chunk: a message and an update sequence of table ops
   localparam int unsigned WDOG_CHUNK_ITEM_CYCLES = 16 * (MSG_OPS + UPD_OPS);
