@@ -226,10 +226,17 @@ and ``barrier[8]``. It contains the following modules.
   job's images and loads them one at a time. All images of a job stay resident until the
   job leaves its program slot, and a job waits until its images and those of the job in
   the other slot fit together.
-- ``pgn_cmd_barrier`` keeps each engine's position as a pair of wave round and layer. A
-  request is granted when its image is resident (or its load failed) and no active
-  engine of the same job is more than one position behind. The comparison is registered,
-  so a grant reaches the engine three cycles after its request at the earliest.
+- ``pgn_cmd_barrier`` keeps each engine's position in its job as one number, the base
+  of its wave round (the round times the job's layer count) plus its layer. The base of
+  the job's open round and of the round after it are kept per program slot, so a new
+  request takes its position from a register and one add. A request is granted when its
+  image is resident (or its load failed) and it is at most *LEAD* positions ahead of
+  every active engine of the same job, where *LEAD* is ``BARRIER_LEAD`` as it stood when
+  the job entered its slot, latched per slot. Positions are 16 bits and compared by
+  their signed difference, so they may wrap. The comparison is registered, so a grant
+  reaches the engine three cycles after its request at the earliest, and no grant is
+  given in the cycle after any engine's new request, whose position the registered
+  comparison does not hold yet.
 - ``pgn_cmd_graph_fetch`` reads descriptors in requests of up to 16 beats, four in
   flight, into a 32-entry staging RAM, checks the limits of each as it arrives, and
   flushes the window when an image load fails.

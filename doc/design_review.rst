@@ -5,7 +5,8 @@ The plan of Perugia-GNN was reviewed before design work by reviewers who had no 
 it and worked concrete cases through it. A second reading of the plan and the
 requirements added the cases marked SR. The first synthesis of the landed design gave
 the findings marked FS, a review of the revised plan the cases marked RR, and a review of
-its revision for closure the cases marked CR. Each row
+its revision for closure the cases marked CR, and a review of its revision for
+release the cases marked RL. Each row
 gives the failing case, its severity, the fix, and the test or run that covers it. A cover marked *planned* has not been run
 yet, and the known issues in the README list it.
 
@@ -303,3 +304,32 @@ yet, and the known issues in the README list it.
        ``fault_weight_after_dispatch`` (256 graphs, the failed burst answered after
        waves wait for it at the barrier), each with exactly one ``WEIGHT_BUS`` record
        per graph and a clean job after it
+   * - RL-1
+     - A job whose images no longer fit would stop a job that runs: a six-layer PNA at
+       width 80 needs about 1.1 MiB, and a GIN job of 330 KiB entering while a
+       four-layer PNA of about 750 KiB drains would leave waves waiting for image space
+       while their watchdogs count. Raised as high, but the interface specification
+       already prevented it, and the plan did not say so.
+     - high as raised, no fault in the design
+     - A job whose images exceed 1 MiB is refused with ``IMAGE_SIZE``, and a job enters
+       its program slot only when its images fit beside those of the job in the other
+       slot, so no wave of a running job waits for image space. The plan states both
+       rules, and the interface specification's register table says that
+       ``BARRIER_LEAD`` is sampled when a job enters its slot, which can be before the
+       previous job completes.
+     - top-level ``fault_job_checks`` (``IMAGE_SIZE`` for three images of 400 tiles),
+       top-level ``lead_slot_wait`` (a job that does not fit beside the
+       draining one waits to enter its slot and then runs bit-exact, *planned*)
+   * - RL-3
+     - A lead of 0 would refuse every request, the slowest engine's included, and with
+       the watchdog stopped at the barrier nothing would expire.
+     - low
+     - ``BARRIER_LEAD`` holds a written 0 as 1 and reads back what it holds, so the
+       barrier never sees a lead below 1. Its grant rule also grants the slowest
+       active engine at any lead, 0 included, once its image is resident.
+     - host interface testbench (a written 0 reads 1, bits [3:0] held and bits above
+       read 0), ``make formal`` task ``barrier`` (the slowest active engine waits at
+       most 2 cycles without a grant, for every lead from 0 to 15, unbounded), the
+       barrier checker's ``a_slowest_granted`` and ``a_grant_in_time`` in every
+       simulation of the command processor, top-level ``lead_zero``, ``lead_identical_gin``,
+       ``lead_identical_gat``, ``lead_mid_job`` and ``lead_faults`` (*planned*)

@@ -217,7 +217,7 @@ Register map
    * - 0x094
      - ``BARRIER_LEAD``
      - RW
-     - 1
+     - 2
      - Barrier lead in [3:0], 1 to 15 (see `Layer barrier`_). A written 0 is held as 1,
        and a read returns the value held. Bits [31:4] read as 0. A job takes the value
        that the register holds when it enters its program slot, which can be before the
@@ -1287,12 +1287,23 @@ layer of the round before it. A wave that starts joins the latest round that an 
 of its job has started, or opens the next round when the engine's previous wave already
 belongs to it. A request is granted once the layer's image is resident (or its load has
 failed) and the request is at most *LEAD* positions ahead of every other engine of the
-same job that waits at the barrier or computes a granted layer. *LEAD* is the value of
-``BARRIER_LEAD`` when the job entered its program slot. With *LEAD* = 1 every engine
-stays within one layer of the slowest, and with a larger lead the faster engines run
-further ahead. The slowest active engine of a job is always granted once its image is
-resident. The lead decides only which requests are granted and when, so outputs,
-status records and error codes are the same at every lead.
+same job that waits at the barrier or computes a granted layer. An engine between two
+layers, or between two waves, is not counted.
+
+*LEAD* is the value of ``BARRIER_LEAD`` when the job entered its program slot. A job
+can enter its slot while the job before it is still running, so a write made after a
+completion interrupt can reach only the job after next. The reset value is 2, chosen on
+the five-layer GIN batch of the performance targets, on which a lead of 1 leaves more
+barrier idle time than the target allows. With *LEAD* = 1 every engine stays within one
+layer of the slowest, and requests of engines at the same layer can share one
+weight-tile broadcast. With a larger lead the faster engines run further ahead, and
+fewer requests meet at the same layer.
+
+The lead decides only which requests are granted and when. Outputs, status records and
+error codes are the same at every lead, and only the timing and order of completions
+change. The slowest active engine of a job is always granted once its image is
+resident. A waiting engine within the lead whose image is resident is granted in the
+cycle after one in which no engine has made a new request.
 
 Watchdog
 ~~~~~~~~
@@ -1322,12 +1333,14 @@ memory system, or to make an expiry come early in a test.
 
 The load phase starts at dispatch, compute when the wave takes the engine's compute
 path, and write-back when its first output request can issue. The watchdog counts the
-cycles of the current phase, except those spent at the layer barrier waiting for other
-engines and those spent waiting for regions, a graph-vector buffer or an earlier wave on
-the same engine. Write-back cycles are counted until every write response of the wave
-has returned. The wave expires in the cycle after its count within one phase has passed
-that phase's bound, and a bound of 0 expires at the first counted cycle. Its live graphs
-then get their status records with ``WATCHDOG``.
+cycles of the current phase, except those spent waiting at the layer barrier, for the
+other engines of the job or for the layer's image, and those spent waiting for regions,
+a graph-vector buffer or an earlier wave on the same engine. Write-back cycles are
+counted until every write response of the wave has returned. The wave expires in the
+cycle after its count within one phase has passed that phase's bound, and a bound of 0
+expires at the first counted cycle. Its live graphs then get their status records with
+``WATCHDOG``. A larger lead changes how long a wave waits at the barrier, never the
+bounds.
 
 An expiry acts only on that wave's traffic, so the waves being loaded and written back
 on the same engine run on. The wave's work is flushed from the engine, its late read
