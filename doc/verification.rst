@@ -661,6 +661,18 @@ half. Counter 4 adds 65,535 and counter 5 adds 65,534 in every cycle. Each read 
 accepts the ``PERF_LO`` read, and a read of counter 4 is aimed at the cycle before, at
 and after each wrap, so the carry that the high half takes a cycle late is read while it
 is pending.
+Before the counters it checks ``BARRIER_LEAD``: its reset value, every lead from 1 to
+15 read back and driven to the command processor, a written 0 held as 1, bits [31:4]
+dropped, and writes under partial byte strobes.
+
+The command processor testbench (``make test-unit T=cmd_proc``) follows the layer
+barrier with a model of its own, which gives every request its round by the rules of
+the interface specification and checks each grant against the lead of the grant's job.
+After its other phases it runs two five-layer jobs of 40 graphs at each of the leads 1,
+2, 3, 4 and 15, and fails unless every lead above 1 granted some request more than one
+position ahead of the slowest active engine. In the last run (seed 1, in the
+simulator) the largest distance at a grant was 1, 2, 3, 4 and 6 positions at these
+leads.
 
 .. list-table::
    :header-rows: 1
@@ -1163,12 +1175,18 @@ issued MACs and the cycles outside layers.
 Formal proofs
 -------------
 
-``make formal`` proves the stream and arbitration cells that every unit builds on, at
-small sizes, with SymbiYosys and Yosys ``read_slang``. Each harness in ``dv/formal``
-instantiates one cell, and its properties are clocked assertions of one expression, so
-that the same lines run as concurrent assertions in the simulator too
-(``make test-unit T=props`` drives every harness with random stimulus that keeps to the
-proofs' assumptions). A stream harness marks one entry chosen by the solver and follows
+``make formal`` proves the stream and arbitration cells that every unit builds on, and
+the layer barrier, at small sizes, with SymbiYosys and Yosys ``read_slang``. Each
+harness in ``dv/formal`` instantiates one cell, and its properties are clocked
+assertions of one expression, so that the same lines run as concurrent assertions in
+the simulator too (``make test-unit T=props`` drives every cell harness with random
+stimulus that keeps to the proofs' assumptions). The barrier harness is not in that
+testbench, because its assumptions read the barrier's own state. The barrier's bound
+checker asserts the same grant rule, the position sum, the next round's base and the
+grant of the slowest engine at full size in every simulation that holds the command
+processor, with the progress properties in the form that holds at any number of
+engines (a waiting engine within the lead whose image is resident is granted in the
+cycle after one in which no engine made a new request). A stream harness marks one entry chosen by the solver and follows
 it to the head of the buffer, so a proof covers order, data, loss and duplication of
 every entry.
 
@@ -1200,6 +1218,17 @@ every entry.
      - ``pgn_credit``, 5 credits
      - Credits held and credits out add up to the total, and ``available`` follows the
        count. Unbounded (PDR).
+   * - ``barrier``
+     - ``pgn_cmd_barrier``, 2 engines, jobs of 2 layers, positions of 4 bits (8 rounds
+       before they wrap), any lead from 0 to 15
+     - No grant is more than the job's lead ahead of an active engine of the job, a
+       grant needs the image, a waiting engine whose image is resident and which is
+       within the lead waits at most 2 cycles without a grant, the slowest active
+       engine likewise, a position is its round's base plus its layer, every base is a
+       whole number of rounds, and the next round's base is one round past the open
+       round's. The environment ends only granted layers, lets a job enter only a slot
+       that no engine uses or asks for, keeps images while their slot is used, and asks
+       only for the two layers. Unbounded (PDR).
 
 The RAM form of ``pgn_fifo`` (more than 32 entries) has no proof. At its smallest size,
 34 entries of 2 bits, PDR did not finish in 10 minutes, and a bounded proof had reached
@@ -1500,20 +1529,28 @@ times are long by a factor of two to eight.
        to 0.997, where the reciprocal term dominates. The whole program differs from
        float64 by up to 7.4 LSB, unchecked.
    * - ``gin_batch`` (``make perf-gin``)
-     - 3,234 s, on a machine loaded two to three times over
-     - Passes on the in-place program. 65.4% utilization, 16.3% barrier idle (over its
-       target of 15%) and a 98.0% hit rate in 1,838,379 busy cycles. The program with a
+     - 3,234 s, on a machine loaded two to three times over, before the barrier lead
+     - Passes on the in-place program with the lock-step barrier that lead 1 keeps.
+       65.4% utilization, 16.3% barrier idle (over its target of 15%) and a 98.0% hit
+       rate in 1,838,379 busy cycles. The program with a
        batch-norm pass of its own gave 62.2%, 11.9% and 98.0% in 1,851,829 busy cycles,
        and before the early GEMM start and the four edge-piece registers 59.0%, 8.0% and
        98.0%.
+       At the reset lead of 2, and at lead 1 on the current design, not run to its end:
+       both runs (``make perf-gin LEAD=2 PERF_EVERY=50000`` and ``LEAD=1``) had reached
+       fewer than 50,000 cycles after 30 minutes on a machine loaded about six times
+       over, and were stopped.
        The reference model generates this case in about 9 s of CPU on its own
        (``PGN_MODEL_WORKERS=1 python3 -B dv/model/gen_case.py gin_batch --seed 1``) and
        in about 18 s of wall time with its worker processes, on a loaded machine.
    * - ``gin_batch_128`` (``make perf-gin-128``)
-     - 785 s
-     - Passes on the program with a batch-norm pass of its own. 64.6% utilization, 8.5%
-       barrier idle and a 97.8% hit rate, on a loaded machine. Not run on the in-place
-       program.
+     - 1,753 s at lead 1, on a machine loaded about six times over
+     - Passes on the in-place program at leads 1 and 2, bit-exact. At lead 1, 68.5%
+       utilization, 12.3% barrier idle and a 97.7% hit rate in 241,642 busy cycles
+       (``LEAD=1``). At lead 2, 71.1%, 9.0% and 97.7% in 243,797 busy cycles
+       (``LEAD=2``, figures taken from the counters in its log by the formulas of
+       ``perf_report.py``, because make stopped before the report). The program with a
+       batch-norm pass of its own gave 64.6%, 8.5% and 97.8% before the lead.
 
 ``gin_float`` was run before the testbench checked the performance counters at the end
 of every case and before the design refused a pass that writes its own GEMM input

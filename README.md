@@ -94,6 +94,11 @@ fraction of that time. Both runs also print, for every engine, where its layer c
 went (MAC issue, weight-tile and feature waits, GEMM setup and drain, routed and
 update-only passes without a GEMM, pass switches and the barrier), as counted by a
 probe that the testbench binds into each engine.
+Both run at the reset value of `BARRIER_LEAD` unless you give `LEAD=N`, which writes
+the lead before the job (for example `make perf-gin-128 LEAD=1`). `PERF_EVERY=N` prints
+the running barrier idle and utilization every N cycles, and `BUILD=DIR` keeps a run
+and its case files in a build folder of its own, so that runs at several leads can go
+side by side.
 
 ## Status
 
@@ -128,12 +133,13 @@ Measured results:
 | Encoding-cache hit rate on the specified workload, unit testbench | 97.7% (seed 1 in the simulator, 96.9% in Verilator) | 95% | `make test-unit T=enc_cache` |
 | Routed stage on a 40-node molecular graph | 86.0 cycles per chunk | at most 115 (the review's cost bound for this graph) | `make test-unit T=routed` |
 | Malformed run, 300 graphs with 30 malformed (15 kinds, twice each), seed 1 | 270 of 270 valid graphs bit-identical to the clean run, 30 of 30 malformed graphs with the right code | every valid graph identical, every malformed graph with its code | `make run/sim/fault_malformed` |
-| GEMM MAC utilization, five-layer GIN, 1,024 graphs, in-place program | 65.4% (62.2% with a batch-norm pass of its own) | at least 65% | `make perf-gin` (the same run in `make test`) |
-| Barrier idle time, same batch | 16.3% (11.9% before), MISS | under 15% | `make perf-gin` (the same run in `make test`) |
-| Encoding-cache hit rate at the top, same batch | 98.0% | at least 95% | `make perf-gin` (the same run in `make test`) |
-| GEMM MAC utilization, first 128 graphs of the same batch, program with a batch-norm pass | 64.6% | (no target on this subset) | `make perf-gin-128` |
-| Barrier idle time, first 128 graphs, same program | 8.5% | (no target on this subset) | `make perf-gin-128` |
-| Encoding-cache hit rate at the top, first 128 graphs, same program | 97.8% | (no target on this subset) | `make perf-gin-128` |
+| GEMM MAC utilization, five-layer GIN, 1,024 graphs, in-place program, at the reset barrier lead of 2 | not measured (the run did not finish in the time it was given), MISS | at least 65% | `make perf-gin` (the same run in `make test`) |
+| Barrier idle time, same batch, at the reset lead | not measured (same run), MISS | under 15% | `make perf-gin` |
+| Encoding-cache hit rate at the top, same batch, at the reset lead | not measured (same run), MISS | at least 95% | `make perf-gin` |
+| The same three figures at lead 1, the lock-step barrier | 65.4% utilization, 16.3% barrier idle, 98.0% hit rate (62.2%, 11.9% and 98.0% with a batch-norm pass of its own) | the targets above | `make perf-gin`, run before the lead was built, on the lock-step barrier that lead 1 keeps |
+| GEMM MAC utilization, first 128 graphs of the same batch, in-place program, at lead 1 and at the reset lead of 2 | 68.5% at lead 1, 71.1% at lead 2 | (no target on this subset) | `make perf-gin-128 LEAD=1`, `make perf-gin-128 LEAD=2` |
+| Barrier idle time, first 128 graphs, same program and leads | 12.3% at lead 1, 9.0% at lead 2 | (no target on this subset) | the same |
+| Encoding-cache hit rate at the top, first 128 graphs, same program and leads | 97.7% at both | (no target on this subset) | the same |
 | Line and branch coverage, unit testbenches in Verilator | 96.4% of lines and 97.2% of branches of the files they compile, 17 design files not measured, MISS | 90% of the RTL | `make coverage` after `make test` |
 | Formal proofs of the FIFO, skid buffer, arbiter and credit counter | 5 of 5 proved without a bound | every property proved | `make formal` |
 | Routed block at 2.5 ns, MPUs and gathers built once | 2.02 M cells, 385 k registers, -380 ps (-34 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
@@ -167,18 +173,24 @@ reason.
   the units they touch were run (edge processor, MPU, GEMM unit, routed block, engine
   sequencer, `top_regs` and `irq_coal_mask` from X, and the two watchdog cases), in
   the simulator and, for the unit testbenches, in Verilator.
-- Barrier idle time on the GIN batch misses its target of under 15%, at 16.3%
-  (`make perf-gin`, the same run in `make test`), while GEMM MAC utilization meets 65%
-  at 65.4% and the hit rate 95% at 98.0%. The in-place pass removed the update-only
-  batch-norm passes, which took 9.7% of the layer cycles, and the batch took 1,838,379
-  busy cycles against 1,851,829 before. Of the engines' layer cycles, 65.7% issued GEMM
-  rows, 16.3% waited at the barrier, 15.6% went to routed passes while the GEMM was
-  idle, 1.0% to feature-memory read waits, 0.8% to GEMM drain and 0.5% to pass
-  switches, tile waits and setup. With each layer shorter by its batch-norm pass, the
-  engine that finishes a layer last sets the pace for a larger share of the others'
-  time. Only one run of the in-place program has measured it. The figures of the first
-  128 graphs (`make perf-gin-128`) are still those of the program with a batch-norm pass
-  of its own.
+- The GIN batch's figures at the barrier lead's reset value of 2 are not measured, so
+  the utilization, barrier-idle and hit-rate targets are listed as missed. Each run of
+  the 1,024 graphs in the simulator had reached fewer than 50,000 of its roughly 1.8 M
+  cycles after 30 minutes on a machine loaded about six times over, and was stopped so
+  that the unit and top-level tests could run. The reset value of 2 is the smallest lead
+  that can meet the barrier-idle target, because lead 1 (the lock-step barrier) left
+  16.3% barrier idle on the whole batch. On the first 128 graphs lead 2 took barrier
+  idle from 12.3% to 9.0% and utilization from 68.5% to 71.1% (`make perf-gin-128
+  LEAD=1` and `LEAD=2`), with the rest of the layer cycles at lead 2 in MAC issue
+  (71.4%), routed passes while the GEMM was idle (17.0%), feature-memory read waits
+  (1.1%), GEMM drain (0.8%) and pass switches, tile waits and setup (0.5%). Whether the
+  whole batch meets under 15% at lead 2 is therefore not known, and the rule that sets
+  the reset value (the smallest lead that meets both targets on the whole batch) has
+  not been applied to measured figures. Leads 3 and 4 were not measured either. On lead
+  1 the whole batch gave 65.4% utilization and 98.0% hit rate, and 65.7% of the layer
+  cycles issued GEMM rows, 16.3% waited at the barrier, 15.6% went to routed passes
+  while the GEMM was idle, 1.0% to feature-memory read waits, 0.8% to GEMM drain and
+  0.5% to pass switches, tile waits and setup.
 - The in-place pass, the accumulating GEMM pass and its old-value reads, the feature
   memory's drop of a flushed unit's requests, the hold of an early GEMM's upstream count
   until its pass's route stage starts, and the edge processor's abort of an ended wave's
