@@ -151,7 +151,7 @@ Measured results:
 | Memory engine at 2.5 ns | +239 ps (+269 ps layout estimate) | met | `make synth-unit U=pgn_mem_engine` |
 | One engine at 2.5 ns, MPUs, gathers and trees built once | 2.85 M cells, -833 ps (-143 ps layout estimate) | met, within 2.3 M cells | `make synth-unit U=pgn_engine SYN_UNIT_KEEP="pgn_mpu pgn_gather pgn_gemm_tree"` |
 | Encoding cache at 2.5 ns | +192 ps (+151 ps layout estimate) | met | `make synth-unit U=pgn_enc_cache` |
-| Command processor at 2.5 ns | +6 ps (+28 ps layout estimate) | met | `make synth-unit U=pgn_cmd_proc` |
+| Command processor at 2.5 ns | +81 ps (+45 ps layout estimate) | met | `make synth-unit U=pgn_cmd_proc` |
 | Weight buffer at 2.5 ns | +141 ps (+69 ps layout estimate), 128 macros | met | `make synth-unit U=pgn_weight_buf` |
 | Host interface at 2.5 ns | +147 ps (+328 ps layout estimate) | met | `make synth-unit U=pgn_host_if` |
 | Whole top at 2.5 ns, engines, MPUs, gathers and trees built once | 21.77 M cells, 4.20 M registers, 3,178 macros, -1,459 ps (-18 ps layout estimate) | met | `make synth` |
