@@ -151,11 +151,11 @@ module pgn_host_if
   endfunction
 
   // Hold a written lead of 0 as 1, the smallest lead
-  function automatic logic [BARRIER_LEAD_W-1:0] legal_lead(input logic [31:0] value);
-    if (value[BARRIER_LEAD_W-1:0] == '0) begin
+  function automatic logic [BARRIER_LEAD_W-1:0] legal_lead(input logic [BARRIER_LEAD_W-1:0] value);
+    if (value == '0) begin
       return BARRIER_LEAD_W'(1);
     end
-    return value[BARRIER_LEAD_W-1:0];
+    return value;
   endfunction
 
   // Wrap an index into a ring
@@ -245,7 +245,9 @@ module pgn_host_if
           REG_WDOG_MEM_TERM:
           wdog_mem_term <= WDOG_MEM_TERM_W'(merge(32'(wdog_mem_term), write_data, write_strb));
           REG_BARRIER_LEAD:
-          barrier_lead <= legal_lead(merge(32'(barrier_lead), write_data, write_strb));
+          barrier_lead <= legal_lead(
+              BARRIER_LEAD_W'(merge(32'(barrier_lead), write_data, write_strb))
+          );
           REG_ERRLOG_OVERFLOW: errlog_overflow <= '0;
           default: ;
         endcase
