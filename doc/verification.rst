@@ -1549,8 +1549,10 @@ times are long by a factor of two to eight.
        utilization, 12.3% barrier idle and a 97.7% hit rate in 241,642 busy cycles
        (``LEAD=1``). At lead 2, 71.1%, 9.0% and 97.7% in 243,797 busy cycles
        (``LEAD=2``, figures taken from the counters in its log by the formulas of
-       ``perf_report.py``, because make stopped before the report). The program with a
-       batch-norm pass of its own gave 64.6%, 8.5% and 97.8% before the lead.
+       ``perf_report.py``, because make stopped before the report). A run at the reset
+       value without ``LEAD`` (``make perf-gin-128``) was stopped by the kernel for lack
+       of memory after 50 minutes on a shared machine. The program with a batch-norm
+       pass of its own gave 64.6%, 8.5% and 97.8% before the lead.
 
 ``gin_float`` was run before the testbench checked the performance counters at the end
 of every case and before the design refused a pass that writes its own GEMM input

@@ -174,23 +174,28 @@ reason.
   sequencer, `top_regs` and `irq_coal_mask` from X, and the two watchdog cases), in
   the simulator and, for the unit testbenches, in Verilator.
 - The GIN batch's figures at the barrier lead's reset value of 2 are not measured, so
-  the utilization, barrier-idle and hit-rate targets are listed as missed. Each run of
-  the 1,024 graphs in the simulator had reached fewer than 50,000 of its roughly 1.8 M
-  cycles after 30 minutes on a machine loaded about six times over, and was stopped so
-  that the unit and top-level tests could run. The reset value of 2 is the smallest lead
-  that can meet the barrier-idle target, because lead 1 (the lock-step barrier) left
-  16.3% barrier idle on the whole batch. On the first 128 graphs lead 2 took barrier
-  idle from 12.3% to 9.0% and utilization from 68.5% to 71.1% (`make perf-gin-128
-  LEAD=1` and `LEAD=2`), with the rest of the layer cycles at lead 2 in MAC issue
-  (71.4%), routed passes while the GEMM was idle (17.0%), feature-memory read waits
-  (1.1%), GEMM drain (0.8%) and pass switches, tile waits and setup (0.5%). Whether the
-  whole batch meets under 15% at lead 2 is therefore not known, and the rule that sets
-  the reset value (the smallest lead that meets both targets on the whole batch) has
-  not been applied to measured figures. Leads 3 and 4 were not measured either. On lead
-  1 the whole batch gave 65.4% utilization and 98.0% hit rate, and 65.7% of the layer
-  cycles issued GEMM rows, 16.3% waited at the barrier, 15.6% went to routed passes
-  while the GEMM was idle, 1.0% to feature-memory read waits, 0.8% to GEMM drain and
-  0.5% to pass switches, tile waits and setup.
+  the utilization, barrier-idle and hit-rate targets are listed as missed. The runs of
+  the 1,024 graphs at leads 1 and 2 had each reached fewer than 50,000 of the batch's
+  roughly 1.8 M cycles after 30 minutes on a machine loaded about six times over, and
+  were stopped so that the unit and top-level tests could run. The reset value of 2 is
+  the smallest lead that can meet the barrier-idle target, because lead 1 (the
+  lock-step barrier) left 16.3% barrier idle on the whole batch. Whether the whole batch
+  meets under 15% at lead 2 is not known, so the rule that sets the reset value (the
+  smallest lead that meets both targets on the whole batch) has not been applied to
+  measured figures, and leads 3 and 4 were not measured either. On the first 128 graphs
+  lead 2 took barrier idle from 12.3% to 9.0% and utilization from 68.5% to 71.1%
+  (`make perf-gin-128 LEAD=1` and `LEAD=2`). The rest of the layer cycles at lead 2
+  went to MAC issue (71.4%), routed passes while the GEMM was idle (17.0%),
+  feature-memory read waits (1.1%), GEMM drain (0.8%) and pass switches, tile waits and
+  setup (0.5%). The 128 graphs still took 243,797 busy cycles at lead 2 against 241,642
+  at lead 1, and the engine cycles outside layers without a computing wave, summed over
+  engines, grew from 418,151 to 486,242. The probe does not show why. A likely reason is
+  that the faster engines ran out of waves sooner near the end of the job, so the lead
+  moved waiting out of the barrier more than it shortened the job. On lead 1 the whole
+  batch gave 65.4% utilization and a 98.0% hit rate, and 65.7% of the layer cycles
+  issued GEMM rows, 16.3% waited at the barrier, 15.6% went to routed passes while the
+  GEMM was idle, 1.0% to feature-memory read waits, 0.8% to GEMM drain and 0.5% to pass
+  switches, tile waits and setup.
 - The in-place pass, the accumulating GEMM pass and its old-value reads, the feature
   memory's drop of a flushed unit's requests, the hold of an early GEMM's upstream count
   until its pass's route stage starts, and the edge processor's abort of an ended wave's
