@@ -142,6 +142,7 @@ Measured results:
 | Encoding-cache hit rate at the top, first 128 graphs, same program and leads | 97.7% at both | (no target on this subset) | the same |
 | Line and branch coverage, unit testbenches in Verilator | 96.4% of lines and 97.2% of branches of the files they compile, 17 design files not measured, MISS | 90% of the RTL | `make coverage` after `make test` |
 | Formal proofs of the FIFO, skid buffer, arbiter and credit counter | 5 of 5 proved without a bound | every property proved | `make formal` |
+| Formal proof of the layer barrier's lead and progress rules, 2 engines, 2-layer jobs, 4-bit positions, every lead from 0 to 15 | proved without a bound | every property proved | `make formal FORMAL_TASKS=barrier` (a task of `make formal`) |
 | Routed block at 2.5 ns, MPUs and gathers built once | 2.02 M cells, 385 k registers, -380 ps (-34 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
 | Feature memory at 2.5 ns | +93 ps (+72 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
 | Scatter at 2.5 ns | +80 ps (+65 ps layout estimate) | met | `make synth-unit U=pgn_scatter` |
