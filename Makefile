@@ -224,6 +224,8 @@ FORMAL_TASKS += watchdog_bounds watchdog_count
 FORMAL_TASKS += mem_read
 # Feature memory ports, bounded
 FORMAL_TASKS += fbuf
+# Layer barrier's lead and progress
+FORMAL_TASKS += barrier
 FORMAL_TIMEOUT ?= 900
 formal:
 	@echo "formal: $(FORMAL_TASKS)"

@@ -10,6 +10,7 @@ fbuf other_engine bounded
 mem_read other_engine bounded
 watchdog_bounds other_engine
 watchdog_count other_engine
+barrier
 
 [options]
 ~bounded: mode prove
@@ -50,6 +51,8 @@ watchdog_bounds: prep -top fv_watchdog
 watchdog_count: read_slang pgn_pkg.sv pgn_watchdog.sv fv_storage.sv fv_watchdog.sv --top fv_watchdog -G PART=1 -G CONTEXTS=2
 watchdog_count: cutpoint fv_watchdog/u_dut.memory_bound fv_watchdog/u_dut.compute_bound
 watchdog_count: prep -top fv_watchdog
+barrier: read_slang pgn_pkg.sv pgn_cmd_barrier.sv fv_barrier.sv --top fv_barrier -G ENGINES=2 -G LAYERS=2 -G POSITION_W=4
+barrier: prep -top fv_barrier
 
 [files]
 files.f
@@ -81,3 +84,5 @@ mem.f
 fv_mem_read.sv
 ../../rtl/engine/seq/pgn_watchdog.sv
 fv_watchdog.sv
+../../rtl/cmd/pgn_cmd_barrier.sv
+fv_barrier.sv
