@@ -64,6 +64,7 @@ module pgn_engine
   logic [GRAPHS_PER_WAVE-1:0] load_overflow;
   logic flush;
   logic [WAVE_W-1:0] flush_wave;
+  logic [(1<<WAVE_W)-1:0] wave_end;
   logic slot_fetch_start;
   logic slot_fetch_buf;
   logic slot_fetch_table_buf;
@@ -203,6 +204,7 @@ module pgn_engine
       .load_overflow(load_overflow),
       .flush(flush),
       .flush_wave(flush_wave),
+      .wave_end(wave_end),
       .slot_fetch_start(slot_fetch_start),
       .slot_fetch_buf(slot_fetch_buf),
       .slot_fetch_table_buf(slot_fetch_table_buf),
@@ -267,6 +269,7 @@ module pgn_engine
       .load_overflow(load_overflow),
       .flush(flush),
       .flush_wave(flush_wave),
+      .wave_end(wave_end),
       .slot_fetch_start(slot_fetch_start),
       .slot_fetch_buf(slot_fetch_buf),
       .slot_fetch_table_buf(slot_fetch_table_buf),

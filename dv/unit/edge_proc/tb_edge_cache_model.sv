@@ -38,6 +38,10 @@ module tb_edge_cache_model
   int unsigned     min_latency = 1;
   int unsigned     max_latency = 60;
 
+  // The next hold_edge edge lookups that are not refused are never answered
+  int unsigned     hold_edge = 0;
+  int unsigned     held = 0;
+
   function automatic void model_error(input string text);
     errors++;
     if (errors <= 10) begin
@@ -124,6 +128,11 @@ module tb_edge_cache_model
           response.words[word][16*lane+:16] = 16'(value);
           if (saturated) response.overflow[word] = 1;
         end
+      end
+      if (hold_edge != 0) begin
+        response.ready_at = '1;
+        hold_edge--;
+        held++;
       end
     end
     return response;

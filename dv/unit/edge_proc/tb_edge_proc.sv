@@ -57,6 +57,7 @@ module tb_edge_proc;
   logic      [GRAPHS_PER_WAVE-1:0] load_overflow;
   logic                            flush = 1'b0;
   logic      [         WAVE_W-1:0] flush_wave = '0;
+  logic      [    (1<<WAVE_W)-1:0] wave_end = '0;
   logic                            slot_fetch_start = 1'b0;
   logic                            slot_fetch_buf = 1'b0;
   logic                            slot_fetch_table_buf = 1'b0;
@@ -84,6 +85,7 @@ module tb_edge_proc;
       .load_overflow(load_overflow),
       .flush(flush),
       .flush_wave(flush_wave),
+      .wave_end(wave_end),
       .slot_fetch_start(slot_fetch_start),
       .slot_fetch_buf(slot_fetch_buf),
       .slot_fetch_table_buf(slot_fetch_table_buf),
@@ -1137,6 +1139,103 @@ module tb_edge_proc;
     $display("tb_edge_proc: the slot fetch ended %0d cycles after the load started", waited);
   endtask
 
+  // A slot fetch whose wave ends while one of its lookups never returns must end at once,
+  // have its lookup wave killed, and leave the next wave's fetch to run in full
+  task automatic check_wave_end_fetch();
+    int unsigned table_buffer;
+    int unsigned wave_id;
+    int unsigned edge_before;
+    int unsigned waited;
+    int unsigned layer;
+    tb_cfg_t cfg;
+    $display("tb_edge_proc: slot fetch whose wave ends while a lookup never returns");
+    table_buffer = 2;
+    for (int unsigned buffer = 0; buffer < 2; buffer++) begin
+      if (exp_known[buffer] && exp_version[buffer] != 0 &&
+          exp_version[buffer] == cfg_version[exp_prog[buffer]]) begin
+        table_buffer = buffer;
+      end
+    end
+    if (table_buffer == 2) begin
+      report_error("wave end: no routing-table buffer holds known tables");
+      return;
+    end
+    cfg   = slot_cfg[exp_prog[table_buffer]];
+    layer = 0;
+    for (int unsigned index = 1; index < MAX_LAYERS; index++) begin
+      if (cfg.window_words[index] > cfg.window_words[layer]) layer = index;
+    end
+    if (cfg.window_words[layer] == 0) begin
+      report_error("wave end: no layer of the tables reads slot vectors");
+      return;
+    end
+
+    // Fetch with the first edge lookup held for good
+    set_knobs(1'b0, 0);
+    u_cache.refuse_percent = 0;
+    u_cache.hold_edge = 1;
+    edge_before = u_cache.edge_lookups;
+    wave_id = (load_wave_id + 2) % 4;
+    @(negedge clk);
+    slot_fetch_start = 1'b1;
+    slot_fetch_buf = 1'($urandom_range(1));
+    slot_fetch_table_buf = 1'(table_buffer);
+    slot_fetch_prog_slot = 1'(exp_prog[table_buffer]);
+    slot_fetch_layer = LAYER_W'(layer);
+    slot_fetch_wave = WAVE_W'(wave_id);
+    @(negedge clk);
+    slot_fetch_start = 1'b0;
+
+    // Wait until every other lookup has been answered
+    waited = 0;
+    while ((u_cache.held == 0 || dut.u_slot_fetch.outstanding != 1 ||
+            dut.u_slot_fetch.pending_fetch != '0 || dut.u_slot_fetch.pending_zero != '0 ||
+            dut.u_slot_fetch.req_valid) && !slot_fetch_done && waited < FetchTimeout) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (u_cache.held == 0) begin
+      report_error("wave end: the slot fetch made no lookup");
+      return;
+    end
+    ended_wave = last_edge_wave;
+    repeat (200) @(negedge clk);
+    if (slot_fetch_done || !dut.fetch_running) begin
+      report_error("wave end: the slot fetch ended though a lookup is still open");
+      return;
+    end
+    $display("tb_edge_proc: wave %0d fetches layer %0d, %0d lookups, one held", wave_id, layer,
+             u_cache.edge_lookups - edge_before);
+
+    // End the wave
+    wave_end = '0;
+    wave_end[wave_id] = 1'b1;
+    @(negedge clk);
+    wave_end = '0;
+    waited   = 1;
+    while (!slot_fetch_done && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!slot_fetch_done) begin
+      report_error("wave end: the slot fetch did not end with its wave");
+      return;
+    end
+    if (slot_fetch_overflow != '0 || slot_fetch_error != '0) begin
+      report_error("wave end: the ended slot fetch reported flags");
+    end
+    repeat (4) @(negedge clk);
+    if (kill_cycle[ended_wave] <= edge_lookup_cycle[ended_wave]) begin
+      report_error($sformatf(
+                   "wave end: lookup wave %0d was not killed after its last lookup", ended_wave));
+    end
+    $display("tb_edge_proc: the slot fetch ended %0d cycles after its wave", waited);
+
+    // The next wave fetches its own slots
+    check_slot_fetch(table_buffer, $urandom_range(1), layer);
+    $display("tb_edge_proc: the next slot fetch ran in full");
+  endtask
+
   // Random graph sizes
   function automatic tb_graph random_graph(input tb_cfg_t cfg, input int unsigned most_nodes,
                                            input int unsigned most_edges);
@@ -1511,6 +1610,7 @@ module tb_edge_proc;
     for (int unsigned slot = 0; slot < PROGRAM_SLOTS; slot++) configure(slot, slot == 0, 1'b0);
 
     for (int unsigned step = 0; step < Steps; step++) run_step(step);
+    check_wave_end_fetch();
 
     repeat (20) @(negedge clk);
     errors += u_mem.errors + u_cache.errors;

@@ -52,6 +52,7 @@ module tb_engine_seq;
   logic [GRAPHS_PER_WAVE-1:0] load_overflow;
   logic flush;
   logic [WAVE_W-1:0] flush_wave;
+  logic [Waves-1:0] wave_end;
   logic slot_fetch_start;
   logic slot_fetch_buf;
   logic slot_fetch_table_buf;
@@ -111,6 +112,7 @@ module tb_engine_seq;
       .load_overflow(load_overflow),
       .flush(flush),
       .flush_wave(flush_wave),
+      .wave_end(wave_end),
       .slot_fetch_start(slot_fetch_start),
       .slot_fetch_buf(slot_fetch_buf),
       .slot_fetch_table_buf(slot_fetch_table_buf),
@@ -262,6 +264,24 @@ module tb_engine_seq;
     if (units_rst_n && gemm_ctrl.start && u_routed.running) begin
       if (dut.u_compute.gemm_run) early_after_gemm++;
       else early_under_route++;
+    end
+  end
+
+  // Each wave ends once, after every graph of it was reported
+  int unsigned wave_ends = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned c = 0; c < Waves; c++) begin
+        if (wave_end[c]) begin
+          wave_ends++;
+          if (dut.graph_valid[c] == '0 || (dut.graph_valid[c] & ~dut.reported[c]) != '0) begin
+            $display("ERROR %0t: wave end of context %0d with graphs %b, reported %b", $time, c,
+                     dut.graph_valid[c], dut.reported[c]);
+            errors++;
+          end
+        end
+      end
     end
   end
 
@@ -861,6 +881,11 @@ module tb_engine_seq;
         $display("ERROR: wave context %0d still in use at the end, state %0d", c, dut.state[c]);
         errors++;
       end
+    end
+    $display("tb_engine_seq: %0d wave ends for %0d waves", wave_ends, waves.size());
+    if (wave_ends != waves.size()) begin
+      $display("ERROR: %0d wave ends for %0d waves", wave_ends, waves.size());
+      errors++;
     end
     if (grants != layer_dones) begin
       $display("ERROR: %0d grants and %0d layers done", grants, layer_dones);

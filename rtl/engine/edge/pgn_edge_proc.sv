@@ -19,6 +19,7 @@ module pgn_edge_proc
     output logic                [GRAPHS_PER_WAVE-1:0] load_overflow,
     input  logic                                      flush,
     input  logic                [         WAVE_W-1:0] flush_wave,
+    input  logic                [    (1<<WAVE_W)-1:0] wave_end,
     input  logic                                      slot_fetch_start,
     input  logic                                      slot_fetch_buf,
     input  logic                                      slot_fetch_table_buf,
@@ -66,6 +67,7 @@ module pgn_edge_proc
   logic                                                 fetch_dead;
   logic                                                 fetch_abort;
   logic                                                 fetch_reused;
+  logic                                                 fetch_ended;
   logic                                                 load_accept;
   logic                                                 cancel_end;
   logic                                                 fetch_kill_due;
@@ -229,12 +231,14 @@ module pgn_edge_proc
     end
   end
 
-  // A wave that ends with every graph reported gives up its context and table buffer
-  // while its slot fetch may still run. End that fetch when a load takes either one,
-  // before the load rewrites the slots it reads or the context's lookups change wave.
+  // End the slot fetch of a wave that has ended, so that a lookup that never returns
+  // holds no later wave. A load that takes the ended wave's context or table buffer
+  // also ends it, before the load rewrites the slots it reads or the context's lookups
+  // change wave.
+  assign fetch_ended = fetch_running && wave_end[fetch_wave_q];
   assign fetch_reused = load_accept && fetch_running &&
       ((load_buf == fetch_table_q) || (load_wave_id == fetch_wave_q));
-  assign fetch_abort = (flush && (flush_wave == fetch_wave_q)) || fetch_reused;
+  assign fetch_abort = (flush && (flush_wave == fetch_wave_q)) || fetch_ended || fetch_reused;
   assign load_lookup_wave = {life[wave_id_q], wave_id_q};
   assign load_live = (state == LOAD_BEGIN) || (state == LOAD_RUN) || (state == LOAD_CLEAR) ||
       (state == LOAD_SCALAR);

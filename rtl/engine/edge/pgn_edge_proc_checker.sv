@@ -43,6 +43,7 @@ module pgn_edge_proc_checker
     input logic                                          fetch_dead,
     input logic                                          fetch_table,
     input logic        [         WAVE_W-1:0]             fetch_wave,
+    input logic        [    (1<<WAVE_W)-1:0]             wave_end,
     input logic                                          kill_valid,
     input logic        [   CACHE_WAVE_W-1:0]             kill_wave,
     input logic        [   CACHE_WAVE_W-1:0]             fetch_lookup_wave
@@ -147,6 +148,12 @@ module pgn_edge_proc_checker
       !rst_n
   )) fetch_running && !fetch_dead &&
       load_live |-> (load_buf != fetch_table) && (load_wave != fetch_wave));
+
+  // The slot fetch of a wave that has ended takes no further response
+  a_ended_fetch_stops :
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) fetch_running && wave_end[fetch_wave] |=> fetch_dead || !fetch_running);
 
   // An aborted slot fetch has its lookup wave killed in the cache once it has ended
   logic                    kill_expected;
@@ -254,6 +261,7 @@ bind pgn_edge_proc pgn_edge_proc_checker u_checker (
     .fetch_dead(fetch_dead),
     .fetch_table(fetch_table_q),
     .fetch_wave(fetch_wave_q),
+    .wave_end(wave_end),
     .kill_valid(cache.kill_valid),
     .kill_wave(cache.kill_wave),
     .fetch_lookup_wave(fetch_lookup_wave)

@@ -33,6 +33,7 @@ module pgn_engine_seq
     input logic [GRAPHS_PER_WAVE-1:0] load_overflow,
     output logic flush,
     output logic [WAVE_W-1:0] flush_wave,
+    output logic [Waves-1:0] wave_end,
     // Edge processor: slot fetch
     output logic slot_fetch_start,
     output logic slot_fetch_buf,
@@ -101,6 +102,7 @@ module pgn_engine_seq
   logic [Waves-1:0][Graphs-1:0] wb_wait;
   logic [Waves-1:0][Graphs-1:0] live;
   logic [Waves-1:0] dead;
+  logic [Waves-1:0] dead_seen;
   err_code_e code[Waves][Graphs];
   logic [31:0] detail[Waves][Graphs];
   logic [31:0] graph_index[Waves][Graphs];
@@ -826,6 +828,18 @@ module pgn_engine_seq
           flush_wave <= ContextWidth'(c);
         end
       end
+    end
+  end
+
+  // Tell the edge processor of every wave whose last live graph was reported, by expiry
+  // or otherwise, so that it ends the wave's slot fetch
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dead_seen <= '1;
+      wave_end  <= '0;
+    end else begin
+      dead_seen <= dead;
+      wave_end  <= dead & ~dead_seen;
     end
   end
 
