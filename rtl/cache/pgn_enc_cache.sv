@@ -71,7 +71,7 @@ module pgn_enc_cache
   logic           [        PORTS-1:0][    WAVE_IDS-1:0] wave_dead;
   logic           [        PORTS-1:0]                   kill_valid;
   logic           [        PORTS-1:0][CACHE_WAVE_W-1:0] kill_wave;
-  logic           [  CACHE_MSHRS-1:0]                   mshr_orphan;
+  logic           [  CACHE_MSHRS-1:0]                   mshr_closed;
 
   // Fill beats
   logic                                                 beat_valid;
@@ -174,7 +174,7 @@ module pgn_enc_cache
       .mshr_mergeable(mshr_mergeable),
       .mshr_key(mshr_key),
       .mshr_waiting(mshr_waiting),
-      .mshr_orphan(mshr_orphan),
+      .mshr_closed(mshr_closed),
       .entry_locked(entry_locked),
       .alloc_valid(alloc_valid),
       .alloc_mshr(alloc_mshr),
@@ -218,7 +218,7 @@ module pgn_enc_cache
       .hit_pop(hit_pop),
       .wave_dead(wave_dead),
       .mshr_busy(mshr_busy),
-      .mshr_orphan(mshr_orphan),
+      .mshr_closed(mshr_closed),
       .mshr_mergeable(mshr_mergeable),
       .mshr_key(mshr_key),
       .mshr_plan(mshr_plan),

@@ -32,6 +32,8 @@ module pgn_enc_cache_checker
     input logic           [    CACHE_MSHRS-1:0][     ENTRY_W-1:0] mshr_entry,
     input mshr_phase_e    [    CACHE_MSHRS-1:0]                   mshr_phase,
     input logic           [    CACHE_MSHRS-1:0]                   mshr_orphan,
+    input logic           [    CACHE_MSHRS-1:0]                   mshr_closed,
+    input waiter_t        [    CACHE_MSHRS-1:0][       PORTS-1:0] mshr_waiters,
     input logic           [          PORTS-1:0]                   kill_valid,
     input logic           [          PORTS-1:0][CACHE_WAVE_W-1:0] kill_wave,
     input logic           [    CACHE_MSHRS-1:0][       PORTS-1:0] mshr_waiting,
@@ -160,14 +162,15 @@ module pgn_enc_cache_checker
   assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       beat_valid |-> mshr_phase[beat_mshr] == MSHR_FILL);
 
-  // Busy MSHRs that are not orphaned differ in way and key
+  // Busy MSHRs that still match lookups differ in key, and those that will install
+  // differ in way
   always @(posedge clk) begin
     if (rst_n) begin
       for (int unsigned first = 0; first < CACHE_MSHRS; first++) begin
         for (int unsigned second = first + 1; second < CACHE_MSHRS; second++) begin
           if (mshr_busy[first] && mshr_busy[second]) begin
             a_key_unique :
-            assert (mshr_orphan[first] || mshr_orphan[second] ||
+            assert (mshr_closed[first] || mshr_closed[second] ||
                     (mshr_key[first] != mshr_key[second]))
             else $error("MSHRs %0d and %0d hold the same key", first, second);
             a_way_unique :
@@ -244,6 +247,41 @@ module pgn_enc_cache_checker
 
   c_orphan :
   cover property (@(posedge clk) disable iff (!rst_n) mshr_orphan != '0);
+
+  // An orphan is closed to lookups
+  a_orphan_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) (mshr_orphan & ~mshr_closed) == '0);
+
+  // Once the wave of one waiter has been killed, the MSHR takes no merge until it is
+  // allocated again, whatever its other waiters
+  logic [CACHE_MSHRS-1:0] waiter_killed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiter_killed <= '0;
+    end else begin
+      for (int unsigned mshr = 0; mshr < CACHE_MSHRS; mshr++) begin
+        if (alloc_valid && (alloc_mshr == MSHR_W'(mshr))) begin
+          waiter_killed[mshr] <= 1'b0;
+        end else begin
+          for (int unsigned port = 0; port < PORTS; port++) begin
+            if (mshr_busy[mshr] && mshr_waiting[mshr][port] && kill_valid[port] &&
+                (mshr_waiters[mshr][port].tag[WAITER_TAG_W-1-:CACHE_WAVE_W] == kill_wave[port]))
+            begin
+              waiter_killed[mshr] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  a_killed_no_merge :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_valid |-> !waiter_killed[merge_mshr]);
+
+  c_closed_with_waiters :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (mshr_closed & ~mshr_orphan & mshr_busy) != '0);
 
   c_orphan_way_taken :
   cover property (@(posedge clk) disable iff (!rst_n) orphan_way_taken);
@@ -433,7 +471,9 @@ bind pgn_enc_cache pgn_enc_cache_checker u_checker (
     .mshr_key(mshr_key),
     .mshr_entry(mshr_entry),
     .mshr_phase(u_mshr.phase_q),
-    .mshr_orphan(mshr_orphan),
+    .mshr_orphan(u_mshr.orphan_q),
+    .mshr_closed(mshr_closed),
+    .mshr_waiters(u_mshr.waiters_q),
     .kill_valid(kill_valid),
     .kill_wave(kill_wave),
     .mshr_waiting(mshr_waiting),

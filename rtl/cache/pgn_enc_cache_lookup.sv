@@ -16,7 +16,7 @@ module pgn_enc_cache_lookup
     // MSHR state
     input  logic           [  CACHE_MSHRS-1:0]            mshr_busy,
     input  logic           [  CACHE_MSHRS-1:0]            mshr_mergeable,
-    input  logic           [  CACHE_MSHRS-1:0]            mshr_orphan,
+    input  logic           [  CACHE_MSHRS-1:0]            mshr_closed,
     input  cache_key_t     [  CACHE_MSHRS-1:0]            mshr_key,
     input  logic           [  CACHE_MSHRS-1:0][PORTS-1:0] mshr_waiting,
     input  logic           [      ENTRIES-1:0]            entry_locked,
@@ -248,7 +248,7 @@ module pgn_enc_cache_lookup
   always_comb begin
     match_mshr = '0;
     for (int unsigned mshr = 0; mshr < CACHE_MSHRS; mshr++) begin
-      mshr_match[mshr] = mshr_busy[mshr] && !mshr_orphan[mshr] && (mshr_key[mshr] == l2_key);
+      mshr_match[mshr] = mshr_busy[mshr] && !mshr_closed[mshr] && (mshr_key[mshr] == l2_key);
       mshr_joinable[mshr] = mshr_match[mshr] && mshr_mergeable[mshr] &&
           !mshr_waiting[mshr][l2_port];
       if (mshr_match[mshr]) begin

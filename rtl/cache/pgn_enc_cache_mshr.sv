@@ -26,7 +26,7 @@ module pgn_enc_cache_mshr
     input  logic          [          PORTS-1:0][    WAVE_IDS-1:0] wave_dead,
     // State
     output logic          [    CACHE_MSHRS-1:0]                   mshr_busy,
-    output logic          [    CACHE_MSHRS-1:0]                   mshr_orphan,
+    output logic          [    CACHE_MSHRS-1:0]                   mshr_closed,
     output logic          [    CACHE_MSHRS-1:0]                   mshr_mergeable,
     output cache_key_t    [    CACHE_MSHRS-1:0]                   mshr_key,
     output fill_plan_t    [    CACHE_MSHRS-1:0]                   mshr_plan,
@@ -70,6 +70,8 @@ module pgn_enc_cache_mshr
   mshr_phase_e [ CACHE_MSHRS-1:0]                   phase_q;
   logic        [ CACHE_MSHRS-1:0]                   stale_q;
   logic        [ CACHE_MSHRS-1:0]                   orphan_q;
+  logic        [ CACHE_MSHRS-1:0]                   closed_q;
+  logic        [ CACHE_MSHRS-1:0]                   expiring;
   axi_resp_e   [ CACHE_MSHRS-1:0]                   worst_q;
   logic        [ CACHE_MSHRS-1:0][      ROWS_W-1:0] requested_q;
   logic        [ CACHE_MSHRS-1:0][FILL_BEATS_W-1:0] received_q;
@@ -116,6 +118,7 @@ module pgn_enc_cache_mshr
     logic              beat_here;
     logic              done_here;
     logic [ PORTS-1:0] taken;
+    logic [ PORTS-1:0] expired;
     logic [ PORTS-1:0] waiting_next;
     logic [ PORTS-1:0] first_waiting;
     logic [PORT_W-1:0] first_port;
@@ -144,7 +147,8 @@ module pgn_enc_cache_mshr
 
     // Waiters answered this cycle
     always_comb begin
-      taken = '0;
+      taken   = '0;
+      expired = '0;
       if (deliver_take && (deliver_take_mshr == MSHR_W'(mshr))) begin
         taken = first_waiting;
       end
@@ -155,7 +159,8 @@ module pgn_enc_cache_mshr
 
         // Drop a waiter whose wave has expired
         if (wave_dead[port][waiters_q[mshr][port].tag[WAITER_TAG_W-1-:CACHE_WAVE_W]]) begin
-          taken[port] = 1'b1;
+          taken[port]   = 1'b1;
+          expired[port] = waiting_q[mshr][port];
         end
       end
       waiting_next = waiting_q[mshr] & ~taken;
@@ -164,11 +169,14 @@ module pgn_enc_cache_mshr
       end
     end
 
+    assign expiring[mshr] = (expired != '0);
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         phase_q[mshr]     <= MSHR_IDLE;
         stale_q[mshr]     <= 1'b0;
         orphan_q[mshr]    <= 1'b0;
+        closed_q[mshr]    <= 1'b0;
         worst_q[mshr]     <= RESP_OKAY;
         requested_q[mshr] <= '0;
         received_q[mshr]  <= '0;
@@ -178,6 +186,7 @@ module pgn_enc_cache_mshr
         phase_q[mshr] <= (alloc_plan.beats == '0) ? MSHR_COMPLETE : MSHR_FILL;
         stale_q[mshr] <= epoch_start || (alloc_key.epoch != current_epoch);
         orphan_q[mshr] <= 1'b0;
+        closed_q[mshr] <= 1'b0;
         worst_q[mshr] <= RESP_OKAY;
         requested_q[mshr] <= '0;
         received_q[mshr] <= '0;
@@ -206,6 +215,11 @@ module pgn_enc_cache_mshr
         end
 
         waiting_q[mshr] <= waiting_next;
+
+        // Close the fill to lookups once a waiter's wave has gone, as its read may never return
+        if (expiring[mshr]) begin
+          closed_q[mshr] <= 1'b1;
+        end
 
         // A fill left without waiters matches no lookup, and is dropped once its read ends
         if ((phase_q[mshr] == MSHR_FILL) && (waiting_next == '0)) begin
@@ -243,9 +257,9 @@ module pgn_enc_cache_mshr
     end
 
     assign mshr_busy[mshr] = (phase_q[mshr] != MSHR_IDLE);
-    assign mshr_mergeable[mshr] = !orphan_q[mshr] && ((phase_q[mshr] == MSHR_FILL) ||
+    assign mshr_closed[mshr] = closed_q[mshr] || expiring[mshr] || orphan_q[mshr];
+    assign mshr_mergeable[mshr] = !mshr_closed[mshr] && ((phase_q[mshr] == MSHR_FILL) ||
         (phase_q[mshr] == MSHR_COMPLETE) || (phase_q[mshr] == MSHR_INSTALL));
-    assign mshr_orphan[mshr] = orphan_q[mshr];
     assign install_ready[mshr] = (phase_q[mshr] == MSHR_COMPLETE) && (barrier_q[mshr] == '0);
     assign deliver_ready[mshr] = (phase_q[mshr] == MSHR_DELIVER);
     assign issue_want[mshr] = (phase_q[mshr] == MSHR_FILL) && (requested_q[mshr] < plan_q[mshr].rows);

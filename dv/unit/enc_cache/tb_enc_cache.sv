@@ -1432,6 +1432,151 @@ module tb_enc_cache;
     end
   endtask
 
+  // Merges into one MSHR, counted while watching is set
+  bit          watching = 1'b0;
+  int unsigned watched_mshr = 0;
+  int unsigned watched_merges = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && watching && dut.merge_valid && dut.merge_mshr == watched_mshr) begin
+      watched_merges++;
+    end
+  end
+
+  // Wait until every port but one has been answered, and that one waits on one lookup
+  task automatic settle(input int unsigned waiting_port, input int unsigned limit,
+                        output bit settled);
+    int unsigned waited;
+    waited  = 0;
+    settled = 1'b0;
+    while (!settled && waited < limit) begin
+      @(posedge clk);
+      waited++;
+      settled = 1'b1;
+      for (int unsigned port = 0; port < Ports; port++) begin
+        if (queue[port].size() != 0 || drv_valid[port] ||
+            outstanding[port] != ((port == waiting_port) ? 1 : 0)) begin
+          settled = 1'b0;
+        end
+      end
+    end
+  endtask
+
+  // A fill that never returns takes no merge once the wave of one of its waiters has
+  // expired, while its other waiter still waits, and later lookups read the row again
+  localparam int unsigned Rounds = 4;
+
+  task automatic phase_held_fill();
+    table_cfg_t      cfg;
+    lookup_t         lookup;
+    codes_t          codes;
+    int unsigned     row_beats;
+    longint unsigned row;
+    int              held;
+    bit              settled;
+    int unsigned     requests_before;
+
+    $display("tb_enc_cache: a fill held for good while every port keeps looking up its key");
+    cfg = make_config(2, 1, 64, 1, 2, 20, 40);
+    cfg.groups[0].count = 3'd1;
+    cfg.groups[0].attrs = '{default: 4'd0};
+    load_table(0, cfg);
+    start_epoch(0);
+    clear_counts();
+    min_latency = 20;
+    max_latency = 200;
+    ready_percent = 90;
+    gap_percent = 10;
+
+    // Hold the one row the lookup reads
+    row_beats = (64 + Lanes - 1) / Lanes;
+    codes = '0;
+    codes[0] = 16'd7;
+    lookup = make_lookup(0, KIND_NODE, 0, codes);
+    row = (longint'(cfg.node_tables[0].base) / BEAT_BYTES) + 7 * row_beats;
+    u_memory.hold_low = row;
+    u_memory.hold_high = row + row_beats;
+    u_memory.hold_count = 1;
+
+    // Two waves wait on the fill, from ports 0 and 1
+    lookup_wave[0] = 3'd3;
+    lookup_wave[1] = 3'd4;
+    queue[0].push_back(lookup);
+    queue[1].push_back(lookup);
+    repeat (400) @(posedge clk);
+    held = -1;
+    for (int unsigned mshr = 0; mshr < CACHE_MSHRS; mshr++) begin
+      if (dut.u_mshr.phase_q[mshr] == pgn_enc_cache_pkg::MSHR_FILL &&
+          dut.mshr_waiting[mshr][1:0] == 2'b11) begin
+        held = mshr;
+      end
+    end
+    if (held < 0) begin
+      error("held fill: no MSHR waits for ports 0 and 1");
+      return;
+    end
+    $display("tb_enc_cache: MSHR %0d holds the fill of ports 0 and 1", held);
+
+    // Expire the wave of port 0 and watch the MSHR from the next cycle on
+    drv_kill_wave[0] <= 3'd3;
+    drv_kill <= Ports'(1);
+    @(posedge clk);
+    drv_kill <= '0;
+    @(posedge clk);
+    watched_mshr = held;
+    watched_merges = 0;
+    watching = 1'b1;
+    for (int unsigned tag = 0; tag < Tags; tag++) begin
+      if (pending[0][tag].active) release_tag(0, tag);
+    end
+
+    // Every port looks up the key again, round after round, with a new wave each time
+    requests_before = memory_requests;
+    for (int unsigned round = 0; round < Rounds; round++) begin
+      for (int unsigned port = 0; port < Ports; port++) begin
+        lookup_wave[port] = 3'((5 + round) % 8);
+        queue[port].push_back(lookup);
+      end
+      settle(1, 20000, settled);
+      if (!settled) begin
+        error($sformatf("held fill: round %0d of lookups still open after 20000 cycles", round));
+        break;
+      end
+    end
+    watching = 1'b0;
+    report("held fill");
+    if (watched_merges != 0) begin
+      error(
+          $sformatf(
+          "held fill: %0d lookups merged into MSHR %0d after a waiter expired", watched_merges, held
+          ));
+    end
+    if (count_ok != Rounds * Ports) begin
+      error($sformatf("held fill: %0d lookups answered, expected %0d", count_ok, Rounds * Ports));
+    end
+    if (memory_requests == requests_before) begin
+      error("held fill: the row was not read again");
+    end
+    if (dut.u_mshr.phase_q[held] != pgn_enc_cache_pkg::MSHR_FILL ||
+        !dut.mshr_waiting[held][1] || dut.u_mshr.orphan_q[held]) begin
+      error("held fill: the MSHR no longer holds the fill of port 1");
+    end
+
+    // Expire the second wave, which leaves an orphan that keeps its MSHR
+    drv_kill_wave[1] <= 3'd4;
+    drv_kill <= Ports'(2);
+    @(posedge clk);
+    drv_kill <= '0;
+    repeat (4) @(posedge clk);
+    for (int unsigned tag = 0; tag < Tags; tag++) begin
+      if (pending[1][tag].active) release_tag(1, tag);
+    end
+    if (!dut.u_mshr.orphan_q[held] || dut.u_mshr.phase_q[held] != pgn_enc_cache_pkg::MSHR_FILL) begin
+      error("held fill: the MSHR is not an orphan in its fill after both waves expired");
+    end
+    drain("held fill");
+  endtask
+
   // Run
   initial begin
     int unsigned seed;
@@ -1459,8 +1604,9 @@ module tb_enc_cache;
     phase_reset();
     phase_hit_rate(graphs);
 
-    // Leaves an MSHR held for good, so it runs last
+    // Each leaves an MSHR held for good, so they run last
     phase_orphan();
+    phase_held_fill();
 
     check_covers();
     $display("tb_enc_cache: %0d cycles, %0d row reads of %0d beats since the last reset", cycle,
