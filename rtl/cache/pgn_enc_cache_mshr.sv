@@ -147,8 +147,7 @@ module pgn_enc_cache_mshr
 
     // Waiters answered this cycle
     always_comb begin
-      taken   = '0;
-      expired = '0;
+      taken = '0;
       if (deliver_take && (deliver_take_mshr == MSHR_W'(mshr))) begin
         taken = first_waiting;
       end
@@ -159,13 +158,21 @@ module pgn_enc_cache_mshr
 
         // Drop a waiter whose wave has expired
         if (wave_dead[port][waiters_q[mshr][port].tag[WAITER_TAG_W-1-:CACHE_WAVE_W]]) begin
-          taken[port]   = 1'b1;
-          expired[port] = waiting_q[mshr][port];
+          taken[port] = 1'b1;
         end
       end
       waiting_next = waiting_q[mshr] & ~taken;
       if (merge_here) begin
         waiting_next[waiter_port] = 1'b1;
+      end
+    end
+
+    // Find the waiters whose wave has expired. This stays out of the block above, which
+    // takes this cycle's merge, so that the lookup's match never loops back through it.
+    always_comb begin
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        expired[port] = waiting_q[mshr][port] &&
+            wave_dead[port][waiters_q[mshr][port].tag[WAITER_TAG_W-1-:CACHE_WAVE_W]];
       end
     end
 
