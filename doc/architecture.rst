@@ -338,6 +338,17 @@ sequencer contains the following modules.
   next pass may have an update sequence only when the running pass has no GEMM stage.
   Otherwise the word is kept, so the next pass starts without a read.
 - ``pgn_seq_done`` sends one graph completion a cycle on ``dispatch``.
+- ``pgn_seq_load`` picks the next free context after the last one taken, raises
+  ``wave_ready``, and runs the load of the accepted wave on the edge processor until it
+  is done or, after an expiry, flushed.
+- ``pgn_seq_context`` holds the registers of every context (state, graph masks, reports,
+  codes, the wave's description and its regions) and forms each cycle's reports and
+  overflow flags of every graph. The context states are defined in ``pgn_seq_pkg``.
+- ``pgn_seq_drain`` queues the computed waves and starts the write-back of one at a
+  time.
+
+``pgn_engine_seq`` itself connects these modules, allocates the shared buffers, frees
+regions and buffers as waves end, and drives ``flush`` and ``wave_end``.
 
 Two routing-table buffers (taken at dispatch, freed at the end of compute) and two
 graph-vector buffers (taken when compute starts, kept through the drain only for a

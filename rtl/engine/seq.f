@@ -1,3 +1,4 @@
+rtl/engine/seq/pgn_seq_pkg.sv
 rtl/engine/seq/pgn_feature_buf_queue.sv
 rtl/engine/seq/pgn_feature_buf.sv
 rtl/engine/seq/pgn_gvec_store.sv
@@ -8,4 +9,7 @@ rtl/engine/seq/pgn_wtile_mux.sv
 rtl/engine/seq/pgn_writeback.sv
 rtl/engine/seq/pgn_seq_compute.sv
 rtl/engine/seq/pgn_seq_done.sv
+rtl/engine/seq/pgn_seq_load.sv
+rtl/engine/seq/pgn_seq_context.sv
+rtl/engine/seq/pgn_seq_drain.sv
 rtl/engine/seq/pgn_engine_seq.sv

@@ -2,6 +2,7 @@
 
 module pgn_engine_seq
   import pgn_pkg::*;
+  import pgn_seq_pkg::*;
 #(
     parameter int unsigned WATCHDOG_CHUNK_ITEM_CYCLES = WDOG_CHUNK_ITEM_CYCLES,
     localparam int unsigned Waves = 1 << WAVE_W,
@@ -68,25 +69,7 @@ module pgn_engine_seq
   localparam int unsigned ContextWidth = WAVE_W;
   localparam int unsigned Units = FEAT_WORDS / MAX_NODES;
   localparam int unsigned UnitWidth = $clog2(Units);
-  localparam int unsigned UnitShift = $clog2(MAX_NODES);
   localparam int unsigned Graphs = GRAPHS_PER_WAVE;
-
-  typedef enum logic [2:0] {
-    CTX_FREE,
-    CTX_LOAD,
-    CTX_QUEUED,
-    CTX_COMPUTE,
-    CTX_WB_WAIT,
-    CTX_DRAIN,
-    CTX_RETIRE
-  } context_state_e;
-
-  typedef enum logic [1:0] {
-    LOAD_IDLE,
-    LOAD_START,
-    LOAD_RUN,
-    LOAD_FLUSH
-  } load_state_e;
 
   // Wave contexts, indexed by wave id
   context_state_e state[Waves];
@@ -99,7 +82,6 @@ module pgn_engine_seq
   logic [Waves-1:0][Graphs-1:0] reported;
   logic [Waves-1:0][Graphs-1:0] done_pending;
   logic [Waves-1:0][Graphs-1:0] overflow;
-  logic [Waves-1:0][Graphs-1:0] wb_wait;
   logic [Waves-1:0][Graphs-1:0] live;
   logic [Waves-1:0] dead;
   logic [Waves-1:0] dead_seen;
@@ -116,9 +98,6 @@ module pgn_engine_seq
   logic [REGION_W-1:0] kept_region[Waves];
 
   // Events on the contexts
-  logic [Waves-1:0][Graphs-1:0] report_now;
-  err_code_e report_code[Waves][Graphs];
-  logic [31:0] report_detail[Waves][Graphs];
   logic [Waves-1:0][Graphs-1:0] overflow_now;
   logic [Waves-1:0][Graphs-1:0] overflow_seen;
   logic [Waves-1:0][Graphs-1:0] done_pick;
@@ -165,17 +144,13 @@ module pgn_engine_seq
   logic gvec_take;
 
   // Load
-  load_state_e load_state;
+  logic wave_ready;
   logic [ContextWidth-1:0] load_context;
   logic [Waves-1:0] context_free;
-  logic free_found;
   logic [ContextWidth-1:0] free_context;
-  logic [ContextWidth-1:0] last_context;
   logic accept;
-  logic new_slot;
   logic [2:0] new_wpn;
   logic new_table_buf;
-  logic [1:0] flush_wait;
   logic load_end;
   logic flush_end;
   logic [Graphs-1:0] live_after_load;
@@ -199,7 +174,6 @@ module pgn_engine_seq
   logic drain_active;
   logic [ContextWidth-1:0] drain_context;
   logic drain_queue_pop;
-  logic drain_queue_valid;
   logic [ContextWidth-1:0] drain_queue_head;
 
   // --------------------------------------------------------------------------
@@ -336,96 +310,42 @@ module pgn_engine_seq
                              num_regions[prog_slot[c]]) ? out_region[prog_slot[c]] : '0;
   end
 
-  // Next free context after the last one taken, so wave ids are reused late
-  always_comb begin
-    logic [ContextWidth-1:0] candidate;
-    free_found   = 1'b0;
-    free_context = '0;
-    for (int unsigned step = 1; step <= Waves; step++) begin
-      candidate = last_context + ContextWidth'(step);
-      if (!free_found && context_free[candidate]) begin
-        free_found   = 1'b1;
-        free_context = candidate;
-      end
-    end
-  end
-
   // --------------------------------------------------------------------------
   // Dispatch and load
 
-  // A wave is taken only when its load can start at once and its region 0 fits,
-  // whichever program slot it names, so wave_ready never depends on the wave.
-  assign new_slot = dispatch.wave.prog_slot;
-  assign new_wpn = region_wpn[new_slot];
-  assign new_table_buf = table_busy[0];
-  assign dispatch.wave_ready = rst_n && (load_state == LOAD_IDLE) && !load_busy && free_found &&
-      (table_busy != 2'b11) && alloc_available[region_wpn[0]] &&
-      alloc_available[region_wpn[1]] && !allocating;
-  assign accept = dispatch.wave_valid && dispatch.wave_ready;
+  pgn_seq_load u_load (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wave_valid(dispatch.wave_valid),
+      .wave(dispatch.wave),
+      .wave_ready(wave_ready),
+      .accept(accept),
+      .free_context(free_context),
+      .new_wpn(new_wpn),
+      .new_table_buf(new_table_buf),
+      .context_free(context_free),
+      .table_busy(table_busy),
+      .region_wpn(region_wpn),
+      .alloc_available(alloc_available),
+      .alloc_first(alloc_first),
+      .allocating(allocating),
+      .expired(expired),
+      .load_start(load_start),
+      .load_wave(load_wave),
+      .load_buf(load_buf),
+      .load_base(load_base),
+      .load_wpn(load_wpn),
+      .load_wave_id(load_wave_id),
+      .load_busy(load_busy),
+      .load_done(load_done),
+      .load_context(load_context),
+      .load_end(load_end),
+      .flush_end(flush_end),
+      .arm_nodes(arm_nodes),
+      .arm_edges(arm_edges)
+  );
 
-  assign load_end = (load_state == LOAD_RUN) && load_done && !expired[load_context];
-  assign flush_end = (load_state == LOAD_FLUSH) && (flush_wait == 2'b11) && !load_busy;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      load_state   <= LOAD_IDLE;
-      load_context <= '0;
-      last_context <= ContextWidth'(Waves - 1);
-      flush_wait   <= '0;
-    end else begin
-      case (load_state)
-        LOAD_IDLE: begin
-          if (accept) begin
-            load_state   <= LOAD_START;
-            load_context <= free_context;
-            last_context <= free_context;
-          end
-        end
-        LOAD_START: load_state <= LOAD_RUN;
-        LOAD_RUN: begin
-          if (expired[load_context]) begin
-            load_state <= LOAD_FLUSH;
-            flush_wait <= '0;
-          end else if (load_done) begin
-            load_state <= LOAD_IDLE;
-          end
-        end
-        LOAD_FLUSH: begin
-          // The edge processor drops the wave's late data, the load is over once it is idle
-          if (flush_wait != 2'b11) begin
-            flush_wait <= flush_wait + 1'b1;
-          end else if (!load_busy) begin
-            load_state <= LOAD_IDLE;
-          end
-        end
-        default: load_state <= LOAD_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      load_wave    <= dispatch.wave;
-      load_buf     <= new_table_buf;
-      load_base    <= FEAT_ADDR_W'(alloc_first[new_wpn]) << UnitShift;
-      load_wpn     <= new_wpn;
-      load_wave_id <= free_context;
-    end
-  end
-
-  assign load_start = (load_state == LOAD_START);
-
-  // Watchdog bound from the whole wave
-  always_comb begin
-    arm_nodes = '0;
-    arm_edges = '0;
-    for (int unsigned g = 0; g < Graphs; g++) begin
-      if (load_wave.graph_valid[g]) begin
-        arm_nodes = arm_nodes + load_wave.graphs[g].num_nodes;
-        arm_edges = arm_edges + load_wave.graphs[g].num_edges;
-      end
-    end
-  end
+  assign dispatch.wave_ready = wave_ready;
 
   always_comb begin
     for (int unsigned g = 0; g < Graphs; g++) begin
@@ -438,7 +358,7 @@ module pgn_engine_seq
   assign alloc_wpn = accept ? new_wpn : compute_wpn;
 
   // --------------------------------------------------------------------------
-  // Queues of waves to compute and to write back
+  // Queue of waves to compute
 
   assign compute_queue_push = load_end && (live_after_load != '0);
 
@@ -461,114 +381,46 @@ module pgn_engine_seq
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  pgn_fifo #(
-      .WIDTH(ContextWidth),
-      .DEPTH(Waves)
-  ) u_drain_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(finish && !dead[current]),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .in_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .in_data(current),
-      .out_valid(drain_queue_valid),
-      .out_ready(drain_queue_pop),
-      .out_data(drain_queue_head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
   // --------------------------------------------------------------------------
   // Drain, one wave at a time
 
-  assign drain_queue_pop = !drain_active && !wb_busy && drain_queue_valid;
-  assign wb_start = drain_queue_pop && !dead[drain_queue_head];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      drain_active  <= 1'b0;
-      drain_context <= '0;
-    end else if (wb_start) begin
-      drain_active  <= 1'b1;
-      drain_context <= drain_queue_head;
-    end else if (wb_data_done) begin
-      drain_active <= 1'b0;
-    end
-  end
-
-  always_comb begin
-    wb_wave = drain_queue_head;
-    wb_graph_out = out_graph[prog_slot[drain_queue_head]];
-    wb_wpn = region_wpn[prog_slot[drain_queue_head]];
-    wb_out_width = out_width[prog_slot[drain_queue_head]];
-    wb_base      = FEAT_ADDR_W'(region_unit[drain_queue_head][kept_region[drain_queue_head]]) <<
-        UnitShift;
-    wb_gvec_buf = gvec_buf[drain_queue_head];
-    wb_live = live[drain_queue_head];
-    for (int unsigned g = 0; g < Graphs; g++) begin
-      wb_node_base[g] = node_base[drain_queue_head][g];
-      wb_nodes[g]     = nodes[drain_queue_head][g];
-      wb_out_addr[g]  = out_addr[drain_queue_head][g];
-    end
-  end
-
-  assign wb_stop = drain_active && expired[drain_context];
-
-  // --------------------------------------------------------------------------
-  // Reports and flags of each graph
-
-  always_comb begin
-    for (int unsigned c = 0; c < Waves; c++) begin
-      for (int unsigned g = 0; g < Graphs; g++) begin
-        report_now[c][g]    = 1'b0;
-        report_code[c][g]   = ERR_NONE;
-        report_detail[c][g] = '0;
-        overflow_now[c][g]  = 1'b0;
-
-        // Watchdog, load faults, fill errors of a slot fetch, then the write-back's result
-        if (expire[c]) begin
-          report_now[c][g] = 1'b1;
-          report_code[c][g] = ERR_WATCHDOG;
-          report_detail[c][g] = {
-            state[c] == CTX_LOAD,
-            state[c] == CTX_COMPUTE,
-            (state[c] == CTX_DRAIN) || (state[c] == CTX_RETIRE),
-            13'd0,
-            state[c] == CTX_COMPUTE ? 8'(pass_index) : 8'd0,
-            state[c] == CTX_COMPUTE ? 8'(layer) : 8'd0
-          };
-        end else if (load_end && (load_context == ContextWidth'(c)) &&
-                     (load_code[g] != ERR_NONE)) begin
-          report_now[c][g]    = 1'b1;
-          report_code[c][g]   = load_code[g];
-          report_detail[c][g] = load_detail[g];
-        end else if (weight_fault && (current == ContextWidth'(c))) begin
-          report_now[c][g]  = 1'b1;
-          report_code[c][g] = ERR_WEIGHT_BUS;
-        end else if (slot_fetch_done && slot_fetch_error[g] &&
-                     (fetch_owner == ContextWidth'(c))) begin
-          report_now[c][g]  = 1'b1;
-          report_code[c][g] = slot_fetch_code[g];
-        end else if (wb_complete[c][g]) begin
-          report_now[c][g]    = 1'b1;
-          report_code[c][g]   = wb_code[c][g];
-          report_detail[c][g] = out_addr[c][g][31:0] + 32'(wb_offset[c][g]);
-        end
-
-        if (load_end && (load_context == ContextWidth'(c)) && load_overflow[g]) begin
-          overflow_now[c][g] = 1'b1;
-        end
-        if (slot_fetch_done && (fetch_owner == ContextWidth'(c)) && slot_fetch_overflow[g]) begin
-          overflow_now[c][g] = 1'b1;
-        end
-        if ((current == ContextWidth'(c)) && pass_overflow[g]) begin
-          overflow_now[c][g] = 1'b1;
-        end
-      end
-    end
-  end
+  pgn_seq_drain u_drain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .finish(finish),
+      .current(current),
+      .dead(dead),
+      .expired(expired),
+      .prog_slot(prog_slot),
+      .gvec_buf(gvec_buf),
+      .live(live),
+      .region_unit(region_unit),
+      .kept_region(kept_region),
+      .node_base(node_base),
+      .nodes(nodes),
+      .out_addr(out_addr),
+      .out_graph(out_graph),
+      .region_wpn(region_wpn),
+      .out_width(out_width),
+      .drain_queue_pop(drain_queue_pop),
+      .drain_queue_head(drain_queue_head),
+      .drain_active(drain_active),
+      .drain_context(drain_context),
+      .wb_start(wb_start),
+      .wb_wave(wb_wave),
+      .wb_graph_out(wb_graph_out),
+      .wb_wpn(wb_wpn),
+      .wb_out_width(wb_out_width),
+      .wb_base(wb_base),
+      .wb_gvec_buf(wb_gvec_buf),
+      .wb_live(wb_live),
+      .wb_node_base(wb_node_base),
+      .wb_nodes(wb_nodes),
+      .wb_out_addr(wb_out_addr),
+      .wb_stop(wb_stop),
+      .wb_busy(wb_busy),
+      .wb_data_done(wb_data_done)
+  );
 
   // --------------------------------------------------------------------------
   // Resources released this cycle
@@ -619,180 +471,80 @@ module pgn_engine_seq
   end
 
   // --------------------------------------------------------------------------
-  // Context registers
+  // Wave contexts and the reports of their graphs
 
-  for (genvar c = 0; c < Waves; c++) begin : g_context
-    logic here;
-    assign here = (current == ContextWidth'(c));
-    assign retire_now[c] = (state[c] == CTX_RETIRE) && (done_pending[c] == '0) &&
-        (wb_wait[c] == '0);
-    assign start_compute[c] = compute_queue_pop && (compute_queue_head == ContextWidth'(c));
-    assign start_drain[c] = wb_start && (drain_queue_head == ContextWidth'(c));
-
-    // Graphs and their reports
-    for (genvar g = 0; g < Graphs; g++) begin : g_graph
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          reported[c][g]     <= 1'b0;
-          done_pending[c][g] <= 1'b0;
-          overflow[c][g]     <= 1'b0;
-          wb_wait[c][g]      <= 1'b0;
-          code[c][g]         <= ERR_NONE;
-          detail[c][g]       <= '0;
-        end else if (taken[c]) begin
-          reported[c][g]     <= 1'b0;
-          done_pending[c][g] <= 1'b0;
-          overflow[c][g]     <= 1'b0;
-          wb_wait[c][g]      <= 1'b0;
-          code[c][g]         <= ERR_NONE;
-          detail[c][g]       <= '0;
-        end else begin
-          if (report_now[c][g] && live[c][g]) begin
-            reported[c][g]     <= 1'b1;
-            done_pending[c][g] <= 1'b1;
-            code[c][g]         <= report_code[c][g];
-            detail[c][g]       <= report_detail[c][g];
-          end else if (done_pick[c][g]) begin
-            done_pending[c][g] <= 1'b0;
-          end
-          if (overflow_now[c][g]) begin
-            overflow[c][g] <= 1'b1;
-          end
-          // An expiry stops the wait for write responses that may never return
-          if (expire[c]) begin
-            wb_wait[c][g] <= 1'b0;
-          end else if (wb_start && (drain_queue_head == ContextWidth'(c)) && live[c][g]) begin
-            wb_wait[c][g] <= 1'b1;
-          end else if (wb_complete[c][g]) begin
-            wb_wait[c][g] <= 1'b0;
-          end
-        end
-      end
-    end
-
-    // Wave description
-    always_ff @(posedge clk) begin
-      if (taken[c]) begin
-        prog_slot[c] <= dispatch.wave.prog_slot;
-        table_buf[c] <= new_table_buf;
-        for (int unsigned g = 0; g < Graphs; g++) begin
-          graph_index[c][g] <= dispatch.wave.graphs[g].graph_index;
-          nodes[c][g]       <= dispatch.wave.graphs[g].num_nodes;
-          node_base[c][g]   <= dispatch.wave.graphs[g].node_base;
-          out_addr[c][g]    <= dispatch.wave.graphs[g].out_addr;
-        end
-        region_unit[c][0] <= alloc_first[new_wpn];
-      end
-      if (compute_alloc && here) begin
-        region_unit[c][region_index] <= alloc_first[compute_wpn];
-      end
-      if (gvec_take && here) begin
-        gvec_buf[c] <= gvec_busy[0];
-      end
-    end
-
-    // State
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        state[c]       <= CTX_FREE;
-        expired[c]     <= 1'b0;
-        graph_valid[c] <= '0;
-        region_held[c] <= '0;
-        gvec_held[c]   <= 1'b0;
-      end else begin
-        if (expire[c]) begin
-          expired[c] <= 1'b1;
-        end
-        if (compute_alloc && here) begin
-          region_held[c][region_index] <= 1'b1;
-        end
-        if (gvec_take && here) begin
-          gvec_held[c] <= 1'b1;
-        end
-        case (state[c])
-          CTX_FREE: begin
-            if (taken[c]) begin
-              state[c]       <= CTX_LOAD;
-              expired[c]     <= 1'b0;
-              graph_valid[c] <= dispatch.wave.graph_valid;
-              region_held[c] <= MAX_REGIONS'(1);
-              gvec_held[c]   <= 1'b0;
-            end
-          end
-          CTX_LOAD: begin
-            if (load_end && (load_context == ContextWidth'(c))) begin
-              if (live_after_load == '0) begin
-                state[c]       <= CTX_RETIRE;
-                region_held[c] <= '0;
-              end else begin
-                state[c] <= CTX_QUEUED;
-              end
-            end else if (flush_end && (load_context == ContextWidth'(c))) begin
-              state[c]       <= CTX_RETIRE;
-              region_held[c] <= '0;
-            end
-          end
-          CTX_QUEUED: begin
-            if (compute_queue_pop && (compute_queue_head == ContextWidth'(c))) begin
-              state[c] <= CTX_COMPUTE;
-            end
-          end
-          CTX_COMPUTE: begin
-            if (finish && here) begin
-              if (dead[c]) begin
-                state[c]       <= CTX_RETIRE;
-                region_held[c] <= '0;
-                gvec_held[c]   <= 1'b0;
-              end else begin
-                state[c] <= CTX_WB_WAIT;
-                region_held[c] <= out_graph[prog_slot[c]] ? '0 :
-                    (MAX_REGIONS'(1) << kept_region[c]);
-                if (!out_graph[prog_slot[c]]) begin
-                  gvec_held[c] <= 1'b0;
-                end
-              end
-            end
-          end
-          CTX_WB_WAIT: begin
-            if (drain_queue_pop && (drain_queue_head == ContextWidth'(c))) begin
-              if (dead[c]) begin
-                state[c]       <= CTX_RETIRE;
-                region_held[c] <= '0;
-                gvec_held[c]   <= 1'b0;
-              end else begin
-                state[c] <= CTX_DRAIN;
-              end
-            end
-          end
-          CTX_DRAIN: begin
-            if (wb_data_done && (drain_context == ContextWidth'(c))) begin
-              state[c]       <= CTX_RETIRE;
-              region_held[c] <= '0;
-              gvec_held[c]   <= 1'b0;
-            end
-          end
-          CTX_RETIRE: begin
-            if (retire_now[c]) begin
-              state[c]       <= CTX_FREE;
-              graph_valid[c] <= '0;
-            end
-          end
-          default: state[c] <= CTX_FREE;
-        endcase
-      end
-    end
-
-    // Count every cycle of the wave's own work until its graphs are reported
-    always_comb begin
-      case (state[c])
-        CTX_LOAD: watchdog_run[c] = 1'b1;
-        CTX_COMPUTE: watchdog_run[c] = counting;
-        CTX_DRAIN: watchdog_run[c] = 1'b1;
-        CTX_RETIRE: watchdog_run[c] = (wb_wait[c] & live[c]) != '0;
-        default: watchdog_run[c] = 1'b0;
-      endcase
-    end
-  end
+  pgn_seq_context u_context (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wave(dispatch.wave),
+      .taken(taken),
+      .new_table_buf(new_table_buf),
+      .new_wpn(new_wpn),
+      .alloc_first(alloc_first),
+      .load_context(load_context),
+      .load_end(load_end),
+      .flush_end(flush_end),
+      .load_code(load_code),
+      .load_detail(load_detail),
+      .load_overflow(load_overflow),
+      .live_after_load(live_after_load),
+      .compute_queue_pop(compute_queue_pop),
+      .compute_queue_head(compute_queue_head),
+      .current(current),
+      .pass_index(pass_index),
+      .layer(layer),
+      .counting(counting),
+      .finish(finish),
+      .compute_alloc(compute_alloc),
+      .compute_wpn(compute_wpn),
+      .region_index(region_index),
+      .gvec_take(gvec_take),
+      .new_gvec_buf(gvec_busy[0]),
+      .weight_fault(weight_fault),
+      .pass_overflow(pass_overflow),
+      .slot_fetch_done(slot_fetch_done),
+      .fetch_owner(fetch_owner),
+      .slot_fetch_overflow(slot_fetch_overflow),
+      .slot_fetch_error(slot_fetch_error),
+      .slot_fetch_code(slot_fetch_code),
+      .drain_queue_pop(drain_queue_pop),
+      .drain_queue_head(drain_queue_head),
+      .drain_context(drain_context),
+      .wb_start(wb_start),
+      .wb_data_done(wb_data_done),
+      .wb_complete(wb_complete),
+      .wb_code(wb_code),
+      .wb_offset(wb_offset),
+      .expire(expire),
+      .done_pick(done_pick),
+      .out_graph(out_graph),
+      .kept_region(kept_region),
+      .live(live),
+      .dead(dead),
+      .state(state),
+      .expired(expired),
+      .prog_slot(prog_slot),
+      .table_buf(table_buf),
+      .gvec_buf(gvec_buf),
+      .gvec_held(gvec_held),
+      .graph_valid(graph_valid),
+      .reported(reported),
+      .done_pending(done_pending),
+      .overflow(overflow),
+      .overflow_now(overflow_now),
+      .code(code),
+      .detail(detail),
+      .graph_index(graph_index),
+      .nodes(nodes),
+      .node_base(node_base),
+      .out_addr(out_addr),
+      .region_unit(region_unit),
+      .region_held(region_held),
+      .retire_now(retire_now),
+      .start_compute(start_compute),
+      .start_drain(start_drain),
+      .watchdog_run(watchdog_run)
+  );
 
   // Shared buffer ownership
   always_ff @(posedge clk) begin
