@@ -109,7 +109,8 @@ reset stage. The GEMM unit and the routed block share the engine's weight port t
    pgn_gemm (gemm_tile), pgn_routed (routed_tile) --> pgn_wtile_mux --> wtile
 
 The sequencer drives the edge processor and the write-back unit over flat ports
-(``load_*``, ``flush``, ``slot_fetch_*`` and ``wb_*``), and the rest are interfaces.
+(``load_*``, ``flush``, ``wave_end``, ``slot_fetch_*`` and ``wb_*``), and the rest are
+interfaces.
 
 ===================  ===================  ==================================================
 Instance             Interface            Carries
@@ -296,13 +297,14 @@ ceil(*D0* / 16) words of 32-bit sums, and an edge entry ``edge_row_words`` words
 saturated INT16 sums.
 
 A lookup hits a valid way with an equal key. A miss that matches a fill in flight joins
-that fill, and is refused when its port already waits on it. A miss that matches no fill
-takes the lowest free of 8 MSHRs and a victim way (the lowest invalid way without a
-pending fill, else the oldest such way), and is refused when either is lacking. The MSHR
-reads one table row per attribute, and the fill adds the rows in an accumulator RAM of
-18 bits per lane. The sequencer then installs the entry into the data RAM and delivers
-it to each waiting port from there. Hits wait in an 8-entry hit queue and alternate with
-installs and deliveries.
+that fill, and is refused when its port already waits on it. A fill that has lost a
+waiter to an expired or ended wave is closed and matches no lookup (see Closed and
+orphaned fills). A miss that matches no fill takes the lowest free of 8 MSHRs and a
+victim way (the lowest invalid way without a pending fill, else the oldest such way),
+and is refused when either is lacking. The MSHR reads one table row per attribute, and
+the fill adds the rows in an accumulator RAM of 18 bits per lane. The sequencer then
+installs the entry into the data RAM and delivers it to each waiting port from there.
+Hits wait in an 8-entry hit queue and alternate with installs and deliveries.
 
 The lookup pipeline takes one request a cycle. The data RAM is single-port and one
 response bus serves all ports, so the cache returns one data word a cycle in all. The
@@ -1007,10 +1009,15 @@ wave, so a late fill never writes the slot store or the load region of another w
 **Early end of a wave.** A wave whose graphs have all been reported (every graph
 faulted, for example with ``WEIGHT_BUS`` at the barrier) finishes at once and frees its
 routing-table buffer and its context, while the slot fetch of its next layer may still
-wait for lookups. The sequencer drops that fetch's result when it completes. The edge
+wait for lookups. The sequencer drops that fetch's result when it completes. It also
+sets bit *c* of ``wave_end`` for one cycle when the last live graph of context *c* has
+been reported, by an expiry or otherwise, two cycles after the report. The edge
 processor keeps the lookup wave, the table buffer and the context of a fetch from its
-start, and when a load takes that buffer or that context it aborts the fetch as an
-expiry does, before the load writes the slots that the fetch reads. An aborted fetch
+start, and aborts the fetch as an expiry does when ``wave_end`` names its context. The
+aborted fetch reports done as soon as no lookup of it waits at the cache port, and its
+lookup wave is then killed in the cache, so a lookup that never returns holds neither
+the slot fetch nor the next wave. A load that takes the fetch's table buffer or context
+also aborts it, before the load writes the slots that the fetch reads. An aborted fetch
 reports no overflow or fill error, because its context may already hold the next wave.
 
 **Watchdog.** At dispatch ``pgn_watchdog`` computes the three phase bounds of the
@@ -1029,12 +1036,12 @@ graphs and acts on that wave alone, so the other waves of the engine run on.
 - A slot fetch of the wave stops waiting for its lookups, reports done and drops the
   responses that still come.
 - The cache is told on ``kill_valid`` and ``kill_wave``. It drops the wave's waiters
-  from every MSHR, and a fill left without waiters is orphaned (below). The cache marks
-  a wave live again at its next lookup, and a lookup that was held at the port when the
-  wave expired is taken after the kill. The edge processor therefore kills the wave
-  again once the cancelled load or the aborted slot fetch has no lookup left at the
-  port. A flush has priority on ``kill_valid``, and a repeated kill waits for a cycle
-  without one.
+  from every MSHR and closes those MSHRs to lookups, and a fill left without waiters is
+  orphaned (below). The cache marks a wave live again at its next lookup, and a lookup
+  that was held at the port when the wave expired is taken after the kill. The edge
+  processor therefore kills the wave again once the cancelled load or the aborted slot
+  fetch has no lookup left at the port. A flush has priority on ``kill_valid``, and a
+  repeated kill waits for a cycle without one.
 - A wave in compute withdraws its barrier request, or ends a granted layer with
   ``layer_done``. A pass in flight is flushed. The sequencer holds ``unit_flush`` for at
   least 16 cycles and until the weight-tile multiplexer has no request outstanding, and
@@ -1085,14 +1092,22 @@ ID only on its response, so a request whose response never returns keeps its ID,
 block runs on with one ID fewer. A write whose response never returns holds its wave
 context only until the wave expires in its write-back.
 
-**Orphaned fills.** An MSHR in its fill phase whose waiters have all been dropped is
-marked orphaned. It no longer matches lookups, so a later lookup of the same key takes a
-new MSHR and reads the table again, and it is freed without an install when its read
-completes. An orphan never installs and sums its beats in its own accumulator, so its
-way is unlocked as soon as it is orphaned and another fill can take it. An orphan whose
-read never returns keeps its MSHR, because the memory tag of a table read is the MSHR
-and row and carries no fill generation, so a late beat would otherwise reach the next
-fill of that MSHR.
+**Closed and orphaned fills.** An MSHR is closed in the cycle that one of its waiters
+is dropped because the engine killed its wave, and stays closed until it is allocated
+again. A closed MSHR takes no merge and matches no lookup, so a later lookup of the same
+key takes a new MSHR (or is refused until one is free) and reads the table again. It
+keeps its other waiters, and installs and answers them if its read returns. Without
+this, a fill that never returns would take merges from the waves of other engines before
+its first waiters expired, would never be orphaned, and every later wave that needs its
+key would expire. A closed fill and the new fill of the same key can both install, in
+different ways of the set, which is harmless because their data is the same.
+
+An MSHR in its fill phase whose waiters have all been dropped is marked orphaned, which
+also closes it. It is freed without an install when its read completes. An orphan never
+installs and sums its beats in its own accumulator, so its way is unlocked as soon as it
+is orphaned and another fill can take it. An orphan whose read never returns keeps its
+MSHR, because the memory tag of a table read is the MSHR and row and carries no fill
+generation, so a late beat would otherwise reach the next fill of that MSHR.
 
 Reset
 -----

@@ -1332,10 +1332,17 @@ then get their status records with ``WATCHDOG``.
 An expiry acts only on that wave's traffic, so the waves being loaded and written back
 on the same engine run on. The wave's work is flushed from the engine, its late read
 data and cache deliveries are dropped, it leaves the layer barrier, and the engine takes
-its next wave. A read, write or cache fill whose response never returns keeps its AXI
-ID, and the block runs on with one ID fewer. Once every wave that waits on a cache fill
-has expired, a later lookup of the same attribute combination reads the table again, so
-a fill that never returns faults only the waves that waited on it.
+its next wave. A wave also ends when every one of its graphs has its status record
+before the wave has finished its program, for example after fill or weight errors. Its
+engine then stops waiting on the wave's outstanding cache lookups in the same way, so
+the next wave on the engine runs within its own bound.
+
+A read, write or cache fill whose response never returns keeps its AXI ID, and the
+block runs on with one ID fewer. As soon as one wave that waits on a cache fill has
+expired or ended, the fill takes no further lookups, although it still answers the
+other waves that wait on it if its read returns. A later lookup of the same attribute
+combination then reads the table again, so a fill that never returns faults only the
+waves that were waiting on it when the first of them expired.
 
 Only engine traffic is under a watchdog. When a read of a job descriptor, program, table
 configuration, graph descriptor or layer image, or the write of a status record or

@@ -1142,6 +1142,63 @@ seed 1 after two of its five jobs had completed correctly, ``wdog_lost_fill`` an
 ``gin_pairs`` and every seed 2 run but ``fault_bus_weight`` did not finish in the time
 given.
 
+Wave end and closed cache fills
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two faults follow from a table read that never returns. The slot fetch of a wave that
+ended with every graph reported went on waiting for the read, so the next wave on the
+engine could not fetch its slots and expired. An MSHR whose read never returned kept
+taking merges from the waves of other engines while any of its waiters lived, so it was
+never orphaned and every later wave that needed its combination expired. The sequencer
+now tells the edge processor on ``wave_end`` when a wave ends, and the edge processor
+ends that wave's slot fetch and kills its lookup wave in the cache. The cache closes an
+MSHR to lookups as soon as one of its waiters is dropped (microarchitecture guide,
+sections Fault containment and Closed and orphaned fills).
+
+The edge processor testbench ends with a slot fetch whose first edge lookup the cache
+model never answers. Once every other lookup of the fetch has been answered and the
+fetch has waited 200 more cycles, the testbench sets the fetch's bit of ``wave_end``.
+The fetch must report done within 100 cycles with no flag, its lookup wave must be
+killed after its last lookup was taken, and a fetch of the next wave from the same
+tables must then return every piece. The encoding cache testbench ends with a phase in
+which the one table row of a key is held for good while ports 0 and 1 wait on its fill.
+Port 0's wave is killed, and then every port looks up the same key in four rounds, each
+with a new wave. Every one of the 32 lookups must be answered, none may merge into the
+held MSHR, the row must be read again, and the held MSHR must still hold port 1's
+waiter. When port 1's wave is killed too, the MSHR must be orphaned and stay in its fill.
+The engine sequencer testbench counts the pulses of ``wave_end`` and checks that each
+wave ends once, with every graph reported.
+
+The edge processor checker asserts that the fetch of an ended wave takes no further
+response (``a_ended_fetch_stops``). The encoding cache checker asserts that an orphan is
+closed (``a_orphan_closed``) and, from its own record of kills, that no lookup merges
+into an MSHR after one of its waiters' waves was killed (``a_killed_no_merge``). The
+unique-key rule now exempts closed MSHRs.
+
+On a copy of the previous design, with the ``wave_end`` port added to the edge
+processor but left unused, the edge processor testbench failed with "the slot fetch did
+not end with its wave", and the cache testbench failed with 7 lookups merged into the
+held MSHR after a waiter expired and no round of lookups answered (seed 1, in the
+simulator only).
+
+With the change, ``make test-unit`` passed at seed 1 for ``edge_proc``, ``enc_cache`` and
+``engine_seq`` in both simulators. The engine testbench passed in the simulator
+(``make run/sim/engine``), but its Verilator build was stopped by the kernel for lack of
+memory on the shared machine, so ``engine`` has not passed in Verilator. The engine
+sequencer and engine testbenches ran again after the sequencer was split and passed
+unchanged, the engine sequencer's in both simulators and the engine's in the simulator.
+
+In the simulator at seed 1, ``wdog_late_fill``, ``wdog_lost_fill``, ``fault_bus_fill``,
+``fault_wdog_compute``, ``fault_bus_weight``, ``fault_wdog_load``, ``gcn_window`` and
+``gcn_cache_groups`` passed on the split design, on a machine loaded about eight times
+over. ``fault_bus_weight`` and ``fault_wdog_load`` first ran out of the usual 900 s, and
+passed with ``TB_TIMEOUT=2700`` in 1,493 s and 740 s. ``fault_wdog_compute`` took 1,103 s
+and ``gcn_cache_groups`` 1,165 s under the same limit. ``gcn_window`` passed on a second
+run, after the kernel had stopped the first for lack of memory.
+``wdog_late_fill_same_slot`` was not run. The top-level cases ``wave_end_fetch`` and
+``mshr_held_fill`` are written from the specification separately and were not part of
+these runs. The failing runs on the previous design were not repeated in Verilator.
+
 Performance run
 ~~~~~~~~~~~~~~~
 

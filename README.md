@@ -166,7 +166,11 @@ reason.
   `wdog_compute_mid_chunk` and `wdog_flush_contention`. After them only the tests of
   the units they touch were run (edge processor, MPU, GEMM unit, routed block, engine
   sequencer, `top_regs` and `irq_coal_mask` from X, and the two watchdog cases), in
-  the simulator and, for the unit testbenches, in Verilator.
+  the simulator and, for the unit testbenches, in Verilator. It also preceded the
+  sequencer's `wave_end`, the closing of encoding-cache MSHRs and the split of the
+  sequencer, after which only the runs listed in the verification document (section
+  Wave end and closed cache fills) were made. The engine testbench has not passed in
+  Verilator since, because its build was stopped by the kernel for lack of memory.
 - Barrier idle time on the GIN batch misses its target of under 15%, at 16.3%
   (`make perf-gin`, the same run in `make test`), while GEMM MAC utilization meets 65%
   at 65.4% and the hit rate 95% at 98.0%. The in-place pass removed the update-only
@@ -229,11 +233,27 @@ reason.
   Results. Its flat synthesis ran out of memory, so its MPUs and gathers are built
   once.
 - A wave that ends with every graph reported while the slot fetch of its next layer
-  waits on a table read that never returns keeps the engine's slot fetch busy until a
-  load takes that wave's routing-table buffer or context. A wave loaded into the other
-  buffer meanwhile cannot fetch its slots and can expire. Ending the fetch when the
-  wave finishes needs the sequencer to tell the edge processor, which it does not yet.
-  This follows from the design and has not been run.
+  waits on a table read that never returns kept the engine's slot fetch busy, so the
+  next wave could not fetch its slots and could expire. The sequencer now tells the edge
+  processor on `wave_end`, which ends the fetch and drops its lookups by wave tag. The
+  edge processor testbench holds one slot-fetch lookup for good, ends its wave and then
+  runs the next fetch in full (`make test-unit T=edge_proc`, seed 1). It passes in both
+  simulators, and it failed on the previous design in the simulator. The top-level case
+  `wave_end_fetch` has not yet been run on this design, so the item stays until it
+  passes in both simulators.
+- An encoding-cache MSHR now stops taking lookups as soon as one of its waiters' waves
+  expires or ends, so a fill that never returns no longer takes merges from later waves.
+  The cache testbench shows it (`make test-unit T=enc_cache`, seed 1). It passes in both
+  simulators, and it failed on the previous design in the simulator. The top-level case
+  `mshr_held_fill` has not been run on this design. A closed fill that still has waiters
+  and the new fill of the same key can both install, in two ways of one set, which
+  wastes a way until one of them is evicted.
+- The synthesis, layout and equivalence figures of the engine sequencer and the
+  synthesis figure of the edge processor were taken before the sequencer gained
+  `wave_end` and was split into `pgn_seq_load`, `pgn_seq_context` and `pgn_seq_drain`,
+  and have not been taken again. The edge processor, whose last run met 2.5 ns by 16 ps,
+  gained one term in its slot-fetch abort. The node encoder (`pgn_edge_node_enc`) has
+  598 lines of logic and is not split.
 - The routed stage takes 86.0 cycles per chunk on the 40-node molecule. This meets the
   review's cost bound (115) but not the architecture's estimate of about 1.5N plus a
   small overhead (about 80).
@@ -283,7 +303,8 @@ reason.
   `wdog_compute_mid_chunk`. The model does not know which pass a wave in compute had
   reached, so the other compute expiries are checked by their phase bit only.
 - A cache fill that never returns keeps its MSHR for good once it is orphaned, so the
-  cache runs on with one MSHR fewer for each such fill (its way is freed). The
+  cache runs on with one MSHR fewer for each such fill (its way is freed). A fill that
+  is closed to lookups because one waiter's wave expired keeps its MSHR the same way. The
   specification allows freeing the MSHR too, since it fixes only the AXI ID, but the
   read's memory tag names the MSHR, so a late beat would reach the MSHR's next fill.
 - A response that never returns to command-processor traffic (descriptors, programs,
