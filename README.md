@@ -177,7 +177,11 @@ reason.
   `wdog_compute_mid_chunk` and `wdog_flush_contention`. After them only the tests of
   the units they touch were run (edge processor, MPU, GEMM unit, routed block, engine
   sequencer, `top_regs` and `irq_coal_mask` from X, and the two watchdog cases), in
-  the simulator and, for the unit testbenches, in Verilator.
+  the simulator and, for the unit testbenches, in Verilator. It also preceded the
+  sequencer's `wave_end`, the closing of encoding-cache MSHRs and the split of the
+  sequencer, after which only the runs listed in the verification document (section
+  Wave end and closed cache fills) were made. The engine testbench has not passed in
+  Verilator since, because its build was stopped by the kernel for lack of memory.
 - `top_regs` fails (3 errors in `make run/sim/top_regs`, listed in
   `dv/known_failing.txt`): its check of unmapped addresses still lists 0x094, which
   `BARRIER_LEAD` now maps, so the read and the write there are answered with OKAY
@@ -256,31 +260,27 @@ reason.
   Results. Its flat synthesis ran out of memory, so its MPUs and gathers are built
   once.
 - A wave that ends with every graph reported while the slot fetch of its next layer
-  waits on a table read that never returns keeps the engine's slot fetch busy until a
-  load takes that wave's routing-table buffer or context. A wave loaded into the other
-  buffer meanwhile cannot fetch its slots and can expire. Ending the fetch when the
-  wave finishes needs the sequencer to tell the edge processor, which it does not yet.
-  `wave_end_fetch` aims at this, but on the current design its wave does not end by
-  its record: the graph whose second fill was answered SLVERR from cycle 7,169 is
-  recorded with `WATCHDOG` at cycle 94,009 instead of `FILL_SLVERR` (seed 1,
-  `make run/sim/wave_end_fetch`), so the case fails on that record. Its 39 other
-  graphs, 15 in its own job and 24 in the job after it, were bit-exact.
-- The barrier lead register `BARRIER_LEAD` is specified but not yet in the design. A
-  write to 0x094 is answered SLVERR and a read returns 0, so `top_regs` and the lead
-  cases `lead_zero`, `lead_identical_gin`, `lead_identical_gat`, `lead_mid_job` and
-  `lead_faults` fail on it and are listed in `dv/known_failing.txt`. On the current
-  design `lead_zero` ran to its end with 19 errors, all on that register, and its 16
-  graphs bit-exact, and `top_regs` gave 24 such errors up to its time limit. The others
-  were not run (see the verification document, section Barrier lead, slot
-  fetch and held fill cases). `lead_slot_wait` needs no register and passes.
-- `mshr_held_fill` checks the rule that an MSHR stops matching new lookups as soon
-  as the wave of any of its waiters expires, and stays allocated until its read
-  returns. The interface specification's Watchdog section still reads a fill again
-  only once every wave that waits on it has expired, so the case asks more than that
-  section until it is updated. On the current design the case did not finish in its 3,600 s (seed 1,
-  `make run/sim/mshr_held_fill`): the 55 graphs recorded by cycle 241,632 all
-  carried `WATCHDOG` and no output was written. The check of the graphs that started
-  after the first expiry, which runs at the end, was not reached.
+  waits on a table read that never returns kept the engine's slot fetch busy, so the
+  next wave could not fetch its slots and could expire. The sequencer now tells the edge
+  processor on `wave_end`, which ends the fetch and drops its lookups by wave tag. The
+  edge processor testbench holds one slot-fetch lookup for good, ends its wave and then
+  runs the next fetch in full (`make test-unit T=edge_proc`, seed 1). It passes in both
+  simulators, and it failed on the previous design in the simulator. The top-level case
+  `wave_end_fetch` has not yet been run on this design, so the item stays until it
+  passes in both simulators.
+- An encoding-cache MSHR now stops taking lookups as soon as one of its waiters' waves
+  expires or ends, so a fill that never returns no longer takes merges from later waves.
+  The cache testbench shows it (`make test-unit T=enc_cache`, seed 1). It passes in both
+  simulators, and it failed on the previous design in the simulator. The top-level case
+  `mshr_held_fill` has not been run on this design. A closed fill that still has waiters
+  and the new fill of the same key can both install, in two ways of one set, which
+  wastes a way until one of them is evicted.
+- The synthesis, layout and equivalence figures of the engine sequencer and the
+  synthesis figure of the edge processor were taken before the sequencer gained
+  `wave_end` and was split into `pgn_seq_load`, `pgn_seq_context` and `pgn_seq_drain`,
+  and have not been taken again. The edge processor, whose last run met 2.5 ns by 16 ps,
+  gained one term in its slot-fetch abort. The node encoder (`pgn_edge_node_enc`) has
+  598 lines of logic and is not split.
 - The routed stage takes 86.0 cycles per chunk on the 40-node molecule. This meets the
   review's cost bound (115) but not the architecture's estimate of about 1.5N plus a
   small overhead (about 80).
@@ -335,7 +335,8 @@ reason.
   `wdog_compute_mid_chunk`. The model does not know which pass a wave in compute had
   reached, so the other compute expiries are checked by their phase bit only.
 - A cache fill that never returns keeps its MSHR for good once it is orphaned, so the
-  cache runs on with one MSHR fewer for each such fill (its way is freed). The
+  cache runs on with one MSHR fewer for each such fill (its way is freed). A fill that
+  is closed to lookups because one waiter's wave expired keeps its MSHR the same way. The
   specification allows freeing the MSHR too, since it fixes only the AXI ID, but the
   read's memory tag names the MSHR, so a late beat would reach the MSHR's next fill.
 - A response that never returns to command-processor traffic (descriptors, programs,
