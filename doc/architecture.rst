@@ -460,6 +460,24 @@ GEMM unit
 multipliers, the tile holder ``pgn_gemm_tiles``, the accumulators ``pgn_gemm_acc`` and 16
 rounding lanes (``pgn_gemm_round``).
 
+The unit is split along its stages. ``pgn_gemm`` itself latches the pass, derives its
+bounds in the setup cycle, sequences the pass and preloads the graph vectors. The other
+stages are modules of their own, which share the row item and the queue entry of
+``pgn_gemm_pkg``:
+
+=====================  ==============================================================
+Module                 Contents
+=====================  ==============================================================
+``pgn_gemm_issue``     Row, k-step and group counters, the upstream and credit checks,
+                       the feature read request and the MAC count
+``pgn_gemm_pipe``      Read queue, feature select, tiles, trees, old-value alignment,
+                       accumulators and rounding, up to the chunk that leaves the
+                       last stage
+``pgn_gemm_output``    Output queue and its credits, the writes to the feature memory,
+                       the graph vector store and the staging buffer, the count of
+                       written groups and the overflow flags
+=====================  ==============================================================
+
 The loop runs over column groups, then k-steps, then rows, so tile *t* = *g* x
 ceil(``in_width`` / 32) + *c* stays in the trees while all rows of the wave stream
 past, one row a cycle. A row multiplies a 32-feature k-slice by 16 rows of 32 weights,

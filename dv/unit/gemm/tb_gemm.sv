@@ -632,13 +632,13 @@ module tb_gemm;
   always @(posedge clk) begin
     if (rst_n) begin
       bit used;
-      used = dut.u_acc.accumulate_entry.valid && !dut.u_acc.g_tree[0].select.fresh;
-      cover_counts[0] += longint'(used && dut.u_acc.g_tree[0].select.result);
-      cover_counts[1] += longint'(used && !dut.u_acc.g_tree[0].select.result &&
-                                  dut.u_acc.g_tree[0].select.older);
-      cover_counts[2] += longint'(used && !dut.u_acc.g_tree[0].select.result &&
-                                  !dut.u_acc.g_tree[0].select.older &&
-                                  dut.u_acc.g_tree[0].select.oldest);
+      used = dut.u_pipe.u_acc.accumulate_entry.valid && !dut.u_pipe.u_acc.g_tree[0].select.fresh;
+      cover_counts[0] += longint'(used && dut.u_pipe.u_acc.g_tree[0].select.result);
+      cover_counts[1] += longint'(used && !dut.u_pipe.u_acc.g_tree[0].select.result &&
+                                  dut.u_pipe.u_acc.g_tree[0].select.older);
+      cover_counts[2] += longint'(used && !dut.u_pipe.u_acc.g_tree[0].select.result &&
+                                  !dut.u_pipe.u_acc.g_tree[0].select.older &&
+                                  dut.u_pipe.u_acc.g_tree[0].select.oldest);
       cover_counts[3] += longint'(in_rd.req_valid && !in_rd.req_ready);
       cover_counts[4] += longint'(dut.state == dut.STATE_RUN && !dut.tile_ready);
       cover_counts[5] += longint'(dut.state == dut.STATE_RUN && dut.tile_ready &&
@@ -646,12 +646,12 @@ module tb_gemm;
       cover_counts[6] += longint'(out_wr.req_valid && !out_wr.req_ready);
       cover_counts[7] += longint'(gvec_wr.req_valid && !gvec_wr.req_ready);
       cover_counts[8] += longint'(in_rd.req_valid && !in_rd.req_ready && dut.loading);
-      cover_counts[9] += longint'(dut.state == dut.STATE_RUN && dut.loading && !dut.upstream_ready);
-      cover_counts[10] += longint'(used && ((dut.u_acc.g_tree[0].select.result &&
-                                             dut.u_acc.result_entry.load) ||
-                                            (!dut.u_acc.g_tree[0].select.result &&
-                                             dut.u_acc.g_tree[0].select.older &&
-                                             dut.u_acc.older_entry.load)));
+      cover_counts[9] += longint'(dut.state == dut.STATE_RUN && dut.loading && !dut.u_issue.upstream_ready);
+      cover_counts[10] += longint'(used && ((dut.u_pipe.u_acc.g_tree[0].select.result &&
+                                             dut.u_pipe.u_acc.result_entry.load) ||
+                                            (!dut.u_pipe.u_acc.g_tree[0].select.result &&
+                                             dut.u_pipe.u_acc.g_tree[0].select.older &&
+                                             dut.u_pipe.u_acc.older_entry.load)));
     end
   end
 
