@@ -141,3 +141,71 @@ task automatic cost_graphs();
   start_wave("cost, single-source slots");
   check_cost("single-source slots");
 endtask
+
+// Table-op rate. MPU 0 holds the star's centre, so every message of the star enters it.
+bit rate_on;
+longint rate_waiting;
+longint rate_entered;
+longint rate_messages;
+
+// Count the cycles in which a message waits at MPU 0 and those in which an item enters it
+always @(posedge clk) begin
+  if (rst_n && rate_on && dut.g_mpu[0].u_mpu.target_available) begin
+    rate_waiting <= rate_waiting + 1;
+    if (dut.g_mpu[0].u_mpu.loop_back || dut.g_mpu[0].u_mpu.take_update ||
+        dut.g_mpu[0].u_mpu.take_message) begin
+      rate_entered <= rate_entered + 1;
+    end
+    if (dut.g_mpu[0].u_mpu.take_message) rate_messages <= rate_messages + 1;
+  end
+end
+
+// Run a GAT-like message sequence of four ALU ops and an exponential on 16-lane operands,
+// which takes one trip, and hold MPU 0 to one item a cycle while messages wait
+task automatic check_table_rate();
+  pass_plan_t plan;
+  real rate;
+  real per_chunk;
+  ready_percent = 100;
+  extra_percent = 0;
+  init_percent = 0;
+  stage_stall_percent = 0;
+  star_wave(!table_buf);
+  start_wave("table-op rate, star");
+  random_plan(plan, 3);
+  plan.pass.gemm_en = 1'b0;
+  plan.wpn = 3'd4;
+  plan.src_base = 10'd0;
+  plan.dst_base = 10'd256;
+  plan.out_base = 10'd512;
+  plan.pass.out_width = 8'd128;
+  plan.pass.msg_len = 4'd5;
+  plan.pass.msg_ops[0] = make_op(OP_ADD, 1, OPD_SSC, OPD_ZERO, 0);
+  plan.pass.msg_ops[1] = make_op(OP_ADD, 0, OPD_T1, OPD_SRC, 1);
+  plan.pass.msg_ops[2] = make_op(OP_LRELU, 0, OPD_T0, OPD_C0, 10);
+  plan.pass.msg_ops[3] = make_op(OP_SUB, 0, OPD_T0, OPD_DSC, 2);
+  plan.pass.msg_ops[4] = make_op(OP_EXP, 0, OPD_T0, OPD_ZERO, 0);
+  plan.pass.upd_len = 4'd1;
+  plan.pass.upd_ops[0] = make_op(OP_RELU, 0, OPD_AGG, OPD_ZERO, 0);
+  rate_waiting  = 0;
+  rate_entered  = 0;
+  rate_messages = 0;
+  rate_on = 1;
+  release_cycle.delete();
+  run_pass(plan, "star, one table op per message");
+  rate_on = 0;
+  if (rate_waiting == 0) begin
+    $display("ERROR: table-op rate: no message waited at MPU 0");
+    errors++;
+    return;
+  end
+  rate = real'(rate_entered) / real'(rate_waiting);
+  per_chunk = (release_cycle.size() == 8) ? real'(release_cycle[7] - release_cycle[0]) / 7.0 : 0.0;
+  $display(
+      "rate star, one table op per message: MPU 0 had a message waiting in %0d cycles, took %0d messages and entered %0d items, %0.3f items per cycle, %0.1f cycles per chunk",
+      rate_waiting, rate_messages, rate_entered, rate, per_chunk);
+  if (rate < 0.99) begin
+    $display("ERROR: table-op rate: %0.3f items per cycle, below one", rate);
+    errors++;
+  end
+endtask
