@@ -127,6 +127,7 @@ Measured results:
 | GEMM MAC utilization of one 64-node accumulating pass, width 128 | 79.4% | (unit figure) | `make test-unit T=gemm` |
 | Encoding-cache hit rate on the specified workload, unit testbench | 97.7% (seed 1 in the simulator, 96.9% in Verilator) | 95% | `make test-unit T=enc_cache` |
 | Routed stage on a 40-node molecular graph | 86.0 cycles per chunk | at most 115 (the review's cost bound for this graph) | `make test-unit T=routed` |
+| MPU rate in a table pass, star, message sequence of four ALU ops and a 16-lane exponential | 1.000 items per cycle (0.070 with the former side queue) | one item a cycle | `make test-unit T=routed` |
 | Malformed run, 300 graphs with 30 malformed (15 kinds, twice each), seed 1 | 270 of 270 valid graphs bit-identical to the clean run, 30 of 30 malformed graphs with the right code | every valid graph identical, every malformed graph with its code | `make run/sim/fault_malformed` |
 | GEMM MAC utilization, five-layer GIN, 1,024 graphs, in-place program | 65.4% (62.2% with a batch-norm pass of its own) | at least 65% | `make perf-gin` (the same run in `make test`) |
 | Barrier idle time, same batch | 16.3% (11.9% before), MISS | under 15% | `make perf-gin` (the same run in `make test`) |
@@ -138,6 +139,7 @@ Measured results:
 | Formal proofs of the FIFO, skid buffer, arbiter and credit counter | 5 of 5 proved without a bound | every property proved | `make formal` |
 | Routed block at 2.5 ns, MPUs and gathers built once | 2.02 M cells, 385 k registers, -380 ps (-34 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
 | Feature memory at 2.5 ns | +93 ps (+72 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
+| MPU at 2.5 ns, function stage of 16 lanes | 250,563 cells, 47,880 registers, -50 ps (-16 ps layout estimate), against 202,407 cells, 37,277 registers, -108 ps (+11 ps) with the former side queue, MISS | met | `make synth-unit U=pgn_mpu` |
 | Scatter at 2.5 ns | +80 ps (+65 ps layout estimate) | met | `make synth-unit U=pgn_scatter` |
 | GEMM unit at 2.5 ns | +188 ps (+105 ps layout estimate) | met | `make synth-unit U=pgn_gemm` |
 | Edge processor at 2.5 ns | +16 ps (+78 ps layout estimate) | met | `make synth-unit U=pgn_edge_proc` |
@@ -223,11 +225,12 @@ reason.
   only (`make gate-reset`), where it passes.
 - The routed block misses its budget of 1.5 M cells by about a third (2.02 M) and
   misses 2.5 ns by 34 ps in the layout estimate (380 ps in the ideal-clock timing). Its
-  registers are within budget. Each MPU takes about 206,000 cells, mostly four ALU
-  slots and a side queue that hold whole items, whose fields can all be read on a later
-  trip. The failing paths and their reasons are listed in the synthesis guide, section
-  Results. Its flat synthesis ran out of memory, so its MPUs and gathers are built
-  once.
+  registers are within budget. Each MPU took about 206,000 cells in that run, mostly
+  four ALU slots and a side queue that hold whole items, whose fields can all be read on
+  a later trip. The routed block has not been synthesized since the MPU's function
+  stage replaced the side queue. The failing paths and their reasons are listed in the
+  synthesis guide, section Results. Its flat synthesis ran out of memory, so its MPUs
+  and gathers are built once.
 - A wave that ends with every graph reported while the slot fetch of its next layer
   waits on a table read that never returns keeps the engine's slot fetch busy until a
   load takes that wave's routing-table buffer or context. A wave loaded into the other
@@ -237,9 +240,15 @@ reason.
 - The routed stage takes 86.0 cycles per chunk on the 40-node molecule. This meets the
   review's cost bound (115) but not the architecture's estimate of about 1.5N plus a
   small overhead (about 80).
-- An MPU item whose sequence has a table op holds one of 4 side-queue credits from
-  entry to exit, so a table op on a lane-uniform operand (GAT's exp per edge) no longer
-  runs at one item a cycle.
+- The MPU's function stage evaluates all 16 lanes at once, so that a table pass runs at
+  one item a cycle (1.000 in `make test-unit T=routed`, against 0.070 with the former
+  side queue of 4 credits and one function unit). It costs each MPU 48,156 cells (24%)
+  and 10,603 registers (`make synth-unit U=pgn_mpu`, 250,563 cells against 202,407),
+  about 3.1 M cells over the 64 MPUs of the top. The MPU now misses 2.5 ns by 16 ps in
+  the layout estimate, on the node-operand RAM's path into the first ALU slot, where it
+  met the clock by 11 ps before, and by 50 ps in the ideal-clock timing, inside a
+  function unit's final add, which synthesis built as a ripple chain. The routed block,
+  the engine and the top have not been synthesized with the new stage.
 - Each gather keeps its sums in 30 register-file macros (240 per engine), which
   layout must place. `pgn_ram_1r1w` addresses a tile with the tile's own address
   width, so a shape with fewer words than its macro would read beyond the address
