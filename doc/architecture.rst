@@ -991,7 +991,7 @@ synthesis may trim bits that are never read.
 ==============================================  =============  =================
 Array                                           Unit           Bits
 ==============================================  =============  =================
-MPU pipeline registers, 17 items of 1,757      Engine         about 295,000
+MPU pipeline registers, 17 items of 1,757       Engine         about 295,000
 bits, ALU results, 16 function units, 8 MPUs
 MPU inverse degrees and edge pieces             Engine         6,144
 MPU and gather copies of the pass settings,     Engine         about 28,000
