@@ -191,8 +191,8 @@ reason.
   of its own.
 - The in-place pass, the accumulating GEMM pass and its old-value reads, the feature
   memory's drop of a flushed unit's requests, the hold of an early GEMM's upstream count
-  until its pass's route stage starts, and the edge processor's abort of an ended wave's
-  slot fetch were built after the review of the revision for closure and have not been
+  until its pass's route stage starts, the edge processor's abort of an ended wave's
+  slot fetch and the MPU's 16-lane function stage were built after the review of the revision for closure and have not been
   reviewed themselves. The early GEMM start, the written-chunk counts and the four
   edge-piece registers were worked through in that review, which found no failing case
   in them.
