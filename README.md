@@ -172,11 +172,13 @@ reason.
 - The GEMM unit's split into stage modules and the MPU's 16-lane function stage also
   came after the last `.ci/run`. After them, the unit testbenches of the GEMM unit, the
   MPU, the routed block, the scatter and the function unit passed in both simulators,
-  and `gat_molecules` and `pna_molecules` passed in the simulator, bit-exact. The
-  Verilator runs of the MPU and the routed block preceded the change that builds the
-  function unit as one Verilator model. The engine's testbench and the other top-level
-  cases have not been run on these changes, and `make lint` stopped on the whole top
-  when the kernel ended Verilator for lack of memory on a shared machine.
+  and `gat_molecules` and `pna_molecules` passed in the simulator, bit-exact, in 1,524
+  and 1,810 s of wall time on a shared machine at a load of about 40 on 8 cores.
+  `gcn_window` stopped at its limit of 900 s of wall time on the same machine and has
+  no result. The Verilator runs of the MPU and the routed block preceded the change
+  that builds the function unit as one Verilator model. The engine's testbench and the
+  other top-level cases have not been run on these changes, and `make lint` stopped on
+  the whole top when the kernel ended Verilator for lack of memory on a shared machine.
 - Barrier idle time on the GIN batch misses its target of under 15%, at 16.3%
   (`make perf-gin`, the same run in `make test`), while GEMM MAC utilization meets 65%
   at 65.4% and the hit rate 95% at 98.0%. The in-place pass removed the update-only
