@@ -179,12 +179,21 @@ reason.
   `wdog_compute_mid_chunk` and `wdog_flush_contention`. After them only the tests of
   the units they touch were run (edge processor, MPU, GEMM unit, routed block, engine
   sequencer, `top_regs` and `irq_coal_mask` from X, and the two watchdog cases), in
-<<<<<<< HEAD
   the simulator and, for the unit testbenches, in Verilator. It also preceded the
   sequencer's `wave_end`, the closing of encoding-cache MSHRs and the split of the
   sequencer, after which only the runs listed in the verification document (section
   Wave end and closed cache fills) were made. The engine testbench has not passed in
   Verilator since, because its build was stopped by the kernel for lack of memory.
+- The GEMM unit's split into stage modules and the MPU's 16-lane function stage also
+  came after the last `.ci/run`. After them, the unit testbenches of the GEMM unit, the
+  MPU, the routed block, the scatter and the function unit passed in both simulators,
+  and `gat_molecules` and `pna_molecules` passed in the simulator, bit-exact, in 1,524
+  and 1,810 s of wall time on a shared machine at a load of about 40 on 8 cores.
+  `gcn_window` stopped at its limit of 900 s of wall time on the same machine and has
+  no result. The Verilator runs of the MPU and the routed block preceded the change
+  that builds the function unit as one Verilator model. The engine's testbench and the
+  other top-level cases have not been run on these changes, and `make lint` stopped on
+  the whole top when the kernel ended Verilator for lack of memory on a shared machine.
 - `top_regs` fails (3 errors in `make run/sim/top_regs`, listed in
   `dv/known_failing.txt`): its check of unmapped addresses still lists 0x094, which
   `BARRIER_LEAD` now maps, so the read and the write there are answered with OKAY
@@ -213,31 +222,6 @@ reason.
   issued GEMM rows, 16.3% waited at the barrier, 15.6% went to routed passes while the
   GEMM was idle, 1.0% to feature-memory read waits, 0.8% to GEMM drain and 0.5% to pass
   switches, tile waits and setup.
-=======
-  the simulator and, for the unit testbenches, in Verilator.
-- The GEMM unit's split into stage modules and the MPU's 16-lane function stage also
-  came after the last `.ci/run`. After them, the unit testbenches of the GEMM unit, the
-  MPU, the routed block, the scatter and the function unit passed in both simulators,
-  and `gat_molecules` and `pna_molecules` passed in the simulator, bit-exact, in 1,524
-  and 1,810 s of wall time on a shared machine at a load of about 40 on 8 cores.
-  `gcn_window` stopped at its limit of 900 s of wall time on the same machine and has
-  no result. The Verilator runs of the MPU and the routed block preceded the change
-  that builds the function unit as one Verilator model. The engine's testbench and the
-  other top-level cases have not been run on these changes, and `make lint` stopped on
-  the whole top when the kernel ended Verilator for lack of memory on a shared machine.
-- Barrier idle time on the GIN batch misses its target of under 15%, at 16.3%
-  (`make perf-gin`, the same run in `make test`), while GEMM MAC utilization meets 65%
-  at 65.4% and the hit rate 95% at 98.0%. The in-place pass removed the update-only
-  batch-norm passes, which took 9.7% of the layer cycles, and the batch took 1,838,379
-  busy cycles against 1,851,829 before. Of the engines' layer cycles, 65.7% issued GEMM
-  rows, 16.3% waited at the barrier, 15.6% went to routed passes while the GEMM was
-  idle, 1.0% to feature-memory read waits, 0.8% to GEMM drain and 0.5% to pass
-  switches, tile waits and setup. With each layer shorter by its batch-norm pass, the
-  engine that finishes a layer last sets the pace for a larger share of the others'
-  time. Only one run of the in-place program has measured it. The figures of the first
-  128 graphs (`make perf-gin-128`) are still those of the program with a batch-norm pass
-  of its own.
->>>>>>> split
 - The in-place pass, the accumulating GEMM pass and its old-value reads, the feature
   memory's drop of a flushed unit's requests, the hold of an early GEMM's upstream count
   until its pass's route stage starts, the edge processor's abort of an ended wave's
