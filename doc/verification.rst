@@ -887,6 +887,24 @@ is pending.
        star's layer 1 GEMM.
      - passes (``run/sim``). A copy whose fourth row returns 300 cycles after that
        star's expiry fails at seed 1 with ``MAC`` at 1,609,728, one below its range.
+   * - ``wdog_in_place``
+     - One GIN layer at width 32 (the routed pass, the in-place pass of the first
+       linear layer with its batch norm, and the second linear layer) on four stars of
+       six nodes, each alone in its wave on an engine of its own and with one edge on
+       an edge-table row of its own. ``WDOG_MEM_TERM`` is 512, so the compute bound is
+       144,512 cycles. Each row is held from its first read, when the star fetches its
+       layer 0 slot vectors, until 195 (stars 0 and 1) or 210 cycles (stars 2 and 3)
+       before the star's expiry. The release is timed from the row's read, less the
+       counted compute cycles before that read in a run of the current design at seed
+       1 (389, 1,320, 1,137 and 79 cycles). The in-place pass begins 103 to 123 cycles
+       after the slot vectors arrive and lasts 75 cycles. The memory answers every
+       burst after 100 cycles and never stalls a handshake, so that a row arrives after
+       its release as it did in the run that gave these figures. A second job of 24
+       graphs is loaded during the stall and must be bit-exact, so every engine's next
+       waves are checked. Every star must carry ``WATCHDOG`` with detail 0x40000100
+       (compute, pass 1, layer 0). The pass index moves on only when a pass ends, so an
+       expiry in the routed pass or in the second linear layer fails the case.
+     - passes in the simulator, see Results
    * - ``wdog_late_fill_same_slot``
      - GCN with ``WDOG_MEM_TERM`` at 1,024, in five jobs. A graph alone in its job
        expires in its load while its node 0 waits for a node-table row of group 0,
@@ -1455,6 +1473,17 @@ times are long by a factor of two to eight.
        ``MAC`` reads 1,615,872, the count with the layer 1 GEMM of every star. The
        first job completes at 100,095 cycles and the second at 107,901, and its 24
        graphs match.
+   * - ``wdog_in_place``
+     - 19 minutes, with the machine loaded six to ten times over
+     - Run in the simulator at seed 1 with a copy of the testbench's file list that
+       adds a monitor, bound into the engine sequencer, of the pass index and the
+       watchdog count. All four stars expire with detail 0x40000100 at 146,800 to
+       148,549 cycles, 0, 49, 37 and 28 cycles into their in-place pass, and their rows
+       arrived 92, 42, 54 and 63 cycles after their releases. Star 0 therefore expired
+       in the first cycle of its pass, in which its update stage started. The first job
+       completes at 148,596 cycles and the second at 149,372, and its 24 graphs match.
+       The run without the monitor (``make run/sim/wdog_in_place``) was stopped by
+       the simulator for lack of memory and has no result.
    * - ``wdog_late_fill_same_slot``
      - 4,074 s, with the machine loaded about eight times over
      - With each late fill released from the loading job's own read, the two expired

@@ -5,6 +5,7 @@ import numpy as np
 import gcn_setup
 import pgn_asm as asm
 import pgn_gcn as gcn
+import pgn_gin as gin
 import pgn_layout as lay
 import pgn_model as model
 from cases_fault import EXPIRED_IN_COMPUTE, EXPIRED_IN_LOAD
@@ -246,6 +247,99 @@ def wdog_flush_contention(seed):
     least = sum(layer1) - min(layer1) + 1
     for counter, counted in ((PERF_MAC, base), (PERF_CONV_MAC, base_conv)):
         built.raw_lines.append(f"counter {counter} {counted + least} {counted + sum(layer1)}")
+    built.wait(2)
+    return finish(built, 1)
+
+
+# Expiries inside the in-place pass of GIN
+
+# One GIN layer at width 32. Pass 0 routes, pass 1 runs the first linear layer and writes
+# its batch norm through the staging buffer into the GEMM's own output region, and pass
+# 2 runs the second linear layer.
+IN_PLACE_WIDTH = 32
+IN_PLACE_TERM = 512
+IN_PLACE_PASS = 1
+
+# Compute bound of a star of six nodes under the one-layer program
+IN_PLACE_BOUND = 640 * (6 + 5 + 64) * 3 * 1 + 1 * IN_PLACE_TERM
+
+# One held edge row for each star, and the counted compute cycles of the star when it
+# reads the row. The gaps come from a run of the current design at seed 1.
+IN_PLACE_ROWS = ((0, 4), (0, 3), (1, 5), (1, 4))
+IN_PLACE_GAP = (389, 1320, 1137, 79)
+
+# How many cycles before its expiry each row returns. Pass 1 begins 103 to 123 cycles
+# after a star's slot vectors arrive and lasts 75 cycles. At seed 1 the rows arrived 92,
+# 42, 54 and 63 cycles after their releases, and the stars expired 0, 49, 37 and 28
+# cycles into pass 1, so star 0 has no margin before the pass.
+IN_PLACE_LEAD = (195, 195, 210, 210)
+
+# Answer every burst after one latency and never stall a handshake, so that a row
+# arrives after its release as it did in the run that gave the gaps and leads
+IN_PLACE_MEMORY = {"latency_min": 100, "latency_max": 100, "b_latency_max": 1, "aw_ready": 100,
+                   "w_ready": 100, "ar_ready": 100, "r_valid": 100, "b_valid": 100,
+                   "r_interleave": 0}
+
+EXPIRED_IN_PLACE = (0xE000FFFF << 32) | 0x40000000 | (IN_PLACE_PASS << 8)
+
+
+@case
+def wdog_in_place(seed):
+    """Stars on four engines stall on an edge row before their only GIN layer and resume
+    shortly before their compute bound, so that they expire while the in-place pass writes
+    its batch norm into the GEMM's output region. The engines' next waves must be
+    bit-exact."""
+    built = new_case("wdog_in_place", seed)
+    built.settings.update(IN_PLACE_MEMORY)
+    built.settings["max_cycles"] = 800_000
+    rng = gcn_setup.rng_for(seed, 123)
+    cfg = gin.formats(rng, gin.GinConfig(width=IN_PLACE_WIDTH, layers=1, graph_output=False))
+    params = gin.make_params(rng, cfg)
+    table_addr, _, edge_refs = built.tables(params["node_tables"], params["edge_tables"],
+                                            cfg.width, gin.EDGE_ROW_WORDS, gin.NODE_GROUPS)
+    setup = gin.place(built, rng, cfg, params=params, table_addr=table_addr)
+    stride = 64 * 64 * cfg.wpn
+
+    # Stars that pair with no graph, each with one edge on its own held row
+    stalled = []
+    for index, (attr, code) in enumerate(IN_PLACE_ROWS):
+        graph = gcn_setup.star(rng, 6, 0, name=f"stalled {index}")
+        _clear_codes(graph, IN_PLACE_ROWS)
+        graph.edge_codes[0, attr] = code
+        graph.num_slots = 32
+        stalled.append(graph)
+
+    # Each engine's next waves, loaded during the stall and run after the flush
+    after = [gcn_setup.molecule(rng, int(rng.integers(24, 41)), name=f"after {i}")
+             for i in range(24)]
+    for graph in after:
+        _clear_codes(graph, IN_PLACE_ROWS)
+        graph.num_slots = graph.slots_used(3)
+
+    # Release each row its lead before the star's expiry, timed from the row's own read
+    row_bytes = 64 * gin.EDGE_ROW_WORDS
+    for (attr, code), gap, lead in zip(IN_PLACE_ROWS, IN_PLACE_GAP, IN_PLACE_LEAD):
+        low = edge_refs[attr][0] + code * row_bytes
+        row = (low, low + row_bytes)
+        _hold_after(built, *row, row, IN_PLACE_BOUND - gap - lead)
+
+    built.reg_write(lay.REG_WDOG_MEM_TERM, IN_PLACE_TERM)
+    built.enable()
+    first = built.submit(built.job(setup.program_addr, table_addr, setup.weight_base, stalled,
+                                   stride))
+    second = built.submit(built.job(setup.program_addr, table_addr, setup.weight_base, after,
+                                    stride))
+
+    # Every star expires in pass 1 of layer 0, so a release that comes too early or too
+    # late fails the case on the detail word
+    for index, result in enumerate(first.graphs):
+        result.outcomes[:] = [model.Outcome(code=lay.ERR_WATCHDOG)]
+        result.words = {}
+        first.log.append(model.LogExpect(graph=index, code=lay.ERR_WATCHDOG,
+                                         sources=model.ALL_SOURCES, detail=EXPIRED_IN_PLACE))
+    first.max_optional_faults = 0
+    for result in second.graphs:
+        assert [outcome.code for outcome in result.outcomes] == [lay.ERR_NONE]
     built.wait(2)
     return finish(built, 1)
 

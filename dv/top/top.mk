@@ -73,7 +73,8 @@ TOP_CASES += \
 TOP_CASES += \
   wdog_compute_mid_chunk \
   wdog_late_fill_same_slot \
-  wdog_flush_contention
+  wdog_flush_contention \
+  wdog_in_place
 
 # The malformed run models and simulates 600 graphs
 TB_TIMEOUT_fault_malformed ?= 3600
@@ -152,6 +153,7 @@ TB_TIMEOUT_wdog_lost_fill ?= 1800
 TB_TIMEOUT_wdog_compute_mid_chunk ?= 1800
 TB_TIMEOUT_wdog_late_fill_same_slot ?= 1800
 TB_TIMEOUT_wdog_flush_contention ?= 1800
+TB_TIMEOUT_wdog_in_place ?= 1800
 
 # The top's model is built without coverage. With coverage, Verilator 5.052 writes a
 # hierarchical block whose symbol table names the testbench package's classes without

@@ -268,6 +268,16 @@ reason.
   alone cannot tell, because a star stalled before its last pass reports the same
   pass and layer. No port shows whether the GEMM unit or the routed block held part of
   a chunk at the flush.
+- `wdog_in_place` expires four stars inside the in-place pass of a one-layer GIN
+  program in the same way, but that pass lasts only 75 cycles for a star of six nodes.
+  At seed 1 in the simulator the stars expired 0, 49, 37 and 28 cycles into it, so star
+  0 has no margin, and a change of the design's timing by one cycle can move its expiry
+  into the routed pass before. The case then fails on the detail word, as it should,
+  but it must then be aimed again. The gaps and leads were measured in the simulator.
+  Verilator's random stream orders the stars' first reads differently (cycles 2,399 to
+  4,098 against 2,406 to 5,169), so the case is expected to miss the pass there, and it
+  has not been run in Verilator. It was run only with a monitor bound into the
+  engine sequencer, because the run without it was stopped for lack of memory.
 - `wdog_flush_contention` expires a star on every engine inside its projecting and
   routing pass, and each engine's next waves must be bit-exact, but no port shows
   whether a GEMM, walker or loader read was queued at the flush. The drop of such
