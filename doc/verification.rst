@@ -904,7 +904,8 @@ is pending.
        waves are checked. Every star must carry ``WATCHDOG`` with detail 0x40000100
        (compute, pass 1, layer 0). The pass index moves on only when a pass ends, so an
        expiry in the routed pass or in the second linear layer fails the case.
-     - passes in the simulator, see Results
+     - passes in the simulator and fails in Verilator (a known failure), see
+       Results
    * - ``wdog_late_fill_same_slot``
      - GCN with ``WDOG_MEM_TERM`` at 1,024, in five jobs. A graph alone in its job
        expires in its load while its node 0 waits for a node-table row of group 0,
@@ -1483,7 +1484,12 @@ times are long by a factor of two to eight.
        in the first cycle of its pass, in which its update stage started. The first job
        completes at 148,596 cycles and the second at 149,372, and its 24 graphs match.
        The run without the monitor (``make run/sim/wdog_in_place``) was stopped by
-       the simulator for lack of memory and has no result.
+       the simulator for lack of memory and has no result. In Verilator (39 minutes,
+       the command of ``run/vl/wdog_in_place`` on a model of the same design) the case
+       fails. Its random stream makes the held rows' reads come at 2,399 to 4,098
+       cycles, so the gaps differ. Stars 0 to 2 finish without expiring, star 3
+       expires in the routed pass with detail 0x40000000, and the 24 graphs of the
+       second job match.
    * - ``wdog_late_fill_same_slot``
      - 4,074 s, with the machine loaded about eight times over
      - With each late fill released from the loading job's own read, the two expired

@@ -275,9 +275,11 @@ reason.
   into the routed pass before. The case then fails on the detail word, as it should,
   but it must then be aimed again. The gaps and leads were measured in the simulator.
   Verilator's random stream orders the stars' first reads differently (cycles 2,399 to
-  4,098 against 2,406 to 5,169), so the case is expected to miss the pass there, and it
-  has not been run in Verilator. It was run only with a monitor bound into the
-  engine sequencer, because the run without it was stopped for lack of memory.
+  4,098 against 2,406 to 5,169), and the case fails there (`dv/known_failing.txt`). At
+  seed 1 stars 0 to 2 were released early enough to finish without expiring, and star
+  3 expired in the routed pass (detail 0x40000000). In the simulator it was run only
+  with a monitor bound into the engine sequencer, because the run without it was
+  stopped for lack of memory.
 - `wdog_flush_contention` expires a star on every engine inside its projecting and
   routing pass, and each engine's next waves must be bit-exact, but no port shows
   whether a GEMM, walker or loader read was queued at the flush. The drop of such
