@@ -1650,11 +1650,26 @@ and at seed 1 in Verilator.
 Initial state
 ~~~~~~~~~~~~~
 
-Every top-level case is meant to pass from X in the simulator (``SIM_START=x``), from
-start-state seeds 2 and 3 in both simulators (``SIM_START`` and ``VL_START``), and from
-start-state seed 7 in Verilator (``gcn_single_start`` in ``make test``). Only part of
-this was run, on a machine loaded about eight times over, where two longer runs were
-stopped by the kernel for lack of memory.
+Control state is reset, and no result may depend on initial values. Every top-level
+case must pass from X in the simulator (``SIM_START=x``), from start-state seeds 11 and
+23 in both simulators (``SIM_START`` and ``VL_START``), and from start-state seed 7 in
+Verilator (``gcn_single_start`` in ``make test``). The testbench's random stream
+depends only on the case's seed, so within one simulator a case must also end with the
+same counter line (cycles, MACs, lookups and beats) from every start state. The two
+simulators draw different streams, so their lines differ. You sweep the cases from X
+with, for example,
+
+.. code-block:: sh
+
+   make -k -j3 SIM_START=x BUILD=build/x $(addprefix run/sim/,gcn_single gcn_window)
+
+and from a seed with ``SIM_START=11`` and a build folder of its own. Runs of one case
+must not overlap, because every run of a case writes its case files into the same work
+folder (``build/top/sim/<case>`` or ``build/top/vl/<case>``). The Verilator runs from
+other seeds use the model of ``make test`` with ``VL_START`` on the command line of
+``run/vl/<case>``.
+
+The first runs from X found two faults, both fixed:
 
 .. list-table::
    :header-rows: 1
@@ -1683,7 +1698,49 @@ stopped by the kernel for lack of memory.
    * - unit testbenches of the MPU, function unit, GEMM unit, engine and routed block,
        ``SIM_START=x``
      - pass
-   * - every other case, ``SIM_START=x``, and every case from seeds 2 and 3
-     - not run
-   * - ``gcn_single_start`` and every case from seeds 2 and 3 in Verilator
-     - not run, because the build of the top's model was stopped for lack of memory
+
+The sweep of the current design ran on a machine loaded six to ten times over (a load
+average of 40 to 78 on 8 cores) and short of memory, three runs at a time. It is not
+complete. A run that the kernel or the simulator stopped for lack of memory, or that
+passed its wall-clock limit, has no result and is listed as not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Start state
+     - Outcome
+   * - X, simulator
+     - 24 cases pass: ``fault_graph_checks``, ``fault_job_checks``,
+       ``fault_malformed``, ``gat_hub``, ``gat_large_logits``, ``gat_molecules``,
+       ``gcn_edge_saturate``, ``gcn_empty``, ``gcn_job_errors``, ``gcn_malformed``,
+       ``gcn_order``, ``gcn_single``, ``gcn_star``, ``gcn_wave_queue``, ``gcn_widths``,
+       ``gcn_window``, ``irq_coal_both``, ``irq_coal_count``, ``irq_coal_mask``,
+       ``irq_coal_service``, ``irq_coal_timer``, ``mpu_operands``, ``mpu_ops`` and
+       ``pna_hub``. Five have no result: ``fault_wdog_compute_pair`` and
+       ``fault_wdog_writeback`` passed the wall-clock limit of 900 s (the first at cycle
+       100,000 of its run), ``gcn_random1`` and ``mixed_models`` were stopped by the
+       kernel for lack of memory, and the simulator ran out of memory in
+       ``wdog_write_response``. The other 34 cases, ``top_regs`` and ``wdog_in_place``
+       among them, were not run from X on the current design.
+   * - seed 11, simulator
+     - ``gcn_single`` passes. No other case was run.
+   * - seed 23, simulator
+     - ``gcn_single`` passes. No other case was run.
+   * - seed 11, Verilator
+     - 15 cases pass: ``gcn_edge_saturate``, ``gcn_empty``, ``gcn_job_errors``,
+       ``gcn_order``, ``gcn_single``, ``gcn_star``, ``gcn_wave_queue``, ``gcn_widths``,
+       ``gcn_window``, ``irq_coal_both``, ``irq_coal_count``, ``irq_coal_mask``,
+       ``irq_coal_timer``, ``mpu_operands`` and ``mpu_ops``. The other short cases of
+       ``TOP_VL_TESTS`` and every longer case were not run.
+   * - seed 23, Verilator
+     - ``gcn_empty``, ``gcn_single`` and ``gcn_window`` pass. No other case was run.
+
+No run of the sweep failed on a check, and no case gave different counter lines from
+two start states in one simulator. ``gcn_single_start`` (seed 7) was not run. The counter lines of ``gcn_single`` agree
+from X and from seeds 11 and 23 in the simulator, and those of ``gcn_empty``,
+``gcn_single`` and ``gcn_window`` from seeds 11 and 23 in Verilator. The Verilator runs
+used the command of ``run/vl/<case>`` with ``VL_START`` on a model of the same design
+built with the options of ``make test``. Every run from X prints the function unit's
+192 warnings at time zero (three statements in each of 64 MPUs) and no other warning or
+assertion.

@@ -318,18 +318,17 @@ reason.
   property of that documented hold (`a_early_emit_waits_route`), not by a functional
   failure, so the hazard itself has no test. Two rows (M04 and M10) are waived as
   equivalent by reasoning, not by an equivalence proof.
-- From X in four states (`SIM_START=x`) the simulator ran only `irq_coal_mask` and
-  `top_regs` of the top-level cases, and the unit testbenches of the MPU, the function
-  unit, the GEMM unit, the engine and the routed block. Two faults that it showed are
-  fixed: the MPU's node-operand store was read every cycle at an address taken from
-  unreset queue storage, and the GEMM's output queue took the staging buffer's ready
-  for an empty head whose group was unknown. The function unit's three `unique case`
-  statements still warn once at time zero, before the first clock, on selects that are
-  data registers loaded only with an input (its checker asserts the select known
-  whenever an input is taken). No other case has run from X, and no case from further
-  start-state seeds in either simulator, so the customer's sweep of every case from two
-  more Verilator seeds and from X is not done (see "Initial state" in the verification
-  document).
+- The initial-state sweep is not complete. On a machine loaded up to ten times over and
+  short of memory, 24 of the 63 top-level cases passed from X in the simulator, 5 more
+  have no result (two passed the wall-clock limit and three ran out of memory), and 34
+  were not run from X. From start-state seeds 11 and 23 the simulator ran only
+  `gcn_single`, and Verilator ran 15 short cases from seed 11 and 3 from seed 23. Every
+  run that ended passed, and the counter lines of each case agreed between the start
+  states of one simulator. Earlier runs from X found two faults, both fixed.
+  The function unit's three `unique case` statements still warn once at time zero,
+  before the first clock, on selects that are data registers loaded only with an input
+  (its checker asserts the select known whenever an input is taken). See "Initial
+  state" in the verification document for every run.
 - Line and branch coverage misses its target: the unit testbenches reach 96.4% of
   the lines and 97.2% of the branches of the files they compile (`make coverage`, after
   the last whole run), but the top's model is built without coverage (Verilator 5.052
