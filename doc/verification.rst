@@ -994,6 +994,25 @@ the former side queue took 0.070 items a cycle on the same pass.
        star's layer 1 GEMM.
      - passes (``run/sim``). A copy whose fourth row returns 300 cycles after that
        star's expiry fails at seed 1 with ``MAC`` at 1,609,728, one below its range.
+   * - ``wdog_in_place``
+     - One GIN layer at width 32 (the routed pass, the in-place pass of the first
+       linear layer with its batch norm, and the second linear layer) on four stars of
+       six nodes, each alone in its wave on an engine of its own and with one edge on
+       an edge-table row of its own. ``WDOG_MEM_TERM`` is 512, so the compute bound is
+       144,512 cycles. Each row is held from its first read, when the star fetches its
+       layer 0 slot vectors, until 195 (stars 0 and 1) or 210 cycles (stars 2 and 3)
+       before the star's expiry. The release is timed from the row's read, less the
+       counted compute cycles before that read in a run of the current design at seed
+       1 (389, 1,320, 1,137 and 79 cycles). The in-place pass begins 103 to 123 cycles
+       after the slot vectors arrive and lasts 75 cycles. The memory answers every
+       burst after 100 cycles and never stalls a handshake, so that a row arrives after
+       its release as it did in the run that gave these figures. A second job of 24
+       graphs is loaded during the stall and must be bit-exact, so every engine's next
+       waves are checked. Every star must carry ``WATCHDOG`` with detail 0x40000100
+       (compute, pass 1, layer 0). The pass index moves on only when a pass ends, so an
+       expiry in the routed pass or in the second linear layer fails the case.
+     - passes in the simulator and fails in Verilator (a known failure), see
+       Results
    * - ``wdog_late_fill_same_slot``
      - GCN with ``WDOG_MEM_TERM`` at 1,024, in five jobs. A graph alone in its job
        expires in its load while its node 0 waits for a node-table row of group 0,
@@ -2106,6 +2125,22 @@ times are long by a factor of two to eight.
        ``MAC`` reads 1,615,872, the count with the layer 1 GEMM of every star. The
        first job completes at 100,095 cycles and the second at 107,901, and its 24
        graphs match.
+   * - ``wdog_in_place``
+     - 19 minutes, with the machine loaded six to ten times over
+     - Run in the simulator at seed 1 with a copy of the testbench's file list that
+       adds a monitor, bound into the engine sequencer, of the pass index and the
+       watchdog count. All four stars expire with detail 0x40000100 at 146,800 to
+       148,549 cycles, 0, 49, 37 and 28 cycles into their in-place pass, and their rows
+       arrived 92, 42, 54 and 63 cycles after their releases. Star 0 therefore expired
+       in the first cycle of its pass, in which its update stage started. The first job
+       completes at 148,596 cycles and the second at 149,372, and its 24 graphs match.
+       The run without the monitor (``make run/sim/wdog_in_place``) was stopped by
+       the simulator for lack of memory and has no result. In Verilator (39 minutes,
+       the command of ``run/vl/wdog_in_place`` on a model of the same design) the case
+       fails. Its random stream makes the held rows' reads come at 2,399 to 4,098
+       cycles, so the gaps differ. Stars 0 to 2 finish without expiring, star 3
+       expires in the routed pass with detail 0x40000000, and the 24 graphs of the
+       second job match.
    * - ``wdog_late_fill_same_slot``
      - 4,074 s, with the machine loaded about eight times over
      - With each late fill released from the loading job's own read, the two expired
@@ -2276,11 +2311,26 @@ and at seed 1 in Verilator.
 Initial state
 ~~~~~~~~~~~~~
 
-Every top-level case is meant to pass from X in the simulator (``SIM_START=x``), from
-start-state seeds 2 and 3 in both simulators (``SIM_START`` and ``VL_START``), and from
-start-state seed 7 in Verilator (``gcn_single_start`` in ``make test``). Only part of
-this was run, on a machine loaded about eight times over, where two longer runs were
-stopped by the kernel for lack of memory.
+Control state is reset, and no result may depend on initial values. Every top-level
+case must pass from X in the simulator (``SIM_START=x``), from start-state seeds 11 and
+23 in both simulators (``SIM_START`` and ``VL_START``), and from start-state seed 7 in
+Verilator (``gcn_single_start`` in ``make test``). The testbench's random stream
+depends only on the case's seed, so within one simulator a case must also end with the
+same counter line (cycles, MACs, lookups and beats) from every start state. The two
+simulators draw different streams, so their lines differ. You sweep the cases from X
+with, for example,
+
+.. code-block:: sh
+
+   make -k -j3 SIM_START=x BUILD=build/x $(addprefix run/sim/,gcn_single gcn_window)
+
+and from a seed with ``SIM_START=11`` and a build folder of its own. Runs of one case
+must not overlap, because every run of a case writes its case files into the same work
+folder (``build/top/sim/<case>`` or ``build/top/vl/<case>``). The Verilator runs from
+other seeds use the model of ``make test`` with ``VL_START`` on the command line of
+``run/vl/<case>``.
+
+The first runs from X found two faults, both fixed:
 
 .. list-table::
    :header-rows: 1
@@ -2309,7 +2359,49 @@ stopped by the kernel for lack of memory.
    * - unit testbenches of the MPU, function unit, GEMM unit, engine and routed block,
        ``SIM_START=x``
      - pass
-   * - every other case, ``SIM_START=x``, and every case from seeds 2 and 3
-     - not run
-   * - ``gcn_single_start`` and every case from seeds 2 and 3 in Verilator
-     - not run, because the build of the top's model was stopped for lack of memory
+
+The sweep of the current design ran on a machine loaded six to ten times over (a load
+average of 40 to 78 on 8 cores) and short of memory, three runs at a time. It is not
+complete. A run that the kernel or the simulator stopped for lack of memory, or that
+passed its wall-clock limit, has no result and is listed as not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Start state
+     - Outcome
+   * - X, simulator
+     - 24 cases pass: ``fault_graph_checks``, ``fault_job_checks``,
+       ``fault_malformed``, ``gat_hub``, ``gat_large_logits``, ``gat_molecules``,
+       ``gcn_edge_saturate``, ``gcn_empty``, ``gcn_job_errors``, ``gcn_malformed``,
+       ``gcn_order``, ``gcn_single``, ``gcn_star``, ``gcn_wave_queue``, ``gcn_widths``,
+       ``gcn_window``, ``irq_coal_both``, ``irq_coal_count``, ``irq_coal_mask``,
+       ``irq_coal_service``, ``irq_coal_timer``, ``mpu_operands``, ``mpu_ops`` and
+       ``pna_hub``. Five have no result: ``fault_wdog_compute_pair`` and
+       ``fault_wdog_writeback`` passed the wall-clock limit of 900 s (the first at cycle
+       100,000 of its run), ``gcn_random1`` and ``mixed_models`` were stopped by the
+       kernel for lack of memory, and the simulator ran out of memory in
+       ``wdog_write_response``. The other 34 cases, ``top_regs`` and ``wdog_in_place``
+       among them, were not run from X on the current design.
+   * - seed 11, simulator
+     - ``gcn_single`` passes. No other case was run.
+   * - seed 23, simulator
+     - ``gcn_single`` passes. No other case was run.
+   * - seed 11, Verilator
+     - 15 cases pass: ``gcn_edge_saturate``, ``gcn_empty``, ``gcn_job_errors``,
+       ``gcn_order``, ``gcn_single``, ``gcn_star``, ``gcn_wave_queue``, ``gcn_widths``,
+       ``gcn_window``, ``irq_coal_both``, ``irq_coal_count``, ``irq_coal_mask``,
+       ``irq_coal_timer``, ``mpu_operands`` and ``mpu_ops``. The other short cases of
+       ``TOP_VL_TESTS`` and every longer case were not run.
+   * - seed 23, Verilator
+     - ``gcn_empty``, ``gcn_single`` and ``gcn_window`` pass. No other case was run.
+
+No run of the sweep failed on a check, and no case gave different counter lines from
+two start states in one simulator. ``gcn_single_start`` (seed 7) was not run. The counter lines of ``gcn_single`` agree
+from X and from seeds 11 and 23 in the simulator, and those of ``gcn_empty``,
+``gcn_single`` and ``gcn_window`` from seeds 11 and 23 in Verilator. The Verilator runs
+used the command of ``run/vl/<case>`` with ``VL_START`` on a model of the same design
+built with the options of ``make test``. Every run from X prints the function unit's
+192 warnings at time zero (three statements in each of 64 MPUs) and no other warning or
+assertion.

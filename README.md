@@ -339,6 +339,18 @@ reason.
   alone cannot tell, because a star stalled before its last pass reports the same
   pass and layer. No port shows whether the GEMM unit or the routed block held part of
   a chunk at the flush.
+- `wdog_in_place` expires four stars inside the in-place pass of a one-layer GIN
+  program in the same way, but that pass lasts only 75 cycles for a star of six nodes.
+  At seed 1 in the simulator the stars expired 0, 49, 37 and 28 cycles into it, so star
+  0 has no margin, and a change of the design's timing by one cycle can move its expiry
+  into the routed pass before. The case then fails on the detail word, as it should,
+  but it must then be aimed again. The gaps and leads were measured in the simulator.
+  Verilator's random stream orders the stars' first reads differently (cycles 2,399 to
+  4,098 against 2,406 to 5,169), and the case fails there (`dv/known_failing.txt`). At
+  seed 1 stars 0 to 2 were released early enough to finish without expiring, and star
+  3 expired in the routed pass (detail 0x40000000). In the simulator it was run only
+  with a monitor bound into the engine sequencer, because the run without it was
+  stopped for lack of memory.
 - `wdog_flush_contention` expires a star on every engine inside its projecting and
   routing pass, and each engine's next waves must be bit-exact, but no port shows
   whether a GEMM, walker or loader read was queued at the flush. The drop of such
@@ -378,18 +390,17 @@ reason.
   property of that documented hold (`a_early_emit_waits_route`), not by a functional
   failure, so the hazard itself has no test. Two rows (M04 and M10) are waived as
   equivalent by reasoning, not by an equivalence proof.
-- From X in four states (`SIM_START=x`) the simulator ran only `irq_coal_mask` and
-  `top_regs` of the top-level cases, and the unit testbenches of the MPU, the function
-  unit, the GEMM unit, the engine and the routed block. Two faults that it showed are
-  fixed: the MPU's node-operand store was read every cycle at an address taken from
-  unreset queue storage, and the GEMM's output queue took the staging buffer's ready
-  for an empty head whose group was unknown. The function unit's three `unique case`
-  statements still warn once at time zero, before the first clock, on selects that are
-  data registers loaded only with an input (its checker asserts the select known
-  whenever an input is taken). No other case has run from X, and no case from further
-  start-state seeds in either simulator, so the customer's sweep of every case from two
-  more Verilator seeds and from X is not done (see "Initial state" in the verification
-  document).
+- The initial-state sweep is not complete. On a machine loaded up to ten times over and
+  short of memory, 24 of the 63 top-level cases passed from X in the simulator, 5 more
+  have no result (two passed the wall-clock limit and three ran out of memory), and 34
+  were not run from X. From start-state seeds 11 and 23 the simulator ran only
+  `gcn_single`, and Verilator ran 15 short cases from seed 11 and 3 from seed 23. Every
+  run that ended passed, and the counter lines of each case agreed between the start
+  states of one simulator. Earlier runs from X found two faults, both fixed.
+  The function unit's three `unique case` statements still warn once at time zero,
+  before the first clock, on selects that are data registers loaded only with an input
+  (its checker asserts the select known whenever an input is taken). See "Initial
+  state" in the verification document for every run.
 - Line and branch coverage misses its target: the unit testbenches reach 96.4% of
   the lines and 97.2% of the branches of the files they compile (`make coverage`, after
   the last whole run), but the top's model is built without coverage (Verilator 5.052
