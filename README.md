@@ -174,8 +174,8 @@ reason.
   MPU, the routed block, the scatter and the function unit passed in both simulators,
   and `gat_molecules` and `pna_molecules` passed in the simulator, bit-exact, in 1,524
   and 1,810 s of wall time on a shared machine at a load of about 40 on 8 cores.
-  `gcn_window` stopped at its limit of 900 s of wall time on the same machine and has
-  no result. The Verilator runs of the MPU and the routed block preceded the change
+  `gin_pairs` passed in 1,330 s. `gcn_window` stopped at its limit of 900 s of wall time
+  on the same machine and has no result. The Verilator runs of the MPU and the routed block preceded the change
   that builds the function unit as one Verilator model. The engine's testbench and the
   other top-level cases have not been run on these changes, and `make lint` stopped on
   the whole top when the kernel ended Verilator for lack of memory on a shared machine.
