@@ -20,9 +20,6 @@ module pgn_func_unit
     output logic        [TAG_WIDTH-1:0] out_tag
 );
 
-  // Kept as one model for all instances, which shortens simulator builds
-  /* verilator no_inline_module */
-
   localparam int unsigned MagnitudeWidth = DATA_W;
   localparam int unsigned ZerosWidth = $clog2(MagnitudeWidth);
   localparam int unsigned MantissaWidth = MagnitudeWidth - 1;

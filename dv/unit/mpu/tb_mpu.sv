@@ -203,8 +203,8 @@ module tb_mpu;
   localparam int StyleLongTables = 3;
 
   // Coverage of the cases the directed passes aim at
-  int table_full_cycles = 0;
-  int table_full_contended = 0;
+  int side_full_cycles = 0;
+  int side_full_contended = 0;
   int same_node_pairs = 0;
   int both_parities = 0;
   bit last_message;
@@ -213,9 +213,9 @@ module tb_mpu;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (&dut.u_table.stage_valid) begin
-        table_full_cycles++;
-        if (dut.loop_back && dut.target_available) table_full_contended++;
+      if (dut.u_side_credit.count == 0) begin
+        side_full_cycles++;
+        if (dut.loop_back && dut.target_available) side_full_contended++;
       end
       if (agg.msg_valid && last_message && last_entry == {agg.msg_parity, agg.msg_node}) begin
         same_node_pairs++;
@@ -262,6 +262,7 @@ module tb_mpu;
     lanes_t edge_lanes[EDGE_ROUNDS];
     lanes_t messages[LOCAL_NODES][$];
     int degree[LOCAL_NODES];
+    logic [UPD_OPS-1:0] flags;
     int round;
     int started[2];
     sequence_result_t result;
@@ -296,7 +297,7 @@ module tb_mpu;
       upd_ops[upd_len-1].src_b = OPD_T0;
     end
     if (style == StyleStarTable) begin
-      // Sixteen-lane table ops first and in the middle, so items loop through the function stage
+      // Sixteen-lane table ops first and in the middle, so items loop with a side credit
       mode = MODE_ROUTED;
       msg_len = MSG_OPS;
       msg_ops[0] = table_op(OP_EXP, 0, OPD_SRC);
@@ -335,6 +336,14 @@ module tb_mpu;
     for (int index = 0; index < UPD_OPS; index++) cfg.upd_ops[index] = upd_ops[index];
     cfg.msg_len = PC_W'(msg_len);
     cfg.upd_len = PC_W'(upd_len);
+    find_uniform(msg_ops, msg_len, flags);
+    cfg.msg_uniform = flags[MSG_OPS-1:0];
+    find_uniform(upd_ops, upd_len, flags);
+    cfg.upd_uniform = flags;
+    if ($urandom_range(4) == 0 || style == StyleStarTable) begin
+      cfg.msg_uniform = '0;
+      cfg.upd_uniform = '0;
+    end
     agg_shift = 6'($urandom_range(24));
     stall_percent = ($urandom_range(2) == 0) ? 0 : $urandom_range(70);
     chunks = $urandom_range(MAX_CHUNKS, 1);
@@ -555,12 +564,12 @@ module tb_mpu;
     end
     $display("tb_mpu: %0d results checked", outputs_seen);
     $display(
-        "tb_mpu: function stage full in %0d cycles, %0d of them with a looping item and a waiting message",
-        table_full_cycles, table_full_contended);
+        "tb_mpu: side queue credits all taken in %0d cycles, %0d of them with a looping item and a waiting message",
+        side_full_cycles, side_full_contended);
     $display(
         "tb_mpu: %0d back-to-back messages to one node, %0d cycles with both parities in flight",
         same_node_pairs, both_parities);
-    if (table_full_contended == 0 || same_node_pairs == 0 || both_parities == 0) begin
+    if (side_full_contended == 0 || same_node_pairs == 0 || both_parities == 0) begin
       $display("ERROR: a directed case was not reached");
       errors++;
     end

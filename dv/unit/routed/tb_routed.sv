@@ -797,9 +797,27 @@ module tb_routed;
     end
   endfunction
 
-  // Wait until the routed block has read the pass's sequences
-  task automatic wait_config();
+  // A table op may take the one-lane path only when its operand is lane-uniform
+  task automatic check_uniform(input pass_plan_t plan);
+    op_t ops[$];
+    logic [UPD_OPS-1:0] flags;
     while (!dut.u_config.ready && !ctrl.done) @(negedge clk);
+    if (ctrl.done) return;
+    for (int index = 0; index < MSG_OPS; index++) ops.push_back(plan.pass.msg_ops[index]);
+    find_uniform(ops, (plan.pass.msg_len > MSG_OPS) ? MSG_OPS : int'(plan.pass.msg_len), flags);
+    if ((dut.mpu_cfg.msg_uniform & ~flags[MSG_OPS-1:0]) != '0) begin
+      $display("ERROR: pass %0d: message ops %b taken as lane-uniform, expected at most %b",
+               pass_count, dut.mpu_cfg.msg_uniform, flags[MSG_OPS-1:0]);
+      errors++;
+    end
+    ops.delete();
+    for (int index = 0; index < UPD_OPS; index++) ops.push_back(plan.pass.upd_ops[index]);
+    find_uniform(ops, (plan.pass.upd_len > UPD_OPS) ? UPD_OPS : int'(plan.pass.upd_len), flags);
+    if ((dut.mpu_cfg.upd_uniform & ~flags) != '0) begin
+      $display("ERROR: pass %0d: update ops %b taken as lane-uniform, expected at most %b",
+               pass_count, dut.mpu_cfg.upd_uniform, flags);
+      errors++;
+    end
   endtask
 
   // GEMM stand-in for staged passes: it writes the output region's chunks, which the
@@ -907,7 +925,7 @@ module tb_routed;
         gemm_writer(chunks, ctx.gemm_out_base, int'(plan.wpn));
       join_none
     end
-    wait_config();
+    check_uniform(plan);
     while (!ctrl.done) begin
       if (staged && upstream < chunks && $urandom_range(40) == 0) begin
         upstream++;
@@ -1025,7 +1043,7 @@ module tb_routed;
       run_pass(plan, "star");
     end
 
-    // The star with 16-lane table ops in the messages, which fills the function stage
+    // The star with 16-lane table ops in the messages, which fills the side queue
     for (int repeat_index = 0; repeat_index < 2; repeat_index++) begin
       random_plan(plan, 9);
       run_pass(plan, "star, table ops in full sequences");
@@ -1100,9 +1118,6 @@ module tb_routed;
       run_pass(plan, "in place");
       if (errors > 20) break;
     end
-
-    // Rate of a message sequence with one table op
-    check_table_rate();
 
     errors += u_piece_model.errors + u_dst_model.errors + u_gvec_model.errors;
     $display("tb_routed: %0d passes, %0d of them in place, %0d writes checked", pass_count,

@@ -317,6 +317,32 @@ package tb_routed_model_pkg;
     end
   endfunction
 
+  // Lane-uniform operands of table ops, found without the design
+  function automatic void find_uniform(input op_t ops[$], input int length,
+                                       output logic [UPD_OPS-1:0] flags);
+    bit  temp_uniform[4];
+    bit  a_uniform;
+    bit  b_uniform;
+    bit  result;
+    op_t op;
+    foreach (temp_uniform[index]) temp_uniform[index] = 1;
+    flags = '0;
+    for (int position = 0; position < length; position++) begin
+      op = ops[position];
+      a_uniform = (op.src_a <= OPD_T3) ? temp_uniform[op.src_a] :
+          (op.src_a == OPD_SSC || op.src_a == OPD_DSC || op.src_a == OPD_ZERO);
+      b_uniform = (op.src_b <= OPD_T3) ? temp_uniform[op.src_b] :
+          (op.src_b == OPD_SSC || op.src_b == OPD_DSC || op.src_b == OPD_ZERO);
+      flags[position] = a_uniform;
+      case (op.opcode)
+        OP_BCAST: result = 1;
+        OP_ADD, OP_SUB, OP_MUL, OP_LRELU, OP_MIN, OP_MAX: result = a_uniform && b_uniform;
+        default: result = a_uniform;
+      endcase
+      if (op.opcode != OP_NOP && op.opcode != OP_SCW) temp_uniform[op.dst] = result;
+    end
+  endfunction
+
   // Uniform random lanes in a range
   function automatic void random_lanes(output lanes_t value, input int low, input int high);
     foreach (value[lane]) value[lane] = shortint'($urandom_range(high - low) + low);

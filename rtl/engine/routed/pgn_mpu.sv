@@ -106,16 +106,21 @@ module pgn_mpu
   update_entry_t update_head;
   logic update_pop;
 
-  // Entry reservations and the pass's path
+  // Entry reservations
   logic msg_table;
   logic upd_table;
-  logic table_pass;
+  logic message_needs_side;
+  logic update_needs_side;
+  logic side_available;
+  logic side_take;
+  logic side_give;
   logic out_available;
   logic out_take;
   logic out_give;
   logic update_allowed;
   logic message_allowed;
   logic take_update;
+  logic retire_starved;
 
   // Pipeline
   logic ring_valid;
@@ -125,15 +130,15 @@ module pgn_mpu
   mpu_item_t new_item;
   mpu_item_t loop_item;
   mpu_item_t last_item;
-  // Read by the checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic to_table;
-  /* verilator lint_on UNUSEDSIGNAL */
-  mpu_item_t table_in;
-  mpu_item_t table_item;
+  logic to_side;
+  mpu_item_t side_in;
+  logic bypass_valid;
+  logic side_valid;
+  logic side_ready;
+  mpu_item_t side_item;
   mpu_item_t exit_item;
   logic bypass_done;
-  logic table_done;
+  logic side_done;
   logic exit_done;
   logic loop_back;
   logic message_push;
@@ -414,10 +419,9 @@ module pgn_mpu
   assign mcast.chunk_done = done_any;
   assign mcast.chunk_done_parity = done_pick;
 
-  // Reserve the exit place of every entering update, which needs room in the output
-  // queue. A pass whose sequences have a table op, or whose aggregates need a square
-  // root, sends every item through the function stage, so that all trips of the pass
-  // take the same time and never meet at the exit.
+  // Reserve the exit place and the side queue place of every entering item. Updates
+  // need room in the output queue, and any item whose sequence has a table op holds a
+  // side queue credit until it leaves, so it can take the function unit on every trip.
   always_comb begin
     msg_table = 1'b0;
     upd_table = 1'b0;
@@ -429,15 +433,20 @@ module pgn_mpu
     end
   end
 
-  assign table_pass = msg_table || upd_table || (local_cfg.aggregator == AGG_STD);
-  assign update_allowed = update_valid && out_available;
-  assign message_allowed = target_available;
+  assign message_needs_side = msg_table;
+  assign update_needs_side = upd_table || update_head.sqrt;
+  assign update_allowed = update_valid && out_available && !retire_starved &&
+      (!update_needs_side || side_available);
+  assign message_allowed = target_available && !retire_starved &&
+      (!message_needs_side || side_available);
 
   // Entry order: looping items, then aggregates, then new messages
   assign take_update = !loop_back && update_allowed;
   assign update_pop = take_update;
   assign out_take = take_update;
   assign out_give = out_valid && out_ready;
+  assign side_take = (take_update && update_needs_side) || (take_message && message_needs_side);
+  assign side_give = (message_push || update_exit) && exit_item.credit;
 
   /* verilator lint_off PINCONNECTEMPTY */
   pgn_credit #(
@@ -448,6 +457,17 @@ module pgn_mpu
       .take(out_take),
       .give(out_give),
       .available(out_available),
+      .count()
+  );
+
+  pgn_credit #(
+      .CREDITS(SIDE_DEPTH)
+  ) u_side_credit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take(side_take),
+      .give(side_give),
+      .available(side_available),
       .count()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -470,6 +490,7 @@ module pgn_mpu
       entering.graph    = graph_of(update_head.node, index, local_cfg.mode, local_cfg.split);
       entering.sqrt     = update_head.sqrt;
       entering.overflow = update_head.overflow;
+      entering.credit   = update_needs_side;
       entering.x        = update_head.agg;
     end else begin
       entering.valid  = message_allowed;
@@ -477,6 +498,7 @@ module pgn_mpu
       entering.parity = head.parity;
       entering.round  = head.round;
       entering.graph  = graph_of(target_index, index, local_cfg.mode, local_cfg.split);
+      entering.credit = message_needs_side;
       entering.scalar = head.ssc;
       entering.x      = head.src;
     end
@@ -528,31 +550,47 @@ module pgn_mpu
       .out_item(last_item)
   );
 
-  // Flag an item whose trip ends in a table op
-  assign to_table = last_item.valid && (last_item.sqrt || (last_item.active && op_is_table(
+  // Items with a table op or a square root go to the side queue, the others pass it
+  assign to_side = last_item.valid && (last_item.sqrt || (last_item.active && op_is_table(
       last_item.op.opcode
   )));
+  assign bypass_valid = last_item.valid && !to_side;
 
-  // Send every item of a table pass through the function stage
   always_comb begin
-    table_in = last_item;
-    table_in.valid = last_item.valid && table_pass;
+    side_in = last_item;
+    side_in.valid = to_side;
   end
 
-  pgn_mpu_table u_table (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .bank    (bank),
-      .in_item (table_in),
-      .out_item(table_item)
+  pgn_mpu_func u_func (
+      .clk(clk),
+      .rst_n(rst_n),
+      .msg_uniform(local_cfg.msg_uniform),
+      .upd_uniform(local_cfg.upd_uniform),
+      .bank(bank),
+      .in_item(side_in),
+      .out_valid(side_valid),
+      .out_ready(side_ready),
+      .out_item(side_item)
   );
 
-  always_comb begin
-    exit_item = last_item;
-    exit_item.valid = last_item.valid && !table_pass;
-    if (table_pass) begin
-      exit_item = table_item;
+  // Passing items leave first. A side queue item that loses the exit stops new entries
+  // until it leaves, because the bubble this makes is the only way it is sure to get out.
+  assign side_ready = !bypass_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire_starved <= 1'b0;
+    end else begin
+      retire_starved <= side_valid && bypass_valid;
     end
+  end
+
+  always_comb begin
+    exit_item = side_item;
+    if (bypass_valid) begin
+      exit_item = last_item;
+    end
+    exit_item.valid = bypass_valid || side_valid;
   end
 
   // Leave, or go round again, decided for each source apart from the exit multiplexer
@@ -564,11 +602,11 @@ module pgn_mpu
   assign bypass_done = finished(
       last_item.sqrt, last_item.update, last_item.pc, local_cfg.msg_len, local_cfg.upd_len
   );
-  assign table_done = finished(
-      table_item.sqrt, table_item.update, table_item.pc, local_cfg.msg_len, local_cfg.upd_len
+  assign side_done = finished(
+      side_item.sqrt, side_item.update, side_item.pc, local_cfg.msg_len, local_cfg.upd_len
   );
-  assign exit_done = exit_item.valid && (table_pass ? table_done : bypass_done);
-  assign loop_back = exit_item.valid && !(table_pass ? table_done : bypass_done);
+  assign exit_done = bypass_valid ? bypass_done : side_valid && side_done;
+  assign loop_back = bypass_valid ? !bypass_done : side_valid && !side_done;
   assign message_push = exit_done && !exit_item.update;
   assign update_exit = exit_done && exit_item.update;
 

@@ -4,49 +4,51 @@ module pgn_mpu_checker
   import pgn_pkg::*;
   import pgn_routed_pkg::*;
 (
-    input logic                                                      clk,
-    input logic                                                      rst_n,
-    input logic                                                      item_valid,
-    input logic                                                      item_marker,
-    input logic [ LOCAL_NODES-1:0]                                   item_targets,
-    input logic [EDGE_ROUND_W-1:0]                                   item_round,
-    input logic                                                      item_parity,
-    input logic                                                      credit,
-    input logic                                                      edge_valid,
-    input logic [EDGE_ROUND_W-1:0]                                   edge_round,
-    input logic                                                      dst_valid,
-    input logic                                                      dst_parity,
-    input logic                                                      retire,
-    input logic [EDGE_ROUND_W-1:0]                                   retire_round,
-    input logic                                                      message_parity,
-    input logic                                                      chunk_done,
-    input logic                                                      chunk_done_parity,
-    input logic                                                      msg_valid,
-    input logic                                                      fin_valid,
-    input logic                                                      update_push,
-    input logic                                                      update_ready,
-    input logic                                                      out_take,
-    input logic                                                      out_available,
-    input logic                                                      to_table,
-    input logic                                                      table_pass,
-    input logic                                                      update_exit,
-    input logic                                                      out_ready_in,
-    input logic                                                      loop_back,
-    input logic                                                      take_update,
-    input logic                                                      take_message,
-    input logic                                                      out_valid,
-    input logic                                                      out_ready,
-    input logic [             1:0][  CONST_VECTORS-1:0][CHUNK_W-1:0] consts,
-    input logic [             1:0][GRAPHS_PER_WAVE-1:0][CHUNK_W-1:0] gvec
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic                                                     item_valid,
+    input logic                                                     item_marker,
+    input logic [LOCAL_NODES-1:0]                                   item_targets,
+    input logic [     EDGE_ROUND_W-1:0]                             item_round,
+    input logic                                                     item_parity,
+    input logic                                                     credit,
+    input logic                                                     edge_valid,
+    input logic [     EDGE_ROUND_W-1:0]                             edge_round,
+    input logic                                                     dst_valid,
+    input logic                                                     dst_parity,
+    input logic                                                     retire,
+    input logic [     EDGE_ROUND_W-1:0]                             retire_round,
+    input logic                                                     message_parity,
+    input logic                                                     chunk_done,
+    input logic                                                     chunk_done_parity,
+    input logic                                                     msg_valid,
+    input logic                                                     fin_valid,
+    input logic                                                     update_push,
+    input logic                                                     update_ready,
+    input logic                                                     out_take,
+    input logic                                                     out_available,
+    input logic                                                     side_take,
+    input logic                                                     side_available,
+    input logic                                                     update_exit,
+    input logic                                                     out_ready_in,
+    input logic                                                     loop_back,
+    input logic                                                     take_update,
+    input logic                                                     take_message,
+    input logic                                                     side_valid,
+    input logic                                                     side_ready,
+    input logic                                                     out_valid,
+    input logic                                                     out_ready,
+    input logic [            1:0][  CONST_VECTORS-1:0][CHUNK_W-1:0] consts,
+    input logic [            1:0][GRAPHS_PER_WAVE-1:0][CHUNK_W-1:0] gvec
 );
 
   localparam int unsigned QueueWidth = $clog2(MPU_QUEUE_DEPTH + 1);
   localparam int unsigned LiveWidth = OUTSTANDING_W + 2;
 
-  logic [ QueueWidth-1:0]                queued;
+  logic [QueueWidth-1:0]                queued;
   logic [EDGE_ROUNDS-1:0][LiveWidth-1:0] round_live;
-  logic [            1:0][LiveWidth-1:0] parity_live;
-  logic [            1:0]                marker_live;
+  logic [           1:0][LiveWidth-1:0] parity_live;
+  logic [           1:0]                marker_live;
 
   function automatic logic [LiveWidth-1:0] targets(input logic [LOCAL_NODES-1:0] mask);
     logic [LiveWidth-1:0] count;
@@ -69,7 +71,8 @@ module pgn_mpu_checker
       for (int index = 0; index < EDGE_ROUNDS; index++) begin
         round_live[index] <= round_live[index] +
             ((item_valid && !item_marker && item_round == EDGE_ROUND_W'(index)) ? targets(
-            item_targets) : '0) - LiveWidth'(retire && retire_round == EDGE_ROUND_W'(index));
+            item_targets
+        ) : '0) - LiveWidth'(retire && retire_round == EDGE_ROUND_W'(index));
       end
       for (int parity = 0; parity < 2; parity++) begin
         parity_live[parity] <= parity_live[parity] +
@@ -133,14 +136,12 @@ module pgn_mpu_checker
   a_update_room :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) update_push |-> update_ready);
 
-  // No update enters without its exit place
+  // No item enters without its exit place and side queue place
   a_out_reserved :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) out_take |-> out_available);
 
-  // A table op or a square root is only met in a pass that sends every item through the
-  // function stage
-  a_table_op_in_table_pass :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) to_table |-> table_pass);
+  a_side_reserved :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) side_take |-> side_available);
 
   a_update_exit_room :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) update_exit |-> out_ready_in);
@@ -152,6 +153,12 @@ module pgn_mpu_checker
   )) $onehot0(
       {loop_back, take_update, take_message}
   ));
+
+  // A side queue item waits only for a passing item at the exit
+  a_side_waits_for_exit :
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) side_valid && !side_ready |=> side_valid);
 
   a_result_held :
   assert property (@(posedge clk) disable iff ($sampled(
@@ -184,13 +191,15 @@ bind pgn_mpu pgn_mpu_checker u_checker (
     .update_ready(update_ready),
     .out_take(out_take),
     .out_available(out_available),
-    .to_table(to_table),
-    .table_pass(table_pass),
+    .side_take(side_take),
+    .side_available(side_available),
     .update_exit(update_exit),
     .out_ready_in(out_ready_in),
     .loop_back(loop_back),
     .take_update(take_update),
     .take_message(take_message),
+    .side_valid(side_valid),
+    .side_ready(side_ready),
     .out_valid(out_valid),
     .out_ready(out_ready),
     .consts(consts),

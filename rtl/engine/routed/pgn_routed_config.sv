@@ -27,6 +27,8 @@ module pgn_routed_config
   logic        [      StepWidth-1:0] step;
   op_t         [        MSG_OPS-1:0] msg_queue;
   op_t         [        UPD_OPS-1:0] upd_queue;
+  logic        [                3:0] msg_temps;
+  logic        [                3:0] upd_temps;
 
   // Derived fields
   route_mode_e                       mode;
@@ -37,6 +39,8 @@ module pgn_routed_config
   logic        [                7:0] uses_msg;
   logic        [                7:0] uses_upd;
   logic                              upd_scw;
+  logic        [        MSG_OPS-1:0] msg_uniform;
+  logic        [        UPD_OPS-1:0] upd_uniform;
 
   // Operands named by a sequence, as one bit per operand of interest
   localparam int unsigned UseSrc = 0;
@@ -70,6 +74,33 @@ module pgn_routed_config
     if (op_reads_b(op.opcode)) use_bits |= operand_use(op.src_b);
     return use_bits;
   endfunction
+
+  // Lane-uniform result of an op, given which temporaries are uniform
+  function automatic logic operand_uniform(input operand_e select, input logic [3:0] temps);
+    if (select <= OPD_T3) begin
+      return temps[select[1:0]];
+    end
+    return operand_is_uniform(select);
+  endfunction
+
+  function automatic logic [3:0] next_temps(input op_t op, input logic [3:0] temps);
+    logic [3:0] next;
+    logic       a_uniform;
+    logic       b_uniform;
+    logic       result;
+    next = temps;
+    a_uniform = operand_uniform(op.src_a, temps);
+    b_uniform = operand_uniform(op.src_b, temps);
+    case (op.opcode)
+      OP_BCAST: result = 1'b1;
+      OP_ADD, OP_SUB, OP_MUL, OP_LRELU, OP_MIN, OP_MAX: result = a_uniform && b_uniform;
+      default: result = a_uniform;
+    endcase
+    if (op_writes_temp(op.opcode)) begin
+      next[op.dst] = result;
+    end
+    return next;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Latch the context and scan both sequences, one op a cycle
@@ -94,25 +125,38 @@ module pgn_routed_config
   end
 
   // Each sequence shifts past the scan, one op a cycle, so the op looked at is always the
-  // first
+  // first, and its flag enters at the top of the flag register
   always_ff @(posedge clk) begin
     if (start) begin
-      held      <= ctx;
-      msg_queue <= ctx.pass.msg_ops;
-      upd_queue <= ctx.pass.upd_ops;
-      uses_msg  <= '0;
-      uses_upd  <= '0;
-      upd_scw   <= 1'b0;
+      held        <= ctx;
+      msg_queue   <= ctx.pass.msg_ops;
+      upd_queue   <= ctx.pass.upd_ops;
+      msg_temps   <= '1;
+      upd_temps   <= '1;
+      uses_msg    <= '0;
+      uses_upd    <= '0;
+      upd_scw     <= 1'b0;
+      msg_uniform <= '0;
+      upd_uniform <= '0;
     end else if (scanning) begin
       upd_queue <= upd_queue >> $bits(op_t);
+      upd_uniform <= {
+        (step < upd_len) && operand_uniform(upd_queue[0].src_a, upd_temps), upd_uniform[UPD_OPS-1:1]
+      };
       if (step < upd_len) begin
-        uses_upd <= uses_upd | op_use(upd_queue[0]);
-        upd_scw  <= upd_scw || (upd_queue[0].opcode == OP_SCW);
+        upd_temps <= next_temps(upd_queue[0], upd_temps);
+        uses_upd  <= uses_upd | op_use(upd_queue[0]);
+        upd_scw   <= upd_scw || (upd_queue[0].opcode == OP_SCW);
       end
       if (step < StepWidth'(MSG_OPS)) begin
         msg_queue <= msg_queue >> $bits(op_t);
+        msg_uniform <= {
+          (step < msg_len) && operand_uniform(msg_queue[0].src_a, msg_temps),
+          msg_uniform[MSG_OPS-1:1]
+        };
         if (step < msg_len) begin
-          uses_msg <= uses_msg | op_use(msg_queue[0]);
+          msg_temps <= next_temps(msg_queue[0], msg_temps);
+          uses_msg  <= uses_msg | op_use(msg_queue[0]);
         end
       end
     end
@@ -181,6 +225,8 @@ module pgn_routed_config
     mpu_cfg.msg_len = msg_len;
     mpu_cfg.upd_ops = held.pass.upd_ops;
     mpu_cfg.upd_len = upd_len;
+    mpu_cfg.msg_uniform = msg_uniform;
+    mpu_cfg.upd_uniform = upd_uniform;
   end
 
   assign agg_shift = held.pass.agg_shift;

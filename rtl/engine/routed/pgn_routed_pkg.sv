@@ -15,9 +15,13 @@ package pgn_routed_pkg;
   localparam int unsigned MPU_QUEUE_DEPTH = 8;
   localparam int unsigned UPDATE_DEPTH = 8;
   localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned SIDE_DEPTH = 4;
+  localparam int unsigned SIDE_W = $clog2(SIDE_DEPTH);
   localparam int unsigned OUTSTANDING_W = EDGE_COUNT_W + 1;
   localparam int unsigned PC_W = $clog2(UPD_OPS + 1);
   localparam int unsigned LANE_W = $clog2(NUM_LANES);
+  localparam int unsigned FUNC_ID_W = 4;
+  localparam int unsigned FUNC_TAG_W = FUNC_ID_W + LANE_W;
 
   // Raw lane result before rounding: a 16x16 product or a 17-bit sum
   localparam int unsigned RAW_W = 2 * DATA_W + 2;
@@ -80,8 +84,10 @@ package pgn_routed_pkg;
     agg_e                    aggregator;
     op_t [MSG_OPS-1:0]       msg_ops;
     logic [PC_W-1:0]         msg_len;
+    logic [MSG_OPS-1:0]      msg_uniform;
     op_t [UPD_OPS-1:0]       upd_ops;
     logic [PC_W-1:0]         upd_len;
+    logic [UPD_OPS-1:0]      upd_uniform;
   } mpu_cfg_t;
 
   // Scatter to MPU queue entry: a multicast of one source, or the end of a chunk
@@ -113,6 +119,7 @@ package pgn_routed_pkg;
     logic                     sqrt;
     logic                     overflow;
     logic                     scw;
+    logic                     credit;
     logic                     pool;
     logic [SCALAR_WORD_W-1:0] scalar;
     logic [SCALAR_WORD_W-1:0] dsc;
@@ -167,6 +174,10 @@ package pgn_routed_pkg;
 
   function automatic logic op_writes_temp(input opcode_e opcode);
     return (opcode != OP_NOP) && (opcode != OP_SCW);
+  endfunction
+
+  function automatic logic operand_is_uniform(input operand_e operand);
+    return (operand == OPD_SSC) || (operand == OPD_DSC) || (operand == OPD_ZERO);
   endfunction
 
   // Round half to even of value >> shift and saturate to INT16, with the overflow flag
