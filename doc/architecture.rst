@@ -574,7 +574,7 @@ Routed block
 *v* mod 8 as local node *v* / 8. The block contains the following modules.
 
 - ``pgn_routed_config`` decodes the pass and scans both op sequences in 12 cycles to
-  find the operands in use.
+  find the operands in use and the table ops whose operand is the same in all lanes.
 - ``pgn_routed_const`` fetches the pass's constant tile once and hands each chunk's four
   constant vectors to the MPUs, by chunk parity.
 - ``pgn_scalar_table`` has eight RAMs, one per chunk, of 128 words of 64 bits (two
@@ -591,8 +591,7 @@ Routed block
 - ``pgn_scatter_stage`` is the staging buffer, two chunk slots of source and
   destination pieces for 64 nodes.
 - Eight ``pgn_mpu`` units, each with four ``pgn_mpu_alu`` slots in series (grouped
-  in ``pgn_mpu_slots``) and the function stage ``pgn_mpu_table`` of 16 ``pgn_func_unit``
-  lanes, and eight
+  in ``pgn_mpu_slots``) and ``pgn_mpu_func`` around one ``pgn_func_unit``, and eight
   ``pgn_gather`` units with ``pgn_gather_finish``.
 - ``pgn_routed_output`` writes one result chunk a cycle to the feature memory or the
   graph vector store and queues scalar writes. The block counts the writes of each chunk
@@ -684,9 +683,9 @@ releases a chunk every 78 cycles while its loader needs about 66.
 
 An MPU expands each multicast into one message a cycle and runs it through a pipeline
 without a shared stall. Every stage carries a valid bit and moves on every cycle. An
-item is an entry register, two stages in each of the four ALU slots and, in a table
-pass, the eight stages of the function stage. One trip executes up to four ALU ops and
-then at most one table op. An item goes round again
+item is an entry register, two stages in each of the four ALU slots, and, only when the
+op at its program counter is a table op, an entry of the function side queue. One trip
+executes up to four ALU ops and then at most one table op. An item goes round again
 until its sequence ends. Looping items take the entry before aggregates, which take it
 before new messages.
 
@@ -715,25 +714,20 @@ An item enters only when its exit is reserved, so nothing downstream can hold a 
 
 - An update takes one of the 4 credits of the output queue, returned when the result
   leaves the queue.
+- An item whose sequence has a table op, or an aggregate that still needs its square
+  root, takes one of the 4 side-queue credits and keeps it until it leaves the MPU. A
+  looping item therefore never waits for a place in the side queue. An item without a
+  credit waits in the input queue or the aggregate queue.
 - Messages leave for the gather, which takes one every cycle.
 
-A pass is a table pass when its message or update sequence has a table op, or when its
-aggregator is the standard deviation, whose aggregates need a square root. In a table
-pass every item goes through the function stage after the last ALU slot, whether or not
-its trip ends in a table op, and in any other pass no item does. Every trip of a pass
-therefore takes the same number of cycles. At most one item enters in a cycle, so at
-most one reaches the exit in a cycle, and the MPU takes one item a cycle in a table pass
-as in any other. The pass settings change only when the MPU is empty, so an item never
-meets one of the other length at the exit.
-
-The function stage (``pgn_mpu_table``) has one ``pgn_func_unit`` per lane and carries
-the item beside the units for their 8 cycles of latency. An item whose trip ends in a
-table op feeds its operand to all 16 units in the cycle that it enters the stage. As
-the item leaves the stage, the results replace its destination temporary, or its
-aggregate for a square root, and its program counter moves past the op. A trip of a
-table pass takes 8 cycles longer than one of a plain pass. A message sequence of up to
-four ALU ops and one table op takes one trip, so it runs at one item a cycle, while a
-longer sequence needs one entry for each of its trips (GAT's weighted messages take two).
+The side queue holds 4 items with their table operands. It feeds the function unit one
+lane a cycle from its oldest unfed entry (16 cycles, or one for a lane-uniform operand),
+writes each result into its entry by tag, and lets an entry leave once all of its lanes
+are back. Items that use no table op pass the side queue on the same cycle, and because
+aggregation does not depend on the order of messages, they overtake the items that wait
+in it. A passing item has the exit first. When a finished side-queue entry loses the
+exit, new items are held at the entry until it leaves, so the bubble they leave reaches
+the exit within one trip.
 
 After a chunk's marker has passed and its messages have left the MPU, the MPU asks its
 gather unit for each node's aggregate and runs the update sequence. The MPU registers
@@ -821,17 +815,14 @@ B      Round half to even at the op's shift,      Variable shift of 34 bits to t
        which is zero for a sum or a left shift,   range check by the sign bits above them and
        write the temporary, look up the next op   a 16-bit increment
        and decode its operand selects
-X      Leave the last slot for the exit, or in a  One-hot operand select of the table
-       table pass for the function stage. From    operand, or the exit multiplexer and the
-       the exit, loop back, send the message or   output address (node x wpn plus base)
-       queue the result
+X      Pass to the exit or push into the side     One-hot operand select of the table
+       queue, then loop back, send the message    operand, or the exit multiplexer and the
+       or queue the result                        output address (node x wpn plus base)
 =====  =========================================  ================================================
 
-In a table pass, X selects the table operand of the item that leaves the last slot, and
-each of the 16 ``pgn_func_unit`` lanes of the function stage registers its lane and
-takes the eight stages listed in the Perugia-GNN function specification, section
-Pipeline. The results are merged into the item after the last stage, and the item then
-goes through the exit multiplexer of X.
+The side queue feeds ``pgn_func_unit`` from a register, one lane a cycle. The unit's
+eight stages are listed in the Perugia-GNN function specification, section Pipeline.
+Results are written into the queue entry that their tag names.
 
 **Gather** (``pgn_gather``) and **finish** (``pgn_gather_finish``)
 
@@ -1011,8 +1002,8 @@ synthesis may trim bits that are never read.
 ==============================================  =============  =================
 Array                                           Unit           Bits
 ==============================================  =============  =================
-MPU pipeline registers, 17 items of 1,757       Engine         about 295,000
-bits, ALU results, 16 function units, 8 MPUs
+MPU pipeline registers, 9 items of 1,758 bits,  Engine         about 210,000
+ALU results and 4 side-queue entries, 8 MPUs
 MPU inverse degrees and edge pieces             Engine         6,144
 MPU and gather copies of the pass settings,     Engine         about 28,000
 constants and graph vectors

@@ -228,13 +228,10 @@ yet, and the known issues in the README list it.
      - high
      - An item whose sequence has a table op takes a side-queue credit at entry and
        keeps it until it leaves, so looping items never wait for a place. Without a
-       credit an item waits in the input queue. The side queue was later replaced by a
-       function stage of 16 lanes that every item of a table pass goes through, which
-       has no queue to overflow and runs at one item a cycle.
-     - MPU testbench (star passes, function stage full while looping items and new
+       credit an item waits in the input queue.
+     - MPU testbench (star passes, credits exhausted while looping items and new
        messages compete, checked by count), routed testbench (star with full
-       sequences, table-op rate on the star), MPU checker assertion that a table op
-       only meets a table pass
+       sequences), MPU checker assertions on credits and side-queue overflow
    * - RR-3
      - After a watchdog expiry, a late cache fill overwrote the slot store of the next
        wave, which then reported a clean status with a wrong result.

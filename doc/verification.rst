@@ -752,18 +752,6 @@ position ahead of the slowest active engine. In the last run (seed 1, in the
 simulator) the largest distance at a grant was 1, 2, 3, 4 and 6 positions at these
 leads.
 
-The routed testbench (``make test-unit T=routed``) holds the cycles per chunk of four
-graphs to the cost bound of the microarchitecture guide, section Route stage cost. Its
-last pass measures the rate of a table pass. The star sends all of its messages to
-MPU 0, and the pass gives them a GAT-like sequence of four ALU ops and an exponential on
-16-lane operands, which takes one trip. In each cycle in which a message waits at MPU 0
-an item must enter it (the message, an update or a looping item), and the testbench
-fails if fewer than 0.99 items a cycle enter over those cycles. At seed 1 in the
-simulator, 532 items entered in the 532 cycles in which a message waited (504 of them
-messages), and the pass took 113.1 cycles per chunk, against 106.6 for the star's pass
-without a table op, because every trip of a table pass is 8 cycles longer. The MPU with
-the former side queue took 0.070 items a cycle on the same pass.
-
 .. list-table::
    :header-rows: 1
    :widths: 18 62 20
@@ -1960,11 +1948,10 @@ The runs also count these cases themselves, outside the covergroups.
    * - three models in one batch
      - ``mixed_models``
      - hit
-   * - every stage of an MPU's function stage holding an item while a looping item and
-       a new message compete for the entry
+   * - every side-queue credit of an MPU taken while a looping item and a new
+       message compete for the entry
      - MPU testbench, star passes with 16-lane table ops
-     - hit in 50,220 cycles in the simulator and 59,204 in Verilator (seed 1, counted by
-       the testbench)
+     - hit in 50,609 cycles (seed 1, counted by the testbench)
    * - back-to-back messages to one gather entry
      - MPU testbench, one-node passes
      - hit, 8,618 pairs

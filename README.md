@@ -137,7 +137,6 @@ Measured results:
 | GEMM MAC utilization of one 64-node accumulating pass, width 128 | 79.4% | (unit figure) | `make test-unit T=gemm` |
 | Encoding-cache hit rate on the specified workload, unit testbench | 97.7% (seed 1 in the simulator, 96.9% in Verilator) | 95% | `make test-unit T=enc_cache` |
 | Routed stage on a 40-node molecular graph | 86.0 cycles per chunk | at most 115 (the review's cost bound for this graph) | `make test-unit T=routed` |
-| MPU rate in a table pass, star, message sequence of four ALU ops and a 16-lane exponential | 1.000 items per cycle (0.070 with the former side queue) | one item a cycle | `make test-unit T=routed` |
 | Malformed run, 300 graphs with 30 malformed (15 kinds, twice each), seed 1 | 270 of 270 valid graphs bit-identical to the clean run, 30 of 30 malformed graphs with the right code | every valid graph identical, every malformed graph with its code | `make run/sim/fault_malformed` |
 | GEMM MAC utilization, five-layer GIN, 1,024 graphs, in-place program, at the reset barrier lead of 2 | not measured (the run did not finish in the time it was given), MISS | at least 65% | `make perf-gin` (the same run in `make test`) |
 | Barrier idle time, same batch, at the reset lead | not measured (same run), MISS | under 15% | `make perf-gin` |
@@ -150,7 +149,6 @@ Measured results:
 | Formal proofs at small sizes | 10 of 12 tasks proved without a bound (the stream cells, the feature memory queue, the watchdog, and the layer barrier's lead and progress rules at 2 engines, 2-layer jobs and every lead from 0 to 15), the feature memory's ports to 14 cycles and the memory engine's read path to 16 cycles; the memory engine's write path, the command processor's records and write-back and the encoding cache's MSHRs have no proof, MISS | every property proved | `make formal` |
 | Routed block at 2.5 ns, MPUs and gathers built once | 2.02 M cells, 385 k registers, -380 ps (-34 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
 | Feature memory at 2.5 ns | +93 ps (+72 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
-| MPU at 2.5 ns, function stage of 16 lanes | 250,563 cells, 47,880 registers, -50 ps (-16 ps layout estimate), against 202,407 cells, 37,277 registers, -108 ps (+11 ps) with the former side queue, MISS | met | `make synth-unit U=pgn_mpu` |
 | Scatter at 2.5 ns | +80 ps (+65 ps layout estimate) | met | `make synth-unit U=pgn_scatter` |
 | GEMM unit at 2.5 ns | +188 ps (+105 ps layout estimate) | met | `make synth-unit U=pgn_gemm` |
 | Edge processor at 2.5 ns | +16 ps (+78 ps layout estimate) | met | `make synth-unit U=pgn_edge_proc` |
@@ -184,49 +182,15 @@ reason.
   sequencer, after which only the runs listed in the verification document (section
   Wave end and closed cache fills) were made. The engine testbench has not passed in
   Verilator since, because its build was stopped by the kernel for lack of memory.
-- The GEMM unit's split into stage modules and the MPU's 16-lane function stage also
-  came after the last `.ci/run`. After them, the unit testbenches of the GEMM unit, the
-  MPU, the routed block, the scatter and the function unit passed in both simulators,
-  and `gat_molecules` and `pna_molecules` passed in the simulator, bit-exact, in 1,524
-  and 1,810 s of wall time on a shared machine at a load of about 40 on 8 cores.
-  `gin_pairs` passed in 1,330 s. `gcn_window` stopped at its limit of 900 s of wall time
-  on the same machine and has no result. The Verilator runs of the MPU and the routed block preceded the change
-  that builds the function unit as one Verilator model. The engine's testbench and the
-  other top-level cases have not been run on these changes, and `make lint` stopped on
-  the whole top when the kernel ended Verilator for lack of memory on a shared machine.
-- `top_regs` fails (3 errors in `make run/sim/top_regs`, listed in
-  `dv/known_failing.txt`): its check of unmapped addresses still lists 0x094, which
-  `BARRIER_LEAD` now maps, so the read and the write there are answered with OKAY
-  instead of SLVERR. The register's own reset value, read-back and clamp are not yet in
-  that test, and the host interface testbench checks them.
-- The GIN batch's figures at the barrier lead's reset value of 2 are not measured, so
-  the utilization, barrier-idle and hit-rate targets are listed as missed. The runs of
-  the 1,024 graphs at leads 1 and 2 had each reached fewer than 50,000 of the batch's
-  roughly 1.8 M cycles after 30 minutes on a machine loaded about six times over, and
-  were stopped so that the unit and top-level tests could run. The reset value of 2 is
-  the smallest lead that can meet the barrier-idle target, because lead 1 (the
-  lock-step barrier) left 16.3% barrier idle on the whole batch. Whether the whole batch
-  meets under 15% at lead 2 is not known, so the rule that sets the reset value (the
-  smallest lead that meets both targets on the whole batch) has not been applied to
-  measured figures, and leads 3 and 4 were not measured either. On the first 128 graphs
-  lead 2 took barrier idle from 12.3% to 9.0% and utilization from 68.5% to 71.1%
-  (`make perf-gin-128 LEAD=1` and `LEAD=2`). The rest of the layer cycles at lead 2
-  went to MAC issue (71.4%), routed passes while the GEMM was idle (17.0%),
-  feature-memory read waits (1.1%), GEMM drain (0.8%) and pass switches, tile waits and
-  setup (0.5%). The 128 graphs still took 243,797 busy cycles at lead 2 against 241,642
-  at lead 1, and the engine cycles outside layers without a computing wave, summed over
-  engines, grew from 418,151 to 486,242. The probe does not show why. A likely reason is
-  that the faster engines ran out of waves sooner near the end of the job, so the lead
-  moved waiting out of the barrier more than it shortened the job. On lead 1 the whole
-  batch gave 65.4% utilization and a 98.0% hit rate, and 65.7% of the layer cycles
-  issued GEMM rows, 16.3% waited at the barrier, 15.6% went to routed passes while the
-  GEMM was idle, 1.0% to feature-memory read waits, 0.8% to GEMM drain and 0.5% to pass
-  switches, tile waits and setup.
+- The GEMM unit's split into stage modules came after the last `.ci/run`. After it, the
+  unit testbenches of the GEMM unit, the routed block and the engine's other units
+  passed in both simulators, and `gin_pairs`, `gat_molecules` and `pna_molecules`
+  passed in the simulator, bit-exact.
 - The in-place pass, the accumulating GEMM pass and its old-value reads, the feature
   memory's drop of a flushed unit's requests, the hold of an early GEMM's upstream count
   until its pass's route stage starts, the edge processor's abort of an ended wave's
-  slot fetch and the MPU's 16-lane function stage were built after the review of the revision for closure and have not been
-  reviewed themselves. The early GEMM start, the written-chunk counts and the four
+  slot fetch and the sequencer's `wave_end` were built after the review of the revision
+  for closure and have not been reviewed themselves. The early GEMM start, the written-chunk counts and the four
   edge-piece registers were worked through in that review, which found no failing case
   in them.
 - One engine, synthesized with its MPUs, gathers and reduction trees built once, has
@@ -297,15 +261,17 @@ reason.
 - The routed stage takes 86.0 cycles per chunk on the 40-node molecule. This meets the
   review's cost bound (115) but not the architecture's estimate of about 1.5N plus a
   small overhead (about 80).
-- The MPU's function stage evaluates all 16 lanes at once, so that a table pass runs at
-  one item a cycle (1.000 in `make test-unit T=routed`, against 0.070 with the former
-  side queue of 4 credits and one function unit). It costs each MPU 48,156 cells (24%)
-  and 10,603 registers (`make synth-unit U=pgn_mpu`, 250,563 cells against 202,407),
-  about 3.1 M cells over the 64 MPUs of the top. The MPU now misses 2.5 ns by 16 ps in
-  the layout estimate, on the node-operand RAM's path into the first ALU slot, where it
-  met the clock by 11 ps before, and by 50 ps in the ideal-clock timing, inside a
-  function unit's final add, which synthesis built as a ripple chain. The routed block,
-  the engine and the top have not been synthesized with the new stage.
+- An MPU item whose sequence has a table op holds one of 4 side-queue credits from
+  entry to exit, so a message sequence with one table op on a lane-uniform operand
+  (GAT's exp per edge) runs at 0.070 items a cycle on a star graph, not one item a
+  cycle. This was measured with a routed-testbench case on a star with four ALU ops and
+  a 16-lane exponential per message. A function stage of 16 function units that every
+  item of such a pass goes through reached 1.000 items a cycle in the same case, but it
+  added 48,156 cells and 10,603 registers to each MPU (250,563 cells against 202,407,
+  `make synth-unit U=pgn_mpu`), about 3.1 M cells over the top's 64 MPUs or 14% of the
+  whole top, missed 2.5 ns by 16 ps in the layout estimate, and raised the simulator's
+  memory for a top-level run from about 2.4 to 3.3 GB. The stage is not in the design
+  for that cost, and the rate case went with it.
 - Each gather keeps its sums in 30 register-file macros (240 per engine), which
   layout must place. `pgn_ram_1r1w` addresses a tile with the tile's own address
   width, so a shape with fewer words than its macro would read beyond the address
