@@ -310,16 +310,17 @@ def wave_end_fetch(seed):
         offset0=offsets[0], tiles0=len(w0) // 1024, offset1=offsets[1], tiles1=len(w1) // 1024))
     program_addr = built.program(program)
 
-    # Edge 0 takes the held row in slot 0, edge 1 the failing row in slot 1
-    held_code = (0, gcn.EDGE_VOCABS[0] - 1)
-    failing_code = (1, gcn.EDGE_VOCABS[1] - 1)
+    # Edge 0 takes the failing row in slot 0, edge 1 the held row in slot 1. The fetch
+    # asks for slot 0 first, so its error records the graph while slot 1 is still read.
+    failing_code = (0, gcn.EDGE_VOCABS[0] - 1)
+    held_code = (1, gcn.EDGE_VOCABS[1] - 1)
     ended = gcn_setup.isolated(rng, 2, [(0, 1), (1, 0)], name="ended")
     first = molecules(rng, 15, 4, 12, prefix="first")
     second = molecules(rng, 24, 4, 30, prefix="second")
     for reserved in (held_code, failing_code):
         _reserve_codes([ended] + first + second, edge_code=reserved)
-    ended.edge_codes[0, held_code[0]] = held_code[1]
-    ended.edge_codes[1, failing_code[0]] = failing_code[1]
+    ended.edge_codes[0, failing_code[0]] = failing_code[1]
+    ended.edge_codes[1, held_code[0]] = held_code[1]
     ended.num_slots = 32
 
     row_bytes = 64 * gcn.EDGE_ROW_WORDS
