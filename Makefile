@@ -93,8 +93,8 @@ tb_vl_coverage = $(if $(filter undefined,$(origin TB_VL_COVERAGE_$(1))),$(VL_COV
 help:
 	@echo "make lint        Verilator and slang lint of every shipped file list"
 	@echo "make elab        synthesis chip-rule lint ($(TOP), or each common cell)"
-	@echo "make test        unit testbenches in both simulators, top-level tests in Verilator,"
-	@echo "                 the GIN batch in the simulator, and the Python tests"
+	@echo "make test        unit testbenches in both simulators, top-level tests in the simulator"
+	@echo "                 and the short ones in Verilator, the GIN batch, and the Python tests"
 	@echo "make test-top-vl top-level tests in Verilator only"
 	@echo "make test-top-sim top-level tests in the simulator only"
 	@echo "make test-unit T=NAME   one testbench in both simulators"
@@ -136,13 +136,12 @@ elab: tools-check
 PY_TESTS += regs
 PY_SCRIPT_regs := sw/test/check_regs.py
 
-# Top-level tests run in Verilator, the longest cases
-# (TOP_LONGEST) first, so that the last runs to finish are short ones. The Verilator
-# runs wait for their one shared build (below). Make starts every other run while it
-# builds, and comes back to them once the last of those has started. make test-top-sim
-# runs the same cases in the simulator, outside make test, and TOP_SIMS="vl sim" puts
-# them back into make test.
-TOP_SIMS ?= vl
+# Top-level tests run in the simulator and the short ones (TOP_VL_TESTS) in Verilator,
+# the longest cases (TOP_LONGEST) first, so that the last runs to finish are short ones.
+# The Verilator runs wait for their one shared build (below). Make starts every other
+# run while it builds, and comes back to them once the last of those has started.
+# make test-top-vl and make test-top-sim run every case in one of them.
+TOP_SIMS ?= vl sim
 TOP_VL_TESTS ?= $(TOP_TESTS)
 longest_first = $(foreach t,$(TOP_LONGEST),$(filter $(t),$(1))) $(filter-out $(TOP_LONGEST),$(1))
 TOP_VL_RUNS := $(if $(filter vl,$(TOP_SIMS)),$(addprefix vl/,$(call longest_first,$(TOP_VL_TESTS))))

@@ -119,9 +119,40 @@ TOP_LONGEST := \
   pna_empty \
   pna_star_layer
 
-# Every case runs in Verilator in make test, and make test-top-sim runs them in the
-# simulator
-TOP_VL_TESTS := $(TOP_TESTS)
+# Cases that make test also runs in Verilator. The Verilator model of the top simulates
+# about a tenth as many cycles a second as the simulator, so make test runs the short
+# cases there (about 40,000 cycles or fewer each, one of every kind of fault, program
+# and interrupt test) and every case in the simulator. make test-top-vl runs every case
+# in Verilator.
+TOP_VL_TESTS := \
+  gcn_single \
+  gcn_window \
+  gcn_empty \
+  gcn_star \
+  gcn_widths \
+  gcn_order \
+  gcn_edge_saturate \
+  gcn_wave_queue \
+  gcn_job_errors \
+  mpu_ops \
+  mpu_operands \
+  irq_coal_count \
+  irq_coal_timer \
+  irq_coal_both \
+  irq_coal_mask \
+  irq_coal_service \
+  gat_large_logits \
+  fault_graph_checks \
+  fault_job_checks \
+  fault_bus_load \
+  fault_bus_write \
+  fault_bus_fill \
+  fault_bus_desc \
+  fault_bus_weight \
+  fault_weight_before_dispatch \
+  fault_weight_after_dispatch \
+  fault_bus_job \
+  lead_zero
 
 # A Verilator run of the whole top takes several times as long as a run in the
 # simulator, so every top-level case has one limit of its own there, which replaces the
