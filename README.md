@@ -63,17 +63,18 @@ This is the command that `.ci/run` runs after it has installed the Debian packag
 that the build needs. `make lint` runs Verilator `-Wall` and slang on the shipped file
 lists, and `make elab` runs the synthesis tool's chip-rule lint on the whole top.
 `make test` runs every unit testbench in Verilator and in the simulator, every
-top-level test in Verilator, one of them again from another random start state, the
+top-level test in the simulator, the short top-level tests (`TOP_VL_TESTS` in
+`dv/top/top.mk`) in Verilator, one of them again from another random start state, the
 GIN batch in the simulator (see below), and the Python checks of the register header
 and the reference model. It ends with a `test: N passed, M failed` line. The top-level
 Verilator runs share one build of `tb_top`, which make starts first and runs the other
-tests while it builds. The GIN batch and then the longest top-level
-cases (`TOP_LONGEST` in `dv/top/top.mk`) start first, and `JOBS` and the build's
-compile jobs default to the number of cores (`nproc`). The top-level tests run in the
-simulator with `make test-top-sim`, which CI does not run, to keep it within its time.
+tests while it builds. The GIN batch and then the longest top-level cases
+(`TOP_LONGEST` in `dv/top/top.mk`) start first, and `JOBS` and the build's compile jobs
+default to the number of cores (`nproc`).
 `make coverage` reports the line and branch coverage of the RTL that the Verilator runs
 of the last `make test` reached and the hits of every bin of the test plan's cover
-points (`dv/cover`), and fails on a bin never hit. `make formal` runs the formal
+points (`dv/cover`), and fails on a bin never hit unless `dv/known_failing.txt` lists
+the cover points with a reason. `make formal` runs the formal
 proofs of `dv/formal`, `make mutants` runs the deliberate test bugs of `dv/mutants/table.tsv`, and
 `make synth` and `make synth-unit U=MODULE` run synthesis (see `syn/README.rst`).
 `make pnr` lays out the blocks that `pnr/README.rst` lists, one at a time, and
