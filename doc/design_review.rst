@@ -320,6 +320,20 @@ yet, and the known issues in the README list it.
      - top-level ``fault_job_checks`` (``IMAGE_SIZE`` for three images of 400 tiles),
        top-level ``lead_slot_wait`` (a job that does not fit beside the
        draining one waits to enter its slot and then runs bit-exact, *planned*)
+   * - RL-2
+     - After a generation change a wave missed on the dominant bond and its MSHR's read
+       never returned. Waves on other engines merged into the same MSHR before the first
+       waiters expired, so it was never orphaned and nearly every later wave of the job
+       expired.
+     - medium
+     - An MSHR closes to new lookups as soon as the wave of any of its waiters expires
+       or ends, keeps its other waiters, and stays allocated until its read returns. A
+       later lookup of the same combination takes a new MSHR and reads the table again.
+     - encoding cache testbench (a fill held for good while waves keep looking up its
+       combination, failing on the former design), cache checker assertions
+       ``a_orphan_closed`` and ``a_killed_no_merge``, top-level ``mshr_held_fill``
+       (node 0 of 64 graphs looks up the held row, and every graph whose first array
+       read follows the first expiry must be bit-exact) and ``wdog_lost_fill``
    * - RL-3
      - A lead of 0 would refuse every request, the slowest engine's included, and with
        the watchdog stopped at the barrier nothing would expire.
@@ -333,3 +347,15 @@ yet, and the known issues in the README list it.
        barrier checker's ``a_slowest_granted`` and ``a_grant_in_time`` in every
        simulation of the command processor, top-level ``lead_zero``, ``lead_identical_gin``,
        ``lead_identical_gat``, ``lead_mid_job`` and ``lead_faults`` (*planned*)
+   * - RL-4
+     - The claim that results do not depend on the configuration or the lead fails
+       under memory errors, because which waves merged into a failed fill, or were
+       draining at an image error, depends on timing.
+     - low
+     - The equality is stated for runs without memory errors or expiries. With an error
+       a test accepts the error on every graph that could have used the failed data and
+       checks the rest bit for bit.
+     - top-level ``lead_identical_gin`` and ``lead_identical_gat`` (clean jobs,
+       bit-identical at leads 1, the reset value and 15) and ``lead_faults`` (an expiry
+       and a malformed graph at lead 15, every other graph bit-exact). The top is not
+       yet configurable by parameters, so no case compares two sizes.
