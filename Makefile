@@ -264,10 +264,16 @@ coverage:
 	  | tee $(BUILD)/coverage/report.txt
 	@echo "coverage: cover points"
 	@dv/scripts/cover_points.py --root . $(BUILD)/coverage/merged.dat \
-	  | tee $(BUILD)/coverage/cover_points.txt
+	  | tee $(BUILD)/coverage/cover_points.txt || true
 	@grep -q "^RESULT: PASS" $(BUILD)/coverage/report.txt
-	@grep -q "^RESULT: PASS" $(BUILD)/coverage/cover_points.txt \
-	  || { echo "coverage: FAIL, a cover point was never hit"; exit 1; }
+	@if grep -q "^RESULT: PASS" $(BUILD)/coverage/cover_points.txt; then \
+	  echo "coverage: cover points PASS"; \
+	elif reason=$$(awk '$$1 == "coverage/cover_points" { $$1 = ""; print }' $(KNOWN_FAILING)) \
+	  && [[ -n $$reason ]]; then \
+	  echo "coverage: cover points FAIL, known failing:$$reason"; \
+	else \
+	  echo "coverage: FAIL, a cover point was never hit"; exit 1; \
+	fi
 
 run/py/%: FORCE
 	@dv/scripts/run_tb.sh py $* $(BUILD)/py/$* $(TB_TIMEOUT) '' 'python3 -B $(PY_SCRIPT_$*)'

@@ -319,7 +319,7 @@ yet, and the known issues in the README list it.
        previous job completes.
      - top-level ``fault_job_checks`` (``IMAGE_SIZE`` for three images of 400 tiles),
        top-level ``lead_slot_wait`` (a job that does not fit beside the
-       draining one waits to enter its slot and then runs bit-exact, *planned*)
+       draining one waits to enter its slot and then runs bit-exact)
    * - RL-2
      - After a generation change a wave missed on the dominant bond and its MSHR's read
        never returned. Waves on other engines merged into the same MSHR before the first
@@ -346,7 +346,8 @@ yet, and the known issues in the README list it.
        most 2 cycles without a grant, for every lead from 0 to 15, unbounded), the
        barrier checker's ``a_slowest_granted`` and ``a_grant_in_time`` in every
        simulation of the command processor, top-level ``lead_zero``, ``lead_identical_gin``,
-       ``lead_identical_gat``, ``lead_mid_job`` and ``lead_faults`` (*planned*)
+       ``lead_identical_gat``, ``lead_mid_job`` and ``lead_faults`` (in the simulator;
+       only ``lead_zero`` also runs in Verilator in ``make test``)
    * - RL-4
      - The claim that results do not depend on the configuration or the lead fails
        under memory errors, because which waves merged into a failed fill, or were

@@ -1174,26 +1174,23 @@ the last write of the register. A job submitted while another runs can enter its
 before that job completes, and a write made after the completion then reaches only the
 job after it.
 
-In ``wave_end_fetch`` the wave ends because its only graph is recorded, not because it
-expires: a fill of its layer 1 slot fetch fails while another fill of the same fetch is
-held for good. The held read keeps its AXI ID and its MSHR, so the later graphs avoid
-both combinations. Which engine and wave context the graph takes is not specified, so
-the case keeps every engine busy with new waves after it.
+In ``wave_end_fetch`` the wave is meant to end because its only graph is recorded, not
+because it expires: the graph's first edge takes a row whose read fails with SLVERR,
+and its second edge a row whose read is held for good. The fetch asks for the failing
+row first, and its answer is held until the held row has been read, so the held read is
+outstanding when the error comes back. The held read keeps its AXI ID and its MSHR, so
+the later graphs avoid both combinations. Which engine and wave context the graph takes
+is not specified, so the case keeps every engine busy with new waves after it.
 
 In ``mshr_held_fill`` the first expiry is not seen at the ports, but its status record
 follows it, so a graph whose arrays are first read after the first ``WATCHDOG`` record
 looks up the held combination after the first expiry and must find a new fill. A graph
-that started earlier may have merged into the held fill and may expire.
+that started earlier may have merged into the held fill and may expire. The case follows
+the rule of the interface specification (section Watchdog) that an MSHR closes to new
+lookups as soon as one wave that waits on it has expired.
 
-The case follows the rule that an MSHR stops matching new lookups as soon as the wave
-of any of its waiters expires, and stays allocated until its read returns. The interface
-specification's Watchdog section still reads a fill again only once every wave that
-waits on it has expired, so the case asks more than that section until it is updated.
-
-The design on which these cases were written has no ``BARRIER_LEAD`` register: a write
-to 0x094 is answered SLVERR and a read returns 0. The runs below were made at seed 1
-in the simulator (``make run/sim/<case>``) on a machine loaded five to eight times over
-and short of memory.
+The table gives the results of the last ``.ci/run``, at seed 1 in the simulator
+(``make test``). Of these cases only ``lead_zero`` also runs in Verilator there.
 
 .. list-table::
    :header-rows: 1
@@ -1202,41 +1199,42 @@ and short of memory.
    * - Case
      - Time
      - Result
-   * - ``lead_slot_wait``
-     - 730 s
-     - Passes. The three jobs complete at 81,525, 98,394 and 102,914 cycles, and all
-       26 graphs are bit-exact.
-   * - ``wave_end_fetch``
-     - 1,209 s
-     - Fails with one error. The held row is read at cycle 5,169 and the failing row
-       at cycle 5,638, and the failing row's SLVERR is released from cycle 7,169, so
-       by the specification the graph should be recorded with ``FILL_SLVERR``. It is
-       recorded with ``WATCHDOG`` instead (detail 0x40000101, compute, pass 1, layer
-       1, the record written at cycle 94,009), so its wave ends by expiry. The other
-       15 graphs of its job and the 24 of the job after it are bit-exact. An earlier
-       run without the check of that record passed in 1,616 s on the same cycles.
-   * - ``mshr_held_fill``
-     - stopped at its limit of 3,600 s
-     - Did not finish. By cycle 241,632, 55 of the 64 graphs had been recorded, every
-       one with ``WATCHDOG`` in its load, the first popped from the error log at cycle
-       48,398, and no output word had been written. Waves that expire some 190,000
-       cycles after the first expiry, against load bounds of at most about 76,000
-       counted cycles, point to later waves merging into the held fill, but the check
-       of graphs that started after the first record runs at the end of the run and
-       was not reached.
    * - ``lead_zero``
-     - 669 s
-     - Fails with 19 errors, every one on 0x094: each write is answered SLVERR and
-       each read returns 0. The job completes at 42,543 cycles with all 16 graphs
-       bit-exact, at lead 1 with ``BARRIER_IDLE`` at 13,127 of 46,888 layer cycles.
-
-``top_regs`` ran at seed 1 until its limit of 900 s, through the reset values, access
-types, unmapped addresses, ring priority and error-log checks (about 17,300 cycles),
-with 24 errors, every one on 0x094. The reset in traffic, after which the register must
-read its reset value again, was not reached. ``lead_identical_gin``,
-``lead_identical_gat``, ``lead_mid_job`` and ``lead_faults`` were not run on this
-design. Each writes ``BARRIER_LEAD`` and reads it back, so each fails on it as
-``lead_zero`` does.
+     - 105 s
+     - Passes. A written 0 reads back 1, and the job is bit-exact.
+   * - ``lead_slot_wait``
+     - 426 s
+     - Passes. The job that does not fit beside the draining one enters its slot after
+       it, and every graph is bit-exact.
+   * - ``lead_identical_gin``
+     - 284 s
+     - Passes. The same GIN job at the reset lead of 2, at 1 and at 15 gives the same
+       outputs and records.
+   * - ``lead_identical_gat``
+     - 246 s
+     - Passes, the same for GAT.
+   * - ``lead_mid_job``
+     - 276 s
+     - Passes. Each job at lead 1 has more than twice the barrier idle count of each
+       job at lead 15, so the writes made while a job ran took effect at the next job.
+   * - ``lead_faults``
+     - 334 s
+     - Passes. An expiry and a malformed graph at lead 15, every other graph
+       bit-exact.
+   * - ``mshr_held_fill``
+     - 312 s
+     - Passes. Every graph that started after the first expiry is bit-exact.
+   * - ``wave_end_fetch``
+     - 309 s
+     - Fails with one error (listed in ``dv/known_failing.txt``). The failing row is
+       read at cycle 5,169 and the held row at 5,850, and the SLVERR is released 2,000
+       cycles later. The edge processor keeps a fetch's fill errors until every lookup
+       of the fetch has been answered, so the graph is never recorded with
+       ``FILL_SLVERR``. It expires instead, with ``WATCHDOG`` (detail 0x40000101) at
+       cycle 94,008, and its wave ends by its watchdog. The other 15 graphs of its job
+       and the 24 of the job after it are bit-exact. The interface specification does
+       not say when a fill error of a graph is taken while another lookup of the same
+       fetch is outstanding.
 
 Fault tests
 ~~~~~~~~~~~
