@@ -100,15 +100,16 @@ yet, and the known issues in the README list it.
      - high
      - No layer in the tag, edge entries hold every layer, large vocabularies in
        groups of their own, merges count as misses, and the workload is specified.
-     - encoding cache testbench, top-level ``gcn_edge_saturate`` on the specified workload (97.7% at seed 1); the
-       top-level target run is planned
+     - encoding cache testbench, top-level ``gcn_edge_saturate`` on the specified workload (97.7% at seed 1), and the
+       1,024-graph GIN batch at the top (98.0%, ``make perf-gin``)
    * - DR-12
      - The utilization budget left out destination reads, chunk drains and the weight
        stall between waves.
      - medium
      - Destination pieces prefetched into a second set, double-buffered gather
        registers, and weight images resident for the job.
-     - planned: MAC utilization and barrier idle target runs
+     - the 1,024-graph GIN batch (``make perf-gin``, the same run in ``make test``):
+       69.3% GEMM MAC utilization and 11.4% barrier idle at the reset lead of 2
    * - DR-13
      - The MPU function tables were missing from the storage budget.
      - medium
@@ -268,8 +269,8 @@ yet, and the known issues in the README list it.
        wait for the pass before), top-level ``gin_early_start`` (both early starts on
        graphs of 48 to 64 nodes, bit-exact), ``gin_empty_pair`` (a graph without edges
        in a pair under the in-place program), ``program_random`` (both sequences in
-       random programs) and ``gin_batch`` (``make perf-gin``, the 65% target on the in-place
-       program, *planned*)
+       random programs) and ``gin_batch`` (``make perf-gin``, 69.3% on the in-place program at the
+       reset lead of 2)
    * - CR-2
      - A wave expired while its GEMM row read waited, ungranted, in a feature-memory
        port queue. The flush reset the GEMM unit but not the queue, so the stale word

@@ -13,10 +13,10 @@ Running the tests
 -----------------
 
 Every top-level test runs on one testbench, ``tb_top``, and is named by the case that it
-runs. ``make test`` runs each of them in Verilator, and ``make test-top-sim`` runs each
-of them in the simulator. The simulator's runs stay out of ``make test`` to keep CI
-within its time, and ``make test TOP_SIMS="vl sim"`` puts them back in. ``make test-top-vl`` runs the
-Verilator runs alone. You run one test in both with
+runs. ``make test`` runs each of them in the simulator and the short ones
+(``TOP_VL_TESTS`` in ``dv/top/top.mk``) also in Verilator. ``make test-top-vl`` runs
+every one of them in Verilator and ``make test-top-sim`` every one in the simulator. You
+run one test in both with
 
 .. code-block:: sh
 
@@ -168,21 +168,16 @@ wrote 687 MB of C++, and a flat build of 16 slots wrote 41 MB.
 Time of make test
 ~~~~~~~~~~~~~~~~~
 
-The 63 top-level tests run about 4 million cycles in all, and ``make test`` runs every
-one of them in Verilator, with ``gcn_single`` a second time. At the 201 cycles per CPU
-second that ``gcn_window`` reached on a heavily loaded machine (see "Verilator speed"),
-these runs take about 330 CPU minutes, or 41 minutes on 8 cores. At the 335 cycles per
-CPU second that ``fault_bus_job`` reached on a lightly loaded machine, they take about
-200 CPU minutes, or 25 minutes. The top's model took 23 CPU minutes to build, the unit
-testbenches take about 2 CPU minutes each in Verilator (the MPU's did), and the GIN
-batch (1.84 million cycles) runs in the simulator beside them, where it took 10 to 15
-minutes on a lightly loaded machine and 54 minutes in a whole run on a loaded one. On 8
-cores ``make test`` should therefore take about 35 to 55 minutes. The longest case,
-``fault_malformed`` (334,000 cycles), starts once the model is built and takes 17 to 28
-minutes at these rates. These are estimates from the rates above. No whole ``make test``
-has run with every top-level case in Verilator.
+The last ``.ci/run`` on 8 cores of an otherwise idle machine took 3,411 s for lint,
+elaboration, ``make test`` and ``make coverage``, and 224 s for ``make formal`` and
+``make mutants``. Lint and elaboration took about 5 minutes. In ``make test`` the top's
+Verilator model took about 20 minutes to build while the simulator ran the longest
+top-level cases, and the GIN batch (1.84 million cycles) took 2,736 s in the simulator,
+the longest run. The 64 top-level tests run about 4 million cycles in all. Running
+every one of them in Verilator would take about 200 to 330 CPU minutes at the rates of
+the table below, which is why ``make test`` runs only the short ones there. No whole
+``make test-top-vl`` has run on the current design.
 
-The simulator's runs of the top-level cases are in ``make test-top-sim``, outside CI.
 The idle phases of the cases (interrupt timers, watchdog expiries) are set by the case
 generator and were left as they are, so every case checks what it checked before.
 

@@ -144,14 +144,14 @@ Measured results:
 | Encoding-cache hit rate on the specified workload, unit testbench | 97.7% (seed 1 in the simulator, 96.9% in Verilator) | 95% | `make test-unit T=enc_cache` |
 | Routed stage on a 40-node molecular graph | 86.0 cycles per chunk | at most 115 (the review's cost bound for this graph) | `make test-unit T=routed` |
 | Malformed run, 300 graphs with 30 malformed (15 kinds, twice each), seed 1 | 270 of 270 valid graphs bit-identical to the clean run, 30 of 30 malformed graphs with the right code | every valid graph identical, every malformed graph with its code | `make run/sim/fault_malformed` |
-| GEMM MAC utilization, five-layer GIN, 1,024 graphs, in-place program, at the reset barrier lead of 2 | not measured (the run did not finish in the time it was given), MISS | at least 65% | `make perf-gin` (the same run in `make test`) |
-| Barrier idle time, same batch, at the reset lead | not measured (same run), MISS | under 15% | `make perf-gin` |
-| Encoding-cache hit rate at the top, same batch, at the reset lead | not measured (same run), MISS | at least 95% | `make perf-gin` |
+| GEMM MAC utilization, five-layer GIN, 1,024 graphs, in-place program, at the reset barrier lead of 2 | 69.3% | at least 65% | `make perf-gin` (the same run in `make test`) |
+| Barrier idle time, same batch, at the reset lead | 11.4% | under 15% | `make perf-gin` (the same run in `make test`) |
+| Encoding-cache hit rate at the top, same batch, at the reset lead | 98.0% | at least 95% | `make perf-gin` (the same run in `make test`) |
 | The same three figures at lead 1, the lock-step barrier | 65.4% utilization, 16.3% barrier idle, 98.0% hit rate (62.2%, 11.9% and 98.0% with a batch-norm pass of its own) | the targets above | `make perf-gin`, run before the lead was built, on the lock-step barrier that lead 1 keeps |
 | GEMM MAC utilization, first 128 graphs of the same batch, in-place program, at lead 1 and at the reset lead of 2 | 68.5% at lead 1, 71.1% at lead 2 | (no target on this subset) | `make perf-gin-128 LEAD=1`, `make perf-gin-128 LEAD=2` |
 | Barrier idle time, first 128 graphs, same program and leads | 12.3% at lead 1, 9.0% at lead 2 | (no target on this subset) | the same |
 | Encoding-cache hit rate at the top, first 128 graphs, same program and leads | 97.7% at both | (no target on this subset) | the same |
-| Line and branch coverage, unit testbenches in Verilator | 96.4% of lines and 97.2% of branches of the files they compile, 17 design files not measured, MISS | 90% of the RTL | `make coverage` after `make test` |
+| Line and branch coverage, unit testbenches in Verilator | 97.0% of lines and 97.4% of branches of the files they compile, 5 design files not measured because the top's model is built without coverage, MISS | 90% of the RTL | `make coverage` after `make test` |
 | Formal proofs at small sizes | 10 of 12 tasks proved without a bound (the stream cells, the feature memory queue, the watchdog, and the layer barrier's lead and progress rules at 2 engines, 2-layer jobs and every lead from 0 to 15), the feature memory's ports to 14 cycles and the memory engine's read path to 16 cycles; the memory engine's write path, the command processor's records and write-back and the encoding cache's MSHRs have no proof, MISS | every property proved | `make formal` |
 | Routed block at 2.5 ns, MPUs and gathers built once | 2.02 M cells, 385 k registers, -380 ps (-34 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
 | Feature memory at 2.5 ns | +93 ps (+72 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
@@ -177,8 +177,14 @@ Measured results:
 Each line is a failing test, a missed target or a feature not yet built, with its
 reason.
 
-- The last `.ci/run` on a clean clone with an empty HOME ran the design as it stands
-  here, on 8 cores of an otherwise idle machine: @CIRUN@
+- The last `.ci/run` on a clean clone with an empty HOME ran on 8 cores of an otherwise
+  idle machine, on the design as it stands here but for documents and one change to
+  `make coverage`, which then failed on the cover points' exit status before reading
+  `dv/known_failing.txt`. With that change, `make coverage formal mutants` passed on
+  the same build folder. Lint, elaboration, `make test` and `make coverage` took
+  3,411 s, and `make formal` and `make mutants` 224 s more. `make test` gave 146 passed,
+  0 failed and 1 known failing (`wave_end_fetch`), `make formal` proved its 12 tasks,
+  and `make mutants` killed 28 of the 30 rows with 2 waived.
 - The in-place pass, the accumulating GEMM pass and its old-value reads, the feature
   memory's drop of a flushed unit's requests, the hold of an early GEMM's upstream count
   until its pass's route stage starts, the edge processor's abort of an ended wave's
@@ -245,6 +251,14 @@ reason.
   failed lookup faults with `FILL_SLVERR` but not when, so the case and the design
   disagree on a point that the specification leaves open. No top-level case yet ends a
   wave by its records while a table read of its fetch is outstanding.
+- The barrier lead's top-level cases (`lead_zero`, `lead_slot_wait`,
+  `lead_identical_gin`, `lead_identical_gat`, `lead_mid_job`, `lead_faults`) and
+  `mshr_held_fill` pass in the simulator in `make test`, but only `lead_zero` also runs
+  in Verilator there, so the others have not passed in both simulators. The reset lead
+  of 2 is the smallest that meets the barrier-idle and utilization targets on the GIN
+  batch, because lead 1 left 16.3% barrier idle in a run made before the lead was built
+  (on the lock-step barrier that lead 1 keeps). Leads 3 and above were not measured on
+  the whole batch.
 - An encoding-cache MSHR now stops taking lookups as soon as one of its waiters' waves
   expires or ends, so a fill that never returns no longer takes merges from later waves.
   The cache testbench (`make test-unit T=enc_cache`) and the top-level case
@@ -275,7 +289,7 @@ reason.
   layout must place. `pgn_ram_1r1w` addresses a tile with the tile's own address
   width, so a shape with fewer words than its macro would read beyond the address
   port; the gather pads its stores to 32 words to avoid it.
-- `.ci/run` misses its aim of about 30 minutes (@CITIME@), and `make test` still runs
+- `.ci/run` misses its aim of about 30 minutes (about 61 minutes in its last run, see the item above), and `make test` still runs
   only the short top-level cases (`TOP_VL_TESTS`) in Verilator, not every case. The
   Verilator model of the top runs about 200 to 335 cycles per CPU second, a tenth of the
   simulator's speed, and the cases add up to about 4 M cycles, or about 220 to 350 CPU
@@ -365,16 +379,16 @@ reason.
   before the first clock, on selects that are data registers loaded only with an input
   (its checker asserts the select known whenever an input is taken). See "Initial
   state" in the verification document for every run.
-- Line and branch coverage misses its target: the unit testbenches reach 96.4% of
-  the lines and 97.2% of the branches of the files they compile (`make coverage`, after
-  the last whole run), but the top's model is built without coverage (Verilator 5.052
+- Line and branch coverage misses its target: the unit testbenches reach 97.0% of the
+  lines and 97.4% of the branches of the files they compile (`make coverage` after the
+  last `.ci/run`), but the top's model is built without coverage (Verilator 5.052
   failed to compile its hierarchical build with it in an earlier run, and the last
-  attempt was stopped before its end), so files that only the top
-  compiles (the weight buffer, the memory engine's and the top's own modules, the
-  macro wrappers) are not measured. The command processor's testbench failed to build
-  with coverage in that run (a loop that Verilator cannot order once coverage counters
-  are in, now waived), so its eleven files are not in the figure either. Checkers, packages, interfaces and the macro models are left
-  out, each with its reason.
+  attempt was stopped before its end), so five files that only the top compiles are
+  not measured: `pgn_top`, `pgn_mem_engine`, `pgn_mpu_slots` and the two macro
+  wrappers. The host interface (53.9% of lines) and the common cells (66.9%) are
+  covered least, because their unit testbenches exercise only part of them and the top
+  does not count. Checkers, packages, interfaces and the macro models are left out, each
+  with its reason.
 - The test plan's cover points (`dv/cover`, listed in the verification document's
   section Cover points) are reported by `make coverage`, bin by bin, and the check fails
   (listed in `dv/known_failing.txt`, so it does not stop CI). Most points are hit only by
