@@ -326,9 +326,10 @@ reason.
   Verilator's random stream orders the stars' first reads differently (cycles 2,399 to
   4,098 against 2,406 to 5,169), and the case fails there (`dv/known_failing.txt`). At
   seed 1 stars 0 to 2 were released early enough to finish without expiring, and star
-  3 expired in the routed pass (detail 0x40000000). In the simulator it was run only
-  with a monitor bound into the engine sequencer, because the run without it was
-  stopped for lack of memory.
+  3 expired in the routed pass (detail 0x40000000). It runs in the simulator in
+  `make test`, where it passed in the last `.ci/run`, and in Verilator only in
+  `make test-top-vl`. The stars' expiry points were measured on the design before the
+  barrier lead and `wave_end`, and not again since.
 - `wdog_flush_contention` expires a star on every engine inside its projecting and
   routing pass, and each engine's next waves must be bit-exact, but no port shows
   whether a GEMM, walker or loader read was queued at the flush. The drop of such
