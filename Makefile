@@ -225,6 +225,8 @@ FORMAL_TASKS += mem_read
 FORMAL_TASKS += fbuf
 # Layer barrier's lead and progress
 FORMAL_TASKS += barrier
+# Memory engine write path, its burst rules without a bound and its completions bounded
+FORMAL_TASKS += mem_write mem_write_done
 FORMAL_TIMEOUT ?= 900
 formal:
 	@echo "formal: $(FORMAL_TASKS)"

@@ -8,6 +8,8 @@ fifo_ram stream other_engine
 fbuf_queue
 fbuf other_engine bounded
 mem_read other_engine bounded
+mem_write
+mem_write_done other_engine bounded
 watchdog_bounds other_engine
 watchdog_count other_engine
 barrier
@@ -18,6 +20,7 @@ bounded: mode bmc
 fifo_ram: depth 12
 fbuf: depth 14
 mem_read: depth 16
+mem_write_done: depth 16
 watchdog_bounds: depth 8
 watchdog_count: depth 12
 
@@ -53,6 +56,12 @@ watchdog_count: cutpoint fv_watchdog/u_dut.memory_bound fv_watchdog/u_dut.comput
 watchdog_count: prep -top fv_watchdog
 barrier: read_slang pgn_pkg.sv pgn_cmd_barrier.sv fv_barrier.sv --top fv_barrier -G ENGINES=2 -G LAYERS=2 -G POSITION_W=4
 barrier: prep -top fv_barrier
+mem_write: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv AXI_ID_W=1 MAX_BURST_BEATS=2 WR_CLIENTS=2 MEM_TAG_W=3 MEM_MAX_REQ_BEATS=4 AXI_ADDR_W=16
+mem_write: read_slang -f mem_write.f --top fv_mem_write -G PART=0 -G MAX_BEATS=4
+mem_write: prep -top fv_mem_write
+mem_write_done: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv AXI_ID_W=1 MAX_BURST_BEATS=2 WR_CLIENTS=2 MEM_TAG_W=3 MEM_MAX_REQ_BEATS=4 AXI_ADDR_W=16
+mem_write_done: read_slang -f mem_write.f --top fv_mem_write -G PART=1 -G MAX_BEATS=4
+mem_write_done: prep -top fv_mem_write
 
 [files]
 files.f
@@ -86,3 +95,6 @@ fv_mem_read.sv
 fv_watchdog.sv
 ../../rtl/cmd/pgn_cmd_barrier.sv
 fv_barrier.sv
+mem_write.f
+../../rtl/mem/pgn_mem_write.sv
+fv_mem_write.sv

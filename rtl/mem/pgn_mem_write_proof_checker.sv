@@ -1,0 +1,236 @@
+// Memory engine write completion checker
+
+module pgn_mem_write_proof_checker
+  import pgn_pkg::*;
+#(
+    // Cycles a completion may take after the last response of its request
+    parameter int unsigned DONE_LATENCY = 8
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic [     WR_CLIENTS-1:0] req_valid,
+    input logic [     WR_CLIENTS-1:0] req_ready,
+    input logic [MEM_REQ_BEATS_W-1:0] req_beats    [WR_CLIENTS],
+    input logic [      MEM_TAG_W-1:0] req_tag      [WR_CLIENTS],
+    input logic [         WAVE_W-1:0] req_wave     [WR_CLIENTS],
+    input logic [     WR_CLIENTS-1:0] data_valid,
+    input logic [     WR_CLIENTS-1:0] data_ready,
+    input logic [     WR_CLIENTS-1:0] done_valid,
+    input logic [      MEM_TAG_W-1:0] done_tag,
+    input logic [         WAVE_W-1:0] done_wave,
+    input logic [                1:0] done_resp,
+    input logic [       AXI_ID_W-1:0] m_axi_awid,
+    input logic [      AXI_LEN_W-1:0] m_axi_awlen,
+    input logic                       m_axi_awvalid,
+    input logic                       m_axi_awready,
+    input logic [       AXI_ID_W-1:0] m_axi_bid,
+    input logic [                1:0] m_axi_bresp,
+    input logic                       m_axi_bvalid,
+    input logic                       m_axi_bready
+);
+
+  localparam int unsigned WriteIds = 1 << AXI_ID_W;
+
+  typedef logic [MEM_TAG_W-1:0] tag_t;
+
+  // Open requests of each client by tag: wave, beats not yet in a burst, bursts
+  // awaiting their response, worst response, and cycles since the last response
+  int unsigned                  open_wave     [WR_CLIENTS] [tag_t];
+  int unsigned                  open_left     [WR_CLIENTS] [tag_t];
+  int unsigned                  open_bursts   [WR_CLIENTS] [tag_t];
+  int unsigned                  open_worst    [WR_CLIENTS] [tag_t];
+  int unsigned                  open_waited   [WR_CLIENTS] [tag_t];
+  // Tags of each client whose beats are not all in bursts, in request order
+  tag_t                         filling       [WR_CLIENTS] [    $];
+  // Bursts on the address channel and clients of the data beats, in order
+  int unsigned                  aw_ids        [         $];
+  int unsigned                  aw_beats      [         $];
+  int unsigned                  beat_client   [         $];
+  // Request of each burst in flight, by ID
+  logic        [  WriteIds-1:0] burst_live;
+  int unsigned                  burst_client  [  WriteIds];
+  tag_t                         burst_tag     [  WriteIds];
+  logic                         pairing_error;
+  logic                         late;
+  logic        [WR_CLIENTS-1:0] done_expected;
+  int unsigned                  client;
+  int unsigned                  length;
+  tag_t                         owner;
+
+  // Match each completion with an open request of its client whose bursts are all answered
+  always_comb begin
+    for (int index = 0; index < WR_CLIENTS; index++) begin
+      done_expected[index] = open_wave[index].exists(done_tag) &&
+          (open_wave[index][done_tag] == int'(done_wave)) && (open_left[index][done_tag] == 0) &&
+          (open_bursts[index][done_tag] == 0) && (open_worst[index][done_tag] == int'(done_resp));
+    end
+  end
+
+  // Step the model with blocking assignments, because a request can be completed and a
+  // new one with its tag taken in one cycle
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int index = 0; index < WR_CLIENTS; index++) begin
+        open_wave[index].delete();
+        open_left[index].delete();
+        open_bursts[index].delete();
+        open_worst[index].delete();
+        open_waited[index].delete();
+        filling[index].delete();
+      end
+      aw_ids.delete();
+      aw_beats.delete();
+      beat_client.delete();
+      burst_live    = '0;
+      pairing_error = 1'b0;
+      late          = 1'b0;
+    end else begin
+      // Close completed requests
+      for (int index = 0; index < WR_CLIENTS; index++) begin
+        if (done_valid[index] && open_wave[index].exists(done_tag)) begin
+          open_wave[index].delete(done_tag);
+          open_left[index].delete(done_tag);
+          open_bursts[index].delete(done_tag);
+          open_worst[index].delete(done_tag);
+          open_waited[index].delete(done_tag);
+        end
+      end
+
+      // Count the wait of each request whose bursts are all answered
+      for (int index = 0; index < WR_CLIENTS; index++) begin
+        if (open_wave[index].first(owner) != 0) begin
+          do begin
+            if (open_left[index][owner] == 0 && open_bursts[index][owner] == 0) begin
+              open_waited[index][owner]++;
+              if (open_waited[index][owner] > DONE_LATENCY) begin
+                late = 1'b1;
+              end
+            end
+          end while (open_wave[index].next(
+              owner
+          ) != 0);
+        end
+      end
+
+      // Open new requests
+      for (int index = 0; index < WR_CLIENTS; index++) begin
+        if (req_valid[index] && req_ready[index]) begin
+          if (open_wave[index].exists(req_tag[index])) begin
+            pairing_error = 1'b1;
+          end
+          open_wave[index][req_tag[index]]   = int'(req_wave[index]);
+          open_left[index][req_tag[index]]   = int'(req_beats[index]);
+          open_bursts[index][req_tag[index]] = 0;
+          open_worst[index][req_tag[index]]  = int'(RESP_OKAY);
+          open_waited[index][req_tag[index]] = 0;
+          filling[index].push_back(req_tag[index]);
+        end
+      end
+
+      // Answer bursts
+      if (m_axi_bvalid && m_axi_bready) begin
+        if (!burst_live[m_axi_bid] || !open_bursts[burst_client[m_axi_bid]].exists(
+                burst_tag[m_axi_bid]
+            )) begin
+          pairing_error = 1'b1;
+        end else begin
+          client = burst_client[m_axi_bid];
+          owner  = burst_tag[m_axi_bid];
+          open_bursts[client][owner]--;
+          if (int'(m_axi_bresp) > open_worst[client][owner]) begin
+            open_worst[client][owner] = int'(m_axi_bresp);
+          end
+        end
+        burst_live[m_axi_bid] = 1'b0;
+      end
+
+      // Note bursts and data beats in the order they pass
+      if (m_axi_awvalid && m_axi_awready) begin
+        aw_ids.push_back(int'(m_axi_awid));
+        aw_beats.push_back(int'(m_axi_awlen) + 1);
+      end
+      for (int index = 0; index < WR_CLIENTS; index++) begin
+        if (data_valid[index] && data_ready[index]) begin
+          beat_client.push_back(index);
+        end
+      end
+
+      // Give each burst whose data has been taken to the oldest unfinished request of
+      // the client that sent the data
+      while (aw_ids.size() != 0 && beat_client.size() >= aw_beats[0]) begin
+        length = aw_beats[0];
+        client = beat_client[0];
+        for (int beat = 0; beat < int'(length); beat++) begin
+          if (beat_client[0] != client) begin
+            pairing_error = 1'b1;
+          end
+          void'(beat_client.pop_front());
+        end
+        if (filling[client].size() == 0) begin
+          pairing_error = 1'b1;
+        end else begin
+          owner = filling[client][0];
+          if (open_left[client][owner] < length) begin
+            pairing_error = 1'b1;
+            open_left[client][owner] = 0;
+          end else begin
+            open_left[client][owner] -= length;
+          end
+          open_bursts[client][owner]++;
+          if (open_left[client][owner] == 0) begin
+            void'(filling[client].pop_front());
+          end
+          burst_live[aw_ids[0]]   = 1'b1;
+          burst_client[aw_ids[0]] = client;
+          burst_tag[aw_ids[0]]    = owner;
+        end
+        void'(aw_ids.pop_front());
+        void'(aw_beats.pop_front());
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // Bursts are formed from one client's data and fit the request they serve
+  a_bursts_paired :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) !pairing_error);
+
+  // A completion names an open request of its client with its wave, after every burst
+  // of the request has its response, and with the worst response of those bursts
+  for (genvar index = 0; index < WR_CLIENTS; index++) begin : g_client
+    a_done_expected :
+    assert property (@(posedge clk) disable iff ($sampled(
+        !rst_n
+    )) done_valid[index] |-> done_expected[index]);
+  end
+
+  // Every request completes within the latency of its last response
+  a_done_in_time :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) !late);
+
+endmodule
+
+bind pgn_mem_write pgn_mem_write_proof_checker u_proof_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .req_valid(req_valid),
+    .req_ready(req_ready),
+    .req_beats(req_beats),
+    .req_tag(req_tag),
+    .req_wave(req_wave),
+    .data_valid(data_valid),
+    .data_ready(data_ready),
+    .done_valid(done_valid),
+    .done_tag(done_tag),
+    .done_wave(done_wave),
+    .done_resp(done_resp),
+    .m_axi_awid(m_axi_awid),
+    .m_axi_awlen(m_axi_awlen),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_bid(m_axi_bid),
+    .m_axi_bresp(m_axi_bresp),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready)
+);
