@@ -227,6 +227,8 @@ FORMAL_TASKS += fbuf
 FORMAL_TASKS += barrier
 # Memory engine write path, its burst rules without a bound and its completions bounded
 FORMAL_TASKS += mem_write mem_write_done
+# Write-back's slot bound
+FORMAL_TASKS += writeback
 FORMAL_TIMEOUT ?= 900
 formal:
 	@echo "formal: $(FORMAL_TASKS)"

@@ -28,5 +28,6 @@ rtl/engine/seq/pgn_seq_compute_checker.sv
 rtl/engine/seq/pgn_watchdog_checker.sv
 rtl/engine/seq/pgn_watchdog_bound_checker.sv
 rtl/engine/seq/pgn_writeback_checker.sv
+rtl/engine/seq/pgn_writeback_slot_checker.sv
 rtl/engine/seq/pgn_wtile_mux_checker.sv
 rtl/engine/routed/pgn_scatter_loader_checker.sv

@@ -10,6 +10,7 @@ fbuf other_engine bounded
 mem_read other_engine bounded
 mem_write
 mem_write_done other_engine bounded
+writeback other_engine
 watchdog_bounds other_engine
 watchdog_count other_engine
 barrier
@@ -23,12 +24,14 @@ mem_read: depth 16
 mem_write_done: depth 16
 watchdog_bounds: depth 8
 watchdog_count: depth 12
+writeback: depth 6
 
 [engines]
 ~other_engine: abc pdr
 fifo_ram: smtbmc
 watchdog_bounds: smtbmc
 watchdog_count: smtbmc
+writeback: smtbmc
 bounded: abc bmc3
 
 [script]
@@ -62,6 +65,9 @@ mem_write: prep -top fv_mem_write
 mem_write_done: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv AXI_ID_W=1 MAX_BURST_BEATS=2 WR_CLIENTS=2 MEM_TAG_W=3 MEM_MAX_REQ_BEATS=4 AXI_ADDR_W=16
 mem_write_done: read_slang -f mem_write.f --top fv_mem_write -G PART=1 -G MAX_BEATS=4
 mem_write_done: prep -top fv_mem_write
+writeback: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv AXI_ADDR_W=16 MAX_NODES=8 MEM_MAX_REQ_BEATS=4
+writeback: read_slang -f writeback.f --top fv_writeback
+writeback: prep -top fv_writeback
 
 [files]
 files.f
@@ -98,3 +104,7 @@ fv_barrier.sv
 mem_write.f
 ../../rtl/mem/pgn_mem_write.sv
 fv_mem_write.sv
+writeback.f
+../../rtl/if/pgn_mem_wr_if.sv
+../../rtl/engine/seq/pgn_writeback.sv
+fv_writeback.sv

@@ -17,6 +17,7 @@ rtl/engine/seq/pgn_gvec_store_checker.sv
 rtl/engine/seq/pgn_region_alloc_checker.sv
 rtl/engine/seq/pgn_wtile_mux_checker.sv
 rtl/engine/seq/pgn_writeback_checker.sv
+rtl/engine/seq/pgn_writeback_slot_checker.sv
 rtl/engine/seq/pgn_watchdog_checker.sv
 rtl/engine/seq/pgn_watchdog_bound_checker.sv
 rtl/engine/seq/pgn_seq_compute_checker.sv
