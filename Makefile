@@ -229,6 +229,8 @@ FORMAL_TASKS += barrier
 FORMAL_TASKS += mem_write mem_write_done
 # Write-back's slot bound
 FORMAL_TASKS += writeback
+# Command processor's status records
+FORMAL_TASKS += cmd_record
 FORMAL_TIMEOUT ?= 900
 formal:
 	@echo "formal: $(FORMAL_TASKS)"

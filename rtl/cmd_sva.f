@@ -6,3 +6,4 @@ rtl/cmd/pgn_cmd_window_checker.sv
 rtl/cmd/pgn_cmd_graph_fetch_checker.sv
 rtl/cmd/pgn_cmd_record_checker.sv
 rtl/cmd/pgn_cmd_slots_checker.sv
+rtl/cmd/pgn_cmd_record_proof_checker.sv

@@ -11,6 +11,7 @@ mem_read other_engine bounded
 mem_write
 mem_write_done other_engine bounded
 writeback other_engine
+cmd_record other_engine
 watchdog_bounds other_engine
 watchdog_count other_engine
 barrier
@@ -22,6 +23,7 @@ fifo_ram: depth 12
 fbuf: depth 14
 mem_read: depth 16
 mem_write_done: depth 16
+cmd_record: depth 6
 watchdog_bounds: depth 8
 watchdog_count: depth 12
 writeback: depth 6
@@ -32,6 +34,7 @@ fifo_ram: smtbmc
 watchdog_bounds: smtbmc
 watchdog_count: smtbmc
 writeback: smtbmc
+cmd_record: smtbmc
 bounded: abc bmc3
 
 [script]
@@ -68,6 +71,10 @@ mem_write_done: prep -top fv_mem_write
 writeback: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv AXI_ADDR_W=16 MAX_NODES=8 MEM_MAX_REQ_BEATS=4
 writeback: read_slang -f writeback.f --top fv_writeback
 writeback: prep -top fv_writeback
+cmd_record: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv MEM_TAG_W=2
+cmd_record: ! python3 resize_pkg.py pgn_cmd_pkg.sv pgn_cmd_pkg_proof.sv JOB_CONTEXTS=2 WRITE_TAGS=2
+cmd_record: read_slang -f cmd_record.f --top fv_cmd_record -G ENGINES=2 -G MAX_GRAPHS=3
+cmd_record: prep -top fv_cmd_record
 
 [files]
 files.f
@@ -108,3 +115,8 @@ writeback.f
 ../../rtl/if/pgn_mem_wr_if.sv
 ../../rtl/engine/seq/pgn_writeback.sv
 fv_writeback.sv
+cmd_record.f
+../../rtl/cmd/pgn_cmd_pkg.sv
+../../rtl/cmd/pgn_cmd_errlog.sv
+../../rtl/cmd/pgn_cmd_record.sv
+fv_cmd_record.sv
