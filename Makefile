@@ -231,6 +231,8 @@ FORMAL_TASKS += mem_write mem_write_done
 FORMAL_TASKS += writeback
 # Command processor's status records
 FORMAL_TASKS += cmd_record
+# Encoding cache's generations and MSHR waiters
+FORMAL_TASKS += enc_cache
 FORMAL_TIMEOUT ?= 900
 formal:
 	@echo "formal: $(FORMAL_TASKS)"

@@ -12,6 +12,7 @@ mem_write
 mem_write_done other_engine bounded
 writeback other_engine
 cmd_record other_engine
+enc_cache other_engine
 watchdog_bounds other_engine
 watchdog_count other_engine
 barrier
@@ -27,6 +28,7 @@ cmd_record: depth 6
 watchdog_bounds: depth 8
 watchdog_count: depth 12
 writeback: depth 6
+enc_cache: depth 5
 
 [engines]
 ~other_engine: abc pdr
@@ -34,6 +36,7 @@ fifo_ram: smtbmc
 watchdog_bounds: smtbmc
 watchdog_count: smtbmc
 writeback: smtbmc
+enc_cache: smtbmc
 cmd_record: smtbmc
 bounded: abc bmc3
 
@@ -75,6 +78,10 @@ cmd_record: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv MEM_TAG_W=2
 cmd_record: ! python3 resize_pkg.py pgn_cmd_pkg.sv pgn_cmd_pkg_proof.sv JOB_CONTEXTS=2 WRITE_TAGS=2
 cmd_record: read_slang -f cmd_record.f --top fv_cmd_record -G ENGINES=2 -G MAX_GRAPHS=3
 cmd_record: prep -top fv_cmd_record
+enc_cache: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv NUM_ENGINES=2 CACHE_MSHRS=2 CACHE_SETS=2 CACHE_WAYS=2 CODE_W=2 EPOCH_W=2 CACHE_TAG_W=1 WAVE_W=1
+enc_cache: ! python3 resize_pkg.py pgn_enc_cache_pkg.sv pgn_enc_cache_pkg_proof.sv HIT_QUEUE_DEPTH=2 REFUSE_DEPTH=2
+enc_cache: read_slang -f enc_cache.f --top fv_enc_cache
+enc_cache: prep -top fv_enc_cache
 
 [files]
 files.f
@@ -120,3 +127,8 @@ cmd_record.f
 ../../rtl/cmd/pgn_cmd_errlog.sv
 ../../rtl/cmd/pgn_cmd_record.sv
 fv_cmd_record.sv
+enc_cache.f
+../../rtl/cache/pgn_enc_cache_pkg.sv
+../../rtl/cache/pgn_enc_cache_lookup.sv
+../../rtl/cache/pgn_enc_cache_mshr.sv
+fv_enc_cache.sv

@@ -1,0 +1,454 @@
+// Encoding cache lookup and MSHR properties
+
+module fv_enc_cache
+  import pgn_pkg::*;
+  import pgn_enc_cache_pkg::*;
+(
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic           [        PORTS-1:0]               req_valid,
+    input cache_request_t [        PORTS-1:0]               request,
+    input cache_table_t   [PROGRAM_SLOTS-1:0]               tables,
+    input logic                                             job_epoch_start,
+    input logic           [      EPOCH_W-1:0]               job_epoch,
+    input logic                                             hit_take,
+    input logic           [        PORTS-1:0]               refuse_take,
+    input logic           [        PORTS-1:0][WAVE_IDS-1:0] wave_dead,
+    input logic                                             mem_req_ready,
+    input logic                                             beat_valid,
+    input logic           [       MSHR_W-1:0]               beat_mshr,
+    input logic           [              1:0]               beat_resp,
+    input logic                                             fill_done_valid,
+    input logic           [       MSHR_W-1:0]               fill_done_mshr,
+    input logic                                             install_start,
+    input logic           [       MSHR_W-1:0]               install_start_mshr,
+    input logic                                             install_end,
+    input logic           [       MSHR_W-1:0]               install_end_mshr,
+    input logic                                             deliver_take,
+    input logic           [       MSHR_W-1:0]               deliver_take_mshr,
+    input logic           [        PORTS-1:0]               error_take
+);
+
+  localparam int unsigned RefuseWidth = $clog2(REFUSE_DEPTH + 1);
+
+  logic          [          PORTS-1:0]                   req_ready;
+  logic          [        EPOCH_W-1:0]                   current_epoch;
+  logic                                                  epoch_start;
+  logic                                                  alloc_valid;
+  logic          [         MSHR_W-1:0]                   alloc_mshr;
+  logic          [        ENTRY_W-1:0]                   alloc_entry;
+  cache_key_t                                            alloc_key;
+  fill_plan_t                                            alloc_plan;
+  logic                                                  merge_valid;
+  logic          [         MSHR_W-1:0]                   merge_mshr;
+  logic          [         PORT_W-1:0]                   waiter_port;
+  waiter_t                                               waiter;
+  logic                                                  hit_valid;
+  hit_job_t                                              hit_job;
+  logic                                                  refuse_valid;
+  logic          [         PORT_W-1:0]                   refuse_port;
+  logic          [   WAITER_TAG_W-1:0]                   refuse_tag;
+  logic          [          PORTS-1:0]                   refuse_sent;
+  logic          [    CACHE_MSHRS-1:0]                   mshr_busy;
+  logic          [    CACHE_MSHRS-1:0]                   mshr_closed;
+  logic          [    CACHE_MSHRS-1:0]                   mshr_mergeable;
+  cache_key_t    [    CACHE_MSHRS-1:0]                   mshr_key;
+  fill_plan_t    [    CACHE_MSHRS-1:0]                   mshr_plan;
+  logic          [    CACHE_MSHRS-1:0][     ENTRY_W-1:0] mshr_entry;
+  logic          [    CACHE_MSHRS-1:0][       PORTS-1:0] mshr_waiting;
+  logic          [    CACHE_MSHRS-1:0][      PORT_W-1:0] mshr_first_port;
+  waiter_t       [    CACHE_MSHRS-1:0]                   mshr_first_waiter;
+  logic          [        ENTRIES-1:0]                   entry_locked;
+  logic          [    CACHE_MSHRS-1:0]                   install_ready;
+  logic          [    CACHE_MSHRS-1:0]                   deliver_ready;
+  logic                                                  set_valid;
+  logic          [        ENTRY_W-1:0]                   set_valid_entry;
+  logic          [          PORTS-1:0]                   error_valid;
+  logic          [          PORTS-1:0][WAITER_TAG_W-1:0] error_tag;
+  cache_status_e [          PORTS-1:0]                   error_status;
+  logic                                                  mem_req_valid;
+  logic          [    BEAT_ADDR_W-1:0]                   mem_req_addr;
+  logic          [MEM_REQ_BEATS_W-1:0]                   mem_req_beats;
+  logic          [      MEM_TAG_W-1:0]                   mem_req_tag;
+  logic                                                  beat_final;
+  logic          [    HIT_COUNT_W-1:0]                   hit_count;
+  logic                                                  hit_pop;
+  logic                                                  lookup_event;
+  logic                                                  hit_event;
+  logic                                                  miss_event;
+  logic                                                  merge_event;
+  // Starts low in a proof, and the first reset sets it
+  logic                                                  started = 1'b0;
+
+  pgn_enc_cache_lookup u_lookup (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_valid(req_valid),
+      .req_ready(req_ready),
+      .request(request),
+      .tables(tables),
+      .epoch_start(epoch_start),
+      .mshr_busy(mshr_busy),
+      .mshr_mergeable(mshr_mergeable),
+      .mshr_closed(mshr_closed),
+      .mshr_key(mshr_key),
+      .mshr_waiting(mshr_waiting),
+      .entry_locked(entry_locked),
+      .alloc_valid(alloc_valid),
+      .alloc_mshr(alloc_mshr),
+      .alloc_entry(alloc_entry),
+      .alloc_key(alloc_key),
+      .alloc_plan(alloc_plan),
+      .merge_valid(merge_valid),
+      .merge_mshr(merge_mshr),
+      .waiter_port(waiter_port),
+      .waiter(waiter),
+      .hit_valid(hit_valid),
+      .hit_job(hit_job),
+      .refuse_valid(refuse_valid),
+      .refuse_port(refuse_port),
+      .refuse_tag(refuse_tag),
+      .hit_pop(hit_pop),
+      .refuse_sent(refuse_sent),
+      .set_valid(set_valid),
+      .set_valid_entry(set_valid_entry),
+      .lookup_event(lookup_event),
+      .hit_event(hit_event),
+      .miss_event(miss_event),
+      .merge_event(merge_event)
+  );
+
+  pgn_enc_cache_mshr u_mshr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_valid(alloc_valid),
+      .alloc_mshr(alloc_mshr),
+      .alloc_entry(alloc_entry),
+      .alloc_key(alloc_key),
+      .alloc_plan(alloc_plan),
+      .merge_valid(merge_valid),
+      .merge_mshr(merge_mshr),
+      .waiter_port(waiter_port),
+      .waiter(waiter),
+      .current_epoch(current_epoch),
+      .epoch_start(epoch_start),
+      .hit_count(hit_count),
+      .hit_pop(hit_pop),
+      .wave_dead(wave_dead),
+      .mshr_busy(mshr_busy),
+      .mshr_closed(mshr_closed),
+      .mshr_mergeable(mshr_mergeable),
+      .mshr_key(mshr_key),
+      .mshr_plan(mshr_plan),
+      .mshr_entry(mshr_entry),
+      .mshr_waiting(mshr_waiting),
+      .mshr_first_port(mshr_first_port),
+      .mshr_first_waiter(mshr_first_waiter),
+      .entry_locked(entry_locked),
+      .install_ready(install_ready),
+      .deliver_ready(deliver_ready),
+      .mem_req_valid(mem_req_valid),
+      .mem_req_ready(mem_req_ready),
+      .mem_req_addr(mem_req_addr),
+      .mem_req_beats(mem_req_beats),
+      .mem_req_tag(mem_req_tag),
+      .beat_valid(beat_valid),
+      .beat_mshr(beat_mshr),
+      .beat_resp(axi_resp_e'(beat_resp)),
+      .beat_final(beat_final),
+      .fill_done_valid(fill_done_valid),
+      .fill_done_mshr(fill_done_mshr),
+      .install_start(install_start),
+      .install_start_mshr(install_start_mshr),
+      .install_end(install_end),
+      .install_end_mshr(install_end_mshr),
+      .deliver_take(deliver_take),
+      .deliver_take_mshr(deliver_take_mshr),
+      .set_valid(set_valid),
+      .set_valid_entry(set_valid_entry),
+      .error_valid(error_valid),
+      .error_tag(error_tag),
+      .error_status(error_status),
+      .error_take(error_take)
+  );
+
+  // Start from reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started <= 1'b1;
+    end
+  end
+  m_reset_first :
+  assume property (@(posedge clk) started || !rst_n);
+
+  // Epoch, as the configuration keeps it
+  assign epoch_start = rst_n && job_epoch_start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      current_epoch <= '0;
+    end else if (job_epoch_start) begin
+      current_epoch <= job_epoch;
+    end
+  end
+
+  // Hit and refusal queues, as counts
+  logic [PORTS-1:0][RefuseWidth-1:0] refused;
+
+  assign hit_pop = hit_take && (hit_count != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hit_count <= '0;
+    end else begin
+      hit_count <= hit_count + HIT_COUNT_W'(hit_valid) - HIT_COUNT_W'(hit_pop);
+    end
+  end
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_refused
+    assign refuse_sent[port] = refuse_take[port] && (refused[port] != '0);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        refused[port] <= '0;
+      end else begin
+        refused[port] <= refused[port] +
+            RefuseWidth'(refuse_valid && (refuse_port == PORT_W'(port))) -
+            RefuseWidth'(refuse_sent[port]);
+      end
+    end
+  end
+
+  // Fill and sequencer. Beats arrive only for a fill that still expects them, a fill
+  // ends after its last beat, one install runs at a time, and a delivery or an error
+  // answer goes to a waiting port.
+  logic installing;
+
+  always_comb begin
+    installing = 1'b0;
+    for (int unsigned mshr = 0; mshr < CACHE_MSHRS; mshr++) begin
+      if (u_mshr.phase_q[mshr] == MSHR_INSTALL) begin
+        installing = 1'b1;
+      end
+    end
+  end
+
+  m_beat :
+  assume property (@(posedge clk) !beat_valid ||
+                   ((u_mshr.phase_q[beat_mshr] == MSHR_FILL) &&
+                    (u_mshr.received_q[beat_mshr] < mshr_plan[beat_mshr].beats)));
+
+  m_fill_done :
+  assume property (@(posedge clk) !fill_done_valid ||
+                   ((u_mshr.phase_q[fill_done_mshr] == MSHR_FILL) &&
+                    (u_mshr.received_q[fill_done_mshr] == mshr_plan[fill_done_mshr].beats) &&
+                    !(beat_valid && (beat_mshr == fill_done_mshr))));
+
+  m_install_start :
+  assume property (@(posedge clk) !install_start ||
+                   (install_ready[install_start_mshr] && !installing));
+
+  m_install_end :
+  assume property (@(posedge clk) !install_end ||
+                   (u_mshr.phase_q[install_end_mshr] == MSHR_INSTALL));
+
+  m_deliver :
+  assume property (@(posedge clk) !deliver_take ||
+                   (deliver_ready[deliver_take_mshr] && (mshr_waiting[deliver_take_mshr] != '0)));
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_error_take
+    m_error_take :
+    assume property (@(posedge clk) !error_take[port] || error_valid[port]);
+  end
+
+  // Waiters as the proof sees them, by MSHR and port, with the wave of each
+  logic       [CACHE_MSHRS-1:0][PORTS-1:0]                   pending;
+  logic       [CACHE_MSHRS-1:0][PORTS-1:0][WAITER_TAG_W-1:0] pending_tag;
+  logic       [CACHE_MSHRS-1:0][PORTS-1:0]                   delivered;
+  logic       [CACHE_MSHRS-1:0][PORTS-1:0]                   errored;
+  logic       [CACHE_MSHRS-1:0][PORTS-1:0]                   dropped;
+  logic       [CACHE_MSHRS-1:0][PORTS-1:0]                   joined;
+  logic       [CACHE_MSHRS-1:0]                              filling;
+  logic       [CACHE_MSHRS-1:0]                              closed;
+  logic       [CACHE_MSHRS-1:0]                              current;
+  logic       [    ENTRIES-1:0]                              entry_current;
+  cache_key_t [    ENTRIES-1:0]                              entry_key;
+
+  always_comb begin
+    for (int unsigned mshr = 0; mshr < CACHE_MSHRS; mshr++) begin
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        delivered[mshr][port] = deliver_take && (deliver_take_mshr == MSHR_W'(mshr)) &&
+            (mshr_first_port[mshr] == PORT_W'(port));
+        errored[mshr][port] = error_take[port] && (u_mshr.error_mshr[port] == MSHR_W'(mshr));
+        dropped[mshr][port] = pending[mshr][port] &&
+            wave_dead[port][pending_tag[mshr][port][WAITER_TAG_W-1-:CACHE_WAVE_W]];
+        joined[mshr][port] = (alloc_valid && (alloc_mshr == MSHR_W'(mshr)) ||
+                              merge_valid && (merge_mshr == MSHR_W'(mshr))) &&
+            (waiter_port == PORT_W'(port));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending <= '0;
+      filling <= '0;
+      closed  <= '0;
+      current <= '0;
+    end else begin
+      for (int unsigned mshr = 0; mshr < CACHE_MSHRS; mshr++) begin
+        logic [PORTS-1:0] left;
+        left = pending[mshr] & ~(delivered[mshr] | errored[mshr] | dropped[mshr]);
+
+        // A dropped waiter closes its fill, and a fill left without waiters is orphaned
+        if (dropped[mshr] != '0 || (filling[mshr] && (left == '0))) begin
+          closed[mshr] <= 1'b1;
+        end
+        if (fill_done_valid && (fill_done_mshr == MSHR_W'(mshr))) begin
+          filling[mshr] <= 1'b0;
+        end
+        if (epoch_start) begin
+          current[mshr] <= 1'b0;
+        end
+        if (alloc_valid && (alloc_mshr == MSHR_W'(mshr))) begin
+          closed[mshr]  <= 1'b0;
+          filling[mshr] <= (alloc_plan.beats != '0);
+          current[mshr] <= !epoch_start && (alloc_key.epoch == current_epoch);
+        end
+        for (int unsigned port = 0; port < PORTS; port++) begin
+          if (joined[mshr][port]) begin
+            left[port] = 1'b1;
+            pending_tag[mshr][port] <= waiter.tag;
+          end
+        end
+        pending[mshr] <= left;
+      end
+    end
+  end
+
+  // Entries that hold a current table generation, and the key of the fill that
+  // installed each
+  always_ff @(posedge clk) begin
+    if (!rst_n || epoch_start) begin
+      entry_current <= '0;
+    end else begin
+      if (install_end && current[install_end_mshr]) begin
+        entry_current[mshr_entry[install_end_mshr]] <= 1'b1;
+        entry_key[mshr_entry[install_end_mshr]]     <= mshr_key[install_end_mshr];
+      end
+      if (alloc_valid) begin
+        entry_current[alloc_entry] <= 1'b0;
+      end
+    end
+  end
+
+  // A hit returns an entry of the current table generation, installed with the lookup's
+  // own key
+  a_hit_current :
+  assert property (@(posedge clk) !started || !rst_n || !hit_valid ||
+                   (entry_current[hit_job.entry] &&
+                    (entry_key[hit_job.entry] == u_lookup.l2_key)));
+
+  // Lemmas: a valid way holds the key of the fill that installed it, the compare stage's
+  // copy of a valid way's tag is up to date, and a fill's locked way carries its key
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
+    l_entry_valid :
+    assert property (@(posedge clk) !started || !rst_n || !u_lookup.valid_q[entry] ||
+                     (entry_current[entry] && (u_lookup.tags_q[entry] == entry_key[entry])));
+  end
+
+  for (genvar way = 0; way < CACHE_WAYS; way++) begin : g_way
+    l_snapshot :
+    assert property (@(posedge clk) !started || !rst_n || !u_lookup.l2_valid ||
+                     !u_lookup.valid_q[{u_lookup.l2_set, WAY_W'(way)}] ||
+                     (u_lookup.l2_tags[way] == u_lookup.tags_q[{u_lookup.l2_set, WAY_W'(way)}]));
+  end
+
+  for (genvar mshr = 0; mshr < CACHE_MSHRS; mshr++) begin : g_lock
+    l_locked_key :
+    assert property (@(posedge clk) !started || !rst_n || !mshr_busy[mshr] ||
+                     u_mshr.orphan_q[mshr] ||
+                     (u_lookup.tags_q[mshr_entry[mshr]] == mshr_key[mshr]));
+  end
+
+  // Lemma: the MSHR's copy of each waiter's tag matches the proof's
+  for (genvar mshr = 0; mshr < CACHE_MSHRS; mshr++) begin : g_tag
+    for (genvar port = 0; port < PORTS; port++) begin : g_port
+      l_tag_copy :
+      assert property (@(posedge clk) !started || !rst_n || !pending[mshr][port] ||
+                       (u_mshr.waiters_q[mshr][port].tag == pending_tag[mshr][port]));
+    end
+  end
+
+  // Lemmas: the proof's fill and closed flags match the MSHR's, a busy fill is current
+  // exactly when the MSHR has not marked it stale, and only a fill that is still
+  // reading and has no waiter left can be orphaned
+  for (genvar mshr = 0; mshr < CACHE_MSHRS; mshr++) begin : g_state
+    l_current :
+    assert property (@(posedge clk) !started || !rst_n || !mshr_busy[mshr] ||
+                     (current[mshr] == !u_mshr.stale_q[mshr]));
+
+    l_fill_copy :
+    assert property (@(posedge clk) !started || !rst_n ||
+                     (filling[mshr] == (u_mshr.phase_q[mshr] == MSHR_FILL)) &&
+                     (!mshr_busy[mshr] ||
+                      (closed[mshr] == (u_mshr.closed_q[mshr] || u_mshr.orphan_q[mshr]))));
+
+    l_orphan_filling :
+    assert property (@(posedge clk) !started || !rst_n || !u_mshr.orphan_q[mshr] ||
+                     ((u_mshr.phase_q[mshr] == MSHR_FILL) && (mshr_waiting[mshr] == '0)));
+  end
+
+  // Lemma: no two open fills share a key
+  logic [CACHE_MSHRS-1:0] open_fill;
+
+  assign open_fill = mshr_busy & ~u_mshr.closed_q & ~u_mshr.orphan_q;
+
+  for (genvar first = 0; first < CACHE_MSHRS; first++) begin : g_unique
+    for (genvar second = first + 1; second < CACHE_MSHRS; second++) begin : g_other
+      l_key_unique :
+      assert property (@(posedge clk) !started || !rst_n || !open_fill[first] ||
+                       !open_fill[second] || (mshr_key[first] != mshr_key[second]));
+    end
+  end
+
+  // A waiter joins only a free place, is answered at most once with its own tag, and
+  // keeps its MSHR busy and its waiting bit set until answered or dropped
+  for (genvar mshr = 0; mshr < CACHE_MSHRS; mshr++) begin : g_mshr
+    a_join_free :
+    assert property (@(posedge clk) !started || !rst_n ||
+                     !(alloc_valid && (alloc_mshr == MSHR_W'(mshr))) ||
+                     (pending[mshr] == '0));
+
+    a_held :
+    assert property (@(posedge clk) !started || !rst_n ||
+                     ((mshr_waiting[mshr] == pending[mshr]) &&
+                      ((pending[mshr] == '0) || mshr_busy[mshr])));
+
+    for (genvar port = 0; port < PORTS; port++) begin : g_port
+      a_merge_free :
+      assert property (@(posedge clk) !started || !rst_n || !joined[mshr][port] ||
+                       !pending[mshr][port]);
+
+      a_delivered_once :
+      assert property (@(posedge clk) !started || !rst_n || !delivered[mshr][port] ||
+                       (pending[mshr][port] &&
+                        (mshr_first_waiter[mshr].tag == pending_tag[mshr][port])));
+
+      a_errored_once :
+      assert property (@(posedge clk) !started || !rst_n || !errored[mshr][port] ||
+                       (pending[mshr][port] &&
+                        (error_tag[port] == pending_tag[mshr][port])));
+    end
+
+    // A closed or orphaned fill takes no merge and matches no lookup
+    a_closed_no_merge :
+    assert property (@(posedge clk) !started || !rst_n ||
+                     !(merge_valid && (merge_mshr == MSHR_W'(mshr))) || !closed[mshr]);
+
+    a_closed_no_match :
+    assert property (@(posedge clk) !started || !rst_n || !u_lookup.mshr_match[mshr] ||
+                     !closed[mshr]);
+  end
+
+endmodule
