@@ -31,10 +31,11 @@ module pgn_mem_write_proof_checker
 
   localparam int unsigned WriteIds = 1 << AXI_ID_W;
 
-  typedef logic [MEM_TAG_W-1:0] tag_t;
+  typedef logic [WAVE_W+MEM_TAG_W-1:0] tag_t;
 
-  // Open requests of each client by tag: wave, beats not yet in a burst, bursts
-  // awaiting their response, worst response, and cycles since the last response
+  // Open requests of each client by wave and tag, because a client may use one tag in
+  // two waves: beats not yet in a burst, bursts awaiting their response, worst
+  // response, and cycles since the last response
   int unsigned                  open_wave     [WR_CLIENTS] [tag_t];
   int unsigned                  open_left     [WR_CLIENTS] [tag_t];
   int unsigned                  open_bursts   [WR_CLIENTS] [tag_t];
@@ -56,13 +57,17 @@ module pgn_mem_write_proof_checker
   int unsigned                  client;
   int unsigned                  length;
   tag_t                         owner;
+  tag_t                         done_key;
+  tag_t                         request_key;
+
+  assign done_key = {done_wave, done_tag};
 
   // Match each completion with an open request of its client whose bursts are all answered
   always_comb begin
     for (int index = 0; index < WR_CLIENTS; index++) begin
-      done_expected[index] = open_wave[index].exists(done_tag) &&
-          (open_wave[index][done_tag] == int'(done_wave)) && (open_left[index][done_tag] == 0) &&
-          (open_bursts[index][done_tag] == 0) && (open_worst[index][done_tag] == int'(done_resp));
+      done_expected[index] = open_wave[index].exists(done_key) &&
+          (open_left[index][done_key] == 0) && (open_bursts[index][done_key] == 0) &&
+          (open_worst[index][done_key] == int'(done_resp));
     end
   end
 
@@ -88,12 +93,12 @@ module pgn_mem_write_proof_checker
     end else begin
       // Close completed requests
       for (int index = 0; index < WR_CLIENTS; index++) begin
-        if (done_valid[index] && open_wave[index].exists(done_tag)) begin
-          open_wave[index].delete(done_tag);
-          open_left[index].delete(done_tag);
-          open_bursts[index].delete(done_tag);
-          open_worst[index].delete(done_tag);
-          open_waited[index].delete(done_tag);
+        if (done_valid[index] && open_wave[index].exists(done_key)) begin
+          open_wave[index].delete(done_key);
+          open_left[index].delete(done_key);
+          open_bursts[index].delete(done_key);
+          open_worst[index].delete(done_key);
+          open_waited[index].delete(done_key);
         end
       end
 
@@ -116,15 +121,16 @@ module pgn_mem_write_proof_checker
       // Open new requests
       for (int index = 0; index < WR_CLIENTS; index++) begin
         if (req_valid[index] && req_ready[index]) begin
-          if (open_wave[index].exists(req_tag[index])) begin
+          request_key = {req_wave[index], req_tag[index]};
+          if (open_wave[index].exists(request_key)) begin
             pairing_error = 1'b1;
           end
-          open_wave[index][req_tag[index]]   = int'(req_wave[index]);
-          open_left[index][req_tag[index]]   = int'(req_beats[index]);
-          open_bursts[index][req_tag[index]] = 0;
-          open_worst[index][req_tag[index]]  = int'(RESP_OKAY);
-          open_waited[index][req_tag[index]] = 0;
-          filling[index].push_back(req_tag[index]);
+          open_wave[index][request_key]   = int'(req_wave[index]);
+          open_left[index][request_key]   = int'(req_beats[index]);
+          open_bursts[index][request_key] = 0;
+          open_worst[index][request_key]  = int'(RESP_OKAY);
+          open_waited[index][request_key] = 0;
+          filling[index].push_back(request_key);
         end
       end
 
