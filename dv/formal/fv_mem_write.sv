@@ -3,7 +3,8 @@
 module fv_mem_write
   import pgn_pkg::*;
 #(
-    // Burst rules and lemmas (0), or the completion of the marked request (1)
+    // Burst rules (0), the completion of the marked request (1), or that it completes
+    // once everything has drained (2)
     parameter int unsigned PART = 0,
     // Largest request that clients make in the proof
     parameter int unsigned MAX_BEATS = 4
@@ -287,6 +288,8 @@ module fv_mem_write
   logic [                1:0] marked_worst;
   logic [                1:0] marked_seen;
   logic                       marked_done;
+  // The marked request's response taken in the last cycle
+  logic                       marked_answer;
   logic [     CountWidth-1:0] quiet;
 
   assign marked_burst = aw_take && awaddr[ByteShift+MarkBit];
@@ -294,7 +297,8 @@ module fv_mem_write
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      marked <= 1'b0;
+      marked        <= 1'b0;
+      marked_answer <= 1'b0;
     end else begin
       for (int unsigned client = 0; client < WR_CLIENTS; client++) begin
         if (mark_request[client] && req_ready[client]) begin
@@ -308,9 +312,11 @@ module fv_mem_write
           marked_open   <= '0;
           marked_worst  <= '0;
           marked_seen   <= '0;
+          marked_answer <= 1'b0;
         end
       end
       if (marked) begin
+        marked_answer <= b_take && marked_open[bid];
         if (b_take && marked_open[bid]) begin
           marked_open[bid] <= 1'b0;
           if (bresp > marked_worst) begin
@@ -326,6 +332,30 @@ module fv_mem_write
         end
       end
     end
+  end
+
+  // Tags of each client's requests that have not completed. A client asks with a tag
+  // that none of its requests in flight holds.
+  logic [WR_CLIENTS-1:0][(1 << MEM_TAG_W)-1:0] open_tags;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_tags <= '0;
+    end else begin
+      for (int unsigned client = 0; client < WR_CLIENTS; client++) begin
+        if (done_valid[client]) begin
+          open_tags[client][done_tag] <= 1'b0;
+        end
+        if (req_valid[client] && req_ready[client]) begin
+          open_tags[client][next_tag[client]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar client = 0; client < WR_CLIENTS; client++) begin : g_fresh
+    m_tag_fresh :
+    assume property (@(posedge clk) !req_valid[client] || !open_tags[client][next_tag[client]]);
   end
 
   // The marked tag stays unique, so once marked the client makes fewer requests than
@@ -344,6 +374,364 @@ module fv_mem_write
     end
   end
 
+  if (PART == 1) begin : g_done_lemma
+    localparam int unsigned PendingWidth = $clog2(MEM_MAX_REQ_BEATS / MAX_BURST_BEATS + 2);
+
+    // Lemma view of the ID pool, the address register, the request records and the
+    // response pipeline
+    logic [            Ids-1:0]                   id_free;
+    logic [            Ids-1:0]                   id_first;
+    logic [            Ids-1:0][    AXI_ID_W-1:0] owner;
+    logic [            Ids-1:0][ ClientWidth-1:0] record_client;
+    logic [            Ids-1:0][   MEM_TAG_W-1:0] record_tag;
+    logic [            Ids-1:0][      WAVE_W-1:0] record_wave;
+    logic [            Ids-1:0][PendingWidth-1:0] record_pending;
+    logic [            Ids-1:0]                   record_open;
+    logic [            Ids-1:0][             1:0] record_worst;
+    logic [            Ids-1:0]                   in_skid;
+    logic [            Ids-1:0]                   in_use;
+    logic [            Ids-1:0]                   live;
+    logic [            Ids-1:0]                   marked_record;
+    logic [        AwWidth-1:0]                   aw_out_entry;
+    logic [       AXI_ID_W-1:0]                   out_id;
+    logic [       AXI_ID_W-1:0]                   skid_id;
+    logic                                         out_marked;
+    logic                                         skid_marked;
+    logic [MEM_REQ_BEATS_W-1:0]                   skid_beats;
+    logic [     WR_CLIENTS-1:0]                   held_marked;
+    logic                                         split_marked;
+    logic                                         done_now;
+    logic [                1:0]                   worst_seen;
+
+    assign id_free = u_dut.u_ids.free;
+    assign id_first = u_dut.burst_first;
+    assign record_open = u_dut.record_open;
+    assign aw_out_entry = u_dut.u_aw.out_data;
+    assign out_id = aw_out_entry[AwWidth-1-:AXI_ID_W];
+    assign skid_id = aw_skid_entry[AwWidth-1-:AXI_ID_W];
+    assign out_marked = u_dut.u_aw.out_valid && aw_out_entry[LenWidth+MarkBit];
+    assign skid_marked = u_dut.u_aw.skid_valid && aw_skid_entry[LenWidth+MarkBit];
+    assign skid_beats   = (out_marked ? MEM_REQ_BEATS_W'(aw_out_entry[LenWidth-1:0]) + 1'b1 : '0) +
+        (skid_marked ? MEM_REQ_BEATS_W'(aw_skid_entry[LenWidth-1:0]) + 1'b1 : '0);
+    assign split_marked = u_dut.split_active && u_dut.split_addr[MarkBit];
+    assign done_now = u_dut.done_valid_q[marked_client] && (u_dut.done_tag == marked_tag);
+
+    for (genvar id = 0; id < Ids; id++) begin : g_id
+      assign owner[id] = u_dut.burst_owner[id];
+      assign record_client[id] = u_dut.record_client[id];
+      assign record_tag[id] = u_dut.record_tag[id];
+      assign record_wave[id] = u_dut.record_wave[id];
+      assign record_pending[id] = u_dut.record_pending[id];
+      assign record_worst[id] = u_dut.record_worst[id];
+      assign in_skid[id] = (u_dut.u_aw.out_valid && (out_id == AXI_ID_W'(id))) ||
+          (u_dut.u_aw.skid_valid && (skid_id == AXI_ID_W'(id)));
+      assign in_use[id] = in_skid[id] || active[id] ||
+          (u_dut.b_valid_q && (u_dut.b_id_q == AXI_ID_W'(id)));
+      assign live[id] = id_first[id] && ((record_pending[id] != '0) || record_open[id]);
+      assign marked_record[id] = marked && live[id] && (record_client[id] == marked_client) &&
+          (record_tag[id] == marked_tag);
+    end
+
+    logic [WR_CLIENTS-1:0][    BEAT_ADDR_W-1:0] held_addr;
+    logic [WR_CLIENTS-1:0][MEM_REQ_BEATS_W-1:0] held_beats;
+    logic [WR_CLIENTS-1:0][      MEM_TAG_W-1:0] held_tag;
+    logic [WR_CLIENTS-1:0][         WAVE_W-1:0] held_wave;
+    logic [WR_CLIENTS-1:0][MEM_REQ_BEATS_W-1:0] held_burst;
+
+    for (genvar client = 0; client < WR_CLIENTS; client++) begin : g_held
+      assign held_addr[client]   = u_dut.held_addr[client];
+      assign held_beats[client]  = u_dut.held_beats[client];
+      assign held_tag[client]    = u_dut.held_tag[client];
+      assign held_wave[client]   = u_dut.held_wave[client];
+      assign held_burst[client]  = MEM_REQ_BEATS_W'(u_dut.held_burst[client]);
+      assign held_marked[client] = u_dut.pending[client] && held_addr[client][MarkBit];
+    end
+
+    // Bursts each record counts, open tags, and requests in flight with distinct tags
+    logic [Ids-1:0][31:0] record_bursts;
+    logic                 tags_open;
+    logic                 records_distinct;
+    logic                 requests_distinct;
+
+    always_comb begin
+      tags_open        = !u_dut.split_active || open_tags[u_dut.split_client][u_dut.split_tag];
+      records_distinct = 1'b1;
+      for (int unsigned client = 0; client < WR_CLIENTS; client++) begin
+        if (u_dut.pending[client] && !open_tags[client][held_tag[client]]) begin
+          tags_open = 1'b0;
+        end
+      end
+      for (int unsigned record = 0; record < Ids; record++) begin
+        record_bursts[record] = 32'(u_dut.b2_valid && (u_dut.b2_record == AXI_ID_W'(record)));
+        for (int unsigned id = 0; id < Ids; id++) begin
+          record_bursts[record] += 32'(in_use[id] && (owner[id] == AXI_ID_W'(record)));
+          if ((id != record) && live[id] && live[record] &&
+              (record_client[id] == record_client[record]) &&
+              (record_tag[id] == record_tag[record])) begin
+            records_distinct = 1'b0;
+          end
+        end
+        if (live[record] && !open_tags[record_client[record]][record_tag[record]]) begin
+          tags_open = 1'b0;
+        end
+      end
+
+      // A held request, the request being split and the open records of other requests
+      requests_distinct = records_distinct;
+      for (int unsigned client = 0; client < WR_CLIENTS; client++) begin
+        if (u_dut.pending[client]) begin
+          if (u_dut.split_active && (u_dut.split_client == ClientWidth'(client)) &&
+              (u_dut.split_tag == held_tag[client])) begin
+            requests_distinct = 1'b0;
+          end
+          for (int unsigned record = 0; record < Ids; record++) begin
+            if (live[record] && (record_client[record] == ClientWidth'(client)) &&
+                (record_tag[record] == held_tag[client])) begin
+              requests_distinct = 1'b0;
+            end
+          end
+        end
+      end
+      for (int unsigned record = 0; record < Ids; record++) begin
+        if (u_dut.split_active && live[record] && (record_client[record] == u_dut.split_client) &&
+            (record_tag[record] == u_dut.split_tag) &&
+            (u_dut.split_first || (u_dut.split_record != AXI_ID_W'(record)))) begin
+          requests_distinct = 1'b0;
+        end
+      end
+    end
+
+    // Worst response of the marked request's bursts that have passed the response stages
+    always_comb begin
+      worst_seen = '0;
+      for (int unsigned id = 0; id < Ids; id++) begin
+        if (marked_record[id] && (record_worst[id] > worst_seen)) begin
+          worst_seen = record_worst[id];
+        end
+      end
+      if (marked_answer && (u_dut.b_resp_q > worst_seen)) begin
+        worst_seen = u_dut.b_resp_q;
+      end
+      if (u_dut.b2_valid && marked_record[u_dut.b2_record] && (u_dut.b2_resp > worst_seen)) begin
+        worst_seen = u_dut.b2_resp;
+      end
+    end
+
+    // The subordinate model's data queue holds exactly the open bursts still awaiting
+    // data, each once
+    logic model_queue;
+
+    always_comb begin
+      model_queue = (32'(data_count) <= Ids);
+      for (int unsigned id = 0; id < Ids; id++) begin
+        logic queued;
+        queued = 1'b0;
+        for (int unsigned place = 0; place < Ids; place++) begin
+          if ((32'(place) < 32'(data_count)) && (data_queue[place] == AXI_ID_W'(id))) begin
+            if (queued) begin
+              model_queue = 1'b0;
+            end
+            queued = 1'b1;
+          end
+        end
+        if (queued != (active[id] && !data_done[id])) begin
+          model_queue = 1'b0;
+        end
+      end
+    end
+
+    l_model_queue :
+    assert property (@(posedge clk) !started || !rst_n || model_queue);
+
+    // Each ID is free, carries a burst, or holds an open request record
+    for (genvar id = 0; id < Ids; id++) begin : g_pool
+      l_id_use :
+      assert property (@(posedge clk) !started || !rst_n ||
+                       ((!id_free[id] == (in_use[id] || live[id])) &&
+                        (!in_skid[id] || !active[id]) && (!data_done[id] || active[id]) &&
+                        (!in_use[id] || (live[owner[id]] &&
+                                         (!id_first[id] || (owner[id] == AXI_ID_W'(id))))) &&
+                        (!record_open[id] || id_first[id])));
+
+      // A record counts its bursts in use and the one in the second response stage
+      l_record_count :
+      assert property (@(posedge clk) !started || !rst_n || !live[id] ||
+                       (32'(record_pending[id]) == record_bursts[id]));
+
+      l_record_open :
+      assert property (@(posedge clk) !started || !rst_n ||
+                       (record_open[id] == (u_dut.split_active && !u_dut.split_first &&
+                                            (u_dut.split_record == AXI_ID_W'(id)))));
+    end
+
+    // Held and split requests keep to the proof's request size and their side of the
+    // mark bit
+    logic requests_narrow;
+
+    always_comb begin
+      requests_narrow = !u_dut.split_active ||
+          ((u_dut.split_remaining <= MAX_BEATS) &&
+           ({1'b0, u_dut.split_addr[MarkBit-1:0]} + (MarkBit + 1)'(u_dut.split_remaining) <=
+            (MarkBit + 1)'(1 << MarkBit)));
+      for (int unsigned client = 0; client < WR_CLIENTS; client++) begin
+        if (u_dut.pending[client] &&
+            ((held_beats[client] == '0) || (held_beats[client] > MAX_BEATS) ||
+             (held_burst[client] !=
+              burst_size(
+                held_addr[client][PageWidth-1:0], held_beats[client]
+            )) || ({1'b0, held_addr[client][MarkBit-1:0]} + (MarkBit + 1)'(held_beats[client]) >
+                   (MarkBit + 1)'(1 << MarkBit)))) begin
+          requests_narrow = 1'b0;
+        end
+      end
+    end
+
+    l_requests_narrow :
+    assert property (@(posedge clk) !started || !rst_n || requests_narrow);
+
+    l_address_register :
+    assert property (@(posedge clk) !started || !rst_n ||
+                     ((!u_dut.u_aw.skid_valid || (u_dut.u_aw.out_valid && (out_id != skid_id))) &&
+                      (!u_dut.b_valid_q || (!active[u_dut.b_id_q] && !in_skid[u_dut.b_id_q])) &&
+                      (!u_dut.b2_valid || live[u_dut.b2_record])));
+
+    l_split :
+    assert property (@(posedge clk) !started || !rst_n || !u_dut.split_active ||
+                     ((u_dut.split_remaining != '0) &&
+                      (MEM_REQ_BEATS_W'(u_dut.burst_beats) ==
+                       burst_size(
+        u_dut.split_addr[PageWidth-1:0], u_dut.split_remaining
+    )) && (u_dut.split_first || ((record_client[u_dut.split_record] == u_dut.split_client) &&
+                                 (record_tag[u_dut.split_record] == u_dut.split_tag) &&
+                                 (record_wave[u_dut.split_record] == u_dut.split_wave)))));
+
+    // The marked request's size, and the beats issued so far
+    l_marked_size :
+    assert property (@(posedge clk) !started || !rst_n || !marked ||
+                     ((marked_beats != '0) && (marked_beats <= MAX_BEATS) && marked_addr[MarkBit] &&
+                      ({1'b0, marked_addr[MarkBit-1:0]} + (MarkBit + 1)'(marked_beats) <=
+                       (MarkBit + 1)'(1 << MarkBit)) &&
+                      (32'(marked_issued) + 32'(skid_beats) <= 32'(marked_beats))));
+
+    // Only the marked request carries the mark bit
+    l_mark_only :
+    assert property (@(posedge clk) !started || !rst_n || !marked ||
+                     ((held_marked & ~(WR_CLIENTS'(1) << marked_client)) == '0));
+
+    // Before the mark nothing carries the mark bit
+    l_unmarked :
+    assert property (@(posedge clk) !started || !rst_n || marked ||
+                     ((held_marked == '0) && !split_marked && !out_marked && !skid_marked));
+
+    // The marked request is held, being split, recorded or completing, in one place
+    l_marked_held :
+    assert property (@(posedge clk) !started || !rst_n || !marked || (marked_seen != '0) ||
+                     !held_marked[marked_client] ||
+                     ((held_tag[marked_client] == marked_tag) &&
+                      (held_wave[marked_client] == marked_wave) &&
+                      (held_addr[marked_client] == marked_addr) &&
+                      (held_beats[marked_client] == marked_beats) && !split_marked &&
+                      (marked_record == '0) && (marked_issued == '0) && !out_marked &&
+                      !skid_marked && (marked_open == '0) && !marked_answer));
+
+    l_marked_split :
+    assert property (@(posedge clk) !started || !rst_n || !marked || (marked_seen != '0) ||
+                     !split_marked ||
+                     ((u_dut.split_client == marked_client) && (u_dut.split_tag == marked_tag) &&
+                      (u_dut.split_wave == marked_wave) &&
+                      (u_dut.split_addr ==
+                       marked_addr + BEAT_ADDR_W'(marked_issued + skid_beats)) &&
+                      (32'(u_dut.split_remaining) + 32'(marked_issued) + 32'(skid_beats) ==
+                       32'(marked_beats)) &&
+                      (u_dut.split_first ? ((marked_record == '0) && (marked_issued == '0) &&
+                                            (skid_beats == '0) && (marked_open == '0) &&
+                                            !marked_answer) :
+                       marked_record[u_dut.split_record])));
+
+    l_marked_where :
+    assert property (@(posedge clk) !started || !rst_n || !marked || (marked_seen != '0) ||
+                     (held_marked[marked_client] || split_marked || (marked_record != '0) ||
+                      done_now) && ((marked_record & (marked_record - 1'b1)) == '0) &&
+                     (split_marked || ((marked_record == '0) ||
+                                       (32'(marked_issued) + 32'(skid_beats) ==
+                                        32'(marked_beats)))));
+
+    for (genvar id = 0; id < Ids; id++) begin : g_record_wave
+      l_marked_record :
+      assert property (@(posedge clk) !started || !rst_n || !marked_record[id] ||
+                       (record_wave[id] == marked_wave));
+    end
+
+    // The address register holds the marked bursts in order
+    l_marked_bursts :
+    assert property (@(posedge clk) !started || !rst_n || !marked || (marked_seen != '0) ||
+                     ((!out_marked || (aw_out_entry[LenWidth+:BEAT_ADDR_W] ==
+                                       marked_addr + BEAT_ADDR_W'(marked_issued))) &&
+                      (!skid_marked || (aw_skid_entry[LenWidth+:BEAT_ADDR_W] ==
+                                        (out_marked ? aw_out_entry[LenWidth+:BEAT_ADDR_W] +
+                                         BEAT_ADDR_W'(aw_out_entry[LenWidth-1:0]) + 1'b1 :
+                                         marked_addr + BEAT_ADDR_W'(marked_issued))))));
+
+    // Every burst in use belongs to the marked request's record exactly when the proof
+    // counts it as the marked request's
+    for (genvar id = 0; id < Ids; id++) begin : g_owner
+      l_burst_owner :
+      assert property (@(posedge clk) !started || !rst_n || !in_use[id] ||
+                       (marked_record[owner[id]] ==
+                        (marked && (marked_seen == '0) &&
+                         (marked_open[id] ||
+                          (u_dut.u_aw.out_valid && (out_id == AXI_ID_W'(id)) && out_marked) ||
+                          (u_dut.u_aw.skid_valid && (skid_id == AXI_ID_W'(id)) && skid_marked) ||
+                          (marked_answer && (u_dut.b_id_q == AXI_ID_W'(id)))))));
+
+      l_marked_open :
+      assert property (@(posedge clk) !started || !rst_n || !marked || !marked_open[id] ||
+                       (active[id] && (marked_seen == '0)));
+    end
+
+    l_marked_answer :
+    assert property (@(posedge clk) !started || !rst_n || !marked || !marked_answer ||
+                     (u_dut.b_valid_q && (marked_seen == '0)));
+
+    // The worst response so far, and the completion under way
+    l_marked_worst :
+    assert property (@(posedge clk) !started || !rst_n || !marked || (marked_seen != '0) ||
+                     done_now || (marked_worst == worst_seen));
+
+    l_marked_done_now :
+    assert property (@(posedge clk) !started || !rst_n || !marked || (marked_seen != '0) ||
+                     !done_now ||
+                     ((u_dut.done_wave == marked_wave) &&
+                      (u_dut.done_resp == axi_resp_e'(marked_worst)) &&
+                      (marked_issued == marked_beats) && (marked_open == '0) &&
+                      !held_marked[marked_client] && !split_marked && (marked_record == '0) &&
+                      !out_marked && !skid_marked && !marked_answer));
+
+    l_marked_gone :
+    assert property (@(posedge clk) !started || !rst_n || !marked || (marked_seen == '0) ||
+                     (!done_now && !held_marked[marked_client] && !split_marked &&
+                      (marked_record == '0) && !out_marked && !skid_marked &&
+                      (marked_open == '0) && !marked_answer &&
+                      !(u_dut.pending[marked_client] &&
+                        (held_tag[marked_client] == marked_tag)) &&
+                      !(u_dut.split_active && (u_dut.split_client == marked_client) &&
+                        (u_dut.split_tag == marked_tag))));
+
+    // Requests of the marked client in flight hold tags that the proof counts as open,
+    // and only the marked request holds the marked tag
+    l_tags_open :
+    assert property (@(posedge clk) !started || !rst_n || (tags_open && requests_distinct));
+
+    l_marked_unique :
+    assert property (@(posedge clk) !started || !rst_n || !marked || (marked_seen != '0) ||
+                     ((!(u_dut.pending[marked_client] &&
+                         (held_tag[marked_client] == marked_tag)) ||
+                       held_marked[marked_client]) &&
+                      (!(u_dut.split_active && (u_dut.split_client == marked_client) &&
+                         (u_dut.split_tag == marked_tag)) || split_marked) &&
+                      records_distinct));
+  end
+
   if (PART == 1) begin : g_done
     // The marked bursts cover the marked request in address order
     a_burst_marked :
@@ -359,10 +747,13 @@ module fv_mem_write
                      ((done_wave == marked_wave) && (marked_issued == marked_beats) &&
                       (marked_open == '0) && (done_resp == axi_resp_e'(marked_worst))));
 
-    // Completed no more than once, and exactly once when everything has drained
+    // Completed no more than once
     a_done_once :
     assert property (@(posedge clk) !started || !rst_n || !marked || (marked_seen <= 2'd1));
+  end
 
+  if (PART == 2) begin : g_given
+    // Completed once everything has drained
     a_done_given :
     assert property (@(posedge clk) !started || !rst_n || !marked || (quiet != '1) ||
                      (marked_seen == 2'd1));
