@@ -113,7 +113,7 @@ module fv_writeback
                       (start_nodes[graph] <= NODE_COUNT_W'(MAX_NODES))));
   end
 
-  // Slot of each graph from the interface specification, section Output slot
+  // Slot of each graph from its output address, node count and output width
   logic                                      wave_live;
   logic [         WAVE_W-1:0]                wave;
   logic [GRAPHS_PER_WAVE-1:0]                live;
