@@ -1497,9 +1497,10 @@ with SymbiYosys and Yosys ``read_slang``. Each harness in ``dv/formal`` instanti
 cell or unit, and its properties are clocked assertions of one expression. The cells'
 harnesses also run in the simulator (``make test-unit T=props`` drives each with random
 stimulus that keeps to the proofs' assumptions), and the units' properties are written
-again as concurrent assertions in bound checkers, which the unit testbenches run. A
-stream or unit harness marks one entry or request chosen by the solver and follows it,
-so a proof covers order, data, loss and duplication of every one.
+again as concurrent assertions in bound checkers, which the unit testbenches run. The
+encoding cache's harness holds two units, its lookup and its MSHRs. A stream or unit
+harness marks one entry or request chosen by the solver and follows it, so a proof
+covers order, data, loss and duplication of every one.
 
 A unit whose sizes come from the package is proved with a resized copy of it.
 ``dv/formal/resize_pkg.py`` writes the copy in the proof's work folder, and it stops
@@ -1610,19 +1611,83 @@ a new request).
        that no engine uses or asks for, keeps images while their slot is used, and asks
        only for the two layers.
      - PDR
+   * - ``mem_write``
+     - ``pgn_mem_write``, 2 clients, 2 IDs, bursts of up to 2 beats, requests of up to
+       4 beats, 3-bit tags, 16-bit addresses
+     - A subordinate model takes each burst's data after its address, answers a burst
+       only after its last data beat, and answers the IDs in any order and after any
+       delay. A client asks with a tag that none of its requests in flight holds. An ID
+       is issued only when no burst of it is open, so never more bursts are open than
+       IDs. A burst has at most 2 beats, stays inside its 4 KiB page, and its last data
+       beat is the one its length names.
+     - PDR
+   * - ``mem_write_done``
+     - The same harness and size
+     - The top address bit marks one request, chosen by the solver. Its bursts cover
+       its beats in address order, and its completion reaches its client with its tag
+       and wave only after every one of its bursts is answered, with the worst
+       response of those bursts, and no more than once.
+     - k-induction, depth 6
+   * - ``mem_write_given``
+     - The same harness and size
+     - The marked request completes exactly once when nothing has been requested, open
+       or in flight for 7 cycles.
+     - bounded, depth 24
+   * - ``writeback``
+     - ``pgn_writeback``, package resized to 8 nodes, requests of up to 4 beats and
+       16-bit addresses, read answers, write completions, stops and flushes left free
+     - Every write request belongs to a live graph of the wave being written, follows
+       the graph's earlier requests and ends inside the graph's slot (its output
+       address plus the node count times ceil(``out_width`` / 32) words, or one row
+       for a graph-level output). Slot ends are compared one bit wider, so a slot at
+       the top of memory does not wrap.
+     - k-induction, depth 6
+   * - ``cmd_record``
+     - ``pgn_cmd_record``, 2 engines, 2 job contexts, 2 write tags, jobs of up to 3
+       graphs, status bases and the completion ring below 256 beats, graph indices
+       below 4,096
+     - The record of one marked graph (the only index with bit 11 set) is written
+       once, at its job's status base plus the index divided by 4, and exactly once
+       when nothing is offered, staged or in flight. Its job's completion entry is
+       pushed only after that write's response. Records come only for live jobs
+       that still expect one, and write responses only for writes in flight.
+     - k-induction, depth 6
+   * - ``enc_cache``
+     - ``pgn_enc_cache_lookup`` and ``pgn_enc_cache_mshr``, 2 ports, 2 MSHRs, 2 sets of
+       2 ways, 2-bit codes and epochs, hit and refusal queues of 2
+     - A hit returns a way installed in the current table generation (since the last
+       epoch start, by a fill whose key carried the epoch then current) with the
+       lookup's own key. A waiter joins only a free place, keeps its MSHR busy and its
+       waiting bit set until it is answered or dropped, and is answered at most once,
+       by its data or an error, with its own tag. A fill whose waiter was dropped, or
+       which lost every waiter while reading, takes no merge and matches no lookup
+       until it is allocated again. Inputs stand in for the fill, sequencer and
+       response units and keep to their rules (beats only for a fill that expects
+       them, one install at a time, answers only to waiting ports), and the expired
+       waves are left free.
+     - k-induction, depth 5
 
 The harnesses take their rules from the documents: the feature memory's order of
-accesses to one word from the architecture description (section Feature memory and
-graph vector store), and the watchdog's phase bounds and expiry cycle from the interface
-specification (section Watchdog). The last ``make formal JOBS=2`` took 318 s on a machine shared with other jobs
-(a load of about 60 on 8 cores). The longest tasks were ``mem_read`` (222 s),
-``fifo_ram`` (157 s), ``fbuf`` (144 s) and ``watchdog_count`` (64 s), and the others
-took under 10 s each. On a machine shared with other
-jobs, PDR did not finish on the feature memory (2 ports with 4 words in 2 banks, and
-with 2 words in one bank) or on the memory engine's read path (3 clients with 4 IDs,
-and 2 clients with 2 IDs) within 13 to 15 minutes, so those two tasks are bounded. A
-bounded run of the watchdog with its multipliers in reached only 21 cycles in 10
-minutes, so its proof is split into the bound arithmetic and the counting.
+accesses to one word from the architecture description (section Feature memory and graph
+vector store), the watchdog's phase bounds and expiry cycle from the interface
+specification (section Watchdog), the output slot from the interface specification
+(section Output slot), and the status record's place and the completion entry's order
+after the records' responses from the interface specification (sections Job descriptor
+and Ordering). The last ``make formal JOBS=2`` took 276 s on a machine shared with other
+jobs (a load of about 30 on 8 cores). The longest tasks were ``mem_write`` (148 s),
+``mem_read`` (83 s), ``fbuf`` (69 s), ``mem_write_given`` (58 s), ``cmd_record`` (25 s),
+``fifo_ram`` (24 s) and ``barrier`` (19 s), and the others took 10 s or less each. On a
+machine shared with other jobs, PDR did not finish on the feature memory (2 ports with 4
+words in 2 banks, and with 2 words in one bank) or on the memory engine's read path (3
+clients with 4 IDs, and 2 clients with 2 IDs) within 13 to 15 minutes, so those two
+tasks are bounded. A bounded run of the watchdog with its multipliers in reached only 21
+cycles in 10 minutes, so its proof is split into the bound arithmetic and the counting.
+PDR left open the write path's completions after 11 minutes, the write-back's slot bound
+after 8 minutes, four of the record unit's five properties after 5 minutes, and two to
+six of the cache's properties in runs of 5 and 6 minutes, so those proofs add lemmas and
+close by k-induction. A bounded run of the record unit's first harness, with 32-bit
+indices and bases, reached 11 cycles in two minutes, and its inputs were then narrowed
+and widened with zeros.
 
 Each proof fails when a one-line fault is planted in a copy of its cell or unit:
 
@@ -1654,10 +1719,39 @@ Each proof fails when a one-line fault is planted in a copy of its cell or unit:
    * - ``watchdog_count``
      - A phase expires when one cycle is left instead of none
      - ``a_fault_in_bound``, cycle 8
+   * - ``mem_write``
+     - The order queue holds a burst's beat count instead of its last beat's index
+     - ``a_last_beat``, cycle 6
+   * - ``mem_write_done``
+     - A request completes on a burst's response while it still has bursts to issue
+     - ``l_id_use`` in the induction step, ``a_done_matches``, cycle 12
+   * - ``mem_write_given``
+     - A request completes only when two of its bursts are still counted
+     - ``a_done_given``, cycle 15
+   * - ``writeback``
+     - A request's address lies one beat past its place
+     - ``l_request`` in the induction step, ``a_request_in_slot``, cycle 7
+   * - ``cmd_record``
+     - A job's completion no longer waits for its outstanding record writes
+     - ``l_completing`` in the induction step, ``a_completion_after_record``, cycle 9
+   * - ``enc_cache``
+     - A closed fill still matches lookups
+     - ``a_closed_no_match``, cycle 6
+   * - ``enc_cache``
+     - A stale fill's install makes its way valid
+     - ``a_hit_current``, cycle 7
+   * - ``enc_cache``
+     - A lookup joins a fill that its port already waits on
+     - ``a_merge_free``, cycle 5
 
 The cells of the earlier proofs failed in the same way (a read pointer that stays, a
 priority that does not move, a credit returned twice, a skid register that drops its
 word).
+
+A task closed by k-induction fails its induction step on every planted copy above,
+which ``make formal`` counts as a failure. Its cycle in the table comes from a bounded
+run of the same harness on the copy with the lemmas removed, so that the failing
+property is the task's own and not a lemma.
 
 The bound checkers ``pgn_feature_buf_queue_checker``, ``pgn_feature_buf_order_checker``,
 ``pgn_watchdog_bound_checker`` and ``pgn_mem_read_route_checker`` carry the units'
@@ -1673,13 +1767,51 @@ checker in the sequencer testbench. The memory engine's
 address-as-data check has no bound checker. In simulation, the memory engine
 testbench's read clients compare each beat's data with the word at its address.
 
-These are not proved: the memory engine's write path (write responses matched to their
-writes), the command processor's record path and write-back (one status record per
-dispatched graph, a faulted graph's writes inside its output slot), and the encoding
-cache's MSHR properties (no entry of an old table generation returned, every waiter
-answered once or faulted, an orphaned MSHR matching no lookup). Whatever of these the
-units' own checkers assert runs in simulation only, and those checkers were not
-compared with this list property by property.
+The bound checkers ``pgn_mem_write_proof_checker``, ``pgn_writeback_slot_checker``,
+``pgn_cmd_record_proof_checker`` and ``pgn_enc_cache_proof_checker`` carry the later
+proofs' properties into simulation at full size, in the testbenches of the memory
+engine, the sequencer (and the engine), the command processor and the encoding cache.
+The write checker follows every request by client, wave and tag. It gives each burst to
+the client whose data it carries and to that client's oldest request with beats left,
+and checks each completion's wave and worst response after the last of the request's
+bursts is answered, and that the completion comes within 8 cycles of that answer. The
+slot checker checks every write request against its graph's slot as the proof does. The
+record checker expects one status write for each record taken, at the job's status base
+plus the graph index divided by 4, and checks that a completion entry is written and
+pushed only once every record of its job is written and answered. The cache checker runs
+the cache harness's model of waiters, closed fills and current ways beside the whole
+cache, with the real fill, sequencer and response units. The testbenches of the memory
+engine, the sequencer, the command processor and the encoding cache pass with them in
+both simulators (``make test-unit``). Seven top-level cases passed in the simulator with
+the four checkers bound (``gcn_single``, ``fault_bus_write``, ``fault_wdog_writeback``,
+``mshr_held_fill``, ``gcn_job_errors``, ``fault_bus_fill`` and ``wdog_late_fill``). The
+other top-level cases, the top in Verilator and the engine testbench, which also binds
+the slot checker, were not run with them. With the planted faults of ``mem_write_done``,
+``writeback``, ``cmd_record`` and the first of ``enc_cache`` in a copy of the tree, each
+testbench fails in the simulator on its new checker: the memory engine's on
+``a_done_expected``, the sequencer's on ``a_request_in_slot`` (4 times, beside the
+write-back's own refusals of the overflowing requests), the command processor's on
+``a_write_expected`` and the cache's on ``a_closed_no_match``. The same copies were not
+run in Verilator.
+
+These are not proved. That the memory engine's write path completes every request once
+everything has drained is proved to 24 cycles only, because PDR did not finish on it and
+the lemmas it would need about the splitter, the order queue and the ID pool when
+nothing is in flight were not written. The subordinate model takes a burst's data only
+after its address, so data taken ahead of its address is not covered. The record proof
+starts at the record unit's inputs: that each dispatched graph reaches the unit exactly
+once, from the graph front end or an engine, is not proved, and neither are the error
+log's entries. The write-back proof leaves stops and flushes free and checks where
+writes go, not what they carry. The cache proof covers the lookup and MSHR units. The
+data that a delivery returns, the fill's sums and the response ports are not proved, and
+that every waiter is answered in the end depends on the fill's read returning and is not
+proved either. A hit is proved to return a way of the current generation, but a merge
+needs only an equal key, epoch included, so a stale fill keeps taking merges of its own
+epoch. The epoch has 4 bits, so a fill that stayed open while 16 epochs started would
+take merges of lookups of the new generation with the same epoch value and give them
+data of an old table. Whether the command processor can start 16 epochs while a wave
+waits for one fill was not examined. The units' older checkers were not compared with
+this list property by property.
 
 Coverage
 --------
