@@ -1722,6 +1722,9 @@ Each proof fails when a one-line fault is planted in a copy of its cell or unit:
    * - ``mem_write``
      - The order queue holds a burst's beat count instead of its last beat's index
      - ``a_last_beat``, cycle 6
+   * - ``mem_write``
+     - The ID pool does not take the IDs it issues
+     - ``a_id_free``, cycle 6
    * - ``mem_write_done``
      - A request completes on a burst's response while it still has bursts to issue
      - ``l_id_use`` in the induction step, ``a_done_matches``, cycle 12
@@ -1731,9 +1734,15 @@ Each proof fails when a one-line fault is planted in a copy of its cell or unit:
    * - ``writeback``
      - A request's address lies one beat past its place
      - ``l_request`` in the induction step, ``a_request_in_slot``, cycle 7
+   * - ``writeback``
+     - A graph that is not live is written
+     - ``l_request_live`` in the induction step, ``a_request_live``, cycle 7
    * - ``cmd_record``
      - A job's completion no longer waits for its outstanding record writes
      - ``l_completing`` in the induction step, ``a_completion_after_record``, cycle 9
+   * - ``cmd_record``
+     - The record queue never pops, so its head is written again
+     - ``l_job`` in the induction step, ``a_write_once``, cycle 8
    * - ``enc_cache``
      - A closed fill still matches lookups
      - ``a_closed_no_match``, cycle 6
@@ -1743,6 +1752,9 @@ Each proof fails when a one-line fault is planted in a copy of its cell or unit:
    * - ``enc_cache``
      - A lookup joins a fill that its port already waits on
      - ``a_merge_free``, cycle 5
+   * - ``enc_cache``
+     - A delivery leaves its waiter waiting
+     - ``a_held`` in the induction step, ``a_held``, cycle 8
 
 The cells of the earlier proofs failed in the same way (a read pointer that stays, a
 priority that does not move, a credit returned twice, a skid register that drops its
@@ -1785,14 +1797,14 @@ engine, the sequencer, the command processor and the encoding cache pass with th
 both simulators (``make test-unit``). Seven top-level cases passed in the simulator with
 the four checkers bound (``gcn_single``, ``fault_bus_write``, ``fault_wdog_writeback``,
 ``mshr_held_fill``, ``gcn_job_errors``, ``fault_bus_fill`` and ``wdog_late_fill``). The
-other top-level cases, the top in Verilator and the engine testbench, which also binds
-the slot checker, were not run with them. With the planted faults of ``mem_write_done``,
-``writeback``, ``cmd_record`` and the first of ``enc_cache`` in a copy of the tree, each
-testbench fails in the simulator on its new checker: the memory engine's on
-``a_done_expected``, the sequencer's on ``a_request_in_slot`` (4 times, beside the
-write-back's own refusals of the overflowing requests), the command processor's on
-``a_write_expected`` and the cache's on ``a_closed_no_match``. The same copies were not
-run in Verilator.
+engine testbench, which also binds the slot checker, passed in the simulator and was not
+run in Verilator. The other top-level cases and the top in Verilator were not run with
+them. With the planted faults of ``mem_write_done``, ``writeback``, ``cmd_record`` and
+the first of ``enc_cache`` in a copy of the tree, each testbench fails in the simulator
+on its new checker: the memory engine's on ``a_done_expected``, the sequencer's on
+``a_request_in_slot`` (4 times, beside the write-back's own refusals of the overflowing
+requests), the command processor's on ``a_write_expected`` and the cache's on
+``a_closed_no_match``. The same copies were not run in Verilator.
 
 These are not proved. That the memory engine's write path completes every request once
 everything has drained is proved to 24 cycles only, because PDR did not finish on it and
