@@ -225,8 +225,8 @@ FORMAL_TASKS += mem_read
 FORMAL_TASKS += fbuf
 # Layer barrier's lead and progress
 FORMAL_TASKS += barrier
-# Memory engine write path: bursts, completions, and the completion once drained, bounded
-FORMAL_TASKS += mem_write mem_write_done mem_write_given
+# Memory engine write path, its bursts and its completions
+FORMAL_TASKS += mem_write mem_write_done
 # Write-back's slot bound
 FORMAL_TASKS += writeback
 # Command processor's status records

@@ -10,7 +10,6 @@ fbuf other_engine bounded
 mem_read other_engine bounded
 mem_write
 mem_write_done other_engine
-mem_write_given other_engine bounded
 writeback other_engine
 cmd_record other_engine
 enc_cache other_engine
@@ -24,8 +23,7 @@ bounded: mode bmc
 fifo_ram: depth 12
 fbuf: depth 14
 mem_read: depth 16
-mem_write_done: depth 6
-mem_write_given: depth 24
+mem_write_done: depth 10
 cmd_record: depth 6
 watchdog_bounds: depth 8
 watchdog_count: depth 12
@@ -74,9 +72,6 @@ mem_write: prep -top fv_mem_write
 mem_write_done: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv AXI_ID_W=1 MAX_BURST_BEATS=2 WR_CLIENTS=2 MEM_TAG_W=3 MEM_MAX_REQ_BEATS=4 AXI_ADDR_W=16
 mem_write_done: read_slang -f mem_write.f --top fv_mem_write -G PART=1 -G MAX_BEATS=4
 mem_write_done: prep -top fv_mem_write
-mem_write_given: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv AXI_ID_W=1 MAX_BURST_BEATS=2 WR_CLIENTS=2 MEM_TAG_W=3 MEM_MAX_REQ_BEATS=4 AXI_ADDR_W=16
-mem_write_given: read_slang -f mem_write.f --top fv_mem_write -G PART=2 -G MAX_BEATS=4
-mem_write_given: prep -top fv_mem_write
 writeback: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv AXI_ADDR_W=16 MAX_NODES=8 MEM_MAX_REQ_BEATS=4
 writeback: read_slang -f writeback.f --top fv_writeback
 writeback: prep -top fv_writeback

@@ -3,8 +3,7 @@
 module fv_mem_write
   import pgn_pkg::*;
 #(
-    // Burst rules (0), the completion of the marked request (1), or that it completes
-    // once everything has drained (2)
+    // Burst rules (0), or the completion of the marked request (1)
     parameter int unsigned PART = 0,
     // Largest request that clients make in the proof
     parameter int unsigned MAX_BEATS = 4
@@ -613,6 +612,21 @@ module fv_mem_write
                        (MarkBit + 1)'(1 << MarkBit)) &&
                       (32'(marked_issued) + 32'(skid_beats) <= 32'(marked_beats))));
 
+    // Every burst in the address register or open that still awaits data at the
+    // subordinate is either in the order queue or has its last beat in the data register
+    logic [31:0] last_beats;
+
+    assign last_beats = 32'(u_dut.u_w.out_valid && u_dut.u_w.out_data[0]) +
+        32'(u_dut.u_w.skid_valid && u_dut.u_w.skid_data[0]);
+
+    l_order_count :
+    assert property (@(posedge clk) !started || !rst_n ||
+                     (!u_dut.u_w.skid_valid || u_dut.u_w.out_valid) &&
+                     (32'(u_dut.u_order.count) + last_beats ==
+                      32'($countones(
+        (in_skid | active) & ~data_done
+    ))));
+
     // Only the marked request carries the mark bit
     l_mark_only :
     assert property (@(posedge clk) !started || !rst_n || !marked ||
@@ -747,13 +761,10 @@ module fv_mem_write
                      ((done_wave == marked_wave) && (marked_issued == marked_beats) &&
                       (marked_open == '0) && (done_resp == axi_resp_e'(marked_worst))));
 
-    // Completed no more than once
+    // Completed no more than once, and exactly once when everything has drained
     a_done_once :
     assert property (@(posedge clk) !started || !rst_n || !marked || (marked_seen <= 2'd1));
-  end
 
-  if (PART == 2) begin : g_given
-    // Completed once everything has drained
     a_done_given :
     assert property (@(posedge clk) !started || !rst_n || !marked || (quiet != '1) ||
                      (marked_seen == 2'd1));
