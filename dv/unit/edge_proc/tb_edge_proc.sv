@@ -133,6 +133,9 @@ module tb_edge_proc;
   int unsigned exp_version[2];
   bit exp_known[2];
 
+  // Graphs of each buffer whose fill failed in a slot fetch, which later fetches skip
+  bit exp_dropped[2][GRAPHS_PER_WAVE];
+
   // Snapshot of a buffer as read from the design
   int got_entry[MAX_NODES][MAX_NODES];
   bit got_sources[MAX_SLOTS][MAX_NODES];
@@ -525,6 +528,7 @@ module tb_edge_proc;
     end
     exp_version[buffer] = 0;
     exp_known[buffer]   = 1;
+    exp_dropped[buffer] = '{default: 0};
   endtask
 
   // Read one code-matrix row, checking the latency
@@ -603,14 +607,15 @@ module tb_edge_proc;
     if (mismatches > 4) report_error($sformatf("%s: %0d table mismatches", label, mismatches));
   endtask
 
-  // Fetch the slot vectors of a layer and read every piece back
+  // Fetch the slot vectors of a layer and read every piece back. A graph whose fill
+  // fails makes no further lookups, so its slots and its overflow flag are not checked.
   task automatic check_slot_fetch(input int unsigned table_buffer, input int unsigned store_buffer,
                                   input int unsigned layer);
     int unsigned prog;
     tb_cfg_t cfg;
     bit expect_overflow[GRAPHS_PER_WAVE];
     bit expect_error[GRAPHS_PER_WAVE];
-    bit slot_error[MAX_SLOTS];
+    bit skip[GRAPHS_PER_WAVE];
     int unsigned words;
     int unsigned waited;
     prog = exp_prog[table_buffer];
@@ -619,10 +624,9 @@ module tb_edge_proc;
     expect_overflow = '{default: 0};
     expect_error = '{default: 0};
     for (int unsigned slot = 0; slot < slot_count; slot++) begin
-      slot_error[slot] = 0;
       if (!exp_present[table_buffer][slot]) continue;
+      if (exp_dropped[table_buffer][exp_owner[table_buffer][slot]]) continue;
       if (words != 0 && int'(exp_combo[table_buffer][slot][0]) == error_edge_code) begin
-        slot_error[slot] = 1;
         expect_error[exp_owner[table_buffer][slot]] = 1;
         continue;
       end
@@ -659,7 +663,7 @@ module tb_edge_proc;
     end
     fetches++;
     for (int unsigned graph = 0; graph < GRAPHS_PER_WAVE; graph++) begin
-      if (slot_fetch_overflow[graph] != expect_overflow[graph]) begin
+      if (!expect_error[graph] && slot_fetch_overflow[graph] != expect_overflow[graph]) begin
         report_error($sformatf(
                      "slot fetch overflow of graph %0d is %0b", graph, slot_fetch_overflow[graph]));
       end
@@ -673,11 +677,21 @@ module tb_edge_proc;
                      slot_fetch_code[graph].name()
                      ));
       end
+      skip[graph] = expect_error[graph] || exp_dropped[table_buffer][graph];
+      if (expect_error[graph]) exp_dropped[table_buffer][graph] = 1;
     end
+    check_pieces(table_buffer, store_buffer, layer, skip);
+  endtask
 
-    // Every chunk of every present slot
+  // Read every chunk of every present slot back, but those of the skipped graphs
+  task automatic check_pieces(input int unsigned table_buffer, input int unsigned store_buffer,
+                              input int unsigned layer, input bit skip[GRAPHS_PER_WAVE]);
+    tb_cfg_t cfg;
+    int unsigned words;
+    cfg   = slot_cfg[exp_prog[table_buffer]];
+    words = cfg.window_words[layer];
     for (int unsigned slot = 0; slot < slot_count; slot++) begin
-      if (!exp_present[table_buffer][slot] || slot_error[slot]) continue;
+      if (!exp_present[table_buffer][slot] || skip[exp_owner[table_buffer][slot]]) continue;
       for (int unsigned chunk = 0; chunk < chunk_count; chunk++) begin
         logic [CHUNK_W-1:0] expected;
         for (int unsigned lane = 0; lane < chunk_lanes; lane++) begin
@@ -725,6 +739,7 @@ module tb_edge_proc;
     load_base = FEAT_ADDR_W'(base);
     load_wpn = 3'(wpn);
     load_wave_id = WAVE_W'(wave_id);
+    exp_dropped[buffer] = '{default: 0};
     @(negedge clk);
     load_start = 1'b0;
     load_wave  = '0;
@@ -1188,7 +1203,8 @@ module tb_edge_proc;
 
     // Wait until every other lookup has been answered
     waited = 0;
-    while ((u_cache.held == 0 || dut.u_slot_fetch.outstanding != 1 ||
+    while ((u_cache.held == 0 ||
+            dut.u_slot_fetch.outstanding[0] + dut.u_slot_fetch.outstanding[1] != 1 ||
             dut.u_slot_fetch.pending_fetch != '0 || dut.u_slot_fetch.pending_zero != '0 ||
             dut.u_slot_fetch.req_valid) && !slot_fetch_done && waited < FetchTimeout) begin
       @(negedge clk);
@@ -1234,6 +1250,135 @@ module tb_edge_proc;
     // The next wave fetches its own slots
     check_slot_fetch(table_buffer, $urandom_range(1), layer);
     $display("tb_edge_proc: the next slot fetch ran in full");
+  endtask
+
+  // A slot fetch in which one lookup of graph 0 fails while another of graph 0 is never
+  // answered. The fault must come out while the held lookup is still open, the fetch must
+  // end with the lookup wave killed, graph 1 must have its slots in full, and the next
+  // fetch of the tables must make no lookup for graph 0.
+  task automatic check_fill_error_held();
+    tb_graph graphs[2];
+    tb_result results[2];
+    tb_cfg_t cfg;
+    bit skip[GRAPHS_PER_WAVE];
+    int unsigned buffer;
+    int unsigned store_buffer;
+    int unsigned layer;
+    int unsigned cycles;
+    int unsigned held_before;
+    int unsigned edge_before;
+    int unsigned partner_slots;
+    int unsigned waited;
+    int unsigned wave_id;
+    $display("tb_edge_proc: slot fetch with a failed lookup and a held one of the same graph");
+    cfg   = slot_cfg[0];
+    layer = 0;
+    for (int unsigned index = 1; index < MAX_LAYERS; index++) begin
+      if (cfg.window_words[index] > cfg.window_words[layer]) layer = index;
+    end
+    if (cfg.edge_attr_count == 0 || cfg.edge_vocab[0] < 2 || cfg.window_words[layer] == 0) begin
+      report_error("held fill error: program slot 0 has no edge lookups to fail");
+      return;
+    end
+
+    // Graph 0 takes edge code 0 and 1 in its first attribute, graph 1 only code 0
+    graphs[0] = make_graph(cfg, 12, 40, 4);
+    while (graphs[0].edges < 2) graphs[0] = make_graph(cfg, 12, 40, 4);
+    graphs[1] = make_graph(cfg, 12, 40, 4);
+    for (int unsigned edge_index = 0; edge_index < graphs[0].edges; edge_index++) begin
+      graphs[0].edge_code[edge_index][0] = edge_index % 2;
+    end
+    for (int unsigned edge_index = 0; edge_index < graphs[1].edges; edge_index++) begin
+      graphs[1].edge_code[edge_index][0] = 0;
+    end
+    graphs[0].slots = distinct_combos(graphs[0], cfg);
+    graphs[1].slots = distinct_combos(graphs[1], cfg);
+    buffer = 0;
+    set_knobs(1'b0, 0);
+    run_wave("held fill error", graphs, 2'b11, 0, buffer, MODE_NORMAL, results, cycles);
+    partner_slots = 0;
+    for (int unsigned slot = 0; slot < slot_count; slot++) begin
+      if (exp_present[buffer][slot] && exp_owner[buffer][slot] == 1) partner_slots++;
+    end
+
+    // Fail code 1 and hold the first lookup that does not fail, one of graph 0's
+    error_edge_code = 1;
+    error_edge_status = CACHE_SLVERR;
+    u_cache.refuse_percent = 0;
+    u_cache.min_latency = 100;
+    u_cache.max_latency = 300;
+    u_cache.hold_edge = 1;
+    held_before = u_cache.held;
+    store_buffer = $urandom_range(1);
+    wave_id = (load_wave_id + 1) % 4;
+    @(negedge clk);
+    slot_fetch_start = 1'b1;
+    slot_fetch_buf = 1'(store_buffer);
+    slot_fetch_table_buf = 1'(buffer);
+    slot_fetch_prog_slot = 1'b0;
+    slot_fetch_layer = LAYER_W'(layer);
+    slot_fetch_wave = WAVE_W'(wave_id);
+    @(negedge clk);
+    slot_fetch_start = 1'b0;
+    waited = 1;
+    while (!slot_fetch_error[0] && !slot_fetch_done && waited < FetchTimeout) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!slot_fetch_error[0]) begin
+      report_error("held fill error: no fault of graph 0 while its held lookup is open");
+      u_cache.hold_edge = 0;
+      error_edge_code = -1;
+      return;
+    end
+    if (u_cache.held != held_before + 1) begin
+      report_error("held fill error: no lookup was held when the error came out");
+    end
+    if (slot_fetch_error[1] || slot_fetch_code[0] != ERR_FILL_SLVERR) begin
+      report_error($sformatf("held fill error: errors %b, code %s", slot_fetch_error,
+                             slot_fetch_code[0].name()));
+    end
+    $display("tb_edge_proc: graph 0 faulted %0d cycles into the fetch, one lookup held", waited);
+
+    // The fetch ends once graph 1's lookups are answered, after the kill of its wave
+    ended_wave = last_edge_wave;
+    waited = 0;
+    while (!slot_fetch_done && slot_fetch_error[0] && waited < FetchTimeout) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!slot_fetch_done) begin
+      report_error("held fill error: the slot fetch did not end");
+      u_cache.hold_edge = 0;
+      error_edge_code = -1;
+      return;
+    end
+    fetches++;
+    if (!slot_fetch_error[0] || slot_fetch_error[1]) begin
+      report_error($sformatf("held fill error: errors %b at done", slot_fetch_error));
+    end
+    if (kill_cycle[ended_wave] <= edge_lookup_cycle[ended_wave]) begin
+      report_error($sformatf(
+                   "held fill error: lookup wave %0d was not killed before done", ended_wave));
+    end
+    skip = '{1, 0};
+    check_pieces(buffer, store_buffer, layer, skip);
+    exp_dropped[buffer][0] = 1;
+    $display("tb_edge_proc: the fetch ended %0d cycles later, graph 1's slots in full", waited);
+
+    // The next fetch of the tables asks only for graph 1's slots
+    u_cache.hold_edge = 0;
+    set_knobs(1'b0, 0);
+    u_cache.refuse_percent = 0;
+    edge_before = u_cache.edge_lookups;
+    check_slot_fetch(buffer, 1 - store_buffer, layer);
+    if (u_cache.edge_lookups - edge_before != partner_slots) begin
+      report_error($sformatf("held fill error: the next fetch made %0d lookups for %0d slots",
+                             u_cache.edge_lookups - edge_before, partner_slots));
+    end
+    error_edge_code = -1;
+    error_edge_status = CACHE_DECERR;
+    set_knobs(1'b0, 0);
   endtask
 
   // Random graph sizes
@@ -1611,6 +1756,7 @@ module tb_edge_proc;
 
     for (int unsigned step = 0; step < Steps; step++) run_step(step);
     check_wave_end_fetch();
+    check_fill_error_held();
 
     repeat (20) @(negedge clk);
     errors += u_mem.errors + u_cache.errors;

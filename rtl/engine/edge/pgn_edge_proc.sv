@@ -71,6 +71,8 @@ module pgn_edge_proc
   logic                                                 load_accept;
   logic                                                 cancel_end;
   logic                                                 fetch_kill_due;
+  logic                                                 drop_kill;
+  logic                                                 drop_kill_ack;
   logic          [   CACHE_WAVE_W-1:0]                  fetch_kill_wave;
   logic                                                 load_kill_due;
   logic          [   CACHE_WAVE_W-1:0]                  load_kill_wave;
@@ -498,6 +500,8 @@ module pgn_edge_proc
       .rst_n(rst_n),
       .start(slot_fetch_start),
       .abort(fetch_abort),
+      .table_load(load_accept),
+      .table_load_buf(load_buf),
       .store_buf(slot_fetch_buf),
       .table_buf(slot_fetch_table_buf),
       .prog_slot(slot_fetch_prog_slot),
@@ -530,6 +534,8 @@ module pgn_edge_proc
       .piece_req_chunk(route.piece_req_chunk),
       .piece_rsp_valid(route.piece_rsp_valid),
       .piece_rsp_data(route.piece_rsp_data),
+      .kill_request(drop_kill),
+      .kill_ack(drop_kill_ack),
       .done(slot_fetch_done),
       .overflow(slot_fetch_overflow),
       .error(slot_fetch_error),
@@ -569,14 +575,15 @@ module pgn_edge_proc
   assign cache.req_word_count = grant[1] ? slot_req_count : node_req_count;
   assign cache.req_tag = grant[1] ? slot_req_tag : node_req_tag;
   assign cache.req_wave = grant[1] ? fetch_lookup_wave : load_lookup_wave;
-  assign cache.kill_valid = flush || load_kill_due || fetch_kill_due;
+  assign cache.kill_valid = flush || load_kill_due || fetch_kill_due || drop_kill;
   assign cache.kill_wave = kill_wave;
   assign node_req_ready = grant[0] && cache.req_ready;
   assign slot_req_ready = grant[1] && cache.req_ready;
 
   // Kill the wave of a cancelled load or an ended slot fetch again once its last lookup
   // is taken. The cache marks a wave live at its next lookup, and a request held at the
-  // port when the wave expired reaches the cache after the kill.
+  // port when the wave expired reaches the cache after the kill. A slot fetch that
+  // dropped lookups asks for its own kill before it reports done.
   assign cancel_end = (state == LOAD_CANCEL) && !loader_busy && !encoder_busy && !tables_busy;
 
   always_comb begin
@@ -584,10 +591,14 @@ module pgn_edge_proc
       kill_wave = {life[flush_wave], flush_wave};
     end else if (load_kill_due) begin
       kill_wave = load_kill_wave;
-    end else begin
+    end else if (fetch_kill_due) begin
       kill_wave = fetch_kill_wave;
+    end else begin
+      kill_wave = fetch_lookup_wave;
     end
   end
+
+  assign drop_kill_ack = drop_kill && !flush && !load_kill_due && !fetch_kill_due;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

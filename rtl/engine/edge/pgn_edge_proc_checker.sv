@@ -46,7 +46,8 @@ module pgn_edge_proc_checker
     input logic        [    (1<<WAVE_W)-1:0]             wave_end,
     input logic                                          kill_valid,
     input logic        [   CACHE_WAVE_W-1:0]             kill_wave,
-    input logic        [   CACHE_WAVE_W-1:0]             fetch_lookup_wave
+    input logic        [   CACHE_WAVE_W-1:0]             fetch_lookup_wave,
+    input logic                                          drop_kill_ack
 );
 
   // Control outputs are known
@@ -179,6 +180,12 @@ module pgn_edge_proc_checker
       !rst_n
   )) kill_expected |-> kill_wait < 4'd8);
 
+  // The kill that a slot fetch asks for after dropping lookups names its lookup wave
+  a_drop_kill_sent :
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) drop_kill_ack |-> kill_valid && (kill_wave == fetch_lookup_wave));
+
   // Encoding writes: held until taken, inside the feature memory
   a_enc_held :
   assert property (@(posedge clk) disable iff ($sampled(
@@ -264,5 +271,6 @@ bind pgn_edge_proc pgn_edge_proc_checker u_checker (
     .wave_end(wave_end),
     .kill_valid(cache.kill_valid),
     .kill_wave(cache.kill_wave),
-    .fetch_lookup_wave(fetch_lookup_wave)
+    .fetch_lookup_wave(fetch_lookup_wave),
+    .drop_kill_ack(drop_kill_ack)
 );

@@ -8,6 +8,8 @@ module pgn_edge_slot_fetch
     input  logic                                                rst_n,
     input  logic                                                start,
     input  logic                                                abort,
+    input  logic                                                table_load,
+    input  logic                                                table_load_buf,
     input  logic                                                store_buf,
     input  logic                                                table_buf,
     input  logic                                                prog_slot,
@@ -40,6 +42,8 @@ module pgn_edge_slot_fetch
     input  logic          [    CHUNK_IDX_W-1:0]                 piece_req_chunk,
     output logic                                                piece_rsp_valid,
     output logic          [        CHUNK_W-1:0]                 piece_rsp_data,
+    output logic                                                kill_request,
+    input  logic                                                kill_ack,
     output logic                                                done,
     output logic          [GRAPHS_PER_WAVE-1:0]                 overflow,
     output logic          [GRAPHS_PER_WAVE-1:0]                 error,
@@ -52,35 +56,46 @@ module pgn_edge_slot_fetch
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [SLOT_STORE_ADDR_W-1:0] store_addr_t;
 
-  logic                            active;
-  logic                            store_q;
-  logic                            table_q;
-  logic                            prog_q;
-  logic         [CACHE_WORD_W-1:0] offset;
-  logic         [             2:0] words;
-  logic         [   MAX_SLOTS-1:0] pending_fetch;
-  logic         [   MAX_SLOTS-1:0] pending_zero;
-  logic         [ SLOT_WORD_W-1:0] zero_word;
-  logic         [OutstandingW-1:0] outstanding;
-  logic         [   BACKOFF_W-1:0] backoff;
-  edge_window_t                    window;
-  logic         [             2:0] window_words;
+  logic                                                    active;
+  logic                                                    store_q;
+  logic                                                    table_q;
+  logic                                                    prog_q;
+  logic         [   CACHE_WORD_W-1:0]                      offset;
+  logic         [                2:0]                      words;
+  logic         [      MAX_SLOTS-1:0]                      pending_fetch;
+  logic         [      MAX_SLOTS-1:0]                      pending_zero;
+  logic         [    SLOT_WORD_W-1:0]                      zero_word;
+  logic         [GRAPHS_PER_WAVE-1:0][   OutstandingW-1:0] outstanding;
+  logic         [                1:0][GRAPHS_PER_WAVE-1:0] dropped;
+  logic                                                    abandoned;
+  logic         [      BACKOFF_W-1:0]                      backoff;
+  edge_window_t                                            window;
+  logic         [                2:0]                      window_words;
 
-  slot_t                           pick_slot;
-  slot_t                           zero_slot;
-  logic                            issue;
-  logic                            response_ok;
-  logic                            response_end;
-  slot_t                           response_slot;
-  logic                            response_owner;
-  logic                            response_error;
-  logic                            zero_write;
-  logic                            store_write;
-  store_addr_t                     store_write_address;
-  logic         [      WORD_W-1:0] store_write_data;
-  logic         [      WORD_W-1:0] store_rdata;
-  logic                            piece_valid;
-  logic                            piece_high;
+  slot_t                                                   pick_slot;
+  slot_t                                                   zero_slot;
+  logic                                                    issue;
+  logic                                                    issue_owner;
+  logic                                                    response_take;
+  logic                                                    response_ok;
+  logic                                                    response_end;
+  slot_t                                                   response_slot;
+  logic                                                    response_owner;
+  logic                                                    response_error;
+  logic         [GRAPHS_PER_WAVE-1:0]                      drop;
+  logic         [GRAPHS_PER_WAVE-1:0]                      count_up;
+  logic         [GRAPHS_PER_WAVE-1:0]                      count_down;
+  logic         [      MAX_SLOTS-1:0]                      fetch_next;
+  logic         [      MAX_SLOTS-1:0]                      start_skip;
+  logic         [      MAX_SLOTS-1:0]                      drop_slots;
+  logic                                                    all_clear;
+  logic                                                    zero_write;
+  logic                                                    store_write;
+  store_addr_t                                             store_write_address;
+  logic         [         WORD_W-1:0]                      store_write_data;
+  logic         [         WORD_W-1:0]                      store_rdata;
+  logic                                                    piece_valid;
+  logic                                                    piece_high;
 
   // Window of the layer, at most one slot's worth of words
   assign window = windows[prog_slot][layer];
@@ -127,16 +142,54 @@ module pgn_edge_slot_fetch
   assign req_word_offset = offset;
   assign req_word_count = CACHE_COUNT_W'(words);
 
-  // Responses
+  // Responses, but none for a graph whose lookups were dropped after a fill error
   assign response_slot = rsp_slot;
   assign response_owner = slot_owner[table_q][response_slot];
-  assign response_ok = rsp_valid && (rsp_status == CACHE_OK);
-  assign response_end = rsp_valid && (rsp_last || (rsp_status != CACHE_OK));
-  assign response_error = rsp_valid &&
+  assign response_take = rsp_valid && !dropped[table_q][response_owner];
+  assign response_ok = response_take && (rsp_status == CACHE_OK);
+  assign response_end = response_take && (rsp_last || (rsp_status != CACHE_OK));
+  assign response_error = response_take &&
       ((rsp_status == CACHE_SLVERR) || (rsp_status == CACHE_DECERR));
+  assign issue_owner = slot_owner[table_q][pick_slot];
+
+  // Drop the rest of a graph's lookups once one of them fails
+  for (genvar graph = 0; graph < GRAPHS_PER_WAVE; graph++) begin : g_drop
+    assign drop[graph] = active && response_error && (response_owner == 1'(graph)) && !abort;
+  end
+
+  always_comb begin
+    start_skip = '0;
+    drop_slots = '0;
+    for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
+      start_skip[slot] = dropped[table_buf][slot_owner[table_buf][slot]];
+      drop_slots[slot] = drop[slot_owner[table_q][slot]];
+    end
+  end
 
   // Zero words go in when no response word needs the store
   assign zero_write = active && !response_ok && (pending_zero != '0);
+
+  // A fetch that dropped lookups has its lookup wave killed before it reports done. The
+  // kill closes the fills that they wait on, and a later fetch of the wave reuses the
+  // lookup wave, so it must not start before the kill.
+  assign all_clear = (pending_fetch == '0) && (pending_zero == '0) && (outstanding == '0) &&
+      !req_valid;
+
+  always_comb begin
+    fetch_next = pending_fetch;
+    if (issue) begin
+      fetch_next[pick_slot] = 1'b0;
+    end
+    if (response_take && (rsp_status == CACHE_REFUSED)) begin
+      fetch_next[response_slot] = 1'b1;
+    end
+    fetch_next &= ~drop_slots;
+  end
+
+  for (genvar graph = 0; graph < GRAPHS_PER_WAVE; graph++) begin : g_count
+    assign count_up[graph]   = issue && (issue_owner == 1'(graph));
+    assign count_down[graph] = response_end && (response_owner == 1'(graph));
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -151,6 +204,8 @@ module pgn_edge_slot_fetch
       pending_zero  <= '0;
       zero_word     <= '0;
       outstanding   <= '0;
+      abandoned     <= 1'b0;
+      kill_request  <= 1'b0;
     end else begin
       done <= 1'b0;
       if (start) begin
@@ -160,20 +215,21 @@ module pgn_edge_slot_fetch
         prog_q        <= prog_slot;
         offset        <= window.offset;
         words         <= window_words;
-        pending_fetch <= (window_words != '0) ? slot_present[table_buf] : '0;
+        pending_fetch <= (window_words != '0) ? (slot_present[table_buf] & ~start_skip) : '0;
         pending_zero  <= (window_words != FullWords) ? slot_present[table_buf] : '0;
         zero_word     <= window_words[SLOT_WORD_W-1:0];
+        abandoned     <= 1'b0;
+        kill_request  <= 1'b0;
       end else if (active) begin
-        if (issue) begin
-          pending_fetch[pick_slot] <= 1'b0;
-        end
-        if (rsp_valid && (rsp_status == CACHE_REFUSED)) begin
-          pending_fetch[response_slot] <= 1'b1;
-        end
-        if (issue && !response_end) begin
-          outstanding <= outstanding + 1'b1;
-        end else if (response_end && !issue) begin
-          outstanding <= outstanding - 1'b1;
+        pending_fetch <= fetch_next;
+        for (int unsigned graph = 0; graph < GRAPHS_PER_WAVE; graph++) begin
+          if (drop[graph]) begin
+            outstanding[graph] <= '0;
+          end else if (count_up[graph] && !count_down[graph]) begin
+            outstanding[graph] <= outstanding[graph] + 1'b1;
+          end else if (count_down[graph] && !count_up[graph]) begin
+            outstanding[graph] <= outstanding[graph] - 1'b1;
+          end
         end
         if (zero_write) begin
           zero_word <= zero_word + 1'b1;
@@ -182,9 +238,19 @@ module pgn_edge_slot_fetch
             zero_word               <= words[SLOT_WORD_W-1:0];
           end
         end
-        if ((pending_fetch == '0) && (pending_zero == '0) && (outstanding == '0) && !req_valid) begin
+        if ((all_clear && !abandoned) || (kill_request && kill_ack)) begin
           active <= 1'b0;
           done   <= 1'b1;
+        end
+
+        // Kill the lookup wave before done once a lookup was dropped
+        if (drop != '0) begin
+          abandoned <= 1'b1;
+        end
+        if (kill_request && kill_ack) begin
+          kill_request <= 1'b0;
+        end else if (all_clear && abandoned) begin
+          kill_request <= 1'b1;
         end
 
         // Stop waiting for the lookups of an expired wave, whose responses are dropped
@@ -192,7 +258,21 @@ module pgn_edge_slot_fetch
           pending_fetch <= '0;
           pending_zero  <= '0;
           outstanding   <= '0;
+          abandoned     <= 1'b0;
+          kill_request  <= 1'b0;
         end
+      end
+    end
+  end
+
+  // Graphs whose lookups are dropped, kept with the tables until a load replaces them
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dropped <= '0;
+    end else begin
+      dropped[table_q] <= dropped[table_q] | drop;
+      if (table_load) begin
+        dropped[table_load_buf] <= '0;
       end
     end
   end
@@ -208,14 +288,15 @@ module pgn_edge_slot_fetch
     end
   end
 
-  // Overflow and fill errors of the graph owning the slot. An aborted fetch reports
-  // neither, because its wave's context may already hold the next wave when it ends.
+  // Overflow and fill errors of the graph owning the slot. A fill error is shown from
+  // its response until the fetch is done. An aborted fetch reports neither, because its
+  // wave's context may already hold the next wave when it ends.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       overflow <= '0;
       error    <= '0;
       code     <= '{default: ERR_NONE};
-    end else if (start || abort) begin
+    end else if (start || abort || done) begin
       overflow <= '0;
       error    <= '0;
       code     <= '{default: ERR_NONE};
@@ -223,7 +304,7 @@ module pgn_edge_slot_fetch
       if (response_ok && rsp_overflow) begin
         overflow[response_owner] <= 1'b1;
       end
-      if (response_error && !error[response_owner]) begin
+      if (drop[response_owner]) begin
         error[response_owner] <= 1'b1;
         code[response_owner]  <= (rsp_status == CACHE_SLVERR) ? ERR_FILL_SLVERR : ERR_FILL_DECERR;
       end
