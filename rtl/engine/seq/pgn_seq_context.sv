@@ -124,8 +124,7 @@ module pgn_seq_context
         end else if (weight_fault && (current == ContextWidth'(c))) begin
           report_now[c][g]  = 1'b1;
           report_code[c][g] = ERR_WEIGHT_BUS;
-        end else if (slot_fetch_done && slot_fetch_error[g] &&
-                     (fetch_owner == ContextWidth'(c))) begin
+        end else if (slot_fetch_error[g] && (fetch_owner == ContextWidth'(c))) begin
           report_now[c][g]  = 1'b1;
           report_code[c][g] = slot_fetch_code[g];
         end else if (wb_complete[c][g]) begin
