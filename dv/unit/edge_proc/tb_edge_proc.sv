@@ -1328,15 +1328,16 @@ module tb_edge_proc;
     if (!slot_fetch_error[0]) begin
       report_error("held fill error: no fault of graph 0 while its held lookup is open");
       u_cache.hold_edge = 0;
-      error_edge_code = -1;
+      error_edge_code   = -1;
       return;
     end
     if (u_cache.held != held_before + 1) begin
       report_error("held fill error: no lookup was held when the error came out");
     end
     if (slot_fetch_error[1] || slot_fetch_code[0] != ERR_FILL_SLVERR) begin
-      report_error($sformatf("held fill error: errors %b, code %s", slot_fetch_error,
-                             slot_fetch_code[0].name()));
+      report_error(
+          $sformatf(
+          "held fill error: errors %b, code %s", slot_fetch_error, slot_fetch_code[0].name()));
     end
     $display("tb_edge_proc: graph 0 faulted %0d cycles into the fetch, one lookup held", waited);
 
@@ -1350,7 +1351,7 @@ module tb_edge_proc;
     if (!slot_fetch_done) begin
       report_error("held fill error: the slot fetch did not end");
       u_cache.hold_edge = 0;
-      error_edge_code = -1;
+      error_edge_code   = -1;
       return;
     end
     fetches++;
@@ -1373,12 +1374,127 @@ module tb_edge_proc;
     edge_before = u_cache.edge_lookups;
     check_slot_fetch(buffer, 1 - store_buffer, layer);
     if (u_cache.edge_lookups - edge_before != partner_slots) begin
-      report_error($sformatf("held fill error: the next fetch made %0d lookups for %0d slots",
-                             u_cache.edge_lookups - edge_before, partner_slots));
+      report_error($sformatf(
+                   "held fill error: the next fetch made %0d lookups for %0d slots",
+                   u_cache.edge_lookups - edge_before,
+                   partner_slots
+                   ));
     end
-    error_edge_code = -1;
+    error_edge_code   = -1;
     error_edge_status = CACHE_DECERR;
     set_knobs(1'b0, 0);
+  endtask
+
+  // A slot fetch in which graph 0's only lookups fail while one of graph 1 is never
+  // answered. Graph 0's fault must come out while the fetch still waits for graph 1, and
+  // the expiry of the wave must then end the fetch without flags.
+  task automatic check_fill_error_partner_held();
+    tb_graph graphs[2];
+    tb_result results[2];
+    tb_cfg_t cfg;
+    int unsigned buffer;
+    int unsigned layer;
+    int unsigned cycles;
+    int unsigned held_before;
+    int unsigned waited;
+    int unsigned wave_id;
+    $display("tb_edge_proc: slot fetch with a failed lookup beside a held one of the partner");
+    cfg   = slot_cfg[0];
+    layer = 0;
+    for (int unsigned index = 1; index < MAX_LAYERS; index++) begin
+      if (cfg.window_words[index] > cfg.window_words[layer]) layer = index;
+    end
+
+    // Graph 0 takes edge code 1 in its first attribute, graph 1 code 0
+    graphs[0] = make_graph(cfg, 12, 40, 4);
+    while (graphs[0].edges == 0) graphs[0] = make_graph(cfg, 12, 40, 4);
+    graphs[1] = make_graph(cfg, 12, 40, 4);
+    while (graphs[1].edges == 0) graphs[1] = make_graph(cfg, 12, 40, 4);
+    for (int unsigned edge_index = 0; edge_index < graphs[0].edges; edge_index++) begin
+      graphs[0].edge_code[edge_index][0] = 1;
+    end
+    for (int unsigned edge_index = 0; edge_index < graphs[1].edges; edge_index++) begin
+      graphs[1].edge_code[edge_index][0] = 0;
+    end
+    graphs[0].slots = distinct_combos(graphs[0], cfg);
+    graphs[1].slots = distinct_combos(graphs[1], cfg);
+    buffer = 1;
+    set_knobs(1'b0, 0);
+    run_wave("held partner lookup", graphs, 2'b11, 0, buffer, MODE_NORMAL, results, cycles);
+
+    // Fail code 1 and hold the first lookup that does not fail, one of graph 1's
+    error_edge_code = 1;
+    error_edge_status = CACHE_DECERR;
+    u_cache.refuse_percent = 0;
+    u_cache.min_latency = 100;
+    u_cache.max_latency = 300;
+    u_cache.hold_edge = 1;
+    held_before = u_cache.held;
+    wave_id = (load_wave_id + 3) % 4;
+    @(negedge clk);
+    slot_fetch_start = 1'b1;
+    slot_fetch_buf = 1'($urandom_range(1));
+    slot_fetch_table_buf = 1'(buffer);
+    slot_fetch_prog_slot = 1'b0;
+    slot_fetch_layer = LAYER_W'(layer);
+    slot_fetch_wave = WAVE_W'(wave_id);
+    @(negedge clk);
+    slot_fetch_start = 1'b0;
+    waited = 1;
+    while (!slot_fetch_error[0] && !slot_fetch_done && waited < FetchTimeout) begin
+      @(negedge clk);
+      waited++;
+    end
+    u_cache.hold_edge = 0;
+    error_edge_code   = -1;
+    if (!slot_fetch_error[0] || slot_fetch_done) begin
+      report_error("held partner: no fault of graph 0 while graph 1's lookup is open");
+      return;
+    end
+    if (u_cache.held != held_before + 1 || slot_fetch_error[1] ||
+        slot_fetch_code[0] != ERR_FILL_DECERR) begin
+      report_error($sformatf(
+                   "held partner: held %0d, errors %b, code %s",
+                   u_cache.held - held_before,
+                   slot_fetch_error,
+                   slot_fetch_code[0].name()
+                   ));
+    end
+    $display("tb_edge_proc: graph 0 faulted %0d cycles into the fetch, graph 1 held", waited);
+
+    // The fetch keeps waiting for graph 1 until its wave expires
+    repeat (500) begin
+      @(negedge clk);
+      if (slot_fetch_done) begin
+        report_error("held partner: the slot fetch ended while graph 1's lookup is open");
+        return;
+      end
+    end
+    ended_wave = last_edge_wave;
+    flush = 1'b1;
+    flush_wave = WAVE_W'(wave_id);
+    @(negedge clk);
+    flush  = 1'b0;
+    waited = 1;
+    while (!slot_fetch_done && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!slot_fetch_done) begin
+      report_error("held partner: the slot fetch did not end with its wave");
+      return;
+    end
+    fetches++;
+    if (slot_fetch_error != '0 || slot_fetch_overflow != '0) begin
+      report_error("held partner: the expired fetch reported flags");
+    end
+    repeat (4) @(negedge clk);
+    if (kill_cycle[ended_wave] <= edge_lookup_cycle[ended_wave]) begin
+      report_error($sformatf("held partner: lookup wave %0d was not killed", ended_wave));
+    end
+    exp_dropped[buffer][0] = 1;
+    set_knobs(1'b0, 0);
+    $display("tb_edge_proc: the expired fetch ended %0d cycles after the flush", waited);
   endtask
 
   // Random graph sizes
@@ -1757,6 +1873,7 @@ module tb_edge_proc;
     for (int unsigned step = 0; step < Steps; step++) run_step(step);
     check_wave_end_fetch();
     check_fill_error_held();
+    check_fill_error_partner_held();
 
     repeat (20) @(negedge clk);
     errors += u_mem.errors + u_cache.errors;
