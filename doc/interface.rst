@@ -1277,6 +1277,13 @@ Memory errors
      - Logged with source 0 and ``WRITE_SLVERR`` or ``WRITE_DECERR``. The record or
        entry counts as written.
 
+A failed lookup of the edge rows that a layer reads (the layer's slot vectors) faults
+the graph as soon as the failed answer reaches its engine. It does not wait for the
+other lookups of that layer, even one that is never answered. The graph then makes no
+further lookups, and the graph that shares its wave runs unchanged. A failed lookup of
+a node encoding faults the graph when its load ends, so a load that also waits on a
+lookup that is never answered expires instead (see Watchdog).
+
 Layer barrier
 ~~~~~~~~~~~~~
 
