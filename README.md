@@ -235,22 +235,25 @@ reason.
   synthesis guide, section Results. Its flat synthesis ran out of memory, so its MPUs
   and gathers are built once.
 - A wave that ends with every graph reported while the slot fetch of its next layer
-  waits on a table read that never returns kept the engine's slot fetch busy, so the
-  next wave could not fetch its slots and could expire. The sequencer now tells the edge
-  processor on `wave_end`, which ends the fetch and drops its lookups by wave tag. The
-  edge processor testbench holds one slot-fetch lookup for good, ends its wave and then
-  runs the next fetch in full (`make test-unit T=edge_proc`, seed 1). It passes in both
-  simulators, and it failed on the previous design in the simulator. The top-level case
-  `wave_end_fetch` fails (listed in `dv/known_failing.txt`), so the item stays. It ends
-  a wave whose only graph's fill fails with SLVERR while another fill of the same slot
-  fetch is held for good, but the edge processor keeps a fetch's fill errors until every
-  lookup of the fetch has been answered. The graph therefore expires with `WATCHDOG`
-  instead of being recorded with `FILL_SLVERR`, and its wave ends by its watchdog, which
-  the design handled before `wave_end` too. The other 39 graphs are bit-exact. The
-  interface specification (section Memory errors) says that every graph that waits on a
-  failed lookup faults with `FILL_SLVERR` but not when, so the case and the design
-  disagree on a point that the specification leaves open. No top-level case yet ends a
-  wave by its records while a table read of its fetch is outstanding.
+  waits on a table read that never returns no longer holds the engine's slot fetch. The
+  sequencer tells the edge processor on `wave_end`, which ends the fetch and drops its
+  lookups by wave tag. A graph whose slot-fetch lookup fails is faulted in the cycle
+  after the failed answer reaches the edge processor, and the sequencer records it
+  there, whether or not other lookups of the fetch are outstanding. The edge processor
+  then drops the graph's other lookups for the rest of its wave and, before the fetch
+  reports done, kills the fetch's lookup wave in the cache, so a late answer reaches
+  no later fetch. The edge processor testbench (`make test-unit T=edge_proc`, seed 1)
+  ends a fetch by its wave with one lookup held, ends a fetch with one lookup of graph 0
+  failed and another held while graph 1 gets its slots in full, and shows graph 0's
+  error while a lookup of graph 1 is held. It passes in both simulators, and the
+  second of these cases failed on the previous design. `wave_end_fetch` passes in the
+  simulator (`make run/sim/wave_end_fetch`): its graph is recorded with `FILL_SLVERR`
+  40 cycles after the failed row is answered, while the held row is still outstanding,
+  and the other 39 graphs are bit-exact. A failed lookup of a node encoding still
+  faults its graph only when the load ends, so a load that also waits on a lookup that
+  never returns expires with `WATCHDOG`, as the interface specification (section
+  Memory errors) states. No top-level case fails one graph's slot-fetch lookup while
+  its partner still fetches.
 - The barrier lead's top-level cases (`lead_zero`, `lead_slot_wait`,
   `lead_identical_gin`, `lead_identical_gat`, `lead_mid_job`, `lead_faults`) and
   `mshr_held_fill` pass in the simulator in `make test`, but only `lead_zero` also runs
