@@ -157,7 +157,7 @@ Measured results:
 | Feature memory at 2.5 ns | +93 ps (+72 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
 | Scatter at 2.5 ns | +80 ps (+65 ps layout estimate) | met | `make synth-unit U=pgn_scatter` |
 | GEMM unit at 2.5 ns | +188 ps (+105 ps layout estimate) | met | `make synth-unit U=pgn_gemm` |
-| Edge processor at 2.5 ns | +16 ps (+78 ps layout estimate) | met | `make synth-unit U=pgn_edge_proc` |
+| Edge processor at 2.5 ns | -62 ps (+7 ps layout estimate), on the node encoder's partial-sum add | met | `make synth-unit U=pgn_edge_proc SYN_THREADS=1` |
 | Engine sequencer at 2.5 ns | +333 ps (+57 ps layout estimate) | met | `make synth-unit U=pgn_engine_seq` |
 | Memory engine at 2.5 ns | +239 ps (+269 ps layout estimate) | met | `make synth-unit U=pgn_mem_engine` |
 | One engine at 2.5 ns, MPUs, gathers and trees built once | 2.85 M cells, -833 ps (-143 ps layout estimate) | met, within 2.3 M cells | `make synth-unit U=pgn_engine SYN_UNIT_KEEP="pgn_mpu pgn_gather pgn_gemm_tree"` |
@@ -200,9 +200,10 @@ reason.
   request drove the address pins of the edge processor's 16 slot-store macros from one
   adder cell (-398 ps) and now leaves the scatter from a register, and synthesis shared
   the write-back's request-end adder with its per-graph beat counts (-65 ps). The edge
-  processor alone meets 2.5 ns in its last run (+16 ps, +78 ps in the layout
-  estimate), after a run that missed by 193 ps in the ideal-clock timing (see
-  `syn/README.rst`).
+  processor alone misses 2.5 ns by 62 ps in the ideal-clock timing of its last run, on
+  the node encoder's partial-sum add, and meets it by 7 ps in the layout estimate. The
+  run before met it (+16 ps, +78 ps in the layout estimate), and one before that missed
+  by 193 ps (see `syn/README.rst`).
 - The whole top misses 2.5 ns in both of its runs since the rework: 21.77 M cells and
   -1,459 ps in the ideal-clock timing, -18 ps in the layout estimate (`make synth`).
   The estimate misses on paths into the borders of the kept engines. Two runs of the
@@ -268,11 +269,11 @@ reason.
   `mshr_held_fill` show it, and the cache testbench failed on the previous design. A
   closed fill that still has waiters and the new fill of the same key can both install,
   in two ways of one set, which wastes a way until one of them is evicted.
-- The synthesis, layout and equivalence figures of the engine sequencer and the
-  synthesis figure of the edge processor were taken before the sequencer gained
-  `wave_end` and was split into `pgn_seq_load`, `pgn_seq_context` and `pgn_seq_drain`,
-  and have not been taken again. The edge processor, whose last run met 2.5 ns by 16 ps,
-  gained one term in its slot-fetch abort. The node encoder (`pgn_edge_node_enc`) has
+- The synthesis, layout and equivalence figures of the engine sequencer were taken
+  before the sequencer gained `wave_end` and was split into `pgn_seq_load`,
+  `pgn_seq_context` and `pgn_seq_drain`, and have not been taken again. The edge
+  processor was synthesized again after its slot fetch learned to drop the lookups of a
+  graph whose fill failed (see the item on the engine). The node encoder (`pgn_edge_node_enc`) has
   598 lines of logic and is not split.
 - The routed stage takes 86.0 cycles per chunk on the 40-node molecule. This meets the
   review's cost bound (115) but not the architecture's estimate of about 1.5N plus a
