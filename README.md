@@ -238,23 +238,24 @@ reason.
 - A wave that ends with every graph reported while the slot fetch of its next layer
   waits on a table read that never returns no longer holds the engine's slot fetch. The
   sequencer tells the edge processor on `wave_end`, which ends the fetch and drops its
-  lookups by wave tag. A graph whose slot-fetch lookup fails is faulted in the cycle
-  after the failed answer reaches the edge processor, and the sequencer records it
-  there, whether or not other lookups of the fetch are outstanding. The edge processor
-  then drops the graph's other lookups for the rest of its wave and, before the fetch
-  reports done, kills the fetch's lookup wave in the cache, so a late answer reaches
-  no later fetch. The edge processor testbench (`make test-unit T=edge_proc`, seed 1)
-  ends a fetch by its wave with one lookup held, ends a fetch with one lookup of graph 0
-  failed and another held while graph 1 gets its slots in full, and shows graph 0's
-  error while a lookup of graph 1 is held. It passes in both simulators, and the
-  second of these cases failed on the previous design. `wave_end_fetch` passes in the
-  simulator (`make run/sim/wave_end_fetch`): its graph is recorded with `FILL_SLVERR`
-  40 cycles after the failed row is answered, while the held row is still outstanding,
-  and the other 39 graphs are bit-exact. A failed lookup of a node encoding still
-  faults its graph only when the load ends, so a load that also waits on a lookup that
-  never returns expires with `WATCHDOG`, as the interface specification (section
-  Memory errors) states. No top-level case fails one graph's slot-fetch lookup while
-  its partner still fetches.
+  lookups by wave tag. A graph whose slot-fetch lookup fails is faulted two cycles
+  after the failed answer arrives at the edge processor's cache port, and the sequencer
+  records the fault in that cycle, whether or not other lookups of the fetch are
+  outstanding. The edge processor then drops the graph's other lookups for the rest of
+  its wave and, before the fetch reports done, kills the fetch's lookup wave in the
+  cache, so a late answer reaches no later fetch. The edge processor testbench
+  (`make test-unit T=edge_proc`, seed 1) ends a fetch by its wave with one lookup held,
+  ends a fetch with one lookup of graph 0 failed and another held while graph 1 gets
+  its slots in full, and shows graph 0's error while a lookup of graph 1 is held. It
+  passes in both simulators, and the second of these cases failed on the previous
+  design. `wave_end_fetch` passes in the simulator (`make run/sim/wave_end_fetch`, seed
+  1): its graph is logged with `FILL_SLVERR` at cycle 7,890, 40 cycles after the memory
+  model releases the failed row and while the held row is still outstanding, and the
+  other 39 graphs are bit-exact. It has not run in Verilator on this design. A failed
+  lookup of a node encoding still faults its graph only when the load ends, so a load
+  that also waits on a lookup that never returns expires with `WATCHDOG`, as the
+  interface specification (section Memory errors) states. No top-level case fails one
+  graph's slot-fetch lookup while its partner still fetches.
 - The barrier lead's top-level cases (`lead_zero`, `lead_slot_wait`,
   `lead_identical_gin`, `lead_identical_gat`, `lead_mid_job`, `lead_faults`) and
   `mshr_held_fill` pass in the simulator in `make test`, but only `lead_zero` also runs
