@@ -159,7 +159,7 @@ Measured results:
 | Feature memory at 2.5 ns | +93 ps (+72 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
 | Scatter at 2.5 ns | +80 ps (+65 ps layout estimate) | met | `make synth-unit U=pgn_scatter` |
 | GEMM unit at 2.5 ns | +188 ps (+105 ps layout estimate) | met | `make synth-unit U=pgn_gemm` |
-| Edge processor at 2.5 ns | +16 ps (+78 ps layout estimate) | met | `make synth-unit U=pgn_edge_proc` |
+| Edge processor at 2.5 ns | -62 ps (+7 ps layout estimate), on the node encoder's partial-sum add | met | `make synth-unit U=pgn_edge_proc SYN_THREADS=1` |
 | Engine sequencer at 2.5 ns | +333 ps (+57 ps layout estimate) | met | `make synth-unit U=pgn_engine_seq` |
 | Memory engine at 2.5 ns | +239 ps (+269 ps layout estimate) | met | `make synth-unit U=pgn_mem_engine` |
 | One engine at 2.5 ns, MPUs, gathers and trees built once | 2.85 M cells, -833 ps (-143 ps layout estimate) | met, within 2.3 M cells | `make synth-unit U=pgn_engine SYN_UNIT_KEEP="pgn_mpu pgn_gather pgn_gemm_tree"` |
@@ -202,9 +202,10 @@ reason.
   request drove the address pins of the edge processor's 16 slot-store macros from one
   adder cell (-398 ps) and now leaves the scatter from a register, and synthesis shared
   the write-back's request-end adder with its per-graph beat counts (-65 ps). The edge
-  processor alone meets 2.5 ns in its last run (+16 ps, +78 ps in the layout
-  estimate), after a run that missed by 193 ps in the ideal-clock timing (see
-  `syn/README.rst`).
+  processor alone misses 2.5 ns by 62 ps in the ideal-clock timing of its last run, on
+  the node encoder's partial-sum add, and meets it by 7 ps in the layout estimate. The
+  run before met it (+16 ps, +78 ps in the layout estimate), and one before that missed
+  by 193 ps (see `syn/README.rst`).
 - The whole top misses 2.5 ns in both of its runs since the rework: 21.77 M cells and
   -1,459 ps in the ideal-clock timing, -18 ps in the layout estimate (`make synth`).
   The estimate misses on paths into the borders of the kept engines. Two runs of the
@@ -237,22 +238,26 @@ reason.
   synthesis guide, section Results. Its flat synthesis ran out of memory, so its MPUs
   and gathers are built once.
 - A wave that ends with every graph reported while the slot fetch of its next layer
-  waits on a table read that never returns kept the engine's slot fetch busy, so the
-  next wave could not fetch its slots and could expire. The sequencer now tells the edge
-  processor on `wave_end`, which ends the fetch and drops its lookups by wave tag. The
-  edge processor testbench holds one slot-fetch lookup for good, ends its wave and then
-  runs the next fetch in full (`make test-unit T=edge_proc`, seed 1). It passes in both
-  simulators, and it failed on the previous design in the simulator. The top-level case
-  `wave_end_fetch` fails (listed in `dv/known_failing.txt`), so the item stays. It ends
-  a wave whose only graph's fill fails with SLVERR while another fill of the same slot
-  fetch is held for good, but the edge processor keeps a fetch's fill errors until every
-  lookup of the fetch has been answered. The graph therefore expires with `WATCHDOG`
-  instead of being recorded with `FILL_SLVERR`, and its wave ends by its watchdog, which
-  the design handled before `wave_end` too. The other 39 graphs are bit-exact. The
-  interface specification (section Memory errors) says that every graph that waits on a
-  failed lookup faults with `FILL_SLVERR` but not when, so the case and the design
-  disagree on a point that the specification leaves open. No top-level case yet ends a
-  wave by its records while a table read of its fetch is outstanding.
+  waits on a table read that never returns no longer holds the engine's slot fetch. The
+  sequencer tells the edge processor on `wave_end`, which ends the fetch and drops its
+  lookups by wave tag. A graph whose slot-fetch lookup fails is faulted two cycles
+  after the failed answer arrives at the edge processor's cache port, and the sequencer
+  records the fault in that cycle, whether or not other lookups of the fetch are
+  outstanding. The edge processor then drops the graph's other lookups for the rest of
+  its wave and, before the fetch reports done, kills the fetch's lookup wave in the
+  cache, so a late answer reaches no later fetch. The edge processor testbench
+  (`make test-unit T=edge_proc`, seed 1) ends a fetch by its wave with one lookup held,
+  ends a fetch with one lookup of graph 0 failed and another held while graph 1 gets
+  its slots in full, and shows graph 0's error while a lookup of graph 1 is held. It
+  passes in both simulators, and the second of these cases failed on the previous
+  design. `wave_end_fetch` passes in the simulator (`make run/sim/wave_end_fetch`, seed
+  1): its graph is logged with `FILL_SLVERR` at cycle 7,890, 40 cycles after the memory
+  model releases the failed row and while the held row is still outstanding, and the
+  other 39 graphs are bit-exact. It has not run in Verilator on this design. A failed
+  lookup of a node encoding still faults its graph only when the load ends, so a load
+  that also waits on a lookup that never returns expires with `WATCHDOG`, as the
+  interface specification (section Memory errors) states. No top-level case fails one
+  graph's slot-fetch lookup while its partner still fetches.
 - The barrier lead's top-level cases (`lead_zero`, `lead_slot_wait`,
   `lead_identical_gin`, `lead_identical_gat`, `lead_mid_job`, `lead_faults`) and
   `mshr_held_fill` pass in the simulator in `make test`, but only `lead_zero` also runs
@@ -267,11 +272,11 @@ reason.
   `mshr_held_fill` show it, and the cache testbench failed on the previous design. A
   closed fill that still has waiters and the new fill of the same key can both install,
   in two ways of one set, which wastes a way until one of them is evicted.
-- The synthesis, layout and equivalence figures of the engine sequencer and the
-  synthesis figure of the edge processor were taken before the sequencer gained
-  `wave_end` and was split into `pgn_seq_load`, `pgn_seq_context` and `pgn_seq_drain`,
-  and have not been taken again. The edge processor, whose last run met 2.5 ns by 16 ps,
-  gained one term in its slot-fetch abort. The node encoder (`pgn_edge_node_enc`) has
+- The synthesis, layout and equivalence figures of the engine sequencer were taken
+  before the sequencer gained `wave_end` and was split into `pgn_seq_load`,
+  `pgn_seq_context` and `pgn_seq_drain`, and have not been taken again. The edge
+  processor was synthesized again after its slot fetch learned to drop the lookups of a
+  graph whose fill failed (see the item on the engine). The node encoder (`pgn_edge_node_enc`) has
   598 lines of logic and is not split.
 - The routed stage takes 86.0 cycles per chunk on the 40-node molecule. This meets the
   review's cost bound (115) but not the architecture's estimate of about 1.5N plus a
