@@ -3,10 +3,12 @@
 module pgn_enc_cache
   import pgn_pkg::*;
   import pgn_enc_cache_pkg::*;
-(
+#(
+    parameter int unsigned PORTS = NUM_ENGINES
+) (
     input  logic                clk,
     input  logic                rst_n,
-           pgn_enc_if.cache     port        [NUM_ENGINES],
+           pgn_enc_if.cache     port        [PORTS],
            pgn_mem_rd_if.client mem,
            pgn_job_if.listener  job,
     output logic                lookup_event,
@@ -162,7 +164,9 @@ module pgn_enc_cache
       .epoch_start(epoch_start)
   );
 
-  pgn_enc_cache_lookup u_lookup (
+  pgn_enc_cache_lookup #(
+      .PORTS(PORTS)
+  ) u_lookup (
       .clk(clk),
       .rst_n(rst_n),
       .req_valid(port_req_valid),
@@ -200,7 +204,9 @@ module pgn_enc_cache
       .merge_event(merge_event)
   );
 
-  pgn_enc_cache_mshr u_mshr (
+  pgn_enc_cache_mshr #(
+      .PORTS(PORTS)
+  ) u_mshr (
       .clk(clk),
       .rst_n(rst_n),
       .alloc_valid(alloc_valid),
@@ -314,7 +320,9 @@ module pgn_enc_cache
       .word_data(word_data)
   );
 
-  pgn_enc_cache_respond u_respond (
+  pgn_enc_cache_respond #(
+      .PORTS(PORTS)
+  ) u_respond (
       .clk(clk),
       .rst_n(rst_n),
       .refuse_valid(refuse_valid),

@@ -4,7 +4,9 @@ module pgn_enc_cache_checker
   import pgn_pkg::*;
   import pgn_enc_cache_pkg::*;
 #(
-    parameter int unsigned RESPONSE_LIMIT = 100000
+    parameter  int unsigned PORTS          = NUM_ENGINES,
+    parameter  int unsigned RESPONSE_LIMIT = 100000,
+    localparam int unsigned PortIndexWidth = $clog2(PORTS)
 ) (
     input logic                                                   clk,
     input logic                                                   rst_n,
@@ -94,12 +96,14 @@ module pgn_enc_cache_checker
     assert property (@(posedge clk) !rst_n |-> !req_ready[port]);
 
     a_ready_with_valid :
-    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) req_ready[port] |-> req_valid[port]);
+    assert property (@(posedge clk) disable iff ($sampled(
+        !rst_n
+    )) req_ready[port] |-> req_valid[port]);
 
     a_request_held :
-    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
-        rst_n && req_valid[port] && !req_ready[port] |=> req_valid[port] &&
-        $stable(
+    assert property (@(posedge clk) disable iff ($sampled(
+        !rst_n
+    )) rst_n && req_valid[port] && !req_ready[port] |=> req_valid[port] && $stable(
         request[port]
     ));
 
@@ -107,22 +111,25 @@ module pgn_enc_cache_checker
     assert property (@(posedge clk) disable iff ($sampled(!rst_n)) !$isunknown(rsp_valid[port]));
 
     a_response_known :
-    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) rsp_valid[port] |-> !$isunknown(
+    assert property (@(posedge clk) disable iff ($sampled(
+        !rst_n
+    )) rsp_valid[port] |-> !$isunknown(
         rsp_meta[port]
     ));
 
     // A beat without data ends its response
     a_single_beat_last :
-    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
-        rsp_valid[port] && rsp_meta[port].status != CACHE_OK |-> rsp_meta[port].last &&
-        !rsp_meta[port].hit);
+    assert property (@(posedge clk) disable iff ($sampled(
+        !rst_n
+    )) rsp_valid[port] &&
+        rsp_meta[port].status != CACHE_OK |-> rsp_meta[port].last && !rsp_meta[port].hit);
 
     // Words of one response follow each other in order
     a_words_contiguous :
-    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
-        rst_n && rsp_valid[port] && rsp_meta[port].status == CACHE_OK && !rsp_meta[port].last |=>
-        rsp_valid[port] && rsp_meta[port].status == CACHE_OK &&
-        rsp_meta[port].tag == $past(
+    assert property (@(posedge clk) disable iff ($sampled(
+        !rst_n
+    )) rst_n && rsp_valid[port] && rsp_meta[port].status == CACHE_OK && !rsp_meta[port].last |=>
+        rsp_valid[port] && rsp_meta[port].status == CACHE_OK && rsp_meta[port].tag == $past(
         rsp_meta[port].tag
     ) && rsp_meta[port].hit == $past(
         rsp_meta[port].hit
@@ -136,31 +143,37 @@ module pgn_enc_cache_checker
   assert property (@(posedge clk) !rst_n |-> !mem_req_valid);
 
   a_mem_request_held :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
-      rst_n && mem_req_valid && !mem_req_ready |=> mem_req_valid &&
-      $stable(
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) rst_n && mem_req_valid && !mem_req_ready |=> mem_req_valid && $stable(
       {mem_req_addr, mem_req_beats, mem_req_tag}
   ));
 
   a_mem_request_size :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
-      mem_req_valid |-> mem_req_beats != '0 && 32'(mem_req_beats) <= CACHE_ENTRY_WORDS);
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) mem_req_valid |-> mem_req_beats != '0 && 32'(mem_req_beats) <= CACHE_ENTRY_WORDS);
 
   // MSHR allocation and merge
   a_alloc_free :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) alloc_valid |-> !mshr_busy[alloc_mshr]);
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) alloc_valid |-> !mshr_busy[alloc_mshr]);
 
   a_merge_busy :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
-      merge_valid |-> mshr_busy[merge_mshr] && mshr_mergeable[merge_mshr]);
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) merge_valid |-> mshr_busy[merge_mshr] && mshr_mergeable[merge_mshr]);
 
   a_one_outcome :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) !(alloc_valid && merge_valid) &&
-      !(alloc_valid && hit_push) && !(merge_valid && hit_push));
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) !(alloc_valid && merge_valid) && !(alloc_valid && hit_push) && !(merge_valid && hit_push));
 
   a_beat_for_fill :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
-      beat_valid |-> mshr_phase[beat_mshr] == MSHR_FILL);
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) beat_valid |-> mshr_phase[beat_mshr] == MSHR_FILL);
 
   // Busy MSHRs that still match lookups differ in key, and those that will install
   // differ in way
@@ -217,8 +230,9 @@ module pgn_enc_cache_checker
 
   // The lookup reserves hit queue room before it grants a request
   a_hit_queue_room :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
-      hit_push |-> 32'(hit_count) < HIT_QUEUE_DEPTH || hit_pop);
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) hit_push |-> 32'(hit_count) < HIT_QUEUE_DEPTH || hit_pop);
 
   // The data RAM port serves one read or one install write a cycle
   a_data_port :
@@ -290,7 +304,9 @@ module pgn_enc_cache_checker
   cover property (@(posedge clk) disable iff ($sampled(!rst_n)) epoch_start && mshr_busy != '0);
 
   c_install_read_waits :
-  cover property (@(posedge clk) disable iff ($sampled(!rst_n)) install_read && !install_read_grant);
+  cover property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) install_read && !install_read_grant);
 
   // The bookkeeping below models the expected state for the assertions, so it
   // updates its variables in order within the cycle.
@@ -326,8 +342,9 @@ module pgn_enc_cache_checker
 
   // Perf pulses
   a_perf_outcome :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
-      lookup_event == (hit_event || miss_event) && !(hit_event && miss_event) &&
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) lookup_event == (hit_event || miss_event) && !(hit_event && miss_event) &&
       (merge_event -> miss_event));
 
   // Ports with a waiter on a fill whose table read has not returned
@@ -432,14 +449,14 @@ module pgn_enc_cache_checker
     end
     if (rst_n && read_issue && job_word < job_entry_words) begin
       a_read_epoch :
-      assert (data_epoch[job_base] == request_epoch[job_port][job_tag])
+      assert (data_epoch[job_base] == request_epoch[job_port[PortIndexWidth-1:0]][job_tag])
       else
         $error(
             "port %0d tag %0d reads data of epoch %0d for a request of epoch %0d",
             job_port,
             job_tag,
             data_epoch[job_base],
-            request_epoch[job_port][job_tag]
+            request_epoch[job_port[PortIndexWidth-1:0]][job_tag]
         );
     end
   end
@@ -448,7 +465,9 @@ module pgn_enc_cache_checker
 
 endmodule
 
-bind pgn_enc_cache pgn_enc_cache_checker u_checker (
+bind pgn_enc_cache pgn_enc_cache_checker #(
+    .PORTS(PORTS)
+) u_checker (
     .clk(clk),
     .rst_n(rst_n),
     .req_valid(port_req_valid),

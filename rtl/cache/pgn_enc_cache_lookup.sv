@@ -3,7 +3,10 @@
 module pgn_enc_cache_lookup
   import pgn_pkg::*;
   import pgn_enc_cache_pkg::*;
-(
+#(
+    parameter  int unsigned PORTS          = NUM_ENGINES,
+    localparam int unsigned PortIndexWidth = $clog2(PORTS)
+) (
     input  logic                                          clk,
     input  logic                                          rst_n,
     // Engine requests
@@ -56,64 +59,65 @@ module pgn_enc_cache_lookup
   localparam int unsigned SumShift = $clog2(NODE_SUM_FEATURES);
 
   // Arbitration
-  logic           [        PORTS-1:0]                                eligible;
-  logic           [        PORTS-1:0]                                grant;
-  logic                                                              grant_valid;
-  logic           [       PORT_W-1:0]                                grant_index;
-  logic           [  HIT_COUNT_W-1:0]                                hit_credit;
-  logic           [        PORTS-1:0][REFUSE_COUNT_W-1:0]            refuse_credit;
+  logic           [         PORTS-1:0]                                eligible;
+  logic           [         PORTS-1:0]                                grant;
+  logic                                                               grant_valid;
+  logic           [PortIndexWidth-1:0]                                grant_index;
+  logic           [        PORT_W-1:0]                                grant_port;
+  logic           [   HIT_COUNT_W-1:0]                                hit_credit;
+  logic           [         PORTS-1:0][REFUSE_COUNT_W-1:0]            refuse_credit;
 
   // Tag store
-  cache_key_t     [      ENTRIES-1:0]                                tags_q;
-  logic           [      ENTRIES-1:0]                                valid_q;
-  logic           [   CACHE_SETS-1:0][    CACHE_WAYS-1:0][WAY_W-1:0] age_q;
+  cache_key_t     [       ENTRIES-1:0]                                tags_q;
+  logic           [       ENTRIES-1:0]                                valid_q;
+  logic           [    CACHE_SETS-1:0][    CACHE_WAYS-1:0][WAY_W-1:0] age_q;
 
   // Request stage
-  logic                                                              l1_valid;
-  logic           [       PORT_W-1:0]                                l1_port;
-  cache_request_t                                                    l1_request;
-  logic           [      GROUP_W-1:0]                                l1_group;
-  cache_key_t                                                        l1_key;
-  logic           [        SET_W-1:0]                                l1_set;
-  cache_table_t                                                      l1_table;
-  logic           [GROUP_COUNT_W-1:0]                                l1_group_count;
-  logic           [  GROUP_ATTRS-1:0][        ATTR_W-1:0]            l1_group_attrs;
-  logic           [      WIDTH_W-1:0]                                l1_width;
-  logic           [  ROW_BEATS_W-1:0]                                l1_edge_words;
-  logic           [       ROWS_W-1:0]                                l1_rows;
-  fill_plan_t                                                        l1_plan;
+  logic                                                               l1_valid;
+  logic           [        PORT_W-1:0]                                l1_port;
+  cache_request_t                                                     l1_request;
+  logic           [       GROUP_W-1:0]                                l1_group;
+  cache_key_t                                                         l1_key;
+  logic           [         SET_W-1:0]                                l1_set;
+  cache_table_t                                                       l1_table;
+  logic           [ GROUP_COUNT_W-1:0]                                l1_group_count;
+  logic           [   GROUP_ATTRS-1:0][        ATTR_W-1:0]            l1_group_attrs;
+  logic           [       WIDTH_W-1:0]                                l1_width;
+  logic           [   ROW_BEATS_W-1:0]                                l1_edge_words;
+  logic           [        ROWS_W-1:0]                                l1_rows;
+  fill_plan_t                                                         l1_plan;
 
   // Compare stage
-  logic                                                              l2_valid;
-  logic           [       PORT_W-1:0]                                l2_port;
-  waiter_t                                                           l2_waiter;
-  cache_key_t                                                        l2_key;
-  logic           [        SET_W-1:0]                                l2_set;
-  fill_plan_t                                                        l2_plan;
-  cache_key_t     [   CACHE_WAYS-1:0]                                l2_tags;
+  logic                                                               l2_valid;
+  logic           [        PORT_W-1:0]                                l2_port;
+  waiter_t                                                            l2_waiter;
+  cache_key_t                                                         l2_key;
+  logic           [         SET_W-1:0]                                l2_set;
+  fill_plan_t                                                         l2_plan;
+  cache_key_t     [    CACHE_WAYS-1:0]                                l2_tags;
 
   // Decision
-  logic           [   CACHE_WAYS-1:0]                                way_valid;
-  logic           [   CACHE_WAYS-1:0]                                way_locked;
-  logic           [   CACHE_WAYS-1:0]                                way_match;
-  logic           [   CACHE_WAYS-1:0][         WAY_W-1:0]            way_age;
-  logic                                                              hit;
-  logic           [        WAY_W-1:0]                                hit_way;
-  logic           [  CACHE_MSHRS-1:0]                                mshr_match;
-  logic           [  CACHE_MSHRS-1:0]                                mshr_joinable;
-  logic           [       MSHR_W-1:0]                                match_mshr;
-  logic           [       MSHR_W-1:0]                                free_mshr;
-  logic                                                              free_any;
-  logic           [   CACHE_WAYS-1:0]                                victim_candidate;
-  logic           [   CACHE_WAYS-1:0]                                victim_invalid;
-  logic           [   CACHE_WAYS-1:0]                                way_oldest;
-  logic           [        WAY_W-1:0]                                victim_way;
-  logic                                                              do_hit;
-  logic                                                              do_merge;
-  logic                                                              do_alloc;
-  logic                                                              do_refuse;
-  logic                                                              touch;
-  logic           [        WAY_W-1:0]                                touch_way;
+  logic           [    CACHE_WAYS-1:0]                                way_valid;
+  logic           [    CACHE_WAYS-1:0]                                way_locked;
+  logic           [    CACHE_WAYS-1:0]                                way_match;
+  logic           [    CACHE_WAYS-1:0][         WAY_W-1:0]            way_age;
+  logic                                                               hit;
+  logic           [         WAY_W-1:0]                                hit_way;
+  logic           [   CACHE_MSHRS-1:0]                                mshr_match;
+  logic           [   CACHE_MSHRS-1:0]                                mshr_joinable;
+  logic           [        MSHR_W-1:0]                                match_mshr;
+  logic           [        MSHR_W-1:0]                                free_mshr;
+  logic                                                               free_any;
+  logic           [    CACHE_WAYS-1:0]                                victim_candidate;
+  logic           [    CACHE_WAYS-1:0]                                victim_invalid;
+  logic           [    CACHE_WAYS-1:0]                                way_oldest;
+  logic           [         WAY_W-1:0]                                victim_way;
+  logic                                                               do_hit;
+  logic                                                               do_merge;
+  logic                                                               do_alloc;
+  logic                                                               do_refuse;
+  logic                                                               touch;
+  logic           [         WAY_W-1:0]                                touch_way;
 
   // Pick a port that has room for any outcome of its lookup
   for (genvar port = 0; port < PORTS; port++) begin : g_eligible
@@ -135,6 +139,12 @@ module pgn_enc_cache_lookup
 
   assign req_ready = grant;
 
+  // Widen the granted index to the port field
+  always_comb begin
+    grant_port = '0;
+    grant_port[PortIndexWidth-1:0] = grant_index;
+  end
+
   // Register the granted request
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -146,7 +156,7 @@ module pgn_enc_cache_lookup
 
   always_ff @(posedge clk) begin
     if (grant_valid) begin
-      l1_port    <= grant_index;
+      l1_port    <= grant_port;
       l1_request <= request[grant_index];
     end
   end
@@ -250,7 +260,7 @@ module pgn_enc_cache_lookup
     for (int unsigned mshr = 0; mshr < CACHE_MSHRS; mshr++) begin
       mshr_match[mshr] = mshr_busy[mshr] && !mshr_closed[mshr] && (mshr_key[mshr] == l2_key);
       mshr_joinable[mshr] = mshr_match[mshr] && mshr_mergeable[mshr] &&
-          !mshr_waiting[mshr][l2_port];
+          !mshr_waiting[mshr][l2_port[PortIndexWidth-1:0]];
       if (mshr_match[mshr]) begin
         match_mshr = MSHR_W'(mshr);
       end

@@ -3,7 +3,10 @@
 module pgn_enc_cache_mshr
   import pgn_pkg::*;
   import pgn_enc_cache_pkg::*;
-(
+#(
+    parameter  int unsigned PORTS          = NUM_ENGINES,
+    localparam int unsigned PortIndexWidth = $clog2(PORTS)
+) (
     input  logic                                                  clk,
     input  logic                                                  rst_n,
     // Allocation and merge
@@ -163,7 +166,7 @@ module pgn_enc_cache_mshr
       end
       waiting_next = waiting_q[mshr] & ~taken;
       if (merge_here) begin
-        waiting_next[waiter_port] = 1'b1;
+        waiting_next[waiter_port[PortIndexWidth-1:0]] = 1'b1;
       end
     end
 
@@ -199,7 +202,7 @@ module pgn_enc_cache_mshr
         received_q[mshr] <= '0;
         barrier_q[mshr] <= hit_count - HIT_COUNT_W'(hit_pop);
         waiting_q[mshr] <= '0;
-        waiting_q[mshr][waiter_port] <= 1'b1;
+        waiting_q[mshr][waiter_port[PortIndexWidth-1:0]] <= 1'b1;
       end else begin
         if (epoch_start) begin
           stale_q[mshr] <= 1'b1;

@@ -3,9 +3,8 @@
 package pgn_enc_cache_pkg;
   import pgn_pkg::*;
 
-  // Organisation
-  localparam int unsigned PORTS = NUM_ENGINES;
-  localparam int unsigned PORT_W = $clog2(PORTS);
+  // Port index, at the width of the largest build
+  localparam int unsigned PORT_W = $clog2(NUM_ENGINES);
 
   // A waiter's tag is the engine's tag below the wave of its lookup
   localparam int unsigned WAITER_TAG_W = CACHE_WAVE_W + CACHE_TAG_W;

@@ -3,7 +3,9 @@
 module pgn_enc_cache_respond
   import pgn_pkg::*;
   import pgn_enc_cache_pkg::*;
-(
+#(
+    parameter int unsigned PORTS = NUM_ENGINES
+) (
     input  logic                                                clk,
     input  logic                                                rst_n,
     // Refusals from the lookup

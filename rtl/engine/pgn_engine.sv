@@ -3,6 +3,7 @@
 module pgn_engine
   import pgn_pkg::*;
 #(
+    parameter int unsigned MPUS                       = NUM_MPUS,
     parameter int unsigned WATCHDOG_CHUNK_ITEM_CYCLES = WDOG_CHUNK_ITEM_CYCLES
 ) (
     input logic                                        clk,
@@ -303,7 +304,9 @@ module pgn_engine
   );
 
   // Routed block
-  pgn_routed u_routed (
+  pgn_routed #(
+      .MPUS(MPUS)
+  ) u_routed (
       .clk(clk),
       .rst_n(routed_rst_n),
       .ctrl(route_ctrl),

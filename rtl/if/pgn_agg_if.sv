@@ -1,9 +1,12 @@
 // MPU to gather port
 
-interface pgn_agg_if;
+interface pgn_agg_if
   import pgn_pkg::*;
+#(
+    parameter int unsigned MPUS = NUM_MPUS
+);
 
-  localparam int unsigned LocalWidth = $clog2(MAX_NODES / NUM_MPUS);
+  localparam int unsigned LocalWidth = $clog2(MAX_NODES / MPUS);
 
   // Message result to accumulate
   logic                  msg_valid;

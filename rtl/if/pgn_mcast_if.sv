@@ -1,9 +1,12 @@
 // Scatter to MPU multicast port
 
-interface pgn_mcast_if;
+interface pgn_mcast_if
   import pgn_pkg::*;
+#(
+    parameter int unsigned MPUS = NUM_MPUS
+);
 
-  localparam int unsigned LocalNodes = MAX_NODES / NUM_MPUS;
+  localparam int unsigned LocalNodes = MAX_NODES / MPUS;
   localparam int unsigned LocalWidth = $clog2(LocalNodes);
 
   // Queue entries, sent only against a credit

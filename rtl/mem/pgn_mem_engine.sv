@@ -2,12 +2,16 @@
 
 module pgn_mem_engine
   import pgn_pkg::*;
-(
+#(
+    parameter  int unsigned ENGINES   = NUM_ENGINES,
+    localparam int unsigned RdClients = RD_CLIENT_ENGINE0 + ENGINES,
+    localparam int unsigned WrClients = WR_CLIENT_ENGINE0 + ENGINES
+) (
     input  logic                                 clk,
     input  logic                                 rst_n,
     // Clients
-           pgn_mem_rd_if.server                  rd           [RD_CLIENTS],
-           pgn_mem_wr_if.server                  wr           [WR_CLIENTS],
+           pgn_mem_rd_if.server                  rd           [RdClients],
+           pgn_mem_wr_if.server                  wr           [WrClients],
     // AXI write address
     output logic                [  AXI_ID_W-1:0] m_axi_awid,
     output logic                [AXI_ADDR_W-1:0] m_axi_awaddr,
@@ -54,13 +58,13 @@ module pgn_mem_engine
   localparam int unsigned BeatWidth = MEM_REQ_BEATS_W - 1;
 
   // Read clients, flattened
-  logic      [     RD_CLIENTS-1:0] rd_req_valid;
-  logic      [     RD_CLIENTS-1:0] rd_req_ready;
-  logic      [    BEAT_ADDR_W-1:0] rd_req_addr   [RD_CLIENTS];
-  logic      [MEM_REQ_BEATS_W-1:0] rd_req_beats  [RD_CLIENTS];
-  logic      [      MEM_TAG_W-1:0] rd_req_tag    [RD_CLIENTS];
-  logic      [         WAVE_W-1:0] rd_req_wave   [RD_CLIENTS];
-  logic      [     RD_CLIENTS-1:0] rd_rsp_valid;
+  logic      [      RdClients-1:0] rd_req_valid;
+  logic      [      RdClients-1:0] rd_req_ready;
+  logic      [    BEAT_ADDR_W-1:0] rd_req_addr   [RdClients];
+  logic      [MEM_REQ_BEATS_W-1:0] rd_req_beats  [RdClients];
+  logic      [      MEM_TAG_W-1:0] rd_req_tag    [RdClients];
+  logic      [         WAVE_W-1:0] rd_req_wave   [RdClients];
+  logic      [      RdClients-1:0] rd_rsp_valid;
   logic      [         WORD_W-1:0] rd_rsp_data;
   logic      [      MEM_TAG_W-1:0] rd_rsp_tag;
   logic      [         WAVE_W-1:0] rd_rsp_wave;
@@ -69,24 +73,24 @@ module pgn_mem_engine
   axi_resp_e                       rd_rsp_resp;
 
   // Write clients, flattened
-  logic      [     WR_CLIENTS-1:0] wr_req_valid;
-  logic      [     WR_CLIENTS-1:0] wr_req_ready;
-  logic      [    BEAT_ADDR_W-1:0] wr_req_addr   [WR_CLIENTS];
-  logic      [MEM_REQ_BEATS_W-1:0] wr_req_beats  [WR_CLIENTS];
-  logic      [      MEM_TAG_W-1:0] wr_req_tag    [WR_CLIENTS];
-  logic      [         WAVE_W-1:0] wr_req_wave   [WR_CLIENTS];
-  logic      [     WR_CLIENTS-1:0] wr_data_valid;
-  logic      [     WR_CLIENTS-1:0] wr_data_ready;
-  logic      [         WORD_W-1:0] wr_data       [WR_CLIENTS];
-  logic      [         STRB_W-1:0] wr_data_strb  [WR_CLIENTS];
-  logic      [     WR_CLIENTS-1:0] wr_data_last;
-  logic      [     WR_CLIENTS-1:0] wr_done_valid;
+  logic      [      WrClients-1:0] wr_req_valid;
+  logic      [      WrClients-1:0] wr_req_ready;
+  logic      [    BEAT_ADDR_W-1:0] wr_req_addr   [WrClients];
+  logic      [MEM_REQ_BEATS_W-1:0] wr_req_beats  [WrClients];
+  logic      [      MEM_TAG_W-1:0] wr_req_tag    [WrClients];
+  logic      [         WAVE_W-1:0] wr_req_wave   [WrClients];
+  logic      [      WrClients-1:0] wr_data_valid;
+  logic      [      WrClients-1:0] wr_data_ready;
+  logic      [         WORD_W-1:0] wr_data       [WrClients];
+  logic      [         STRB_W-1:0] wr_data_strb  [WrClients];
+  logic      [      WrClients-1:0] wr_data_last;
+  logic      [      WrClients-1:0] wr_done_valid;
   logic      [      MEM_TAG_W-1:0] wr_done_tag;
   logic      [         WAVE_W-1:0] wr_done_wave;
   axi_resp_e                       wr_done_resp;
 
   // Connect the read ports
-  for (genvar client = 0; client < RD_CLIENTS; client++) begin : g_rd
+  for (genvar client = 0; client < RdClients; client++) begin : g_rd
     assign rd_req_valid[client] = rd[client].req_valid;
     assign rd_req_addr[client]  = rd[client].req_addr;
     assign rd_req_beats[client] = rd[client].req_beats;
@@ -103,7 +107,7 @@ module pgn_mem_engine
   end
 
   // Connect the write ports
-  for (genvar client = 0; client < WR_CLIENTS; client++) begin : g_wr
+  for (genvar client = 0; client < WrClients; client++) begin : g_wr
     assign wr_req_valid[client]  = wr[client].req_valid;
     assign wr_req_addr[client]   = wr[client].req_addr;
     assign wr_req_beats[client]  = wr[client].req_beats;
@@ -121,7 +125,9 @@ module pgn_mem_engine
     assign wr[client].done_resp  = wr_done_resp;
   end
 
-  pgn_mem_read u_read (
+  pgn_mem_read #(
+      .CLIENTS(RdClients)
+  ) u_read (
       .clk(clk),
       .rst_n(rst_n),
       .req_valid(rd_req_valid),
@@ -155,7 +161,9 @@ module pgn_mem_engine
       .read_beat(read_beat)
   );
 
-  pgn_mem_write u_write (
+  pgn_mem_write #(
+      .CLIENTS(WrClients)
+  ) u_write (
       .clk(clk),
       .rst_n(rst_n),
       .req_valid(wr_req_valid),

@@ -3,20 +3,21 @@
 module pgn_mem_read
   import pgn_pkg::*;
 #(
-    localparam int unsigned ClientWidth = $clog2(RD_CLIENTS),
+    parameter  int unsigned CLIENTS     = RD_CLIENTS,
+    localparam int unsigned ClientWidth = $clog2(CLIENTS),
     localparam int unsigned BeatWidth   = MEM_REQ_BEATS_W - 1
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
     // Client requests
-    input  logic      [     RD_CLIENTS-1:0] req_valid,
-    output logic      [     RD_CLIENTS-1:0] req_ready,
-    input  logic      [    BEAT_ADDR_W-1:0] req_addr     [RD_CLIENTS],
-    input  logic      [MEM_REQ_BEATS_W-1:0] req_beats    [RD_CLIENTS],
-    input  logic      [      MEM_TAG_W-1:0] req_tag      [RD_CLIENTS],
-    input  logic      [         WAVE_W-1:0] req_wave     [RD_CLIENTS],
+    input  logic      [        CLIENTS-1:0] req_valid,
+    output logic      [        CLIENTS-1:0] req_ready,
+    input  logic      [    BEAT_ADDR_W-1:0] req_addr     [CLIENTS],
+    input  logic      [MEM_REQ_BEATS_W-1:0] req_beats    [CLIENTS],
+    input  logic      [      MEM_TAG_W-1:0] req_tag      [CLIENTS],
+    input  logic      [         WAVE_W-1:0] req_wave     [CLIENTS],
     // Response broadcast
-    output logic      [     RD_CLIENTS-1:0] rsp_valid,
+    output logic      [        CLIENTS-1:0] rsp_valid,
     output logic      [         WORD_W-1:0] rsp_data,
     output logic      [      MEM_TAG_W-1:0] rsp_tag,
     output logic      [         WAVE_W-1:0] rsp_wave,
@@ -53,18 +54,18 @@ module pgn_mem_read
   localparam int unsigned ArWidth = IdWidth + BEAT_ADDR_W + LenWidth;
 
   // Client splitters
-  logic      [     RD_CLIENTS-1:0] pending;
-  logic      [    BEAT_ADDR_W-1:0] split_addr     [RD_CLIENTS];
-  logic      [MEM_REQ_BEATS_W-1:0] split_remaining[RD_CLIENTS];
-  logic      [      BeatWidth-1:0] split_beat     [RD_CLIENTS];
-  logic      [      MEM_TAG_W-1:0] split_tag      [RD_CLIENTS];
-  logic      [         WAVE_W-1:0] split_wave     [RD_CLIENTS];
-  logic      [     BurstWidth-1:0] burst_beats    [RD_CLIENTS];
-  logic      [     RD_CLIENTS-1:0] burst_final;
+  logic      [        CLIENTS-1:0] pending;
+  logic      [    BEAT_ADDR_W-1:0] split_addr     [  CLIENTS];
+  logic      [MEM_REQ_BEATS_W-1:0] split_remaining[  CLIENTS];
+  logic      [      BeatWidth-1:0] split_beat     [  CLIENTS];
+  logic      [      MEM_TAG_W-1:0] split_tag      [  CLIENTS];
+  logic      [         WAVE_W-1:0] split_wave     [  CLIENTS];
+  logic      [     BurstWidth-1:0] burst_beats    [  CLIENTS];
+  logic      [        CLIENTS-1:0] burst_final;
 
   // Arbitration and issue
-  logic      [     RD_CLIENTS-1:0] eligible;
-  logic      [     RD_CLIENTS-1:0] grant;
+  logic      [        CLIENTS-1:0] eligible;
+  logic      [        CLIENTS-1:0] grant;
   logic                            grant_valid;
   logic      [    ClientWidth-1:0] grant_index;
   logic                            issue_ok;
@@ -74,7 +75,7 @@ module pgn_mem_read
   logic      [      BeatWidth-1:0] issue_beat;
   logic      [      MEM_TAG_W-1:0] issue_tag;
   logic      [         WAVE_W-1:0] issue_wave;
-  logic      [     RD_CLIENTS-1:0] request_take;
+  logic      [        CLIENTS-1:0] request_take;
 
   // ID pool and weight-buffer share
   logic                            id_available;
@@ -93,15 +94,15 @@ module pgn_mem_read
   logic      [       LenWidth-1:0] ar_len;
 
   // Routing table, one entry per ID
-  logic      [    ClientWidth-1:0] route_client   [ MAX_READS];
-  logic      [      MEM_TAG_W-1:0] route_tag      [ MAX_READS];
-  logic      [         WAVE_W-1:0] route_wave     [ MAX_READS];
-  logic      [      BeatWidth-1:0] route_beat     [ MAX_READS];
-  logic      [       LenWidth-1:0] route_count    [ MAX_READS];
+  logic      [    ClientWidth-1:0] route_client   [MAX_READS];
+  logic      [      MEM_TAG_W-1:0] route_tag      [MAX_READS];
+  logic      [         WAVE_W-1:0] route_wave     [MAX_READS];
+  logic      [      BeatWidth-1:0] route_beat     [MAX_READS];
+  logic      [       LenWidth-1:0] route_count    [MAX_READS];
 
   // Response pipeline
   logic                            rready_q;
-  logic      [     RD_CLIENTS-1:0] rsp_valid_q;
+  logic      [        CLIENTS-1:0] rsp_valid_q;
   logic                            r_valid_q;
   logic      [        IdWidth-1:0] r_id_q;
   logic      [     AXI_DATA_W-1:0] r_data_q;
@@ -111,7 +112,7 @@ module pgn_mem_read
   logic      [      BeatWidth-1:0] r_beat;
 
   // Accept a request into an idle splitter
-  for (genvar client = 0; client < RD_CLIENTS; client++) begin : g_client
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_client
     logic [      PageWidth-1:0] next_offset;
     logic [MEM_REQ_BEATS_W-1:0] next_remaining;
     logic [      PageWidth-1:0] size_offset;
@@ -173,11 +174,11 @@ module pgn_mem_read
   assign issue_ok = id_available && !ar_full;
 
   pgn_rr_arb #(
-      .N(RD_CLIENTS)
+      .N(CLIENTS)
   ) u_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req(eligible & {RD_CLIENTS{issue_ok}}),
+      .req(eligible & {CLIENTS{issue_ok}}),
       .hold(1'b0),
       .grant(grant),
       .grant_valid(grant_valid),
@@ -193,7 +194,7 @@ module pgn_mem_read
     issue_beat  = '0;
     issue_tag   = '0;
     issue_wave  = '0;
-    for (int client = 0; client < RD_CLIENTS; client++) begin
+    for (int client = 0; client < CLIENTS; client++) begin
       if (grant[client]) begin
         issue_addr |= split_addr[client];
         issue_beats |= burst_beats[client];
@@ -340,13 +341,13 @@ module pgn_mem_read
     if (!rst_n) begin
       rsp_valid_q <= '0;
     end else begin
-      for (int client = 0; client < RD_CLIENTS; client++) begin
+      for (int client = 0; client < CLIENTS; client++) begin
         rsp_valid_q[client] <= r_valid_q && (r_client == ClientWidth'(client));
       end
     end
   end
 
-  assign rsp_valid = rsp_valid_q & {RD_CLIENTS{rst_n}};
+  assign rsp_valid = rsp_valid_q & {CLIENTS{rst_n}};
 
   always_ff @(posedge clk) begin
     rsp_data <= r_data_q;

@@ -3,17 +3,18 @@
 module pgn_mem_read_checker
   import pgn_pkg::*;
 #(
-    localparam int unsigned ClientWidth = $clog2(RD_CLIENTS)
+    parameter  int unsigned CLIENTS     = RD_CLIENTS,
+    localparam int unsigned ClientWidth = $clog2(CLIENTS)
 ) (
     input logic                       clk,
     input logic                       rst_n,
-    input logic [     RD_CLIENTS-1:0] req_valid,
-    input logic [     RD_CLIENTS-1:0] req_ready,
-    input logic [    BEAT_ADDR_W-1:0] req_addr     [RD_CLIENTS],
-    input logic [MEM_REQ_BEATS_W-1:0] req_beats    [RD_CLIENTS],
-    input logic [      MEM_TAG_W-1:0] req_tag      [RD_CLIENTS],
-    input logic [         WAVE_W-1:0] req_wave     [RD_CLIENTS],
-    input logic [     RD_CLIENTS-1:0] rsp_valid,
+    input logic [        CLIENTS-1:0] req_valid,
+    input logic [        CLIENTS-1:0] req_ready,
+    input logic [    BEAT_ADDR_W-1:0] req_addr     [CLIENTS],
+    input logic [MEM_REQ_BEATS_W-1:0] req_beats    [CLIENTS],
+    input logic [      MEM_TAG_W-1:0] req_tag      [CLIENTS],
+    input logic [         WAVE_W-1:0] req_wave     [CLIENTS],
+    input logic [        CLIENTS-1:0] rsp_valid,
     input logic [       AXI_ID_W-1:0] m_axi_arid,
     input logic [     AXI_ADDR_W-1:0] m_axi_araddr,
     input logic [      AXI_LEN_W-1:0] m_axi_arlen,
@@ -53,9 +54,9 @@ module pgn_mem_read_checker
   logic [                               4:0] held_by_wbuf;
   logic [                       ReadIds-1:0] outstanding;
   logic [                       ReadIds-1:0] wbuf_owned;
-  logic [                     AXI_LEN_W-1:0] burst_len    [   ReadIds];
-  logic [                       AXI_LEN_W:0] burst_count  [   ReadIds];
-  int                                        client_beats [RD_CLIENTS];
+  logic [                     AXI_LEN_W-1:0] burst_len    [ReadIds];
+  logic [                       AXI_LEN_W:0] burst_count  [ReadIds];
+  int                                        client_beats [CLIENTS];
   logic                                      last_taken_q;
   logic [                      AXI_ID_W-1:0] last_id_q;
 
@@ -70,19 +71,21 @@ module pgn_mem_read_checker
 
   // Handshakes hold until accepted
   a_ar_stable :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) m_axi_arvalid && !m_axi_arready |=>
-      m_axi_arvalid && $stable(
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
       ar_payload
   ));
 
   a_r_stable :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) m_axi_rvalid && !m_axi_rready |=>
-      m_axi_rvalid && $stable(
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) m_axi_rvalid && !m_axi_rready |=> m_axi_rvalid && $stable(
       {m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}
   ));
 
   // Compare with a registered copy, because Verilator mis-samples $stable on these words
-  for (genvar client = 0; client < RD_CLIENTS; client++) begin : g_client
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_client
     logic [RequestWidth-1:0] request_word;
     logic [RequestWidth-1:0] request_word_q;
     logic                    request_held_q;
@@ -99,12 +102,14 @@ module pgn_mem_read_checker
     end
 
     a_req_stable :
-    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) request_held_q |->
-        req_valid[client] && request_word == request_word_q);
+    assert property (@(posedge clk) disable iff ($sampled(
+        !rst_n
+    )) request_held_q |-> req_valid[client] && request_word == request_word_q);
 
     a_req_beats :
-    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) req_valid[client] |->
-        req_beats[client] != '0 && req_beats[client] <= BeatsLimit);
+    assert property (@(posedge clk) disable iff ($sampled(
+        !rst_n
+    )) req_valid[client] |-> req_beats[client] != '0 && req_beats[client] <= BeatsLimit);
 
     // Never deliver more beats than the client asked for
     a_client_beats :
@@ -113,24 +118,31 @@ module pgn_mem_read_checker
 
   // Burst shape
   a_ar_len :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) m_axi_arvalid |-> m_axi_arlen <= LenLimit);
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) m_axi_arvalid |-> m_axi_arlen <= LenLimit);
 
   a_ar_page :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) m_axi_arvalid |-> ar_page_end < PageLimit);
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) m_axi_arvalid |-> ar_page_end < PageLimit);
 
   a_ar_fixed :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) m_axi_arvalid |-> ar_fixed);
 
   // ID ownership
   a_ar_id_free :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) ar_take |-> !outstanding[m_axi_arid]);
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) ar_take |-> !outstanding[m_axi_arid]);
 
   a_r_id_outstanding :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) r_take |-> outstanding[m_axi_rid]);
 
   a_r_last :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) r_take |->
-      m_axi_rlast == (burst_count[m_axi_rid] == (AXI_LEN_W + 1)'(burst_len[m_axi_rid])));
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) r_take |-> m_axi_rlast == (burst_count[m_axi_rid] == (AXI_LEN_W + 1)'(burst_len[m_axi_rid])));
 
   a_wbuf_count :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) wbuf_held == held_by_wbuf);
@@ -190,11 +202,11 @@ module pgn_mem_read_checker
   // Beats asked for and not yet delivered, per client
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int client = 0; client < RD_CLIENTS; client++) begin
+      for (int client = 0; client < CLIENTS; client++) begin
         client_beats[client] <= 0;
       end
     end else begin
-      for (int client = 0; client < RD_CLIENTS; client++) begin
+      for (int client = 0; client < CLIENTS; client++) begin
         client_beats[client] <= client_beats[client] +
             ((req_valid[client] && req_ready[client]) ? int'(req_beats[client]) : 0) -
             int'(rsp_valid[client]);
@@ -204,7 +216,9 @@ module pgn_mem_read_checker
 
 endmodule
 
-bind pgn_mem_read pgn_mem_read_checker u_checker (
+bind pgn_mem_read pgn_mem_read_checker #(
+    .CLIENTS(CLIENTS)
+) u_checker (
     .clk(clk),
     .rst_n(rst_n),
     .req_valid(req_valid),

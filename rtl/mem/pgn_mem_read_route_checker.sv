@@ -3,16 +3,17 @@
 module pgn_mem_read_route_checker
   import pgn_pkg::*;
 #(
+    parameter  int unsigned CLIENTS   = RD_CLIENTS,
     localparam int unsigned BeatWidth = MEM_REQ_BEATS_W - 1
 ) (
     input logic                       clk,
     input logic                       rst_n,
-    input logic [     RD_CLIENTS-1:0] req_valid,
-    input logic [     RD_CLIENTS-1:0] req_ready,
-    input logic [MEM_REQ_BEATS_W-1:0] req_beats[RD_CLIENTS],
-    input logic [      MEM_TAG_W-1:0] req_tag  [RD_CLIENTS],
-    input logic [         WAVE_W-1:0] req_wave [RD_CLIENTS],
-    input logic [     RD_CLIENTS-1:0] rsp_valid,
+    input logic [        CLIENTS-1:0] req_valid,
+    input logic [        CLIENTS-1:0] req_ready,
+    input logic [MEM_REQ_BEATS_W-1:0] req_beats[CLIENTS],
+    input logic [      MEM_TAG_W-1:0] req_tag  [CLIENTS],
+    input logic [         WAVE_W-1:0] req_wave [CLIENTS],
+    input logic [        CLIENTS-1:0] rsp_valid,
     input logic [      MEM_TAG_W-1:0] rsp_tag,
     input logic [         WAVE_W-1:0] rsp_wave,
     input logic [      BeatWidth-1:0] rsp_beat
@@ -23,15 +24,15 @@ module pgn_mem_read_route_checker
   typedef logic [KeyWidth-1:0] key_t;
 
   // Beats each client has asked for and not yet received, by tag, wave and place
-  int unsigned                  awaited     [RD_CLIENTS][key_t];
-  logic        [RD_CLIENTS-1:0] expected;
-  key_t                         answer_key;
-  key_t                         request_key;
+  int unsigned               awaited     [CLIENTS][key_t];
+  logic        [CLIENTS-1:0] expected;
+  key_t                      answer_key;
+  key_t                      request_key;
 
   assign answer_key = {rsp_tag, rsp_wave, rsp_beat};
 
   always_comb begin
-    for (int client = 0; client < RD_CLIENTS; client++) begin
+    for (int client = 0; client < CLIENTS; client++) begin
       expected[client] = awaited[client].exists(answer_key) && (awaited[client][answer_key] != 0);
     end
   end
@@ -41,11 +42,11 @@ module pgn_mem_read_route_checker
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int client = 0; client < RD_CLIENTS; client++) begin
+      for (int client = 0; client < CLIENTS; client++) begin
         awaited[client].delete();
       end
     end else begin
-      for (int client = 0; client < RD_CLIENTS; client++) begin
+      for (int client = 0; client < CLIENTS; client++) begin
         if (rsp_valid[client] && expected[client]) begin
           awaited[client][answer_key] = awaited[client][answer_key] - 1;
         end
@@ -66,7 +67,7 @@ module pgn_mem_read_route_checker
 
   // Every beat reaches the client that asked for it, with its tag, wave and place, and
   // no beat arrives twice
-  for (genvar client = 0; client < RD_CLIENTS; client++) begin : g_client
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_client
     a_beat_awaited :
     assert property (@(posedge clk) disable iff ($sampled(
         !rst_n
@@ -75,7 +76,9 @@ module pgn_mem_read_route_checker
 
 endmodule
 
-bind pgn_mem_read pgn_mem_read_route_checker u_route_checker (
+bind pgn_mem_read pgn_mem_read_route_checker #(
+    .CLIENTS(CLIENTS)
+) u_route_checker (
     .clk(clk),
     .rst_n(rst_n),
     .req_valid(req_valid),

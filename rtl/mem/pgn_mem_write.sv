@@ -3,28 +3,29 @@
 module pgn_mem_write
   import pgn_pkg::*;
 #(
-    localparam int unsigned ClientWidth = $clog2(WR_CLIENTS)
+    parameter  int unsigned CLIENTS     = WR_CLIENTS,
+    localparam int unsigned ClientWidth = $clog2(CLIENTS)
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
     // Client requests
-    input  logic      [     WR_CLIENTS-1:0] req_valid,
-    output logic      [     WR_CLIENTS-1:0] req_ready,
-    input  logic      [    BEAT_ADDR_W-1:0] req_addr     [WR_CLIENTS],
-    input  logic      [MEM_REQ_BEATS_W-1:0] req_beats    [WR_CLIENTS],
-    input  logic      [      MEM_TAG_W-1:0] req_tag      [WR_CLIENTS],
-    input  logic      [         WAVE_W-1:0] req_wave     [WR_CLIENTS],
+    input  logic      [        CLIENTS-1:0] req_valid,
+    output logic      [        CLIENTS-1:0] req_ready,
+    input  logic      [    BEAT_ADDR_W-1:0] req_addr     [CLIENTS],
+    input  logic      [MEM_REQ_BEATS_W-1:0] req_beats    [CLIENTS],
+    input  logic      [      MEM_TAG_W-1:0] req_tag      [CLIENTS],
+    input  logic      [         WAVE_W-1:0] req_wave     [CLIENTS],
     // Client data
-    input  logic      [     WR_CLIENTS-1:0] data_valid,
-    output logic      [     WR_CLIENTS-1:0] data_ready,
-    input  logic      [         WORD_W-1:0] data         [WR_CLIENTS],
-    input  logic      [         STRB_W-1:0] data_strb    [WR_CLIENTS],
+    input  logic      [        CLIENTS-1:0] data_valid,
+    output logic      [        CLIENTS-1:0] data_ready,
+    input  logic      [         WORD_W-1:0] data         [CLIENTS],
+    input  logic      [         STRB_W-1:0] data_strb    [CLIENTS],
     // Only the bound checker reads data_last, because the engine counts beats itself
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic      [     WR_CLIENTS-1:0] data_last,
+    input  logic      [        CLIENTS-1:0] data_last,
     /* verilator lint_on UNUSEDSIGNAL */
     // Completion broadcast
-    output logic      [     WR_CLIENTS-1:0] done_valid,
+    output logic      [        CLIENTS-1:0] done_valid,
     output logic      [      MEM_TAG_W-1:0] done_tag,
     output logic      [         WAVE_W-1:0] done_wave,
     output axi_resp_e                       done_resp,
@@ -62,21 +63,21 @@ module pgn_mem_write
   localparam int unsigned MaxBursts = MEM_MAX_REQ_BEATS / MAX_BURST_BEATS + 1;
   localparam int unsigned PendingWidth = $clog2(MaxBursts + 1);
   localparam int unsigned AwWidth = IdWidth + BEAT_ADDR_W + LenWidth;
-  localparam int unsigned OrderWidth = WR_CLIENTS + LenWidth;
+  localparam int unsigned OrderWidth = CLIENTS + LenWidth;
   localparam int unsigned OrderDepth = 8;
   localparam int unsigned WWidth = AXI_DATA_W + STRB_W + 1;
 
   // Client request registers
-  logic      [     WR_CLIENTS-1:0] pending;
-  logic      [    BEAT_ADDR_W-1:0] held_addr       [WR_CLIENTS];
-  logic      [MEM_REQ_BEATS_W-1:0] held_beats      [WR_CLIENTS];
-  logic      [      MEM_TAG_W-1:0] held_tag        [WR_CLIENTS];
-  logic      [         WAVE_W-1:0] held_wave       [WR_CLIENTS];
-  logic      [     BurstWidth-1:0] held_burst      [WR_CLIENTS];
-  logic      [     WR_CLIENTS-1:0] request_take;
+  logic      [        CLIENTS-1:0] pending;
+  logic      [    BEAT_ADDR_W-1:0] held_addr       [ CLIENTS];
+  logic      [MEM_REQ_BEATS_W-1:0] held_beats      [ CLIENTS];
+  logic      [      MEM_TAG_W-1:0] held_tag        [ CLIENTS];
+  logic      [         WAVE_W-1:0] held_wave       [ CLIENTS];
+  logic      [     BurstWidth-1:0] held_burst      [ CLIENTS];
+  logic      [        CLIENTS-1:0] request_take;
 
   // Arbitration
-  logic      [     WR_CLIENTS-1:0] grant;
+  logic      [        CLIENTS-1:0] grant;
   logic                            grant_valid;
   logic      [    ClientWidth-1:0] grant_index;
   logic      [    BEAT_ADDR_W-1:0] grant_addr;
@@ -88,7 +89,7 @@ module pgn_mem_write
   // Splitter
   logic                            split_active;
   logic      [    ClientWidth-1:0] split_client;
-  logic      [     WR_CLIENTS-1:0] split_select;
+  logic      [        CLIENTS-1:0] split_select;
   logic      [    BEAT_ADDR_W-1:0] split_addr;
   logic      [MEM_REQ_BEATS_W-1:0] split_remaining;
   logic      [      MEM_TAG_W-1:0] split_tag;
@@ -120,7 +121,7 @@ module pgn_mem_write
   logic                            order_in_ready;
   logic                            order_valid;
   logic      [     OrderWidth-1:0] order_data;
-  logic      [     WR_CLIENTS-1:0] order_select;
+  logic      [        CLIENTS-1:0] order_select;
   logic      [       LenWidth-1:0] order_len;
   logic      [         WORD_W-1:0] w_data;
   logic      [         STRB_W-1:0] w_strb;
@@ -131,18 +132,18 @@ module pgn_mem_write
   logic      [         WWidth-1:0] w_out_data;
 
   // Burst and request records, both indexed by ID
-  logic      [        IdWidth-1:0] burst_owner     [  WriteIds];
+  logic      [        IdWidth-1:0] burst_owner     [WriteIds];
   logic      [       WriteIds-1:0] burst_first;
-  logic      [    ClientWidth-1:0] record_client   [  WriteIds];
-  logic      [      MEM_TAG_W-1:0] record_tag      [  WriteIds];
-  logic      [         WAVE_W-1:0] record_wave     [  WriteIds];
-  logic      [   PendingWidth-1:0] record_pending  [  WriteIds];
+  logic      [    ClientWidth-1:0] record_client   [WriteIds];
+  logic      [      MEM_TAG_W-1:0] record_tag      [WriteIds];
+  logic      [         WAVE_W-1:0] record_wave     [WriteIds];
+  logic      [   PendingWidth-1:0] record_pending  [WriteIds];
   logic      [       WriteIds-1:0] record_open;
-  axi_resp_e                       record_worst    [  WriteIds];
+  axi_resp_e                       record_worst    [WriteIds];
 
   // Response pipeline
   logic                            bready_q;
-  logic      [     WR_CLIENTS-1:0] done_valid_q;
+  logic      [        CLIENTS-1:0] done_valid_q;
   logic                            b_valid_q;
   logic      [        IdWidth-1:0] b_id_q;
   axi_resp_e                       b_resp_q;
@@ -153,7 +154,7 @@ module pgn_mem_write
   logic                            request_done;
 
   // Hold each client request until the splitter takes it
-  for (genvar client = 0; client < WR_CLIENTS; client++) begin : g_client
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_client
     logic [BurstWidth-1:0] first_beats;
 
     assign req_ready[client] = rst_n && !pending[client];
@@ -188,11 +189,11 @@ module pgn_mem_write
 
   // Grant the next request once the splitter is idle
   pgn_rr_arb #(
-      .N(WR_CLIENTS)
+      .N(CLIENTS)
   ) u_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req(pending & {WR_CLIENTS{!split_active}}),
+      .req(pending & {CLIENTS{!split_active}}),
       .hold(1'b0),
       .grant(grant),
       .grant_valid(grant_valid),
@@ -232,7 +233,7 @@ module pgn_mem_write
     grant_tag   = '0;
     grant_wave  = '0;
     grant_burst = '0;
-    for (int client = 0; client < WR_CLIENTS; client++) begin
+    for (int client = 0; client < CLIENTS; client++) begin
       if (grant[client]) begin
         grant_addr |= held_addr[client];
         grant_beats |= held_beats[client];
@@ -319,7 +320,7 @@ module pgn_mem_write
   assign {order_select, order_len} = order_data;
 
   // Take data beats from the client at the head of the queue
-  for (genvar client = 0; client < WR_CLIENTS; client++) begin : g_data_ready
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_data_ready
     assign data_ready[client] = rst_n && order_valid && w_in_ready && order_select[client];
   end
 
@@ -328,7 +329,7 @@ module pgn_mem_write
   always_comb begin
     w_data = '0;
     w_strb = '0;
-    for (int client = 0; client < WR_CLIENTS; client++) begin
+    for (int client = 0; client < CLIENTS; client++) begin
       if (order_select[client]) begin
         w_data |= data[client];
         w_strb |= data_strb[client];
@@ -477,13 +478,13 @@ module pgn_mem_write
     if (!rst_n) begin
       done_valid_q <= '0;
     end else begin
-      for (int client = 0; client < WR_CLIENTS; client++) begin
+      for (int client = 0; client < CLIENTS; client++) begin
         done_valid_q[client] <= request_done && (record_client[b2_record] == ClientWidth'(client));
       end
     end
   end
 
-  assign done_valid = done_valid_q & {WR_CLIENTS{rst_n}};
+  assign done_valid = done_valid_q & {CLIENTS{rst_n}};
 
   always_ff @(posedge clk) begin
     done_tag  <= record_tag[b2_record];

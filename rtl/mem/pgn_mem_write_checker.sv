@@ -2,21 +2,23 @@
 
 module pgn_mem_write_checker
   import pgn_pkg::*;
-(
+#(
+    parameter int unsigned CLIENTS = WR_CLIENTS
+) (
     input logic                       clk,
     input logic                       rst_n,
-    input logic [     WR_CLIENTS-1:0] req_valid,
-    input logic [     WR_CLIENTS-1:0] req_ready,
-    input logic [    BEAT_ADDR_W-1:0] req_addr      [   WR_CLIENTS],
-    input logic [MEM_REQ_BEATS_W-1:0] req_beats     [   WR_CLIENTS],
-    input logic [      MEM_TAG_W-1:0] req_tag       [   WR_CLIENTS],
-    input logic [         WAVE_W-1:0] req_wave      [   WR_CLIENTS],
-    input logic [     WR_CLIENTS-1:0] data_valid,
-    input logic [     WR_CLIENTS-1:0] data_ready,
-    input logic [         WORD_W-1:0] data          [   WR_CLIENTS],
-    input logic [         STRB_W-1:0] data_strb     [   WR_CLIENTS],
-    input logic [     WR_CLIENTS-1:0] data_last,
-    input logic [     WR_CLIENTS-1:0] done_valid,
+    input logic [        CLIENTS-1:0] req_valid,
+    input logic [        CLIENTS-1:0] req_ready,
+    input logic [    BEAT_ADDR_W-1:0] req_addr      [      CLIENTS],
+    input logic [MEM_REQ_BEATS_W-1:0] req_beats     [      CLIENTS],
+    input logic [      MEM_TAG_W-1:0] req_tag       [      CLIENTS],
+    input logic [         WAVE_W-1:0] req_wave      [      CLIENTS],
+    input logic [        CLIENTS-1:0] data_valid,
+    input logic [        CLIENTS-1:0] data_ready,
+    input logic [         WORD_W-1:0] data          [      CLIENTS],
+    input logic [         STRB_W-1:0] data_strb     [      CLIENTS],
+    input logic [        CLIENTS-1:0] data_last,
+    input logic [        CLIENTS-1:0] done_valid,
     input logic [       AXI_ID_W-1:0] m_axi_awid,
     input logic [     AXI_ADDR_W-1:0] m_axi_awaddr,
     input logic [      AXI_LEN_W-1:0] m_axi_awlen,
@@ -58,13 +60,13 @@ module pgn_mem_write_checker
   logic        [AXI_ID_W+AXI_ADDR_W+AXI_LEN_W+11:0] aw_payload;
   logic        [                      WriteIds-1:0] outstanding;
   logic        [                      WriteIds-1:0] data_done;
-  int unsigned                                      aw_lengths   [         $];
-  int unsigned                                      aw_ids       [         $];
-  int unsigned                                      w_lengths    [         $];
+  int unsigned                                      aw_lengths   [      $];
+  int unsigned                                      aw_ids       [      $];
+  int unsigned                                      w_lengths    [      $];
   int unsigned                                      w_beats;
-  int unsigned                                      request_beats[WR_CLIENTS] [$];
-  int unsigned                                      data_count   [WR_CLIENTS];
-  int                                               requests_open[WR_CLIENTS];
+  int unsigned                                      request_beats[CLIENTS] [$];
+  int unsigned                                      data_count   [CLIENTS];
+  int                                               requests_open[CLIENTS];
 
   assign aw_take = m_axi_awvalid && m_axi_awready;
   assign w_take = m_axi_wvalid && m_axi_wready;
@@ -78,25 +80,28 @@ module pgn_mem_write_checker
 
   // Handshakes hold until accepted
   a_aw_stable :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) m_axi_awvalid && !m_axi_awready |=>
-      m_axi_awvalid && $stable(
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
       aw_payload
   ));
 
   a_w_stable :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) m_axi_wvalid && !m_axi_wready |=>
-      m_axi_wvalid && $stable(
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
   ));
 
   a_b_stable :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) m_axi_bvalid && !m_axi_bready |=>
-      m_axi_bvalid && $stable(
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable(
       {m_axi_bid, m_axi_bresp}
   ));
 
   // Compare with a registered copy, because Verilator mis-samples $stable on these words
-  for (genvar client = 0; client < WR_CLIENTS; client++) begin : g_client
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_client
     logic [RequestWidth-1:0] request_word;
     logic [RequestWidth-1:0] request_word_q;
     logic                    request_held_q;
@@ -120,16 +125,19 @@ module pgn_mem_write_checker
     end
 
     a_req_stable :
-    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) request_held_q |->
-        req_valid[client] && request_word == request_word_q);
+    assert property (@(posedge clk) disable iff ($sampled(
+        !rst_n
+    )) request_held_q |-> req_valid[client] && request_word == request_word_q);
 
     a_data_stable :
-    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) data_held_q |->
-        data_valid[client] && data_word == data_word_q);
+    assert property (@(posedge clk) disable iff ($sampled(
+        !rst_n
+    )) data_held_q |-> data_valid[client] && data_word == data_word_q);
 
     a_req_beats :
-    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) req_valid[client] |->
-        req_beats[client] != '0 && req_beats[client] <= BeatsLimit);
+    assert property (@(posedge clk) disable iff ($sampled(
+        !rst_n
+    )) req_valid[client] |-> req_beats[client] != '0 && req_beats[client] <= BeatsLimit);
 
     // Never complete more requests than were taken
     a_done_count :
@@ -138,26 +146,34 @@ module pgn_mem_write_checker
 
   // Burst shape
   a_aw_len :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) m_axi_awvalid |-> m_axi_awlen <= LenLimit);
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) m_axi_awvalid |-> m_axi_awlen <= LenLimit);
 
   a_aw_page :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) m_axi_awvalid |-> aw_page_end < PageLimit);
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) m_axi_awvalid |-> aw_page_end < PageLimit);
 
   a_aw_fixed :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) m_axi_awvalid |-> aw_fixed);
 
   // ID ownership
   a_aw_id_free :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) aw_take |-> !outstanding[m_axi_awid]);
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) aw_take |-> !outstanding[m_axi_awid]);
 
   a_b_id_outstanding :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) b_take |->
-      outstanding[m_axi_bid] && data_done[m_axi_bid]);
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) b_take |-> outstanding[m_axi_bid] && data_done[m_axi_bid]);
 
   // A response always finds its request record open
   a_record_live :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) answer_valid |->
-      record_pending[answer_record] != '0);
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) answer_valid |-> record_pending[answer_record] != '0);
 
   // Response side
   a_done_onehot :
@@ -224,13 +240,13 @@ module pgn_mem_write_checker
   // Check data_last against each client's request lengths
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int client = 0; client < WR_CLIENTS; client++) begin
+      for (int client = 0; client < CLIENTS; client++) begin
         request_beats[client].delete();
         data_count[client]    = 0;
         requests_open[client] = 0;
       end
     end else begin
-      for (int client = 0; client < WR_CLIENTS; client++) begin
+      for (int client = 0; client < CLIENTS; client++) begin
         if (req_valid[client] && req_ready[client]) begin
           request_beats[client].push_back(int'(req_beats[client]));
           requests_open[client]++;
@@ -267,7 +283,9 @@ module pgn_mem_write_checker
 
 endmodule
 
-bind pgn_mem_write pgn_mem_write_checker u_checker (
+bind pgn_mem_write pgn_mem_write_checker #(
+    .CLIENTS(CLIENTS)
+) u_checker (
     .clk(clk),
     .rst_n(rst_n),
     .req_valid(req_valid),

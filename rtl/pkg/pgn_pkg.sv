@@ -9,6 +9,10 @@ package pgn_pkg;
   localparam int unsigned NUM_MPUS = 8;
   localparam int unsigned NUM_LANES = 16;
 
+  // Smallest build. Engine and MPU counts are top parameters up to the shipped ones.
+  localparam int unsigned MIN_ENGINES = 2;
+  localparam int unsigned MIN_MPUS = 2;
+
   // Data widths
   localparam int unsigned DATA_W = 16;
   localparam int unsigned ACC_W = 40;

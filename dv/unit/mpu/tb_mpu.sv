@@ -6,6 +6,9 @@ module tb_mpu;
   import tb_routed_model_pkg::*;
 
   localparam int Index = 1;
+  localparam int unsigned LocalNodes = MAX_NODES / NUM_MPUS;
+  localparam int unsigned LocalWidth = $clog2(LocalNodes);
+  localparam int unsigned MpuWidth = $clog2(NUM_MPUS);
   localparam int Passes = 240;
   localparam int Credits = MPU_QUEUE_DEPTH;
 
@@ -31,7 +34,7 @@ module tb_mpu;
   pgn_mpu dut (
       .clk(clk),
       .rst_n(rst_n),
-      .index(MPU_W'(Index)),
+      .index(MpuWidth'(Index)),
       .cfg(cfg),
       .gvec(gvec),
       .consts(consts),
@@ -178,10 +181,9 @@ module tb_mpu;
     repeat (count) @(negedge clk);
   endtask
 
-  task automatic send_item(input bit marker, input logic [LOCAL_NODES-1:0] targets,
-                           input logic [EDGE_ROUND_W-1:0] round,
-                           input bit parity, input int chunk, input logic [CHUNK_W-1:0] src,
-                           input logic [SCALAR_WORD_W-1:0] ssc);
+  task automatic send_item(input bit marker, input logic [LocalNodes-1:0] targets,
+                           input logic [EDGE_ROUND_W-1:0] round, input bit parity, input int chunk,
+                           input logic [CHUNK_W-1:0] src, input logic [SCALAR_WORD_W-1:0] ssc);
     while (credits == 0) @(negedge clk);
     credits--;
     mcast.item_valid   = 1'b1;
@@ -208,7 +210,7 @@ module tb_mpu;
   int same_node_pairs = 0;
   int both_parities = 0;
   bit last_message;
-  logic [LOCAL_W:0] last_entry;
+  logic [LocalWidth:0] last_entry;
   logic [1:0] live_parity[$];
 
   always @(posedge clk) begin
@@ -254,14 +256,14 @@ module tb_mpu;
   task automatic run_pass(input int pass, input int style = StyleRandom);
     int chunks;
     int rounds_total;
-    logic [LOCAL_NODES-1:0] live;
-    lanes_t dst_lanes[2][LOCAL_NODES];
-    scalars_t dsc_words[2][LOCAL_NODES];
+    logic [LocalNodes-1:0] live;
+    lanes_t dst_lanes[2][LocalNodes];
+    scalars_t dsc_words[2][LocalNodes];
     lanes_t gvec_lanes[2][GRAPHS_PER_WAVE];
     lanes_t const_lanes[2][CONST_VECTORS];
     lanes_t edge_lanes[EDGE_ROUNDS];
-    lanes_t messages[LOCAL_NODES][$];
-    int degree[LOCAL_NODES];
+    lanes_t messages[LocalNodes][$];
+    int degree[LocalNodes];
     logic [UPD_OPS-1:0] flags;
     int round;
     int started[2];
@@ -347,9 +349,9 @@ module tb_mpu;
     agg_shift = 6'($urandom_range(24));
     stall_percent = ($urandom_range(2) == 0) ? 0 : $urandom_range(70);
     chunks = $urandom_range(MAX_CHUNKS, 1);
-    live = LOCAL_NODES'($urandom());
+    live = LocalNodes'($urandom());
     if ($urandom_range(3) == 0) live = '1;
-    if (mode == MODE_POOL) live = LOCAL_NODES'($urandom_range(1));
+    if (mode == MODE_POOL) live = LocalNodes'($urandom_range(1));
     if (style == StyleStarTable || style == StyleOneNode) begin
       live   = '1;
       chunks = $urandom_range(MAX_CHUNKS, 2);
@@ -368,7 +370,7 @@ module tb_mpu;
     for (int chunk = 0; chunk < chunks; chunk++) begin
       int parity;
       int multicasts;
-      logic [LOCAL_NODES-1:0] targets[$];
+      logic [LocalNodes-1:0] targets[$];
       lanes_t sources[$];
       scalars_t source_scalars[$];
       int rounds_of[$];
@@ -386,13 +388,13 @@ module tb_mpu;
         for (int m = 0; m < multicasts; m++) begin
           lanes_t source;
           scalars_t source_scalar;
-          logic [LOCAL_NODES-1:0] mask;
-          mask = LOCAL_NODES'($urandom()) & live;
+          logic [LocalNodes-1:0] mask;
+          mask = LocalNodes'($urandom()) & live;
           if ($urandom_range(5) == 0) mask = live;
           // One node receives every edge, with a second node now and then
           if (style == StyleStarTable || style == StyleOneNode) begin
-            mask = LOCAL_NODES'(1) << (chunk % 3);
-            if ($urandom_range(7) == 0) mask |= LOCAL_NODES'(1) << $urandom_range(LOCAL_NODES - 1);
+            mask = LocalNodes'(1) << (chunk % 3);
+            if ($urandom_range(7) == 0) mask |= LocalNodes'(1) << $urandom_range(LocalNodes - 1);
           end
           if (mask == 0) continue;
           random_vector(source);
@@ -406,7 +408,7 @@ module tb_mpu;
           sources.push_back(source);
           source_scalars.push_back(source_scalar);
           rounds_of.push_back(r);
-          for (int k = 0; k < LOCAL_NODES; k++) if (mask[k]) degree[k]++;
+          for (int k = 0; k < LocalNodes; k++) if (mask[k]) degree[k]++;
         end
       end
 
@@ -415,7 +417,7 @@ module tb_mpu;
       started[parity]++;
 
       // Destination pieces and operand registers of the chunk
-      for (int k = 0; k < LOCAL_NODES; k++) begin
+      for (int k = 0; k < LocalNodes; k++) begin
         random_vector(dst_lanes[parity][k]);
         for (int index = 0; index < SCALARS; index++) begin
           dsc_words[parity][k][index] = shortint'($urandom_range(40000)) - 20000;
@@ -431,11 +433,11 @@ module tb_mpu;
         random_vector(const_lanes[parity][j]);
         consts[parity][j] = pack_lanes(const_lanes[parity][j]);
       end
-      for (int k = 0; k < LOCAL_NODES; k++) begin
+      for (int k = 0; k < LocalNodes; k++) begin
         if (!live[k]) continue;
         mcast.dst_valid  = 1'b1;
         mcast.dst_parity = parity[0];
-        mcast.dst_node   = LOCAL_W'(k);
+        mcast.dst_node   = LocalWidth'(k);
         mcast.dst_data   = pack_lanes(dst_lanes[parity][k]);
         mcast.dst_scalar = pack_scalars(dsc_words[parity][k]);
         mcast.dst_inv    = inverse(degree[k]);
@@ -457,7 +459,7 @@ module tb_mpu;
         mcast.edge_valid = 1'b0;
         foreach (targets[m]) begin
           if (rounds_of[m] != r) continue;
-          for (int k = 0; k < LOCAL_NODES; k++) begin
+          for (int k = 0; k < LocalNodes; k++) begin
             if (!targets[m][k]) continue;
             node = k * NUM_MPUS + Index;
             graph = (node >= split) ? 1 : 0;
@@ -474,15 +476,15 @@ module tb_mpu;
             if (result.overflow) overflow_model[graph] = 1;
             sent[q]++;
           end
-          send_item(0, targets[m], EDGE_ROUND_W'(q), parity[0], chunk, pack_lanes(sources[m]), pack_scalars(
-                    source_scalars[m]));
+          send_item(0, targets[m], EDGE_ROUND_W'(q), parity[0], chunk, pack_lanes(sources[m]),
+                    pack_scalars(source_scalars[m]));
           if ($urandom_range(2) == 0 && style == StyleRandom) wait_cycles($urandom_range(4));
         end
         round++;
       end
 
       // Expected results of the chunk
-      for (int k = 0; k < LOCAL_NODES; k++) begin
+      for (int k = 0; k < LocalNodes; k++) begin
         if (!live[k]) continue;
         node  = k * NUM_MPUS + Index;
         graph = (node >= split) ? 1 : 0;

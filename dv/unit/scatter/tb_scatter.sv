@@ -5,6 +5,7 @@ module tb_scatter;
   import pgn_routed_pkg::*;
 
   localparam int Latency = FBUF_LATENCY;
+  localparam int unsigned LocalNodes = MAX_NODES / NUM_MPUS;
   localparam int Depth = MPU_QUEUE_DEPTH;
   localparam int TimeoutCycles = 200000;
   localparam logic [15:0] SrcTag = 16'h5a01;
@@ -310,7 +311,7 @@ module tb_scatter;
   // MPU stand-ins: they queue, expand and retire items at their own pace and check each one
   typedef struct {
     bit marker;
-    logic [LOCAL_NODES-1:0] targets;
+    logic [LocalNodes-1:0] targets;
     logic [EDGE_ROUND_W-1:0] round;
     bit parity;
     int chunk;
@@ -330,11 +331,11 @@ module tb_scatter;
     entry_t queue[$];
     flight_t flights[$];
     entry_t markers[$];
-    logic [LOCAL_NODES-1:0] taken;
+    logic [LocalNodes-1:0] taken;
     logic [CHUNK_W-1:0] edge_register[EDGE_ROUNDS];
-    logic [CHUNK_W-1:0] dst_register[2][LOCAL_NODES];
-    logic [SCALAR_WORD_W-1:0] dsc_register[2][LOCAL_NODES];
-    bit dst_loaded[2][LOCAL_NODES];
+    logic [CHUNK_W-1:0] dst_register[2][LocalNodes];
+    logic [SCALAR_WORD_W-1:0] dsc_register[2][LocalNodes];
+    bit dst_loaded[2][LocalNodes];
     int marker_due;
 
     function automatic int live_items(input bit by_round, input logic [EDGE_ROUND_W-1:0] value);
@@ -372,7 +373,7 @@ module tb_scatter;
           errors++;
         end
         if (entry.marker) begin
-          for (int k = 0; k < LOCAL_NODES; k++) begin
+          for (int k = 0; k < LocalNodes; k++) begin
             bit expected_node;
             int v;
             v = k * NUM_MPUS + unit;
@@ -433,7 +434,7 @@ module tb_scatter;
             void'(queue.pop_front());
             mcast[unit].credit = 1'b1;
           end else begin
-            logic [LOCAL_NODES-1:0] remaining;
+            logic [LocalNodes-1:0] remaining;
             int k;
             remaining = queue[0].targets & ~taken;
             k = 0;
@@ -442,7 +443,7 @@ module tb_scatter;
             flights.push_back('{due: pass_cycle + $urandom_range(24, 1), round: queue[0].round,
                               parity: queue[0].parity});
             taken[k] = 1'b1;
-            if ((remaining & ~(LOCAL_NODES'(1) << k)) == '0) begin
+            if ((remaining & ~(LocalNodes'(1) << k)) == '0) begin
               void'(queue.pop_front());
               taken = '0;
               mcast[unit].credit = 1'b1;
@@ -466,7 +467,7 @@ module tb_scatter;
           if (pass_cycle >= marker_due) begin
             mcast[unit].chunk_done = 1'b1;
             mcast[unit].chunk_done_parity = markers[0].parity;
-            for (int k = 0; k < LOCAL_NODES; k++) dst_loaded[markers[0].parity][k] = 0;
+            for (int k = 0; k < LocalNodes; k++) dst_loaded[markers[0].parity][k] = 0;
             void'(markers.pop_front());
             marker_due = -1;
           end

@@ -3,7 +3,11 @@
 module pgn_gather
   import pgn_pkg::*;
   import pgn_routed_pkg::*;
-(
+#(
+    parameter  int unsigned MPUS       = NUM_MPUS,
+    localparam int unsigned LocalNodes = MAX_NODES / MPUS,
+    localparam int unsigned LocalWidth = $clog2(LocalNodes)
+) (
     input logic                   clk,
     input logic                   rst_n,
     input agg_e                   aggregator,
@@ -14,16 +18,16 @@ module pgn_gather
   // Kept as one model for all instances, which shortens simulator builds
   /* verilator no_inline_module */
 
-  localparam int unsigned Entries = 2 * LOCAL_NODES;
-  localparam int unsigned EntryWidth = LOCAL_W + 1;
+  localparam int unsigned Entries = 2 * LocalNodes;
+  localparam int unsigned EntryWidth = LocalWidth + 1;
   localparam int unsigned SquareWidth = 2 * DATA_W - 1;
   localparam int unsigned LowWidth = 24;
   localparam int unsigned HighWidth = SUMSQ_W - LowWidth;
   localparam int unsigned SerialDepth = 2;
 
-  // Stores are given the full depth of the narrowest register file macro, because the
-  // RAM wrapper indexes a tile with as many address bits as the tile has
-  localparam int unsigned StoreWords = 32;
+  // Stores are given at least the full depth of the narrowest register file macro,
+  // because the RAM wrapper indexes a tile with as many address bits as the tile has
+  localparam int unsigned StoreWords = (Entries > 32) ? Entries : 32;
   localparam int unsigned StoreAddrWidth = $clog2(StoreWords);
 
   typedef logic [EntryWidth-1:0] entry_t;
@@ -371,6 +375,7 @@ module pgn_gather
   assign serial_in_valid = finished && serial_mode;
 
   pgn_gather_finish #(
+      .MPUS (MPUS),
       .DEPTH(SerialDepth)
   ) u_finish (
       .clk(clk),
@@ -390,8 +395,8 @@ module pgn_gather
 
   // Respond in request order
   assign agg.rsp_valid = direct_valid || serial_rsp_valid;
-  assign agg.rsp_node = direct_valid ? direct_entry[LOCAL_W-1:0] : serial_rsp_entry[LOCAL_W-1:0];
-  assign agg.rsp_parity = direct_valid ? direct_entry[LOCAL_W] : serial_rsp_entry[LOCAL_W];
+  assign agg.rsp_node = direct_valid ? direct_entry[LocalWidth-1:0] : serial_rsp_entry[LocalWidth-1:0];
+  assign agg.rsp_parity = direct_valid ? direct_entry[LocalWidth] : serial_rsp_entry[LocalWidth];
   assign agg.rsp_data = direct_valid ? direct_data : serial_rsp_data;
   assign agg.rsp_overflow = direct_valid ? direct_overflow : serial_rsp_overflow;
   assign agg.rsp_sqrt = !direct_valid && (local_aggregator == AGG_STD);

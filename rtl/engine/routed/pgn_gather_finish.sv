@@ -4,19 +4,22 @@ module pgn_gather_finish
   import pgn_pkg::*;
   import pgn_routed_pkg::*;
 #(
-    parameter int unsigned DEPTH = 2
+    parameter  int unsigned MPUS       = NUM_MPUS,
+    localparam int unsigned LocalNodes = MAX_NODES / MPUS,
+    localparam int unsigned LocalWidth = $clog2(LocalNodes),
+    parameter  int unsigned DEPTH      = 2
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic                              deviation,
     input  logic [          5:0]              agg_shift,
     input  logic                              in_valid,
-    input  logic [    LOCAL_W:0]              in_entry,
+    input  logic [ LocalWidth:0]              in_entry,
     input  logic [   DATA_W-1:0]              in_inv,
     input  logic [NUM_LANES-1:0][  SUM_W-1:0] in_sum,
     input  logic [NUM_LANES-1:0][SUMSQ_W-1:0] in_sumsq,
     output logic                              out_valid,
-    output logic [    LOCAL_W:0]              out_entry,
+    output logic [ LocalWidth:0]              out_entry,
     output logic [  CHUNK_W-1:0]              out_data,
     output logic                              out_overflow
 );
@@ -31,59 +34,59 @@ module pgn_gather_finish
   localparam int unsigned WideWidth = 4 * DATA_W + 4;
 
   typedef struct packed {
-    logic [LOCAL_W:0]                  entry;
+    logic [LocalWidth:0]               entry;
     logic [DATA_W-1:0]                 inv;
     logic [NUM_LANES-1:0][SUM_W-1:0]   sums;
     logic [NUM_LANES-1:0][SUMSQ_W-1:0] squares;
   } snapshot_t;
 
   // Waiting aggregates
-  snapshot_t                                 head;
-  logic                                      head_valid;
-  logic                                      head_pop;
-  logic        [     LANE_W-1:0]             lane;
+  snapshot_t                                   head;
+  logic                                        head_valid;
+  logic                                        head_pop;
+  logic        [     LANE_W-1:0]               lane;
 
   // Read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                      queue_ready;
+  logic                                        queue_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Lane pipeline
-  logic        [     Stages-1:0]             stage_valid;
-  logic        [     Stages-1:0]             stage_last;
-  logic        [     Stages-1:0][LANE_W-1:0] stage_lane;
-  logic        [     Stages-1:0][ LOCAL_W:0] stage_entry;
+  logic        [     Stages-1:0]               stage_valid;
+  logic        [     Stages-1:0]               stage_last;
+  logic        [     Stages-1:0][  LANE_W-1:0] stage_lane;
+  logic        [     Stages-1:0][LocalWidth:0] stage_entry;
 
-  logic signed [     2*DATA_W:0]             product_low;
-  logic signed [   2*DATA_W-1:0]             product_high;
-  logic signed [     2*DATA_W:0]             square_0;
-  logic signed [     2*DATA_W:0]             square_1;
-  logic        [      SUM_W-1:0]             picked_total;
-  logic        [    SUMSQ_W-1:0]             picked_squared;
-  logic        [     DATA_W-1:0]             picked_inv;
-  logic signed [     2*DATA_W:0]             square_2;
+  logic signed [     2*DATA_W:0]               product_low;
+  logic signed [   2*DATA_W-1:0]               product_high;
+  logic signed [     2*DATA_W:0]               square_0;
+  logic signed [     2*DATA_W:0]               square_1;
+  logic        [      SUM_W-1:0]               picked_total;
+  logic        [    SUMSQ_W-1:0]               picked_squared;
+  logic        [     DATA_W-1:0]               picked_inv;
+  logic signed [     2*DATA_W:0]               square_2;
 
-  logic signed [     2*DATA_W:0]             sum_upper;
-  logic        [     DATA_W-1:0]             sum_low;
-  logic signed [   2*DATA_W+1:0]             square_middle;
-  logic        [     DATA_W-1:0]             square_low;
-  logic signed [     2*DATA_W:0]             square_top;
+  logic signed [     2*DATA_W:0]               sum_upper;
+  logic        [     DATA_W-1:0]               sum_low;
+  logic signed [   2*DATA_W+1:0]               square_middle;
+  logic        [     DATA_W-1:0]               square_low;
+  logic signed [     2*DATA_W:0]               square_top;
 
-  logic signed [  MeanWidth-1:0]             mean;
-  logic signed [      RAW_W-1:0]             mean_wide;
-  logic signed [   2*DATA_W+2:0]             square_upper;
-  logic        [   2*DATA_W-1:0]             square_lower;
+  logic signed [  MeanWidth-1:0]               mean;
+  logic signed [      RAW_W-1:0]               mean_wide;
+  logic signed [   2*DATA_W+2:0]               square_upper;
+  logic        [   2*DATA_W-1:0]               square_lower;
 
-  logic signed [   MsqWidth-1:0]             msq;
-  logic signed [2*MeanWidth-1:0]             mean_square;
-  logic        [       DATA_W:0]             mean_result;
+  logic signed [   MsqWidth-1:0]               msq;
+  logic signed [2*MeanWidth-1:0]               mean_square;
+  logic        [       DATA_W:0]               mean_result;
 
-  logic signed [      RAW_W-1:0]             variance;
-  logic        [       DATA_W:0]             kept_mean;
-  logic        [       DATA_W:0]             lane_result;
+  logic signed [      RAW_W-1:0]               variance;
+  logic        [       DATA_W:0]               kept_mean;
+  logic        [       DATA_W:0]               lane_result;
 
-  logic        [    CHUNK_W-1:0]             collected;
-  logic                                      collected_overflow;
+  logic        [    CHUNK_W-1:0]               collected;
+  logic                                        collected_overflow;
 
   // Round half to even of value / 2^14
   function automatic logic signed [WideWidth-1:0] divide_round(

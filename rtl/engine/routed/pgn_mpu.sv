@@ -3,10 +3,15 @@
 module pgn_mpu
   import pgn_pkg::*;
   import pgn_routed_pkg::*;
-(
+#(
+    parameter  int unsigned MPUS       = NUM_MPUS,
+    localparam int unsigned LocalNodes = MAX_NODES / MPUS,
+    localparam int unsigned LocalWidth = $clog2(LocalNodes),
+    localparam int unsigned MpuWidth   = $clog2(MPUS)
+) (
     input  logic                                                                    clk,
     input  logic                                                                    rst_n,
-    input  logic            [          MPU_W-1:0]                                   index,
+    input  logic            [       MpuWidth-1:0]                                   index,
     input  mpu_cfg_t                                                                cfg,
     input  logic            [                1:0][GRAPHS_PER_WAVE-1:0][CHUNK_W-1:0] gvec,
     input  logic            [                1:0][  CONST_VECTORS-1:0][CHUNK_W-1:0] consts,
@@ -22,18 +27,38 @@ module pgn_mpu
   /* verilator no_inline_module */
 
   localparam int unsigned InflightWidth = 6;
-  localparam int unsigned PendingWidth = LOCAL_W + 2;
+  localparam int unsigned PendingWidth = LocalWidth + 2;
   localparam int unsigned SerialLimit = 2;
 
-  // Node operand words are given the full depth of the narrowest register file macro,
-  // because the RAM wrapper indexes a tile with as many address bits as the tile has
-  localparam int unsigned NodeWords = 32;
+  // Node operand words are given at least the full depth of the narrowest register file
+  // macro, because the RAM wrapper indexes a tile with as many address bits as the tile has
+  localparam int unsigned NodeWords = (2 * LocalNodes > 32) ? 2 * LocalNodes : 32;
   localparam int unsigned NodeAddrWidth = $clog2(NodeWords);
 
   typedef struct packed {
-    logic                   parity;
-    logic [LOCAL_NODES-1:0] nodes;
+    logic                  parity;
+    logic [LocalNodes-1:0] nodes;
   } marker_t;
+
+  // Scatter queue entry: a multicast of one source, or the end of a chunk
+  typedef struct packed {
+    logic                     marker;
+    logic [LocalNodes-1:0]    targets;
+    logic [EDGE_ROUND_W-1:0]  round;
+    logic                     parity;
+    logic [CHUNK_IDX_W-1:0]   chunk;
+    logic [CHUNK_W-1:0]       src;
+    logic [SCALAR_WORD_W-1:0] ssc;
+  } mcast_entry_t;
+
+  // Finished aggregate or bypass node waiting to enter the ring
+  typedef struct packed {
+    logic [LocalWidth-1:0] node;
+    logic                  parity;
+    logic                  sqrt;
+    logic                  overflow;
+    logic [CHUNK_W-1:0]    agg;
+  } update_entry_t;
 
   typedef struct packed {
     logic [SCALAR_WORD_W-1:0] scalar;
@@ -46,13 +71,15 @@ module pgn_mpu
   logic [1:0][CONST_VECTORS-1:0][CHUNK_W-1:0] local_consts;
 
   // Registers loaded by the scatter
-  logic [1:0][LOCAL_NODES-1:0][DATA_W-1:0] dst_inv;
+  logic [1:0][LocalNodes-1:0][DATA_W-1:0] dst_inv;
   logic [EDGE_ROUNDS-1:0][CHUNK_W-1:0] edge_piece;
   operand_bank_t bank;
   logic pool;
 
   // Node operands, read as the item enters and merged at the ring register
-  logic [LOCAL_W-1:0] read_node;
+  logic [LocalWidth-1:0] read_node;
+  logic [NodeAddrWidth-1:0] node_raddr;
+  logic [NodeAddrWidth-1:0] node_waddr;
   logic read_parity;
   node_operand_t node_read;
   logic ring_entered;
@@ -61,10 +88,10 @@ module pgn_mpu
   logic queue_valid;
   mcast_entry_t head;
   logic queue_pop;
-  logic [LOCAL_NODES-1:0] taken;
-  logic [LOCAL_NODES-1:0] remaining;
-  logic [LOCAL_NODES-1:0] target_onehot;
-  logic [LOCAL_W-1:0] target_index;
+  logic [LocalNodes-1:0] taken;
+  logic [LocalNodes-1:0] remaining;
+  logic [LocalNodes-1:0] target_onehot;
+  logic [LocalWidth-1:0] target_index;
   logic target_available;
   logic take_message;
 
@@ -78,10 +105,10 @@ module pgn_mpu
 
   // Update issue
   logic [1:0][InflightWidth-1:0] inflight;
-  logic [LOCAL_NODES-1:0] issued;
-  logic [LOCAL_NODES-1:0] pending_nodes;
-  logic [LOCAL_NODES-1:0] node_onehot;
-  logic [LOCAL_W-1:0] node_index;
+  logic [LocalNodes-1:0] issued;
+  logic [LocalNodes-1:0] pending_nodes;
+  logic [LocalNodes-1:0] node_onehot;
+  logic [LocalWidth-1:0] node_index;
   logic routed;
   logic serial;
   logic issue_ready;
@@ -154,17 +181,18 @@ module pgn_mpu
   logic [CHUNK_IDX_W-1:0] exit_chunk;
   logic [CHUNK_W-1:0] exit_result;
 
-  function automatic logic [LOCAL_W-1:0] encode(input logic [LOCAL_NODES-1:0] onehot);
-    logic [LOCAL_W-1:0] position;
+  function automatic logic [LocalWidth-1:0] encode(input logic [LocalNodes-1:0] onehot);
+    logic [LocalWidth-1:0] position;
     position = '0;
-    for (int bit_index = 0; bit_index < LOCAL_NODES; bit_index++) begin
-      position |= onehot[bit_index] ? LOCAL_W'(bit_index) : '0;
+    for (int bit_index = 0; bit_index < LocalNodes; bit_index++) begin
+      position |= onehot[bit_index] ? LocalWidth'(bit_index) : '0;
     end
     return position;
   endfunction
 
-  function automatic logic graph_of(input logic [LOCAL_W-1:0] node, input logic [MPU_W-1:0] unit,
-                                    input route_mode_e mode, input logic [NODE_COUNT_W-1:0] split);
+  function automatic logic graph_of(input logic [LocalWidth-1:0] node,
+                                    input logic [MpuWidth-1:0] unit, input route_mode_e mode,
+                                    input logic [NODE_COUNT_W-1:0] split);
     if (mode == MODE_POOL) begin
       return unit[0];
     end
@@ -182,6 +210,14 @@ module pgn_mpu
     local_consts <= consts;
   end
 
+  // Address node operands by parity and local node
+  always_comb begin
+    node_raddr = '0;
+    node_waddr = '0;
+    node_raddr[LocalWidth:0] = {read_parity, read_node};
+    node_waddr[LocalWidth:0] = {mcast.dst_parity, mcast.dst_node};
+  end
+
   // Load destination pieces, scalar words and edge pieces
   pgn_ram_1r1w #(
       .WORDS(NodeWords),
@@ -190,10 +226,10 @@ module pgn_mpu
       .clk  (clk),
       .rst_n(rst_n),
       .ren  (update_allowed || message_allowed),
-      .raddr(NodeAddrWidth'({read_parity, read_node})),
+      .raddr(node_raddr),
       .rdata(node_read),
       .wen  (mcast.dst_valid),
-      .waddr(NodeAddrWidth'({mcast.dst_parity, mcast.dst_node})),
+      .waddr(node_waddr),
       .wdata({mcast.dst_scalar, mcast.dst_data})
   );
 
@@ -483,24 +519,24 @@ module pgn_mpu
     mpu_item_t entering;
     entering = '0;
     if (update_allowed) begin
-      entering.valid    = 1'b1;
-      entering.update   = 1'b1;
-      entering.node     = update_head.node;
-      entering.parity   = update_head.parity;
-      entering.graph    = graph_of(update_head.node, index, local_cfg.mode, local_cfg.split);
-      entering.sqrt     = update_head.sqrt;
+      entering.valid = 1'b1;
+      entering.update = 1'b1;
+      entering.node[LocalWidth-1:0] = update_head.node;
+      entering.parity = update_head.parity;
+      entering.graph = graph_of(update_head.node, index, local_cfg.mode, local_cfg.split);
+      entering.sqrt = update_head.sqrt;
       entering.overflow = update_head.overflow;
-      entering.credit   = update_needs_side;
-      entering.x        = update_head.agg;
+      entering.credit = update_needs_side;
+      entering.x = update_head.agg;
     end else begin
-      entering.valid  = message_allowed;
-      entering.node   = target_index;
+      entering.valid = message_allowed;
+      entering.node[LocalWidth-1:0] = target_index;
       entering.parity = head.parity;
-      entering.round  = head.round;
-      entering.graph  = graph_of(target_index, index, local_cfg.mode, local_cfg.split);
+      entering.round = head.round;
+      entering.graph = graph_of(target_index, index, local_cfg.mode, local_cfg.split);
       entering.credit = message_needs_side;
       entering.scalar = head.ssc;
-      entering.x      = head.src;
+      entering.x = head.src;
     end
     entering.pool = pool;
     new_item = with_op(entering, local_cfg.msg_ops, local_cfg.msg_len, local_cfg.upd_ops,
@@ -612,7 +648,7 @@ module pgn_mpu
 
   // Messages go to the gather
   assign agg.msg_valid = message_push;
-  assign agg.msg_node = exit_item.node;
+  assign agg.msg_node = exit_item.node[LocalWidth-1:0];
   assign agg.msg_parity = exit_item.parity;
   assign agg.msg_data = exit_item.temps[0];
   assign mcast.retire = message_push;
@@ -627,7 +663,7 @@ module pgn_mpu
 
   // Update results go to the output queue, lanes past the width cleared
   assign exit_chunk = chunk_of[exit_item.parity];
-  assign exit_node  = pool ? NODE_W'(exit_item.graph) : {exit_item.node, index};
+  assign exit_node  = pool ? NODE_W'(exit_item.graph) : {exit_item.node[LocalWidth-1:0], index};
 
   always_comb begin
     exit_result = (local_cfg.upd_len == '0) ? exit_item.x : exit_item.temps[0];

@@ -3,57 +3,60 @@
 module pgn_mpu_checker
   import pgn_pkg::*;
   import pgn_routed_pkg::*;
-(
-    input logic                                                     clk,
-    input logic                                                     rst_n,
-    input logic                                                     item_valid,
-    input logic                                                     item_marker,
-    input logic [LOCAL_NODES-1:0]                                   item_targets,
-    input logic [     EDGE_ROUND_W-1:0]                             item_round,
-    input logic                                                     item_parity,
-    input logic                                                     credit,
-    input logic                                                     edge_valid,
-    input logic [     EDGE_ROUND_W-1:0]                             edge_round,
-    input logic                                                     dst_valid,
-    input logic                                                     dst_parity,
-    input logic                                                     retire,
-    input logic [     EDGE_ROUND_W-1:0]                             retire_round,
-    input logic                                                     message_parity,
-    input logic                                                     chunk_done,
-    input logic                                                     chunk_done_parity,
-    input logic                                                     msg_valid,
-    input logic                                                     fin_valid,
-    input logic                                                     update_push,
-    input logic                                                     update_ready,
-    input logic                                                     out_take,
-    input logic                                                     out_available,
-    input logic                                                     side_take,
-    input logic                                                     side_available,
-    input logic                                                     update_exit,
-    input logic                                                     out_ready_in,
-    input logic                                                     loop_back,
-    input logic                                                     take_update,
-    input logic                                                     take_message,
-    input logic                                                     side_valid,
-    input logic                                                     side_ready,
-    input logic                                                     out_valid,
-    input logic                                                     out_ready,
-    input logic [            1:0][  CONST_VECTORS-1:0][CHUNK_W-1:0] consts,
-    input logic [            1:0][GRAPHS_PER_WAVE-1:0][CHUNK_W-1:0] gvec
+#(
+    parameter  int unsigned MPUS       = NUM_MPUS,
+    localparam int unsigned LocalNodes = MAX_NODES / MPUS
+) (
+    input logic                                                      clk,
+    input logic                                                      rst_n,
+    input logic                                                      item_valid,
+    input logic                                                      item_marker,
+    input logic [  LocalNodes-1:0]                                   item_targets,
+    input logic [EDGE_ROUND_W-1:0]                                   item_round,
+    input logic                                                      item_parity,
+    input logic                                                      credit,
+    input logic                                                      edge_valid,
+    input logic [EDGE_ROUND_W-1:0]                                   edge_round,
+    input logic                                                      dst_valid,
+    input logic                                                      dst_parity,
+    input logic                                                      retire,
+    input logic [EDGE_ROUND_W-1:0]                                   retire_round,
+    input logic                                                      message_parity,
+    input logic                                                      chunk_done,
+    input logic                                                      chunk_done_parity,
+    input logic                                                      msg_valid,
+    input logic                                                      fin_valid,
+    input logic                                                      update_push,
+    input logic                                                      update_ready,
+    input logic                                                      out_take,
+    input logic                                                      out_available,
+    input logic                                                      side_take,
+    input logic                                                      side_available,
+    input logic                                                      update_exit,
+    input logic                                                      out_ready_in,
+    input logic                                                      loop_back,
+    input logic                                                      take_update,
+    input logic                                                      take_message,
+    input logic                                                      side_valid,
+    input logic                                                      side_ready,
+    input logic                                                      out_valid,
+    input logic                                                      out_ready,
+    input logic [             1:0][  CONST_VECTORS-1:0][CHUNK_W-1:0] consts,
+    input logic [             1:0][GRAPHS_PER_WAVE-1:0][CHUNK_W-1:0] gvec
 );
 
   localparam int unsigned QueueWidth = $clog2(MPU_QUEUE_DEPTH + 1);
   localparam int unsigned LiveWidth = OUTSTANDING_W + 2;
 
-  logic [QueueWidth-1:0]                queued;
+  logic [ QueueWidth-1:0]                queued;
   logic [EDGE_ROUNDS-1:0][LiveWidth-1:0] round_live;
-  logic [           1:0][LiveWidth-1:0] parity_live;
-  logic [           1:0]                marker_live;
+  logic [            1:0][LiveWidth-1:0] parity_live;
+  logic [            1:0]                marker_live;
 
-  function automatic logic [LiveWidth-1:0] targets(input logic [LOCAL_NODES-1:0] mask);
+  function automatic logic [LiveWidth-1:0] targets(input logic [LocalNodes-1:0] mask);
     logic [LiveWidth-1:0] count;
     count = '0;
-    for (int bit_index = 0; bit_index < LOCAL_NODES; bit_index++) begin
+    for (int bit_index = 0; bit_index < LocalNodes; bit_index++) begin
       count += LiveWidth'(mask[bit_index]);
     end
     return count;
@@ -71,8 +74,7 @@ module pgn_mpu_checker
       for (int index = 0; index < EDGE_ROUNDS; index++) begin
         round_live[index] <= round_live[index] +
             ((item_valid && !item_marker && item_round == EDGE_ROUND_W'(index)) ? targets(
-            item_targets
-        ) : '0) - LiveWidth'(retire && retire_round == EDGE_ROUND_W'(index));
+            item_targets) : '0) - LiveWidth'(retire && retire_round == EDGE_ROUND_W'(index));
       end
       for (int parity = 0; parity < 2; parity++) begin
         parity_live[parity] <= parity_live[parity] +
@@ -167,7 +169,9 @@ module pgn_mpu_checker
 
 endmodule
 
-bind pgn_mpu pgn_mpu_checker u_checker (
+bind pgn_mpu pgn_mpu_checker #(
+    .MPUS(MPUS)
+) u_checker (
     .clk(clk),
     .rst_n(rst_n),
     .item_valid(mcast.item_valid),

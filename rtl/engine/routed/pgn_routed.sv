@@ -3,7 +3,10 @@
 module pgn_routed
   import pgn_pkg::*;
   import pgn_routed_pkg::*;
-(
+#(
+    parameter  int unsigned MPUS     = NUM_MPUS,
+    localparam int unsigned MpuWidth = $clog2(MPUS)
+) (
     input logic               clk,
     input logic               rst_n,
           pgn_pass_if.unit    ctrl,
@@ -18,72 +21,72 @@ module pgn_routed
 );
 
   // Pass decode
-  logic                                                                 config_ready;
-  logic                                                                 skip;
-  scatter_cfg_t                                                         scatter_cfg;
-  mpu_cfg_t                                                             mpu_cfg;
-  logic         [                5:0]                                   agg_shift;
-  logic                                                                 const_fetch;
-  logic         [         TILE_W-1:0]                                   const_tile;
-  logic                                                                 run;
-  logic                                                                 finishing;
+  logic config_ready;
+  logic skip;
+  scatter_cfg_t scatter_cfg;
+  mpu_cfg_t mpu_cfg;
+  logic [5:0] agg_shift;
+  logic const_fetch;
+  logic [TILE_W-1:0] const_tile;
+  logic run;
+  logic finishing;
 
   // Operand registers shared by the MPUs
-  logic                                                                 consts_ready;
-  logic         [                1:0][  CONST_VECTORS-1:0][CHUNK_W-1:0] consts;
-  logic         [                1:0][GRAPHS_PER_WAVE-1:0][CHUNK_W-1:0] gvec;
-  logic                                                                 const_load_valid;
-  logic                                                                 const_load_parity;
-  logic         [    CHUNK_IDX_W-1:0]                                   const_load_chunk;
-  logic                                                                 gvec_load_valid;
-  logic                                                                 gvec_load_parity;
-  logic                                                                 gvec_load_graph;
-  logic         [        CHUNK_W-1:0]                                   gvec_load_data;
+  logic consts_ready;
+  logic [1:0][CONST_VECTORS-1:0][CHUNK_W-1:0] consts;
+  logic [1:0][GRAPHS_PER_WAVE-1:0][CHUNK_W-1:0] gvec;
+  logic const_load_valid;
+  logic const_load_parity;
+  logic [CHUNK_IDX_W-1:0] const_load_chunk;
+  logic gvec_load_valid;
+  logic gvec_load_parity;
+  logic gvec_load_graph;
+  logic [CHUNK_W-1:0] gvec_load_data;
 
   // Scalar table
-  logic                                                                 scalar_busy;
-  logic                                                                 src_scalar_read;
-  logic         [    CHUNK_IDX_W-1:0]                                   src_scalar_chunk;
-  logic         [         NODE_W-1:0]                                   src_scalar_node;
-  logic         [  SCALAR_WORD_W-1:0]                                   src_scalar_word;
-  logic                                                                 dst_scalar_read;
-  logic         [    CHUNK_IDX_W-1:0]                                   dst_scalar_chunk;
-  logic         [         NODE_W-1:0]                                   dst_scalar_node;
-  logic         [  SCALAR_WORD_W-1:0]                                   dst_scalar_word;
-  logic         [         DATA_W-1:0]                                   dst_scalar_inv;
-  logic                                                                 scalar_write_valid;
-  logic                                                                 scalar_write_ready;
-  logic         [    CHUNK_IDX_W-1:0]                                   scalar_write_chunk;
-  logic         [         NODE_W-1:0]                                   scalar_write_node;
-  logic         [  SCALAR_WORD_W-1:0]                                   scalar_write_word;
-  logic                                                                 scalar_idle;
+  logic scalar_busy;
+  logic src_scalar_read;
+  logic [CHUNK_IDX_W-1:0] src_scalar_chunk;
+  logic [NODE_W-1:0] src_scalar_node;
+  logic [SCALAR_WORD_W-1:0] src_scalar_word;
+  logic dst_scalar_read;
+  logic [CHUNK_IDX_W-1:0] dst_scalar_chunk;
+  logic [NODE_W-1:0] dst_scalar_node;
+  logic [SCALAR_WORD_W-1:0] dst_scalar_word;
+  logic [DATA_W-1:0] dst_scalar_inv;
+  logic scalar_write_valid;
+  logic scalar_write_ready;
+  logic [CHUNK_IDX_W-1:0] scalar_write_chunk;
+  logic [NODE_W-1:0] scalar_write_node;
+  logic [SCALAR_WORD_W-1:0] scalar_write_word;
+  logic scalar_idle;
 
   // Scatter and MPUs
-  logic                                                                 scatter_done;
-  logic         [      CHUNK_IDX_W:0]                                   chunks_released;
-  logic         [       NUM_MPUS-1:0]                                   out_valid;
-  logic         [       NUM_MPUS-1:0]                                   out_ready;
-  out_entry_t   [       NUM_MPUS-1:0]                                   out_data;
-  logic         [       NUM_MPUS-1:0][GRAPHS_PER_WAVE-1:0]              mpu_overflow;
-  logic         [GRAPHS_PER_WAVE-1:0]                                   overflow;
-  logic         [GRAPHS_PER_WAVE-1:0]                                   overflow_now;
+  logic scatter_done;
+  logic [CHUNK_IDX_W:0] chunks_released;
+  logic [MPUS-1:0] out_valid;
+  logic [MPUS-1:0] out_ready;
+  out_entry_t [MPUS-1:0] out_data;
+  logic [MPUS-1:0][GRAPHS_PER_WAVE-1:0] mpu_overflow;
+  logic [GRAPHS_PER_WAVE-1:0] overflow;
+  logic [GRAPHS_PER_WAVE-1:0] overflow_now;
 
   // Result chunks written
-  logic                                                                 chunk_write;
-  logic         [    CHUNK_IDX_W-1:0]                                   chunk_write_index;
-  logic         [     NODE_COUNT_W-1:0]                                 chunk_writes     [MAX_CHUNKS];
-  logic         [     NODE_COUNT_W-1:0]                                 live_nodes;
-  logic         [      CHUNK_IDX_W:0]                                   chunks_written;
-  logic                                                                 next_written;
+  logic chunk_write;
+  logic [CHUNK_IDX_W-1:0] chunk_write_index;
+  logic [NODE_COUNT_W-1:0] chunk_writes[MAX_CHUNKS];
+  logic [NODE_COUNT_W-1:0] live_nodes;
+  logic [CHUNK_IDX_W:0] chunks_written;
+  logic next_written;
 
   // Staging buffer
-  logic         [      CHUNK_IDX_W:0]                                   stage_complete;
-  logic                                                                 stage_release;
+  logic [CHUNK_IDX_W:0] stage_complete;
+  logic stage_release;
 
-  pgn_mcast_if mcast[NUM_MPUS] ();
+  pgn_mcast_if #(.MPUS(MPUS)) mcast[MPUS] ();
   pgn_fbuf_if stage_src_rd ();
   pgn_fbuf_if stage_dst_rd ();
-  pgn_agg_if agg[NUM_MPUS] ();
+  pgn_agg_if #(.MPUS(MPUS)) agg[MPUS] ();
 
   // Decode the pass, then fetch constants and start the scatter
   pgn_routed_config u_config (
@@ -104,7 +107,7 @@ module pgn_routed
 
   always_comb begin
     overflow_now = '0;
-    for (int unit = 0; unit < NUM_MPUS; unit++) begin
+    for (int unit = 0; unit < MPUS; unit++) begin
       overflow_now |= mpu_overflow[unit];
     end
   end
@@ -228,7 +231,9 @@ module pgn_routed
       .dst_rd(stage_dst_rd)
   );
 
-  pgn_scatter u_scatter (
+  pgn_scatter #(
+      .MPUS(MPUS)
+  ) u_scatter (
       .clk(clk),
       .rst_n(rst_n),
       .start(run),
@@ -266,11 +271,13 @@ module pgn_routed
   );
 
   // Destination node v belongs to MPU v mod 8
-  for (genvar unit = 0; unit < NUM_MPUS; unit++) begin : g_mpu
-    pgn_mpu u_mpu (
+  for (genvar unit = 0; unit < MPUS; unit++) begin : g_mpu
+    pgn_mpu #(
+        .MPUS(MPUS)
+    ) u_mpu (
         .clk(clk),
         .rst_n(rst_n),
-        .index(MPU_W'(unit)),
+        .index(MpuWidth'(unit)),
         .cfg(mpu_cfg),
         .gvec(gvec),
         .consts(consts),
@@ -282,7 +289,9 @@ module pgn_routed
         .overflow(mpu_overflow[unit])
     );
 
-    pgn_gather u_gather (
+    pgn_gather #(
+        .MPUS(MPUS)
+    ) u_gather (
         .clk(clk),
         .rst_n(rst_n),
         .aggregator(mpu_cfg.aggregator),
@@ -291,7 +300,9 @@ module pgn_routed
     );
   end
 
-  pgn_routed_output u_output (
+  pgn_routed_output #(
+      .MPUS(MPUS)
+  ) u_output (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(out_valid),

@@ -3,12 +3,15 @@
 module pgn_routed_output
   import pgn_pkg::*;
   import pgn_routed_pkg::*;
-(
+#(
+    parameter  int unsigned MPUS     = NUM_MPUS,
+    localparam int unsigned MpuWidth = $clog2(MPUS)
+) (
     input  logic                                  clk,
     input  logic                                  rst_n,
-    input  logic              [     NUM_MPUS-1:0] in_valid,
-    output logic              [     NUM_MPUS-1:0] in_ready,
-    input  out_entry_t        [     NUM_MPUS-1:0] in_data,
+    input  logic              [         MPUS-1:0] in_valid,
+    output logic              [         MPUS-1:0] in_ready,
+    input  out_entry_t        [         MPUS-1:0] in_data,
            pgn_fbuf_if.client                     out_wr,
            pgn_fbuf_if.client                     gvec_wr,
     output logic                                  scalar_valid,
@@ -21,10 +24,10 @@ module pgn_routed_output
     output logic              [  CHUNK_IDX_W-1:0] chunk_write_index
 );
 
-  logic       [NUM_MPUS-1:0] request;
-  logic       [NUM_MPUS-1:0] grant;
+  logic       [    MPUS-1:0] request;
+  logic       [    MPUS-1:0] grant;
   logic                      grant_valid;
-  logic       [   MPU_W-1:0] grant_index;
+  logic       [MpuWidth-1:0] grant_index;
   logic                      waiting;
   // The parity of an entry is counted inside its MPU
   /* verilator lint_off UNUSEDSIGNAL */
@@ -35,14 +38,14 @@ module pgn_routed_output
 
   // A result that writes a scalar word waits for room in the scalar queue
   always_comb begin
-    for (int unit = 0; unit < NUM_MPUS; unit++) begin
+    for (int unit = 0; unit < MPUS; unit++) begin
       request[unit] = in_valid[unit] && (scalar_ready || !in_data[unit].scw || in_data[unit].pool);
     end
   end
 
   // Keep the grant while the memory has not taken the write
   pgn_rr_arb #(
-      .N(NUM_MPUS)
+      .N(MPUS)
   ) u_arb (
       .clk(clk),
       .rst_n(rst_n),

@@ -3,10 +3,8 @@
 package pgn_routed_pkg;
   import pgn_pkg::*;
 
-  // Node placement
-  localparam int unsigned LOCAL_NODES = MAX_NODES / NUM_MPUS;
-  localparam int unsigned LOCAL_W = $clog2(LOCAL_NODES);
-  localparam int unsigned MPU_W = $clog2(NUM_MPUS);
+  // Local node number of an item, wide enough for the fewest MPUs of a build
+  localparam int unsigned ITEM_NODE_W = $clog2(MAX_NODES / MIN_MPUS);
 
   // ALU slots in series in each MPU
   localparam int unsigned OP_SLOTS = 4;
@@ -90,24 +88,13 @@ package pgn_routed_pkg;
     logic [UPD_OPS-1:0]      upd_uniform;
   } mpu_cfg_t;
 
-  // Scatter to MPU queue entry: a multicast of one source, or the end of a chunk
-  typedef struct packed {
-    logic                     marker;
-    logic [LOCAL_NODES-1:0]   targets;
-    logic [EDGE_ROUND_W-1:0]  round;
-    logic                     parity;
-    logic [CHUNK_IDX_W-1:0]   chunk;
-    logic [CHUNK_W-1:0]       src;
-    logic [SCALAR_WORD_W-1:0] ssc;
-  } mcast_entry_t;
-
   // Item travelling round the MPU pipeline. The op at its program counter is looked up one
   // stage ahead, so that a slot goes from registers to the operand select and the multiply.
   // The destination piece and scalar word are read once at entry and travel with the item.
   typedef struct packed {
     logic                     valid;
     logic                     update;
-    logic [LOCAL_W-1:0]       node;
+    logic [ITEM_NODE_W-1:0]   node;
     logic                     parity;
     logic [EDGE_ROUND_W-1:0]  round;
     logic                     graph;
@@ -127,15 +114,6 @@ package pgn_routed_pkg;
     logic [CHUNK_W-1:0]       x;
     logic [3:0][CHUNK_W-1:0]  temps;
   } mpu_item_t;
-
-  // Finished aggregate or bypass node waiting to enter the ring
-  typedef struct packed {
-    logic [LOCAL_W-1:0] node;
-    logic               parity;
-    logic               sqrt;
-    logic               overflow;
-    logic [CHUNK_W-1:0] agg;
-  } update_entry_t;
 
   // Update result on its way to the feature memory or the graph vector store
   typedef struct packed {

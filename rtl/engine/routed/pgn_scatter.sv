@@ -3,7 +3,12 @@
 module pgn_scatter
   import pgn_pkg::*;
   import pgn_routed_pkg::*;
-(
+#(
+    parameter  int unsigned MPUS       = NUM_MPUS,
+    localparam int unsigned LocalNodes = MAX_NODES / MPUS,
+    localparam int unsigned LocalWidth = $clog2(LocalNodes),
+    localparam int unsigned MpuWidth   = $clog2(MPUS)
+) (
     input  logic                                    clk,
     input  logic                                    rst_n,
     input  logic                                    start,
@@ -37,7 +42,7 @@ module pgn_scatter
     output logic                                    const_load_valid,
     output logic                                    const_load_parity,
     output logic                [  CHUNK_IDX_W-1:0] const_load_chunk,
-           pgn_mcast_if.scatter                     mcast            [NUM_MPUS]
+           pgn_mcast_if.scatter                     mcast            [MPUS]
 );
 
   localparam int unsigned Latency = ROUTE_LATENCY;
@@ -55,14 +60,14 @@ module pgn_scatter
 
   // Pair or chunk marker on its way to the routing tables and the scalar table
   typedef struct packed {
-    logic                   valid;
-    logic                   marker;
-    logic                   piece;
-    logic                   scalar;
-    logic [SLOT_W-1:0]      slot;
+    logic                    valid;
+    logic                    marker;
+    logic                    piece;
+    logic                    scalar;
+    logic [SLOT_W-1:0]       slot;
     logic [EDGE_ROUND_W-1:0] round;
-    logic                   parity;
-    logic [CHUNK_IDX_W-1:0] chunk;
+    logic                    parity;
+    logic [CHUNK_IDX_W-1:0]  chunk;
   } walk_flight_t;
 
   // Multicast waiting for its source piece and its credits
@@ -79,7 +84,7 @@ module pgn_scatter
   // Pass state
   logic                                                                          active;
   logic         [              1:0]                                              set_busy;
-  logic         [              1:0][            NUM_MPUS-1:0]                    set_done;
+  logic         [              1:0][                MPUS-1:0]                    set_done;
   logic         [              1:0]                                              release_set;
   logic                                                                          pool;
   logic         [    CHUNK_IDX_W:0]                                              load_upstream;
@@ -110,8 +115,8 @@ module pgn_scatter
   logic         [    MAX_NODES-1:0]                                              source_mask;
   logic         [    MAX_NODES-1:0]                                              source_rest;
   logic         [       NODE_W-1:0]                                              source;
-  logic         [     EDGE_ROUND_W-1:0]                                          round;
-  logic         [     EDGE_ROUND_W-1:0]                                          walk_round;
+  logic         [ EDGE_ROUND_W-1:0]                                              round;
+  logic         [ EDGE_ROUND_W-1:0]                                              walk_round;
   logic                                                                          round_clear;
   logic                                                                          slot_start;
   logic                                                                          room;
@@ -122,7 +127,7 @@ module pgn_scatter
   logic         [      Latency-1:0][$bits(walk_flight_t)-1:0]                    walk_line;
   walk_flight_t                                                                  walk_next;
   walk_flight_t                                                                  walk_arrive;
-  logic         [      Latency-1:0][          EDGE_ROUND_W+1:0]                    edge_line;
+  logic         [      Latency-1:0][        EDGE_ROUND_W+1:0]                    edge_line;
   logic         [  EDGE_ROUNDS-1:0][        PendingWidth-1:0]                    pending;
   logic         [   CountWidth-1:0]                                              reserved;
 
@@ -153,19 +158,19 @@ module pgn_scatter
   pending_t                                                                      buffer_head;
   logic                                                                          head_ready;
   logic                                                                          buffer_pop;
-  logic         [     NUM_MPUS-1:0][         LOCAL_NODES-1:0]                    mpu_targets;
-  logic         [     NUM_MPUS-1:0]                                              needed;
-  logic         [     NUM_MPUS-1:0]                                              credit_ok;
-  logic         [     NUM_MPUS-1:0]                                              credit_take;
-  logic         [     NUM_MPUS-1:0]                                              credit_give;
+  logic         [         MPUS-1:0][          LocalNodes-1:0]                    mpu_targets;
+  logic         [         MPUS-1:0]                                              needed;
+  logic         [         MPUS-1:0]                                              credit_ok;
+  logic         [         MPUS-1:0]                                              credit_take;
+  logic         [         MPUS-1:0]                                              credit_give;
   logic                                                                          multicast;
   logic                                                                          marker;
-  logic         [     NUM_MPUS-1:0][         LOCAL_NODES-1:0]                    marker_nodes;
-  logic         [     NUM_MPUS-1:0]                                              retire;
-  logic         [     NUM_MPUS-1:0][     EDGE_ROUND_W-1:0]                          retire_round;
-  logic         [     NUM_MPUS-1:0]                                              chunk_done;
-  logic         [     NUM_MPUS-1:0]                                              chunk_done_parity;
-  logic         [     NUM_MPUS-1:0][      EDGE_ROUNDS-1:0][OUTSTANDING_W-1:0] outstanding;
+  logic         [         MPUS-1:0][          LocalNodes-1:0]                    marker_nodes;
+  logic         [         MPUS-1:0]                                              retire;
+  logic         [         MPUS-1:0][        EDGE_ROUND_W-1:0]                    retire_round;
+  logic         [         MPUS-1:0]                                              chunk_done;
+  logic         [         MPUS-1:0]                                              chunk_done_parity;
+  logic         [         MPUS-1:0][         EDGE_ROUNDS-1:0][OUTSTANDING_W-1:0] outstanding;
 
   function automatic logic [NODE_W-1:0] lowest_node(input logic [MAX_NODES-1:0] mask);
     logic [NODE_W-1:0] index;
@@ -191,11 +196,11 @@ module pgn_scatter
     return base + FEAT_ADDR_W'(node * wpn) + FEAT_ADDR_W'(word);
   endfunction
 
-  function automatic logic [LOCAL_W:0] count_targets(input logic [LOCAL_NODES-1:0] targets);
-    logic [LOCAL_W:0] count;
+  function automatic logic [LocalWidth:0] count_targets(input logic [LocalNodes-1:0] targets);
+    logic [LocalWidth:0] count;
     count = '0;
-    for (int bit_index = 0; bit_index < LOCAL_NODES; bit_index++) begin
-      count += (LOCAL_W + 1)'(targets[bit_index]);
+    for (int bit_index = 0; bit_index < LocalNodes; bit_index++) begin
+      count += (LocalWidth + 1)'(targets[bit_index]);
     end
     return count;
   endfunction
@@ -229,7 +234,7 @@ module pgn_scatter
             (CHUNK_IDX_W + 1)'(release_set[1]);
       end
       for (int parity = 0; parity < 2; parity++) begin
-        for (int unit = 0; unit < NUM_MPUS; unit++) begin
+        for (int unit = 0; unit < MPUS; unit++) begin
           if (chunk_done[unit] && (chunk_done_parity[unit] == parity[0])) begin
             set_done[parity][unit] <= 1'b1;
           end
@@ -314,7 +319,7 @@ module pgn_scatter
   // Round r + 4 starts only when round r has left the queue and every MPU retired it
   always_comb begin
     round_clear = (pending[round] == '0);
-    for (int unit = 0; unit < NUM_MPUS; unit++) begin
+    for (int unit = 0; unit < MPUS; unit++) begin
       if (outstanding[unit][round] != '0) round_clear = 1'b0;
     end
   end
@@ -577,13 +582,13 @@ module pgn_scatter
   // Multicast when the piece is in and every targeted MPU holds a credit. A marker needs
   // a credit of every MPU.
   always_comb begin
-    for (int unit = 0; unit < NUM_MPUS; unit++) begin
-      for (int local_node = 0; local_node < LOCAL_NODES; local_node++) begin
-        mpu_targets[unit][local_node] = buffer_head.targets[local_node*NUM_MPUS+unit];
+    for (int unit = 0; unit < MPUS; unit++) begin
+      for (int local_node = 0; local_node < LocalNodes; local_node++) begin
+        mpu_targets[unit][local_node] = buffer_head.targets[local_node*MPUS+unit];
         marker_nodes[unit][local_node] = pool ?
             ((local_node == 0) && (unit < GRAPHS_PER_WAVE) &&
              cfg.graph_live[unit%GRAPHS_PER_WAVE]) :
-            cfg.node_live[local_node*NUM_MPUS+unit];
+            cfg.node_live[local_node*MPUS+unit];
       end
       needed[unit] = (mpu_targets[unit] != '0);
     end
@@ -599,7 +604,7 @@ module pgn_scatter
   // of the chunk has then been read
   assign stage_release = marker && cfg.staged;
 
-  for (genvar unit = 0; unit < NUM_MPUS; unit++) begin : g_mpu
+  for (genvar unit = 0; unit < MPUS; unit++) begin : g_mpu
     /* verilator lint_off PINCONNECTEMPTY */
     pgn_credit #(
         .CREDITS(MPU_QUEUE_DEPTH)
@@ -632,9 +637,9 @@ module pgn_scatter
     assign mcast[unit].edge_round = edge_line[Latency-1][EDGE_ROUND_W-1:0];
     assign mcast[unit].edge_data = edge_line[Latency-1][EDGE_ROUND_W] ? '0 : route.piece_rsp_data;
 
-    assign mcast[unit].dst_valid = dst_valid && (dst_node[MPU_W-1:0] == MPU_W'(unit));
+    assign mcast[unit].dst_valid = dst_valid && (dst_node[MpuWidth-1:0] == MpuWidth'(unit));
     assign mcast[unit].dst_parity = dst_parity;
-    assign mcast[unit].dst_node = dst_node[NODE_W-1:MPU_W];
+    assign mcast[unit].dst_node = dst_node[NODE_W-1:MpuWidth];
     assign mcast[unit].dst_scalar = dst_scalar;
     assign mcast[unit].dst_inv = dst_inv;
     assign mcast[unit].dst_data = dst_data;

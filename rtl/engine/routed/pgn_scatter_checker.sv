@@ -4,47 +4,48 @@ module pgn_scatter_checker
   import pgn_pkg::*;
   import pgn_routed_pkg::*;
 #(
+    parameter int unsigned MPUS      = NUM_MPUS,
     parameter int unsigned PENDING_W = 3,
-    parameter int unsigned COUNT_W = 4,
-    parameter int unsigned DEPTH = 12
+    parameter int unsigned COUNT_W   = 4,
+    parameter int unsigned DEPTH     = 12
 ) (
-    input logic                                                     clk,
-    input logic                                                     rst_n,
-    input logic                                                     slot_start,
-    input logic [EDGE_ROUND_W-1:0]                                  round,
-    input logic [ EDGE_ROUNDS-1:0][PENDING_W-1:0]                   pending,
-    input logic [   NUM_MPUS-1:0][EDGE_ROUNDS-1:0][OUTSTANDING_W-1:0] outstanding,
-    input logic [    COUNT_W-1:0]                                   reserved,
-    input logic                                                     pair_arrives,
-    input logic                                                     edge_arrives,
-    input logic                                                     row_rsp_valid,
-    input logic                                                     edge_rsp_valid,
-    input logic                                                     buffer_push,
-    input logic                                                     buffer_ready,
-    input logic                                                     half_push,
-    input logic                                                     half_ready,
-    input logic                                                     piece_rsp,
-    input logic                                                     half_valid,
-    input logic                                                     source_ready,
-    input logic                                                     src_read,
-    input logic                                                     dst_read,
-    input logic [CHUNK_IDX_W-1:0]                                   src_chunk,
-    input logic [CHUNK_IDX_W-1:0]                                   dst_chunk,
-    input logic                                                     piece_valid,
-    input logic                                                     piece_ready,
-    input logic [FEAT_ADDR_W-1:0]                                   piece_addr,
-    input logic [            1:0]                                   piece_half,
-    input logic                                                     dst_valid,
-    input logic                                                     dst_ready,
-    input logic [FEAT_ADDR_W-1:0]                                   dst_addr,
-    input logic [            1:0]                                   dst_half
+    input logic                                                        clk,
+    input logic                                                        rst_n,
+    input logic                                                        slot_start,
+    input logic [EDGE_ROUND_W-1:0]                                     round,
+    input logic [ EDGE_ROUNDS-1:0][  PENDING_W-1:0]                    pending,
+    input logic [        MPUS-1:0][EDGE_ROUNDS-1:0][OUTSTANDING_W-1:0] outstanding,
+    input logic [     COUNT_W-1:0]                                     reserved,
+    input logic                                                        pair_arrives,
+    input logic                                                        edge_arrives,
+    input logic                                                        row_rsp_valid,
+    input logic                                                        edge_rsp_valid,
+    input logic                                                        buffer_push,
+    input logic                                                        buffer_ready,
+    input logic                                                        half_push,
+    input logic                                                        half_ready,
+    input logic                                                        piece_rsp,
+    input logic                                                        half_valid,
+    input logic                                                        source_ready,
+    input logic                                                        src_read,
+    input logic                                                        dst_read,
+    input logic [ CHUNK_IDX_W-1:0]                                     src_chunk,
+    input logic [ CHUNK_IDX_W-1:0]                                     dst_chunk,
+    input logic                                                        piece_valid,
+    input logic                                                        piece_ready,
+    input logic [ FEAT_ADDR_W-1:0]                                     piece_addr,
+    input logic [             1:0]                                     piece_half,
+    input logic                                                        dst_valid,
+    input logic                                                        dst_ready,
+    input logic [ FEAT_ADDR_W-1:0]                                     dst_addr,
+    input logic [             1:0]                                     dst_half
 );
 
   logic round_idle;
 
   always_comb begin
     round_idle = (pending[round] == '0);
-    for (int unit = 0; unit < NUM_MPUS; unit++) begin
+    for (int unit = 0; unit < MPUS; unit++) begin
       if (outstanding[unit][round] != '0) round_idle = 1'b0;
     end
   end
@@ -105,6 +106,7 @@ module pgn_scatter_checker
 endmodule
 
 bind pgn_scatter pgn_scatter_checker #(
+    .MPUS(MPUS),
     .PENDING_W(PendingWidth),
     .COUNT_W(CountWidth),
     .DEPTH(Depth)
