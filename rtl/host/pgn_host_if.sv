@@ -3,6 +3,8 @@
 module pgn_host_if
   import pgn_pkg::*;
 #(
+    parameter int unsigned ENGINES    = NUM_ENGINES,
+    parameter int unsigned MPUS       = NUM_MPUS,
     parameter int unsigned PERF_ADD_W = 16
 ) (
     input logic clk,
@@ -43,7 +45,7 @@ module pgn_host_if
   localparam int unsigned ERRLOG_COUNT_W = $clog2(ERRLOG_DEPTH + 1);
   localparam int unsigned PERF_INDEX_W = $clog2(PERF_COUNTERS);
   localparam logic [31:0] CONFIG_VALUE = {
-    8'(NUM_LANES), 8'(MACS_PER_TREE), 8'(NUM_TREES), 4'(NUM_MPUS - 1), 4'(NUM_ENGINES - 1)
+    8'(NUM_LANES), 8'(MACS_PER_TREE), 8'(NUM_TREES), 4'(MPUS - 1), 4'(ENGINES - 1)
   };
 
   // Registers

@@ -3,7 +3,8 @@
 module pgn_top
   import pgn_pkg::*;
 #(
-    parameter int unsigned ENGINES = NUM_ENGINES
+    parameter int unsigned ENGINES = NUM_ENGINES,
+    parameter int unsigned MPUS    = NUM_MPUS
 ) (
     input logic clk,
     input logic rst_n,
@@ -69,6 +70,15 @@ module pgn_top
 
   localparam int unsigned PERF_ADD_W = 16;
 
+  // Refuse sizes that the node placement and the engine fields cannot take
+  if (ENGINES < MIN_ENGINES || ENGINES > NUM_ENGINES) begin : g_bad_engines
+    $error("pgn_top: ENGINES is %0d, outside %0d to %0d", ENGINES, MIN_ENGINES, NUM_ENGINES);
+  end
+
+  if (MPUS < MIN_MPUS || MPUS > NUM_MPUS || (MPUS & (MPUS - 1)) != 0) begin : g_bad_mpus
+    $error("pgn_top: MPUS is %0d, not a power of two from %0d to %0d", MPUS, MIN_MPUS, NUM_MPUS);
+  end
+
   logic                                       rst_n_sync;
   logic                                       host_rst_n;
   logic                                       cmd_rst_n;
@@ -91,8 +101,8 @@ module pgn_top
   pgn_host_cmd_if host_cmd ();
   pgn_job_if job ();
   pgn_wload_if wload ();
-  pgn_mem_rd_if mem_rd[RD_CLIENTS] ();
-  pgn_mem_wr_if mem_wr[WR_CLIENTS] ();
+  pgn_mem_rd_if mem_rd[RD_CLIENT_ENGINE0+ENGINES] ();
+  pgn_mem_wr_if mem_wr[WR_CLIENT_ENGINE0+ENGINES] ();
   pgn_wtile_if wtile[ENGINES] ();
   pgn_enc_if enc[ENGINES] ();
   pgn_dispatch_if dispatch[ENGINES] ();
@@ -146,6 +156,8 @@ module pgn_top
 
   // Host interface
   pgn_host_if #(
+      .ENGINES(ENGINES),
+      .MPUS(MPUS),
       .PERF_ADD_W(PERF_ADD_W)
   ) u_host_if (
       .clk(clk),
@@ -193,7 +205,9 @@ module pgn_top
   );
 
   // Memory engine
-  pgn_mem_engine u_mem_engine (
+  pgn_mem_engine #(
+      .ENGINES(ENGINES)
+  ) u_mem_engine (
       .clk(clk),
       .rst_n(mem_rst_n),
       .rd(mem_rd),
@@ -247,7 +261,9 @@ module pgn_top
   );
 
   // Encoding cache
-  pgn_enc_cache u_enc_cache (
+  pgn_enc_cache #(
+      .PORTS(ENGINES)
+  ) u_enc_cache (
       .clk(clk),
       .rst_n(cache_rst_n),
       .port(enc),
@@ -261,7 +277,9 @@ module pgn_top
 
   // Graph engines
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
-    pgn_engine u_engine (
+    pgn_engine #(
+        .MPUS(MPUS)
+    ) u_engine (
         .clk(clk),
         .rst_n(engine_rst_n[engine]),
         .dispatch(dispatch[engine]),
