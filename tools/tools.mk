@@ -43,6 +43,10 @@ VL_BUILD = $(VL) --binary --timing --assert \
   -MAKEFLAGS OPT_FAST=$(VL_OPT) -MAKEFLAGS OPT_SLOW=$(VL_OPT_SLOW) -MAKEFLAGS OPT_GLOBAL=$(VL_OPT) \
   -f $(1) --top-module $(2)
 
+# Parameter overrides of a testbench's top, NAME=VALUE each, for the simulator and Verilator
+SIM_PARAMS = $(foreach p,$(1),-G$(p))
+VL_PARAMS = $(foreach p,$(1),-G$(p))
+
 # VL_START gives the random start state a seed of its own.
 #   $(call VL_RUN,top,build folder,seed,plusargs,coverage file)
 VL_START ?=
