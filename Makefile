@@ -61,12 +61,16 @@ LINT_LISTS ?= rtl/common.f $(wildcard $(TOP_F))
 LINT_TOPS_common := $(COMMON_SHAPES)
 LINT_EXTRA_common := rtl/common_sva.f rtl/macro_models.f
 LINT_EXTRA_$(TOP) ?= rtl/macro_models.f rtl/common_sva.f
+
+# The top at its shipped size and at the smallest it takes, two engines of two MPUs
+TOP_SHAPES ?= $(TOP) $(TOP)+ENGINES=2+MPUS=2
+LINT_TOPS_$(TOP) ?= $(TOP_SHAPES)
 lint_tops = $(or $(LINT_TOPS_$(1)),$(1))
 lint_extra = $(LINT_EXTRA_$(1))
 
 # Elaborate the top once it exists, else each common cell
 ELAB_LIST := $(if $(wildcard $(TOP_F)),$(TOP_F),rtl/common.f)
-ELAB_TOPS := $(if $(wildcard $(TOP_F)),$(TOP),$(COMMON_SHAPES))
+ELAB_TOPS := $(if $(wildcard $(TOP_F)),$(TOP_SHAPES),$(COMMON_SHAPES))
 
 # RAM shapes that must stop elaboration
 ELAB_REFUSED := \
@@ -148,7 +152,7 @@ TOP_VL_RUNS := $(if $(filter vl,$(TOP_SIMS)),$(addprefix vl/,$(call longest_firs
 # The GIN batch of the system targets runs in the simulator only, first, and its
 # counters are reported after the summary
 PERF_RUNS := sim/gin_batch
-RUNS := $(PERF_RUNS) $(TOP_VL_RUNS) \
+RUNS := $(PERF_RUNS) $(TOP_SMALL_VL_TESTS:%=vl/%) $(TOP_VL_RUNS) \
   $(foreach t,$(call longest_first,$(TOP_TESTS)),$(foreach s,$(filter-out vl,$(TOP_SIMS)),$(s)/$(t))) \
   $(foreach t,$(UNIT_TESTS),$(foreach s,$(SIMS),$(s)/$(t))) \
   $(PY_TESTS:%=py/%)
@@ -186,7 +190,7 @@ test-unit: tools-check
 run/sim/%: FORCE
 	@dv/scripts/run_tb.sh sim $* $(BUILD)/sim/$* $(call tb_timeout,$*) \
 	  '' \
-	  '$(call SIM_RUN,$(call tb_f,$*),$(call tb_top,$*),$(call tb_seed,$*),$(call tb_dut,$*),$(call tb_args,$*))'
+	  '$(call SIM_RUN,$(call tb_f,$*),$(call tb_top,$*),$(call tb_seed,$*),$(call tb_dut,$*),$(call tb_args,$*) $(TB_SIM_ARGS_$*))'
 
 # Tests that share a testbench may share one Verilator build (TB_VL_DIR_name),
 # built under a lock by whichever run gets there first

@@ -23,6 +23,24 @@ from pgn_layout import ceil_div
 
 CASES = {}
 
+# Shipped size of the block
+SHIPPED_ENGINES = 8
+SHIPPED_MPUS = 8
+
+# Cases that hold only at the shipped size: expiries aimed at cycles measured on it, a wave
+# on every one of its engines, and the batch on which the performance targets are set.
+# Their outputs do not depend on the size, but their checks of timing do.
+SHIPPED_SIZE_CASES = {
+    "wdog_compute_mid_chunk",
+    "wdog_flush_contention",
+    "wdog_in_place",
+    "wdog_late_fill_same_slot",
+    "mshr_held_fill",
+    "lead_mid_job",
+    "gin_batch",
+    "gin_batch_128",
+}
+
 # Case modules import this one by name, so run as a script it must also be that module
 if __name__ == "__main__":
     sys.modules.setdefault("gen_case", sys.modules[__name__])
@@ -1045,9 +1063,16 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("case", choices=sorted(CASES))
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--engines", type=int, default=SHIPPED_ENGINES)
+    parser.add_argument("--mpus", type=int, default=SHIPPED_MPUS)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     start = time.time()
+    shipped = (args.engines, args.mpus) == (SHIPPED_ENGINES, SHIPPED_MPUS)
+    if args.case in SHIPPED_SIZE_CASES and not shipped:
+        print(f"gen_case: {args.case} needs the shipped size of {SHIPPED_ENGINES} engines of "
+              f"{SHIPPED_MPUS} MPUs, and the block has {args.engines} engines of {args.mpus}")
+        return 2
     try:
         built = CASES[args.case](args.seed)
     except model.Ambiguous as error:

@@ -1,8 +1,12 @@
 // Perugia-GNN top-level testbench
 
-module tb_top;
+module tb_top
   import pgn_pkg::*;
   import tb_top_pkg::*;
+#(
+    parameter int unsigned ENGINES = NUM_ENGINES,
+    parameter int unsigned MPUS    = NUM_MPUS
+);
 
   logic                   clk = 1'b0;
   logic                   rst_n = 1'b0;
@@ -66,7 +70,10 @@ module tb_top;
 
   always #5 clk = ~clk;
 
-  pgn_top dut (
+  pgn_top #(
+      .ENGINES(ENGINES),
+      .MPUS(MPUS)
+  ) dut (
       .clk(clk),
       .rst_n(rst_n),
       .s_axil_awaddr(s_axil_awaddr),
@@ -627,6 +634,7 @@ module tb_top;
   endtask
 
   task automatic check_registers();
+    read_config();
     reg_check(REG_STATUS, 0, 32'h7, "STATUS");
     for (int ring = 0; ring < 2; ring++) begin
       reg_check(REG_RING0_TAIL + 16'(32 * ring), ring_head[ring], 32'hFFFF_FFFF, "TAIL");
@@ -637,14 +645,33 @@ module tb_top;
     check_counters();
   endtask
 
+  // Read the block's size. The read is made once the run has drained, because a read
+  // after reset would shift the host's timing against the memory model's random stream,
+  // which the cases whose expiries are aimed at measured cycles depend on.
+  task automatic read_config();
+    logic [31:0] value;
+    reg_read(REG_CONFIG, value);
+    engines = int'(value[3:0]) + 1;
+    mpus = int'(value[7:4]) + 1;
+    $display("%s: CONFIG %h, %0d engines of %0d MPUs", tb_name, value, engines, mpus);
+    if (value !== config_value()) begin
+      error($sformatf("CONFIG reads %h, expected %h for %0d engines of %0d MPUs", value,
+                      config_value(), ENGINES, MPUS));
+    end
+  endtask
+
+  function automatic logic [31:0] config_value();
+    return {8'(NUM_LANES), 8'(MACS_PER_TREE), 8'(NUM_TREES), 4'(MPUS - 1), 4'(ENGINES - 1)};
+  endfunction
+
   // Case files from the generator
 
   task automatic prepare_case();
     int status;
     int count;
     string command;
-    command = $sformatf("python3 -B dv/model/gen_case.py %s --seed %0d --out %s", case_name, seed,
-                        work_dir);
+    command = $sformatf("python3 -B dv/model/gen_case.py %s --seed %0d --engines %0d --mpus %0d --out %s",
+                        case_name, seed, ENGINES, MPUS, work_dir);
     if ($test$plusargs("nogen")) begin
       $display("%s: using the case files already in %s", tb_name, work_dir);
     end else begin
@@ -685,14 +712,16 @@ module tb_top;
 
   initial begin
     string mode;
+    string size;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("case=%s", case_name));
     void'($urandom(seed));
     tb_name = {"tb_top ", case_name};
+    size = (ENGINES == NUM_ENGINES && MPUS == NUM_MPUS) ? "" : $sformatf("_%0dx%0d", ENGINES, MPUS);
 `ifdef VERILATOR
-    work_dir = {"build/top/vl/", case_name};
+    work_dir = {"build/top/vl", size, "/", case_name};
 `else
-    work_dir = {"build/top/sim/", case_name};
+    work_dir = {"build/top/sim", size, "/", case_name};
 `endif
     void'($value$plusargs("workdir=%s", work_dir));
     $display("%s: seed %0d, cases in %s", tb_name, seed, work_dir);

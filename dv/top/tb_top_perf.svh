@@ -68,7 +68,6 @@ endfunction
 task automatic check_counters();
   longint unsigned value[PERF_COUNTERS];
   longint unsigned records = 0;
-  int unsigned engines = NUM_ENGINES;
   int unsigned macs = NUM_TREES * MACS_PER_TREE;
   for (int index = 0; index < PERF_COUNTERS; index++) read_counter(index, value[index]);
   foreach (jobs[j]) begin

@@ -17,6 +17,10 @@ package tb_top_pkg;
   int settings[string];
   string tb_name = "tb_top";
 
+  // Size of the block, from its CONFIG register once read
+  int unsigned engines = NUM_ENGINES;
+  int unsigned mpus = NUM_MPUS;
+
   // Every write beat is also logged here for later study
   int write_log = 0;
 

@@ -57,7 +57,7 @@ task automatic check_reset_values(input string when);
   reset_value_t table_[$];
   table_.push_back('{REG_ID, BLOCK_ID, "ID"});
   table_.push_back('{REG_VERSION, BLOCK_VERSION, "VERSION"});
-  table_.push_back('{REG_CONFIG, 32'h1020_1077, "CONFIG"});
+  table_.push_back('{REG_CONFIG, config_value(), "CONFIG"});
   table_.push_back('{REG_CTRL, 0, "CTRL"});
   table_.push_back('{REG_STATUS, 0, "STATUS"});
   table_.push_back('{REG_GENERATION, 0, "GENERATION"});

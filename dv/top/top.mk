@@ -181,15 +181,27 @@ TB_TIMEOUT_lead_faults ?= 3600
 TB_TIMEOUT_wave_end_fetch ?= 3600
 TB_TIMEOUT_mshr_held_fill ?= 3600
 
+# Size of pgn_top under tb_top in every top-level case, the shipped one unless you give
+# TOP_ENGINES (2 to 8) and TOP_MPUS (2, 4 or 8). Another size is passed to both simulators
+# as parameters of tb_top, builds its Verilator model in a folder of its own, and has the
+# testbench write its case files apart.
+TOP_ENGINES ?= 8
+TOP_MPUS ?= 8
+top_shipped = $(filter 8x8,$(1)x$(2))
+top_params = $(if $(call top_shipped,$(1),$(2)),,ENGINES=$(1) MPUS=$(2))
+top_vl_dir = $(BUILD)/vl/tb_top$(if $(call top_shipped,$(1),$(2)),,_$(1)x$(2))
+
 # The top's model is built without coverage. With coverage, Verilator 5.052 writes a
 # hierarchical block whose symbol table names the testbench package's classes without
 # their definitions, and the C++ compile fails.
+#   $(call top_case,test,case,engines,MPUs), the size TOP_ENGINES and TOP_MPUS if not given
 define top_case
 TB_F_$(1) := dv/top/tb.f
 TB_TOP_$(1) := tb_top
 TB_ARGS_$(1) := +case=$(2)
-TB_VL_DIR_$(1) := $(BUILD)/vl/tb_top
-TB_VL_ARGS_$(1) := --hierarchical dv/top/tb_top.vlt
+TB_SIM_ARGS_$(1) := $(call SIM_PARAMS,$(call top_params,$(or $(3),$(TOP_ENGINES)),$(or $(4),$(TOP_MPUS))))
+TB_VL_DIR_$(1) := $(call top_vl_dir,$(or $(3),$(TOP_ENGINES)),$(or $(4),$(TOP_MPUS)))
+TB_VL_ARGS_$(1) := --hierarchical dv/top/tb_top.vlt $(call VL_PARAMS,$(call top_params,$(or $(3),$(TOP_ENGINES)),$(or $(4),$(TOP_MPUS))))
 TB_VL_COVERAGE_$(1) :=
 TB_VL_TIMEOUT_$(1) = $$(TOP_VL_TIMEOUT)
 endef
@@ -217,3 +229,27 @@ $(eval $(call top_case,gcn_single_start,gcn_single))
 TB_ARGS_gcn_single_start += +workdir=build/top/vl/gcn_single_start
 TOP_VL_TESTS += gcn_single_start
 run/vl/gcn_single_start: VL_START = $(START_STATE_SEED)
+
+# The reduced top, two engines of two MPUs, in Verilator: a GCN job, a GAT job and the
+# malformed run, each against the model, on a model of its own that make test builds
+# beside the shipped one
+TOP_SMALL_VL_TESTS := small_gcn_single small_gat_large_logits small_fault_malformed
+$(eval $(call top_case,small_gcn_single,gcn_single,2,2))
+$(eval $(call top_case,small_gat_large_logits,gat_large_logits,2,2))
+$(eval $(call top_case,small_fault_malformed,fault_malformed,2,2))
+$(addprefix run/vl/,$(TOP_SMALL_VL_TESTS)): vl-build/$(firstword $(TOP_SMALL_VL_TESTS))
+
+# One clean job at the shipped size in the simulator and at two engines of two MPUs in
+# Verilator, each against the model, and then the bytes that the two runs wrote (outputs,
+# status records and the completion entry) compared with each other
+$(eval $(call top_case,size_shipped_gcn_window,gcn_window,8,8))
+$(eval $(call top_case,size_small_gcn_window,gcn_window,2,2))
+TB_ARGS_size_shipped_gcn_window += +workdir=$(BUILD)/top/size_shipped/gcn_window
+TB_ARGS_size_small_gcn_window += +workdir=$(BUILD)/top/size_small/gcn_window
+run/vl/size_small_gcn_window: vl-build/$(firstword $(TOP_SMALL_VL_TESTS))
+PY_TESTS += size_compare
+PY_SCRIPT_size_compare := dv/scripts/compare_sizes.py \
+  --runs $(BUILD)/sim/size_shipped_gcn_window $(BUILD)/vl/size_small_gcn_window \
+  --writes $(BUILD)/top/size_shipped/gcn_window/writes.txt \
+  $(BUILD)/top/size_small/gcn_window/writes.txt
+run/py/size_compare: run/sim/size_shipped_gcn_window run/vl/size_small_gcn_window
