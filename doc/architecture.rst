@@ -14,6 +14,21 @@ specification. This guide describes how the RTL implements them in the shipped
 configuration of ``pgn_pkg`` (``NUM_ENGINES`` = 8, ``NUM_TREES`` = 16,
 ``MACS_PER_TREE`` = 32, ``NUM_MPUS`` = 8, ``NUM_LANES`` = 16).
 
+The engine count and the MPUs per engine are also parameters of ``pgn_top``
+(``ENGINES`` and ``MPUS``, the package's counts by default), so that a smaller top can
+be built and simulated. They are passed down by name to every unit whose ports or tables
+depend on them: the memory engine's clients, the encoding cache's ports (``PORTS``), the
+command processor's dispatch and barrier, the weight buffer's tile ports, the host
+interface's ``CONFIG`` value, and in each engine the routed block, the scatter, the MPUs
+and the gathers. ``MPUS`` must be a power of two, because node *v* belongs to MPU *v*
+mod ``MPUS`` and the scatter takes that MPU from the low bits of the node number. With
+fewer MPUs each one holds more local nodes, and its node operand store and the gather's
+stores grow to two words per local node. The package's types keep the shipped widths
+(engine and port numbers stay three bits), and an MPU item carries its local node number
+at the width that two MPUs need, five bits, of which the shipped size uses three. The
+trees, the MACs per tree and the lanes per MPU are fixed, because the weight tile, the
+word and the chunk formats depend on them. The tables below give the shipped sizes.
+
 Top level
 ---------
 
@@ -571,7 +586,8 @@ Routed block
 
 ``pgn_routed`` connects ``ctrl``, ``route``, ``piece_rd``, ``dst_rd``, ``stage``,
 ``out_wr``, ``gvec_rd``, ``gvec_wr`` and ``wconst``. Destination node *v* belongs to MPU
-*v* mod 8 as local node *v* / 8. The block contains the following modules.
+*v* mod ``MPUS`` as local node *v* / ``MPUS``, so *v* mod 8 and *v* / 8 at the shipped
+size. The block contains the following modules.
 
 - ``pgn_routed_config`` decodes the pass and scans both op sequences in 12 cycles to
   find the operands in use and the table ops whose operand is the same in all lanes.

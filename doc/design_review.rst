@@ -358,6 +358,8 @@ yet, and the known issues in the README list it.
        a test accepts the error on every graph that could have used the failed data and
        checks the rest bit for bit.
      - top-level ``lead_identical_gin`` and ``lead_identical_gat`` (clean jobs,
-       bit-identical at leads 1, the reset value and 15) and ``lead_faults`` (an expiry
-       and a malformed graph at lead 15, every other graph bit-exact). The top is not
-       yet configurable by parameters, so no case compares two sizes.
+       bit-identical at leads 1, the reset value and 15), ``lead_faults`` (an expiry
+       and a malformed graph at lead 15, every other graph bit-exact), ``size_compare``
+       (``gcn_window``, a clean job, at the shipped size and at two engines of two MPUs,
+       every written byte equal) and ``small_fault_malformed`` (the malformed run at two
+       engines of two MPUs, each code as the specification gives it).

@@ -4,9 +4,9 @@ Perugia-GNN interface specification
 Perugia-GNN runs message-passing inference on batches of small graphs. Software places
 job descriptors on two submission rings in host memory, rings a doorbell, and the block
 fetches each job's program, table configuration and graph descriptors, loads the graphs,
-runs every graph through the program's passes on eight graph engines, writes each graph's
-result to its own output slot, writes one status record per graph and one completion
-entry per job, and raises an interrupt.
+runs every graph through the program's passes on its graph engines (eight in the shipped
+block), writes each graph's result to its own output slot, writes one status record per
+graph and one completion entry per job, and raises an interrupt.
 
 This document specifies what you see at the block's ports. Field positions are also
 given by the packed structs of ``pgn_pkg`` (``rtl/pkg/pgn_pkg.sv``), whose last declared
@@ -112,9 +112,11 @@ Register map
    * - 0x008
      - ``CONFIG``
      - RO
-     - see text
+     - 0x10201077
      - Engines in [3:0] minus one, MPUs per engine in [7:4] minus one, trees per engine
-       in [15:8], MACs per tree in [23:16], lanes per MPU in [31:24].
+       in [15:8], MACs per tree in [23:16], lanes per MPU in [31:24]. The reset value is
+       that of the shipped size. A smaller build reports its own engines and MPUs (see
+       `Size`_).
    * - 0x010
      - ``CTRL``
      - RW
@@ -277,6 +279,20 @@ Register map
 ``irq`` is high exactly when ``IRQ_STATUS & IRQ_MASK`` is not zero. When a write of 1
 clears a status bit in the same cycle as the event that sets it, the bit stays set. The
 ``ERROR`` bit is set whenever a record enters the log, including one that is dropped.
+
+Size
+~~~~
+
+The shipped block has 8 graph engines of 8 MPUs each. ``pgn_top`` takes both counts as
+parameters (``ENGINES``, 2 to 8, and ``MPUS``, 2, 4 or 8), and a build at a smaller size
+reports its own counts in ``CONFIG``, so 2 engines of 2 MPUs read 0x10201011. The trees
+per engine, the MACs per tree and the lanes per MPU are the same in every build. Every
+format and register field in this document is the same in every build.
+
+A job without memory errors or watchdog expiries gives the same output bytes, status
+records and completion entry at every size. Only the timing and the order in which its
+graphs complete differ. With a memory error, which graphs wait on the failed data
+depends on timing, so the set of graphs that report the error can differ between sizes.
 
 Interrupt coalescing
 ~~~~~~~~~~~~~~~~~~~~

@@ -29,9 +29,9 @@ the memory image and the expected results of its case into ``build/top/vl/<case>
 unless the Makefile says otherwise), so a run can be repeated exactly. Every run prints
 its progress and ends with ``RESULT: PASS`` or ``RESULT: FAIL (<n> errors)``.
 
-All top-level cases share one Verilator build of ``tb_top`` in ``build/vl/tb_top``.
-``make test`` builds it as a target of its own (``vl-build/top_regs``, logged in
-``build/vl-build/``) and runs the GIN batch in the simulator and the unit testbenches
+All top-level cases at the shipped size share one Verilator build of ``tb_top`` in
+``build/vl/tb_top``. ``make test`` builds it as a target of its own
+(``vl-build/top_regs``, logged in ``build/vl-build/``) and runs the GIN batch in the simulator and the unit testbenches
 while it builds. The Verilator runs of the top-level cases wait for that target, and
 each of them then calls the build under a lock and finds it up to date. A failed build leaves a
 ``.failed`` mark in the build folder, and every later run fails at once until a source
@@ -56,6 +56,92 @@ wait for the lock, may take ``TB_BUILD_TIMEOUT`` seconds (3,600). The run that f
 has a limit of its own, ``TOP_VL_TIMEOUT`` (5,400 s) for every top-level case in
 Verilator, and in the simulator ``TB_TIMEOUT`` (900 s) unless ``TB_TIMEOUT_<test>`` sets
 one.
+
+Reduced top
+~~~~~~~~~~~
+
+``tb_top`` takes the top's size as parameters (``ENGINES`` and ``MPUS``), and
+``TOP_ENGINES`` and ``TOP_MPUS`` set them for every top-level case in both simulators
+(``make run/sim/gcn_single TOP_ENGINES=2 TOP_MPUS=2``). At a size other than the shipped
+one, Verilator builds the top in ``build/vl/tb_top_<engines>x<MPUs>`` and the testbench
+writes its case files into ``build/top/vl_<engines>x<MPUs>/<case>`` or the simulator's
+counterpart, so the two sizes never share a model or a case folder. The testbench passes
+its size to the case generator and reads ``CONFIG`` once the run has drained, which must
+report that size. The counter checks use the engine count that ``CONFIG`` gives. The read
+comes at the end and not after reset, because a read after reset would move the host's
+timing against the memory model's random stream and with it the expiries that some cases
+aim at cycles measured at the shipped size.
+
+The reference model has no notion of engines. It gives every graph's output bytes and
+status record from the program and the graph alone, and the testbench checks each graph
+by its own record and output slot, in whatever order the graphs complete, so the
+expected results are the same at every size. Cases whose checks rely on the shipped size
+(expiries aimed at measured cycles, a wave on every engine, and the GIN batch of the
+performance targets) are listed in ``SHIPPED_SIZE_CASES`` in ``dv/model/gen_case.py``.
+At another size the generator refuses them with a message that names the size they
+need, and the run fails. The list was drawn from what the cases check, not from running
+every case at a smaller size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Test
+     - What it checks
+     - Status
+   * - ``small_gcn_single``, ``small_gat_large_logits``, ``small_fault_malformed``
+     - ``gcn_single``, ``gat_large_logits`` and ``fault_malformed`` on two engines of
+       two MPUs in Verilator (``TOP_SMALL_VL_TESTS``), each against the model as at the
+       shipped size. The malformed run checks every code that the specification gives.
+     - pass (``run/vl``, seed 1). The malformed run took 356,614 cycles, with 270 of
+       270 valid graphs bit-identical to its clean run and 30 of 30 malformed graphs
+       with their codes
+   * - ``size_compare``
+     - ``gcn_window`` (24 graphs of one job, no memory errors) at the shipped size in the
+       simulator and on two engines of two MPUs in Verilator. Each run must pass against
+       the model, and then every byte that the two runs wrote (outputs, status records
+       and the completion entry) must be equal.
+     - passes (``run/py``, seed 1)
+
+A job with a memory error is not compared across sizes, because which graphs wait on a
+failed fill or are already draining at an image error depends on timing.
+
+The model of two engines of two MPUs (``make vl-build/small_gcn_single``) took 17 min
+20 s to build with two compile jobs on a machine that other work loaded about 35 times
+over (548 CPU seconds of user time and 55 of system time). Its largest process held
+0.8 GB, and the build folder holds 505 MB. It runs about ten times as many cycles per CPU
+second as the shipped model, so the three reduced cases fit in ``make test``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Run (seed 1, Verilator, two engines of two MPUs)
+     - Cycles
+     - CPU seconds
+     - Cycles per CPU second
+   * - ``make run/vl/small_gcn_single``
+     - 16,334
+     - 7.6
+     - 2,150
+   * - ``make run/vl/small_gat_large_logits``
+     - 78,901
+     - 39.6
+     - 1,990
+   * - ``make run/vl/size_small_gcn_window``
+     - 58,603
+     - 28.6
+     - 2,050
+   * - ``make run/vl/small_fault_malformed``
+     - 356,614
+     - 155.0
+     - 2,300
+
+The shipped model ran ``gcn_window`` at 201 cycles per CPU second in the profile below.
+The cycles are those of ``PERF_CYCLES`` and the CPU seconds those that Verilator reports
+for the run, start-up included. The same ``gcn_window`` job took 41,204 cycles at the
+shipped size (``make run/sim/size_shipped_gcn_window``), and ``size_compare`` found the
+61,328 bytes that both runs wrote (977 write beats each, in 959 words) identical.
 
 Verilator speed
 ~~~~~~~~~~~~~~~

@@ -82,6 +82,20 @@ proofs of `dv/formal`, `make mutants` runs the deliberate test bugs of `dv/mutan
 RTL, and `make gate-reset` runs the host interface's routed netlist through reset from
 unknown values. Layout runs outside CI.
 
+`pgn_top` takes its engine count (`ENGINES`, 2 to 8) and its MPUs per engine (`MPUS`,
+2, 4 or 8) as parameters, the shipped 8 and 8 by default. `make lint` and `make elab`
+cover the shipped size and two engines of two MPUs. Give `TOP_ENGINES=N TOP_MPUS=M` to
+run any top-level case at another size, in either simulator (for example
+`make run/sim/gcn_single TOP_ENGINES=2 TOP_MPUS=2`). Verilator then builds the top in a
+folder of its own (`build/vl/tb_top_2x2`), and the testbench writes its case files apart.
+`make test` also runs three cases at two engines of two MPUs in Verilator
+(`TOP_SMALL_VL_TESTS` in `dv/top/top.mk`: a GCN job, a GAT job and the malformed run),
+and `size_compare`, which runs `gcn_window` at the shipped size in the simulator and at
+two engines of two MPUs in Verilator and compares the bytes that both runs wrote. Cases
+whose checks hold only at the shipped size (expiries aimed at measured cycles, a wave on
+every engine, the GIN batch) are listed in `dv/model/gen_case.py` and refuse to run at
+another size.
+
 To work on one test, `make test-unit T=NAME` runs it in both simulators, and
 `make run/vl/NAME`, `make run/sim/NAME` and `make run/py/NAME` run it in one.
 `make test-top-vl` runs every top-level test in Verilator and `make test-top-sim` every
@@ -107,8 +121,10 @@ side by side.
 ## Status
 
 Every unit is built and connected in `pgn_top`, and the whole top passes `make lint`
-and `make elab`. GCN, GIN, GIN with a virtual node (sum and mean pooling), GAT (five
-layers of four heads with a three-pass softmax) and PNA (two layers at width 64 with
+and `make elab` at its shipped size and at two engines of two MPUs. The engine count
+and the MPUs per engine are parameters of the top, which every unit that depends on
+them takes by name, and `CONFIG` reports them. GCN, GIN, GIN with a virtual node (sum
+and mean pooling), GAT (five layers of four heads with a three-pass softmax) and PNA (two layers at width 64 with
 four aggregators, three degree scalers and a dense update transformation in thirteen
 accumulating K-pieces) run end to end through the host rings, the
 memory engine, the encoding cache, the weight buffer and all eight engines, and every
@@ -144,6 +160,9 @@ Measured results:
 | Encoding-cache hit rate on the specified workload, unit testbench | 97.7% (seed 1 in the simulator, 96.9% in Verilator) | 95% | `make test-unit T=enc_cache` |
 | Routed stage on a 40-node molecular graph | 86.0 cycles per chunk | at most 115 (the review's cost bound for this graph) | `make test-unit T=routed` |
 | Malformed run, 300 graphs with 30 malformed (15 kinds, twice each), seed 1 | 270 of 270 valid graphs bit-identical to the clean run, 30 of 30 malformed graphs with the right code | every valid graph identical, every malformed graph with its code | `make run/sim/fault_malformed` |
+| Reduced top, two engines of two MPUs, in Verilator, seed 1 | `gcn_single` and `gat_large_logits` bit-identical to the model, `fault_malformed` with 270 of 270 valid graphs bit-identical to its clean run and 30 of 30 malformed graphs with the right code | every case bit-identical to the model | `make run/vl/small_gcn_single`, `make run/vl/small_gat_large_logits`, `make run/vl/small_fault_malformed` |
+| One clean job (`gcn_window`, 24 graphs) at the shipped size in the simulator and at two engines of two MPUs in Verilator | 61,328 written bytes (outputs, status records, completion entry) identical | identical | `make run/py/size_compare` |
+| Verilator speed of the reduced top on a GCN case | 2,050 cycles per CPU second on `gcn_window` (201 for the shipped top) | (no target) | `make run/vl/size_small_gcn_window` |
 | GEMM MAC utilization, five-layer GIN, 1,024 graphs, in-place program, at the reset barrier lead of 2 | 69.3% | at least 65% | `make perf-gin` (the same run in `make test`) |
 | Barrier idle time, same batch, at the reset lead | 11.4% | under 15% | `make perf-gin` (the same run in `make test`) |
 | Encoding-cache hit rate at the top, same batch, at the reset lead | 98.0% | at least 95% | `make perf-gin` (the same run in `make test`) |
@@ -219,14 +238,20 @@ reason.
   the command processor are in the list of `make pnr` but have not been laid out yet,
   and the edge processor, the weight buffer, the GEMM unit, the routed block, the
   engine and the whole top are only synthesized. `pnr/README.rst` lists each block.
-- No reduced top is laid out, and no top-level test has run on a netlist. The RTL
-  cannot be built at a smaller size without changes: `pgn_top` with `ENGINES = 1` fails
-  to elaborate because the encoding cache sizes its ports by the package's
-  `NUM_ENGINES`, and the memory engine's client counts and the `CONFIG` register come
-  from the package as well. The smallest top that elaborates (two engines of two MPUs,
-  with a package copy) would hold about 2.8 M cells. `pnr/README.rst` gives the plan.
-  The reset check from unknown values runs on the host interface's routed netlist
-  only (`make gate-reset`), where it passes.
+- No reduced top is synthesized or laid out, and no top-level test has run on a
+  netlist. `pgn_top` now builds at two engines of two MPUs by its parameters, which
+  by the unit runs would hold about 2.8 M cells, far past one layout run.
+  `pnr/README.rst` gives the plan. The reset check from unknown values runs on the host
+  interface's routed netlist only (`make gate-reset`), where it passes.
+- At the shipped size an MPU item carries two more bits than before (its local node
+  number at the width that two MPUs need), which are always zero there. Synthesis is
+  expected to remove them, but no synthesis run has been made since, so the cell and
+  timing figures above are from the design before the change.
+- The cases listed in `SHIPPED_SIZE_CASES` (`dv/model/gen_case.py`) refuse to run at a
+  smaller size. The list was drawn from what each case checks, and the other cases
+  have not all been run at a smaller size, so a case that is not listed can still rely
+  on the shipped size. The testbench reads `CONFIG` at the end of a run, not after
+  reset, so that the host's timing at the shipped size is unchanged.
 - The routed block misses its budget of 1.5 M cells by about a third (2.02 M) and
   misses 2.5 ns by 34 ps in the layout estimate (380 ps in the ideal-clock timing). Its
   registers are within budget. Each MPU took about 206,000 cells in that run, mostly
