@@ -152,7 +152,7 @@ TOP_VL_RUNS := $(if $(filter vl,$(TOP_SIMS)),$(addprefix vl/,$(call longest_firs
 # The GIN batch of the system targets runs in the simulator only, first, and its
 # counters are reported after the summary
 PERF_RUNS := sim/gin_batch
-RUNS := $(PERF_RUNS) $(TOP_SMALL_VL_TESTS:%=vl/%) $(TOP_VL_RUNS) \
+RUNS := $(PERF_RUNS) $(if $(filter vl,$(TOP_SIMS)),$(TOP_SMALL_VL_TESTS:%=vl/%)) $(TOP_VL_RUNS) \
   $(foreach t,$(call longest_first,$(TOP_TESTS)),$(foreach s,$(filter-out vl,$(TOP_SIMS)),$(s)/$(t))) \
   $(foreach t,$(UNIT_TESTS),$(foreach s,$(SIMS),$(s)/$(t))) \
   $(PY_TESTS:%=py/%)

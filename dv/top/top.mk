@@ -239,6 +239,11 @@ $(eval $(call top_case,small_gat_large_logits,gat_large_logits,2,2))
 $(eval $(call top_case,small_fault_malformed,fault_malformed,2,2))
 $(addprefix run/vl/,$(TOP_SMALL_VL_TESTS)): vl-build/$(firstword $(TOP_SMALL_VL_TESTS))
 
+# The reduced model builds beside the shipped one in make test, whose compile takes about
+# 10 GB, so it is compiled with few jobs (its largest compile took 0.8 GB)
+TOP_SMALL_BUILD_JOBS ?= 2
+vl-build/$(firstword $(TOP_SMALL_VL_TESTS)): VL_BUILD_JOBS = $(TOP_SMALL_BUILD_JOBS)
+
 # One clean job at the shipped size in the simulator and at two engines of two MPUs in
 # Verilator, each against the model, and then the bytes that the two runs wrote (outputs,
 # status records and the completion entry) compared with each other
