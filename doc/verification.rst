@@ -143,6 +143,14 @@ for the run, start-up included. The same ``gcn_window`` job took 41,204 cycles a
 shipped size (``make run/sim/size_shipped_gcn_window``), and ``size_compare`` found the
 61,328 bytes that both runs wrote (977 write beats each, in 959 words) identical.
 
+The reduced top is built without coverage, like the shipped one. A build with coverage
+(``VL_COVERAGE``) and without the hierarchical block stopped in Verilator on a warning
+of circular logic (``UNOPTFLAT``) at ``request`` in ``pgn_cmd_record``, which the
+testbench's waivers do not cover. With that warning waived, Verilator wrote 132 MB of
+C++, twice the 64 MB of the model that ``make test`` builds, and its compile was stopped
+unfinished because the shared machine ran short of memory. Whether the reduced top can
+measure the top's line and branch coverage is therefore still open.
+
 Verilator speed
 ~~~~~~~~~~~~~~~
 

@@ -414,7 +414,11 @@ reason.
   wrappers. The host interface (53.9% of lines) and the common cells (66.9%) are
   covered least, because their unit testbenches exercise only part of them and the top
   does not count. Checkers, packages, interfaces and the macro models are left out, each
-  with its reason.
+  with its reason. A build of the reduced top (two engines of two MPUs) with coverage
+  and without the hierarchical block stopped in Verilator on a circular-logic warning
+  in `pgn_cmd_record`, and with that warning waived its C++ compile was stopped
+  unfinished for lack of memory on the shared machine (verification document, section
+  Reduced top).
 - The test plan's cover points (`dv/cover`, listed in the verification document's
   section Cover points) are reported by `make coverage`, bin by bin, and the check fails
   (listed in `dv/known_failing.txt`, so it does not stop CI). Most points are hit only by
