@@ -143,6 +143,11 @@ for the run, start-up included. The same ``gcn_window`` job took 41,204 cycles a
 shipped size (``make run/sim/size_shipped_gcn_window``), and ``size_compare`` found the
 61,328 bytes that both runs wrote (977 write beats each, in 959 words) identical.
 
+In the simulator, ``make run/sim/gcn_single TOP_ENGINES=2 TOP_MPUS=2`` passed at seed 1
+(15,398 cycles in 35 s of wall time). After the change to the testbench, ``gcn_single``,
+``gat_molecules`` and ``fault_malformed`` passed at the shipped size in the simulator at
+seed 1, the malformed run in 332,611 cycles against 356,614 on two engines of two MPUs.
+
 The reduced top is built without coverage, like the shipped one. A build with coverage
 (``VL_COVERAGE``) and without the hierarchical block stopped in Verilator on a warning
 of circular logic (``UNOPTFLAT``) at ``request`` in ``pgn_cmd_record``, which the
