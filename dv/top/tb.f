@@ -7,3 +7,4 @@ dv/top/tb_axi_memory.sv
 dv/top/tb_protocol_checker.sv
 -f dv/cover/cover.f
 dv/top/tb_top.sv
+dv/top/tb_wdog_probe.sv

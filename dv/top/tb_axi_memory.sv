@@ -217,7 +217,7 @@ module tb_axi_memory
             $display("%s [%0d]: read of held range %0h taken", tb_name, cycle, hold.low);
           end
           if (hold == null) begin
-          end else if (hold.trigger_high != 0) begin
+          end else if (hold.trigger_high != 0 || hold.aimed) begin
             burst.release_on = hold;
           end else if (hold.skip == 0) begin
             burst.held = 1;

@@ -48,6 +48,9 @@ package tb_top_pkg;
     int delay;
     longint unsigned release_at;
 
+    // A hold that the watchdog probe releases (see Aim)
+    bit aimed;
+
     // First read burst that touched a watched range
     longint unsigned seen_at;
   endclass
@@ -105,6 +108,124 @@ package tb_top_pkg;
       end
     end
   endfunction
+
+  // Watchdog aims. The probe bound into each engine counts the compute cycles of the
+  // engine's wave as the watchdog counts them, and releases the held read of an aim once
+  // a wave of the aim's node count has counted its cycles. The wave must then expire in
+  // the aim's pass (pass of the program, counted from 0), and before a wave of the same
+  // node count that did not expire ended that pass.
+  class Aim;
+    Range hold;
+    int nodes;
+    longint unsigned count;
+    int pass;
+    longint unsigned bound;
+    string engine = "";
+    longint unsigned released_at = 0;
+    bit ended = 0;
+    int end_pass = -1;
+    int run_exit = 0;
+    longint unsigned into = 0;
+    longint unsigned pass_counted = 0;
+    longint unsigned end_counted = 0;
+  endclass
+
+  Aim aims[$];
+
+  // Pass run lengths of the first wave of each aimed node count that ended unaimed
+  longint unsigned reference_runs[int][$];
+
+  // Release every aim that a computing wave has reached
+  function automatic void aim_count(input string engine, input int nodes,
+                                    input longint unsigned counted);
+    foreach (aims[i]) begin
+      Aim aim = aims[i];
+      if (aim.released_at == 0 && aim.nodes == nodes && counted >= aim.count) begin
+        aim.released_at = cycle;
+        aim.hold.release_at = cycle;
+        aim.engine = engine;
+        $display("%s [%0d]: aim %0d, wave of %0d nodes on %s at %0d counted cycles, read of %0h released",
+                 tb_name, cycle, i, nodes, engine, counted, aim.hold.low);
+      end
+    end
+  endfunction
+
+  // A wave left compute: the aimed wave's last pass, or a reference for its node count
+  function automatic void wave_computed(input string engine, input int nodes,
+                                        input longint unsigned counted,
+                                        input longint unsigned runs[$], input int run_exit,
+                                        input longint unsigned run_counted);
+    foreach (aims[i]) begin
+      Aim aim = aims[i];
+      if (aim.released_at != 0 && !aim.ended && aim.engine == engine) begin
+        aim.ended = 1;
+        aim.end_pass = runs.size() - 1;
+        aim.run_exit = run_exit;
+        aim.into = runs.size() > 0 ? runs[$] : 0;
+        aim.pass_counted = run_counted;
+        aim.end_counted = counted;
+        return;
+      end
+    end
+    foreach (aims[i]) begin
+      if (aims[i].nodes == nodes && !reference_runs.exists(nodes)) begin
+        string text = "";
+        reference_runs[nodes] = runs;
+        foreach (runs[p]) text = {text, $sformatf(" %0d", runs[p])};
+        $display("%s [%0d]: reference wave of %0d nodes on %s, %0d counted cycles, passes of%s cycles",
+                 tb_name, cycle, nodes, engine, counted, text);
+        return;
+      end
+    end
+  endfunction
+
+  // Every aim released, and its wave cut off inside its pass
+  function automatic void check_aims();
+    foreach (aims[i]) begin
+      Aim aim = aims[i];
+      longint unsigned length;
+      if (aim.released_at == 0) begin
+        error($sformatf("aim %0d: no wave of %0d nodes counted %0d compute cycles", i, aim.nodes,
+                        aim.count));
+        continue;
+      end
+      if (!aim.ended) begin
+        error($sformatf("aim %0d: the wave of %0d nodes on %s never left compute", i, aim.nodes,
+                        aim.engine));
+        continue;
+      end
+      if (!reference_runs.exists(aim.nodes) || reference_runs[aim.nodes].size() <= aim.pass) begin
+        error($sformatf("aim %0d: no wave of %0d nodes ran pass %0d to its end", i, aim.nodes,
+                        aim.pass));
+        continue;
+      end
+      length = reference_runs[aim.nodes][aim.pass];
+      $display("%s: aim %0d, %0d nodes on %s: released at %0d counted cycles (bound %0d), last pass %0d began at %0d and ran %0d of the reference's %0d cycles for pass %0d, then state %0d, out of compute at %0d",
+               tb_name, i, aim.nodes, aim.engine, aim.count, aim.bound, aim.end_pass,
+               aim.pass_counted, aim.into, length, aim.pass, aim.run_exit, aim.end_counted);
+      if (aim.end_pass != aim.pass || aim.into == 0 || aim.into >= length) begin
+        error($sformatf(
+              "aim %0d: the wave of %0d nodes stopped %0d cycles into pass %0d, not inside pass %0d (%0d cycles)",
+              i, aim.nodes, aim.into, aim.end_pass, aim.pass, length));
+      end else begin
+        $display("%s: aim %0d expired %0d cycles after the start and %0d before the end of pass %0d",
+                 tb_name, i, aim.into, length - aim.into, aim.pass);
+      end
+    end
+  endfunction
+
+  // Graph events that a triggered hold's release must follow or precede: the graph
+  // recorded before the release (kind 0), or loading at the release, its arrays read
+  // (watch) and its record not yet written (kind 1)
+  class Meet;
+    addr_t hold_low;
+    int kind;
+    int job;
+    int graph;
+    int watch;
+  endclass
+
+  Meet meets[$];
 
   // Read bursts that returned SLVERR or DECERR on any beat
   Range failed_reads[$];
@@ -187,6 +308,7 @@ package tb_top_pkg;
     Outcome outcomes[$];
     addr_t words[$];
     int records = 0;
+    longint unsigned recorded_at = 0;
     int code = -1;
     int flag = 0;
     int writes_seen = 0;
@@ -355,6 +477,20 @@ package tb_top_pkg;
         void'($fscanf(fd, "%h %h %d %h %h %d", range.low, range.high, range.resp,
                       range.trigger_low, range.trigger_high, range.delay));
         held_reads.push_back(range);
+      end else if (kind == "aim") begin
+        Aim aim = new;
+        aim.hold = new;
+        aim.hold.resp = 1;
+        aim.hold.aimed = 1;
+        void'($fscanf(fd, "%h %h %d %d %d %d", aim.hold.low, aim.hold.high, aim.nodes, aim.count,
+                      aim.pass, aim.bound));
+        held_reads.push_back(aim.hold);
+        aims.push_back(aim);
+      end else if (kind == "meet") begin
+        Meet meet = new;
+        void'($fscanf(fd, "%h %d %d %d %d", meet.hold_low, meet.kind, meet.job, meet.graph,
+                      meet.watch));
+        meets.push_back(meet);
       end else if (kind == "errr" || kind == "errw" || kind == "hold") begin
         Range range = new;
         range.skip = 0;
@@ -570,6 +706,7 @@ package tb_top_pkg;
     string name = graph_name(graph);
 
     graph.records++;
+    if (graph.records == 1) graph.recorded_at = cycle;
     progress++;
     burst.records.push_back(graph);
     if (graph.records > 1) begin
@@ -1043,6 +1180,43 @@ package tb_top_pkg;
     end
   endfunction
 
+  // Each triggered release between the graph events that the case places it
+  function automatic void check_meets();
+    foreach (meets[i]) begin
+      Meet meet = meets[i];
+      GraphExp graph = jobs[meet.job].graphs[meet.graph];
+      longint unsigned release_at = 0;
+      foreach (held_reads[h]) begin
+        if (held_reads[h].low == meet.hold_low && release_at == 0)
+          release_at = held_reads[h].release_at;
+      end
+      if (release_at == 0) begin
+        error($sformatf("the hold of %0h was never released", meet.hold_low));
+        continue;
+      end
+      if (meet.kind == 0) begin
+        if (graph.recorded_at == 0 || graph.recorded_at >= release_at) begin
+          error($sformatf("%s: status record at cycle %0d, not before the release of %0h at %0d",
+                          graph_name(graph), graph.recorded_at, meet.hold_low, release_at));
+        end else begin
+          $display("%s: %s recorded %0d cycles before the release of %0h", tb_name,
+                   graph_name(graph), release_at - graph.recorded_at, meet.hold_low);
+        end
+      end else begin
+        longint unsigned seen_at = watches[meet.watch].seen_at;
+        if (seen_at == 0 || seen_at >= release_at || graph.recorded_at <= release_at) begin
+          error($sformatf(
+                "%s: first array read at cycle %0d and status record at %0d, not loading at the release of %0h at %0d",
+                graph_name(graph), seen_at, graph.recorded_at, meet.hold_low, release_at));
+        end else begin
+          $display("%s: %s loading at the release of %0h, %0d cycles after its first array read and %0d before its record",
+                   tb_name, graph_name(graph), meet.hold_low, release_at - seen_at,
+                   graph.recorded_at - release_at);
+        end
+      end
+    end
+  endfunction
+
   // Checks after the last job
   function automatic void check_final();
     foreach (jobs[j]) begin
@@ -1102,6 +1276,8 @@ package tb_top_pkg;
       end
     end
     check_late();
+    check_aims();
+    check_meets();
     check_same();
     check_log();
   endfunction
