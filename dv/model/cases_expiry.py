@@ -49,26 +49,66 @@ pass gemm route gemm_in=1 gemm_out=2 in_width=32 tile=0 shift=12 out_width=32
 
 MID_CHUNK_WIDTH = 32
 MID_CHUNK_TERM = 512
-
-# Compute bound of a star of six nodes under the two-pass program
-STAR_BOUND = 640 * (64 + 6 + 5) * 2 * 1 + 2 * MID_CHUNK_TERM
+MID_CHUNK_PASSES = 2
+MID_CHUNK_LAYERS = 2
 
 # Edge rows held for the stalled graphs, one (attribute, code) each
 HELD_EDGE_ROWS = ((0, 4), (0, 3), (1, 5), (1, 4))
 
-# Counted compute cycles of each stalled graph before its held row's first read, and how
-# many cycles before its expiry the row returns. The gaps come from runs at seed 1,
-# where the graphs expired 96,987, 96,896, 96,531 and 95,930 cycles after their rows'
-# reads against a bound of 97,024. A release timed from the read follows the
-# graph when the other engines shift its start, and the leads stay clear of both ends
-# of the pass, whose output writes began 1,352 cycles after a release. The fourth row
-# is never answered.
-MID_CHUNK_GAP = (37, 128, 493)
+# Each stalled star has a node count of its own, by which the watchdog probe knows its
+# wave. Its row is released once the wave has counted its compute bound less the lead,
+# so the release follows the star wherever its stall began. The pass lasts about 1,250
+# cycles after the slot vectors arrive, so these leads keep each expiry well inside it.
+# The fourth row is never answered.
+MID_CHUNK_NODES = (6, 7, 8, 9)
 MID_CHUNK_LEAD = (300, 650, 1_000)
 
 # The released graphs must expire in compute in pass 1, which is layer 1, and the graph
 # whose row never returns in compute at any pass
 EXPIRED_IN_LAST_PASS = (0xE000FFFF << 32) | 0x40000000 | (1 << 8) | 1
+
+
+def star_bound(nodes, passes, layers, term, wpn=1):
+    """Compute bound of a star alone in its wave."""
+    return 640 * (64 + nodes + nodes - 1) * passes * wpn + layers * term
+
+
+def _aim(built, row, nodes, lead, pass_index, bound):
+    """Hold a row's first read until the star of a node count has counted bound - lead
+    compute cycles, and require the star to expire inside the given pass."""
+    built.raw_lines.append(f"aim {row[0]:x} {row[1]:x} {nodes} {bound - lead} {pass_index} "
+                           f"{bound}")
+
+
+def _stars(rng, sizes, rows, prefix):
+    """Stars into node 0 that pair with no graph, each with its first edge on one row."""
+    stars = []
+    for nodes, (attr, code) in zip(sizes, rows):
+        graph = gcn_setup.star(rng, nodes, 0, name=f"{prefix} {nodes}")
+        _clear_codes(graph, rows)
+        graph.edge_codes[0, attr] = code
+        graph.num_slots = 32
+        stars.append(graph)
+    return stars
+
+
+def _references(rng, sizes, rows):
+    """Stars of the aimed node counts whose rows are never held, which run their passes
+    to the end, so that the probe knows how long each pass lasts."""
+    stars = []
+    for nodes in sizes:
+        graph = gcn_setup.star(rng, nodes, 0, name=f"reference {nodes}")
+        _clear_codes(graph, rows)
+        graph.num_slots = 32
+        stars.append(graph)
+    return stars
+
+
+def _unique_sizes(sizes, graphs_list):
+    """No other graph, alone or with a partner, may have an aimed star's node count."""
+    counts = [graph.nodes for graph in graphs_list]
+    taken = set(counts) | {a + b for i, a in enumerate(counts) for b in counts[i + 1:]}
+    assert not taken & set(sizes), f"a wave of the other graphs may have {taken & set(sizes)} nodes"
 
 
 def _clear_codes(graph, rows):
@@ -110,39 +150,39 @@ def wdog_compute_mid_chunk(seed):
     program_addr = built.program(program)
     stride = 64 * 64
 
-    # Stars into node 0, so every message goes to one MPU, that declare all 32 slots and
-    # pair with no graph
-    stalled = []
-    for index, (attr, code) in enumerate(HELD_EDGE_ROWS):
-        graph = gcn_setup.star(rng, 6, 0, name=f"stalled {index}")
-        _clear_codes(graph, HELD_EDGE_ROWS)
-        graph.edge_codes[0, attr] = code
-        graph.num_slots = 32
-        stalled.append(graph)
-    others = [gcn_setup.molecule(rng, int(rng.integers(4, 12)), name=f"molecule {i}")
+    # Stars into node 0, so every message goes to one MPU, a reference star for each
+    # released one, and molecules too large to share an aimed star's node count
+    stalled = _stars(rng, MID_CHUNK_NODES, HELD_EDGE_ROWS, "stalled")
+    released_sizes = MID_CHUNK_NODES[:len(MID_CHUNK_LEAD)]
+    references = _references(rng, released_sizes, HELD_EDGE_ROWS)
+    others = [gcn_setup.molecule(rng, int(rng.integers(12, 21)), name=f"molecule {i}")
               for i in range(8)]
     after = [gcn_setup.molecule(rng, int(rng.integers(33, 41)), name=f"after {i}")
              for i in range(16)]
     for graph in others + after:
         _clear_codes(graph, HELD_EDGE_ROWS)
         graph.num_slots = graph.slots_used(3)
+    _unique_sizes(MID_CHUNK_NODES, others + after)
 
-    # Release each row its lead before the graph's expiry, timed from the row's own read
+    # Release each row its lead before its star's expiry, and never the fourth
     row_bytes = 64 * gcn.EDGE_ROW_WORDS
     rows = [(edge_refs[attr][0] + code * row_bytes, edge_refs[attr][0] + (code + 1) * row_bytes)
             for attr, code in HELD_EDGE_ROWS]
-    for row, gap, lead in zip(rows, MID_CHUNK_GAP, MID_CHUNK_LEAD):
-        _hold_after(built, *row, row, STAR_BOUND - gap - lead)
+    for row, nodes, lead in zip(rows, released_sizes, MID_CHUNK_LEAD):
+        bound = star_bound(nodes, MID_CHUNK_PASSES, MID_CHUNK_LAYERS, MID_CHUNK_TERM)
+        _aim(built, row, nodes, lead, 1, bound)
     built.hold_reads(*rows[-1], count=1)
 
     built.reg_write(lay.REG_WDOG_MEM_TERM, MID_CHUNK_TERM)
     built.enable()
+    built.submit(built.job(program_addr, table_addr, weight_base, references, stride))
+    built.wait(1)
     first = built.submit(built.job(program_addr, table_addr, weight_base, stalled + others,
                                    stride))
     second = built.submit(built.job(program_addr, table_addr, weight_base, after, stride))
 
     # Every stalled graph expires, the released ones inside the last pass
-    for index in range(len(HELD_EDGE_ROWS)):
+    for index in range(len(stalled)):
         result = first.graphs[index]
         result.outcomes[:] = [model.Outcome(code=lay.ERR_WATCHDOG)]
         result.words = {}
@@ -153,29 +193,27 @@ def wdog_compute_mid_chunk(seed):
 
     # Count each released graph's layer 1 GEMM, at least in part, and never the GEMM of
     # the graph that stays stalled, so that a release after its expiry fails the case
-    settled = sum(2 * _gemm_macs(graph) for graph in others + after)
+    settled = sum(2 * _gemm_macs(graph) for graph in references + others + after)
     settled += sum(_gemm_macs(graph) for graph in stalled)
-    settled_conv = sum(_gemm_macs(graph) for graph in others + after)
+    settled_conv = sum(_gemm_macs(graph) for graph in references + others + after)
     released = [_gemm_macs(graph) for graph in stalled[:len(MID_CHUNK_LEAD)]]
     least = sum(released) - min(released) + 1
     for counter, base in ((PERF_MAC, settled), (PERF_CONV_MAC, settled_conv)):
         built.raw_lines.append(f"counter {counter} {base + least} {base + sum(released)}")
     for result in second.graphs:
         assert [outcome.code for outcome in result.outcomes] == [lay.ERR_NONE]
-    built.wait(2)
+    built.wait(3)
     return finish(built, 1)
 
 
 # Expiries while the flushed units may still have feature-memory reads queued
 
-# One held edge row for each star, and how many cycles before the star's expiry it
-# returns. Each row is released from its own first read, which comes the given gap of
-# counted cycles after the star's compute starts. The gaps come from seed 1, where the
-# stars expired 97,006, 96,550, 96,904 and 96,537 cycles after their rows' reads. Hold
-# four rows only, because each held fill keeps one of the cache's eight MSHRs, and with
-# all eight held the next waves' lookups are refused until their loads expire.
+# One held edge row for each star, and how many counted cycles before the star's expiry
+# it is released. Hold four rows only, because each held fill keeps one of the cache's
+# eight MSHRs, and with all eight held the next waves' lookups are refused until their
+# loads expire.
 FLUSH_ROWS = ((0, 4), (0, 3), (1, 5), (1, 4))
-FLUSH_GAP = (18, 474, 120, 487)
+FLUSH_NODES = (6, 7, 8, 9)
 FLUSH_LEAD = (300, 500, 700, 900)
 
 
@@ -201,14 +239,10 @@ def wdog_flush_contention(seed):
     program_addr = built.program(program)
     stride = 64 * 64
 
-    # Stars that pair with no graph, each with one edge on its own held row
-    stalled = []
-    for index, (attr, code) in enumerate(FLUSH_ROWS):
-        graph = gcn_setup.star(rng, 6, 0, name=f"stalled {index}")
-        _clear_codes(graph, FLUSH_ROWS)
-        graph.edge_codes[0, attr] = code
-        graph.num_slots = 32
-        stalled.append(graph)
+    # Stars that pair with no graph, each with one edge on its own held row, and their
+    # references
+    stalled = _stars(rng, FLUSH_NODES, FLUSH_ROWS, "stalled")
+    references = _references(rng, FLUSH_NODES, FLUSH_ROWS)
 
     # Each engine's next waves, loaded during the stall and run after the flush
     after = [gcn_setup.molecule(rng, int(rng.integers(24, 41)), name=f"after {i}")
@@ -216,19 +250,23 @@ def wdog_flush_contention(seed):
     for graph in after:
         _clear_codes(graph, FLUSH_ROWS)
         graph.num_slots = graph.slots_used(3)
+    _unique_sizes(FLUSH_NODES, after)
 
-    # Release each row its lead before the star's expiry, timed from the row's own read
+    # Release each row its lead before its star's expiry
     row_bytes = 64 * gcn.EDGE_ROW_WORDS
-    for (attr, code), gap, lead in zip(FLUSH_ROWS, FLUSH_GAP, FLUSH_LEAD):
+    for (attr, code), nodes, lead in zip(FLUSH_ROWS, FLUSH_NODES, FLUSH_LEAD):
         low = edge_refs[attr][0] + code * row_bytes
-        row = (low, low + row_bytes)
-        _hold_after(built, *row, row, STAR_BOUND - gap - lead)
+        bound = star_bound(nodes, MID_CHUNK_PASSES, MID_CHUNK_LAYERS, MID_CHUNK_TERM)
+        _aim(built, (low, low + row_bytes), nodes, lead, 1, bound)
 
     built.reg_write(lay.REG_WDOG_MEM_TERM, MID_CHUNK_TERM)
     built.enable()
+    built.submit(built.job(program_addr, table_addr, weight_base, references, stride))
+    built.wait(1)
     first = built.submit(built.job(program_addr, table_addr, weight_base, stalled, stride))
     second = built.submit(built.job(program_addr, table_addr, weight_base, after, stride))
-    for index, result in enumerate(first.graphs):
+    for index in range(len(stalled)):
+        result = first.graphs[index]
         result.outcomes[:] = [model.Outcome(code=lay.ERR_WATCHDOG)]
         result.words = {}
         first.log.append(model.LogExpect(graph=index, code=lay.ERR_WATCHDOG,
@@ -240,47 +278,53 @@ def wdog_flush_contention(seed):
 
     # Count part of every star's layer 1 GEMM, so that a star that expired before its
     # row returned fails the case
-    base = sum(2 * _gemm_macs(graph) for graph in after)
+    base = sum(2 * _gemm_macs(graph) for graph in references + after)
     base += sum(_gemm_macs(graph) for graph in stalled)
-    base_conv = sum(_gemm_macs(graph) for graph in after)
+    base_conv = sum(_gemm_macs(graph) for graph in references + after)
     layer1 = [_gemm_macs(graph) for graph in stalled]
     least = sum(layer1) - min(layer1) + 1
     for counter, counted in ((PERF_MAC, base), (PERF_CONV_MAC, base_conv)):
         built.raw_lines.append(f"counter {counter} {counted + least} {counted + sum(layer1)}")
-    built.wait(2)
+    built.wait(3)
     return finish(built, 1)
 
 
 # Expiries inside the in-place pass of GIN
 
-# One GIN layer at width 32. Pass 0 routes, pass 1 runs the first linear layer and writes
-# its batch norm through the staging buffer into the GEMM's own output region, and pass
-# 2 runs the second linear layer.
+# A projecting layer without edge vectors, so that the wave has run a pass and shows its
+# node count to the probe when a held edge row stalls it, and then one GIN layer at width
+# 32. In layer 1, pass 1 routes, pass 2 runs the first linear layer and writes its batch
+# norm through the staging buffer into the GEMM's own output region, and pass 3 runs the
+# second linear layer.
 IN_PLACE_WIDTH = 32
 IN_PLACE_TERM = 512
-IN_PLACE_PASS = 1
+IN_PLACE_PASS = 2
+IN_PLACE_PASSES = 4
+IN_PLACE_LAYERS = 2
 
-# Compute bound of a star of six nodes under the one-layer program
-IN_PLACE_BOUND = 640 * (6 + 5 + 64) * 3 * 1 + 1 * IN_PLACE_TERM
+IN_PLACE_PROGRAM = """\
+program regions=2 wpn=1 out_kind=node out_region=0 out_width={width}
+layer image_offset={offset0} image_tiles={tiles0} edge_word_offset=0 edge_words=0
+pass gemm gemm_in=0 gemm_out=1 in_width={width} tile=0 shift={weight_bits} out_width={width}
+layer image_offset={offset1} image_tiles={tiles1} edge_word_offset=0 edge_words={edge_words}
+"""
 
-# One held edge row for each star, and the counted compute cycles of the star when it
-# reads the row. The gaps come from a run of the current design at seed 1.
+# One held edge row for each star, the star's node count, and how many counted cycles
+# before its expiry the row is released. At seed 1 in the simulator the in-place pass
+# began 161, 167, 182 and 184 counted cycles after the release (the slot vectors, the
+# routed pass and a pass switch) and lasted 72, 76, 80 and 84 cycles, so these leads
+# aim at the middle of the pass.
 IN_PLACE_ROWS = ((0, 4), (0, 3), (1, 5), (1, 4))
-IN_PLACE_GAP = (389, 1320, 1137, 79)
+IN_PLACE_NODES = (6, 7, 8, 9)
+IN_PLACE_LEAD = (193, 201, 218, 222)
 
-# How many cycles before its expiry each row returns. Pass 1 begins 103 to 123 cycles
-# after a star's slot vectors arrive and lasts 75 cycles. At seed 1 the rows arrived 92,
-# 42, 54 and 63 cycles after their releases, and the stars expired 0, 49, 37 and 28
-# cycles into pass 1, so star 0 has no margin before the pass.
-IN_PLACE_LEAD = (195, 195, 210, 210)
-
-# Answer every burst after one latency and never stall a handshake, so that a row
-# arrives after its release as it did in the run that gave the gaps and leads
+# Answer every burst after one latency and never stall a handshake, so that the cycles
+# from a release to the in-place pass do not depend on the memory's random stream
 IN_PLACE_MEMORY = {"latency_min": 100, "latency_max": 100, "b_latency_max": 1, "aw_ready": 100,
                    "w_ready": 100, "ar_ready": 100, "r_valid": 100, "b_valid": 100,
                    "r_interleave": 0}
 
-EXPIRED_IN_PLACE = (0xE000FFFF << 32) | 0x40000000 | (IN_PLACE_PASS << 8)
+EXPIRED_IN_PLACE = (0xE000FFFF << 32) | 0x40000000 | (IN_PLACE_PASS << 8) | 1
 
 
 @case
@@ -297,17 +341,25 @@ def wdog_in_place(seed):
     params = gin.make_params(rng, cfg)
     table_addr, _, edge_refs = built.tables(params["node_tables"], params["edge_tables"],
                                             cfg.width, gin.EDGE_ROW_WORDS, gin.NODE_GROUPS)
-    setup = gin.place(built, rng, cfg, params=params, table_addr=table_addr)
+    projection = gcn.gemm_tiles(rng, gin._matrix(rng, cfg.width, cfg.width, 1.0,
+                                                 cfg.weight_bits))
+    layer = gin.images(rng, cfg, params)[0]
+    weight_base, offsets = built.weights([{"data": projection}, layer])
+    fields = {"width": cfg.width, "weight_bits": cfg.weight_bits, "eps_bits": cfg.eps_bits,
+              "scale_bits": cfg.scale_bits, "home": 1, "other": 0, "w1": layer["w1"],
+              "w2": layer["w2"], "const": layer["const"]}
+    text = IN_PLACE_PROGRAM.format(offset0=offsets[0], tiles0=len(projection) // 1024,
+                                   offset1=offsets[1], tiles1=len(layer["data"]) // 1024,
+                                   edge_words=cfg.edge_words, **fields)
+    text += gin.GIN_ROUTED.format(**fields) + gin.GIN_MLP.format(**fields)
+    program, _ = asm.assemble(text)
+    program_addr = built.program(program)
     stride = 64 * 64 * cfg.wpn
 
-    # Stars that pair with no graph, each with one edge on its own held row
-    stalled = []
-    for index, (attr, code) in enumerate(IN_PLACE_ROWS):
-        graph = gcn_setup.star(rng, 6, 0, name=f"stalled {index}")
-        _clear_codes(graph, IN_PLACE_ROWS)
-        graph.edge_codes[0, attr] = code
-        graph.num_slots = 32
-        stalled.append(graph)
+    # Stars that pair with no graph, each with one edge on its own held row, and their
+    # references
+    stalled = _stars(rng, IN_PLACE_NODES, IN_PLACE_ROWS, "stalled")
+    references = _references(rng, IN_PLACE_NODES, IN_PLACE_ROWS)
 
     # Each engine's next waves, loaded during the stall and run after the flush
     after = [gcn_setup.molecule(rng, int(rng.integers(24, 41)), name=f"after {i}")
@@ -315,24 +367,26 @@ def wdog_in_place(seed):
     for graph in after:
         _clear_codes(graph, IN_PLACE_ROWS)
         graph.num_slots = graph.slots_used(3)
+    _unique_sizes(IN_PLACE_NODES, after)
 
-    # Release each row its lead before the star's expiry, timed from the row's own read
+    # Release each row its lead before its star's expiry
     row_bytes = 64 * gin.EDGE_ROW_WORDS
-    for (attr, code), gap, lead in zip(IN_PLACE_ROWS, IN_PLACE_GAP, IN_PLACE_LEAD):
+    for (attr, code), nodes, lead in zip(IN_PLACE_ROWS, IN_PLACE_NODES, IN_PLACE_LEAD):
         low = edge_refs[attr][0] + code * row_bytes
-        row = (low, low + row_bytes)
-        _hold_after(built, *row, row, IN_PLACE_BOUND - gap - lead)
+        bound = star_bound(nodes, IN_PLACE_PASSES, IN_PLACE_LAYERS, IN_PLACE_TERM, cfg.wpn)
+        _aim(built, (low, low + row_bytes), nodes, lead, IN_PLACE_PASS, bound)
 
     built.reg_write(lay.REG_WDOG_MEM_TERM, IN_PLACE_TERM)
     built.enable()
-    first = built.submit(built.job(setup.program_addr, table_addr, setup.weight_base, stalled,
-                                   stride))
-    second = built.submit(built.job(setup.program_addr, table_addr, setup.weight_base, after,
-                                    stride))
+    built.submit(built.job(program_addr, table_addr, weight_base, references, stride))
+    built.wait(1)
+    first = built.submit(built.job(program_addr, table_addr, weight_base, stalled, stride))
+    second = built.submit(built.job(program_addr, table_addr, weight_base, after, stride))
 
-    # Every star expires in pass 1 of layer 0, so a release that comes too early or too
-    # late fails the case on the detail word
-    for index, result in enumerate(first.graphs):
+    # Every star expires in pass 2, which is in layer 1, so a release that comes too early
+    # or too late fails the case on the detail word and on the probe
+    for index in range(len(stalled)):
+        result = first.graphs[index]
         result.outcomes[:] = [model.Outcome(code=lay.ERR_WATCHDOG)]
         result.words = {}
         first.log.append(model.LogExpect(graph=index, code=lay.ERR_WATCHDOG,
@@ -340,7 +394,7 @@ def wdog_in_place(seed):
     first.max_optional_faults = 0
     for result in second.graphs:
         assert [outcome.code for outcome in result.outcomes] == [lay.ERR_NONE]
-    built.wait(2)
+    built.wait(3)
     return finish(built, 1)
 
 
@@ -369,6 +423,8 @@ def _expire_in_load(expect, index):
 @case
 def wdog_late_fill_same_slot(seed):
     """A late node-table fill of an expired wave arrives while every engine loads a new wave."""
+    import cases_release
+
     built = new_case("wdog_late_fill_same_slot", seed)
     rng = gcn_setup.rng_for(seed, 121)
     setup = place_gcn(built, rng, gcn.GcnConfig(graph_output=False))
@@ -399,7 +455,9 @@ def wdog_late_fill_same_slot(seed):
             graph.node_codes[0, 3] = code
 
     # Return each expired graph's row once its loading job has read its own held row, and
-    # that row after it, so that the late fill arrives while the loading waves wait
+    # that row after it, so that the late fill arrives while the loading waves wait. The
+    # expired graph must have its record before its late fill returns, and every graph
+    # of the loading job must have started its load and have no record yet.
     for late_code, waiting_code in zip(late, waiting):
         trigger = _table_row(built, setup, 3, waiting_code)
         _hold_after(built, *_table_row(built, setup, 0, late_code), trigger, LATE_DELAY)
@@ -411,10 +469,17 @@ def wdog_late_fill_same_slot(seed):
     done = 0
     jobs = ((expired[:1], True), (loading[0], False), (expired[1:], True), (between, False),
             (loading[1], False))
-    for graph_list, expires in jobs:
-        expect, _ = gcn_setup.submit(built, setup, graph_list)
+    late_rows = iter(_table_row(built, setup, 0, code)[0] for code in late)
+    for index, (graph_list, expires) in enumerate(jobs):
+        expect, fields = gcn_setup.submit(built, setup, graph_list)
         if expires:
             _expire_in_load(expect, 0)
+            late_low = next(late_rows)
+            built.raw_lines.append(f"meet {late_low:x} 0 {index} 0 0")
+        elif any(graph_list is batch for batch in loading):
+            for graph in range(len(graph_list)):
+                watch = built.watch(*cases_release.graph_range(built, fields, graph))
+                built.raw_lines.append(f"meet {late_low:x} 1 {index} {graph} {watch}")
         done += 1
         built.wait(done)
     return finish(built, 1)
