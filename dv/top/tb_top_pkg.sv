@@ -113,13 +113,18 @@ package tb_top_pkg;
   // engine's wave as the watchdog counts them, and releases the held read of an aim once
   // a wave of the aim's node count has counted its cycles. The wave must then expire in
   // the aim's pass (pass of the program, counted from 0), and before a wave of the same
-  // node count that did not expire ended that pass.
+  // node count that did not expire ended that pass. An aim with a first pass (from) takes
+  // its count from that reference wave: the bound less the offset, the reference's
+  // passes from the first pass up to the aimed one, and half the aimed pass.
   class Aim;
     Range hold;
     int nodes;
     longint unsigned count;
     int pass;
     longint unsigned bound;
+    int from;
+    longint unsigned offset;
+    bit ready = 0;
     string engine = "";
     longint unsigned released_at = 0;
     bit ended = 0;
@@ -140,13 +145,28 @@ package tb_top_pkg;
                                     input longint unsigned counted);
     foreach (aims[i]) begin
       Aim aim = aims[i];
-      if (aim.released_at == 0 && aim.nodes == nodes && counted >= aim.count) begin
+      if (aim.ready && aim.released_at == 0 && aim.nodes == nodes && counted >= aim.count) begin
         aim.released_at = cycle;
         aim.hold.release_at = cycle;
         aim.engine = engine;
         $display("%s [%0d]: aim %0d, wave of %0d nodes on %s at %0d counted cycles, read of %0h released",
                  tb_name, cycle, i, nodes, engine, counted, aim.hold.low);
       end
+    end
+  endfunction
+
+  // Set the counts of the aims that follow a reference wave
+  function automatic void aim_from_reference(input int nodes, input longint unsigned runs[$]);
+    foreach (aims[i]) begin
+      Aim aim = aims[i];
+      longint unsigned lead;
+      if (aim.nodes != nodes || aim.from < 0 || aim.ready || runs.size() <= aim.pass) continue;
+      lead = aim.offset + runs[aim.pass] / 2;
+      for (int p = aim.from; p < aim.pass; p++) lead += runs[p];
+      aim.count = aim.bound - lead;
+      aim.ready = 1;
+      $display("%s [%0d]: aim %0d, wave of %0d nodes to be released at %0d counted cycles (lead %0d)",
+               tb_name, cycle, i, nodes, aim.count, lead);
     end
   endfunction
 
@@ -174,6 +194,7 @@ package tb_top_pkg;
         foreach (runs[p]) text = {text, $sformatf(" %0d", runs[p])};
         $display("%s [%0d]: reference wave of %0d nodes on %s, %0d counted cycles, passes of%s cycles",
                  tb_name, cycle, nodes, engine, counted, text);
+        aim_from_reference(nodes, runs);
         return;
       end
     end
@@ -184,6 +205,11 @@ package tb_top_pkg;
     foreach (aims[i]) begin
       Aim aim = aims[i];
       longint unsigned length;
+      if (!aim.ready) begin
+        error($sformatf("aim %0d: no reference wave of %0d nodes ran pass %0d to its end", i,
+                        aim.nodes, aim.pass));
+        continue;
+      end
       if (aim.released_at == 0) begin
         error($sformatf("aim %0d: no wave of %0d nodes counted %0d compute cycles", i, aim.nodes,
                         aim.count));
@@ -482,8 +508,9 @@ package tb_top_pkg;
         aim.hold = new;
         aim.hold.resp = 1;
         aim.hold.aimed = 1;
-        void'($fscanf(fd, "%h %h %d %d %d %d", aim.hold.low, aim.hold.high, aim.nodes, aim.count,
-                      aim.pass, aim.bound));
+        void'($fscanf(fd, "%h %h %d %d %d %d %d %d", aim.hold.low, aim.hold.high, aim.nodes,
+                      aim.count, aim.pass, aim.bound, aim.from, aim.offset));
+        aim.ready = aim.from < 0;
         held_reads.push_back(aim.hold);
         aims.push_back(aim);
       end else if (kind == "meet") begin
