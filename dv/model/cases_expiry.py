@@ -77,7 +77,15 @@ def _aim(built, row, nodes, lead, pass_index, bound):
     """Hold a row's first read until the star of a node count has counted bound - lead
     compute cycles, and require the star to expire inside the given pass."""
     built.raw_lines.append(f"aim {row[0]:x} {row[1]:x} {nodes} {bound - lead} {pass_index} "
-                           f"{bound}")
+                           f"{bound} -1 0")
+
+
+def _aim_reference(built, row, nodes, first, offset, pass_index, bound):
+    """The same, with the lead taken from the star's reference in the run: the offset,
+    the reference's passes from the first one up to the aimed one, and half the aimed
+    pass."""
+    built.raw_lines.append(f"aim {row[0]:x} {row[1]:x} {nodes} 0 {pass_index} {bound} "
+                           f"{first} {offset}")
 
 
 def _stars(rng, sizes, rows, prefix):
@@ -92,16 +100,19 @@ def _stars(rng, sizes, rows, prefix):
     return stars
 
 
-def _references(rng, sizes, rows):
-    """Stars of the aimed node counts whose rows are never held, which run their passes
-    to the end, so that the probe knows how long each pass lasts."""
-    stars = []
-    for nodes in sizes:
-        graph = gcn_setup.star(rng, nodes, 0, name=f"reference {nodes}")
-        _clear_codes(graph, rows)
-        graph.num_slots = 32
-        stars.append(graph)
-    return stars
+def _references(stars, rows):
+    """Copies of stars whose first edge takes a code that is never held, one the star does
+    not use where there is one, which run their passes to the end, so that the probe
+    knows how long each pass lasts."""
+    held = {attr: {code for row_attr, code in rows if row_attr == attr} for attr, _ in rows}
+    copies = []
+    for graph, (attr, _) in zip(stars, rows):
+        copy = gcn_setup.copy_graph(graph, name=f"reference {graph.nodes}")
+        codes = set(range(gcn.EDGE_VOCABS[attr])) - held[attr]
+        unused = codes - set(int(code) for code in graph.edge_codes[:, attr])
+        copy.edge_codes[0, attr] = min(unused or codes)
+        copies.append(copy)
+    return copies
 
 
 def _unique_sizes(sizes, graphs_list):
@@ -154,7 +165,7 @@ def wdog_compute_mid_chunk(seed):
     # released one, and molecules too large to share an aimed star's node count
     stalled = _stars(rng, MID_CHUNK_NODES, HELD_EDGE_ROWS, "stalled")
     released_sizes = MID_CHUNK_NODES[:len(MID_CHUNK_LEAD)]
-    references = _references(rng, released_sizes, HELD_EDGE_ROWS)
+    references = _references(stalled[:len(MID_CHUNK_LEAD)], HELD_EDGE_ROWS)
     others = [gcn_setup.molecule(rng, int(rng.integers(12, 21)), name=f"molecule {i}")
               for i in range(8)]
     after = [gcn_setup.molecule(rng, int(rng.integers(33, 41)), name=f"after {i}")
@@ -242,7 +253,7 @@ def wdog_flush_contention(seed):
     # Stars that pair with no graph, each with one edge on its own held row, and their
     # references
     stalled = _stars(rng, FLUSH_NODES, FLUSH_ROWS, "stalled")
-    references = _references(rng, FLUSH_NODES, FLUSH_ROWS)
+    references = _references(stalled, FLUSH_ROWS)
 
     # Each engine's next waves, loaded during the stall and run after the flush
     after = [gcn_setup.molecule(rng, int(rng.integers(24, 41)), name=f"after {i}")
@@ -309,14 +320,15 @@ pass gemm gemm_in=0 gemm_out=1 in_width={width} tile=0 shift={weight_bits} out_w
 layer image_offset={offset1} image_tiles={tiles1} edge_word_offset=0 edge_words={edge_words}
 """
 
-# One held edge row for each star, the star's node count, and how many counted cycles
-# before its expiry the row is released. At seed 1 in the simulator the in-place pass
-# began 161, 167, 182 and 184 counted cycles after the release (the slot vectors, the
-# routed pass and a pass switch) and lasted 72, 76, 80 and 84 cycles, so these leads
-# aim at the middle of the pass.
+# One held edge row for each star, and the star's node count. The pass is short (72 to 84
+# cycles for these stars), so each row is released by the lengths that the star's
+# reference ran the routed pass and the in-place pass to in the same run: the lead is
+# the routed pass, half the in-place pass and the offset, the counted cycles from a
+# release to the routed pass (the slot vectors and a pass switch) less the cycles that
+# the probe counts past the bound. At seed 1 in the simulator these came to 65 and 4.
 IN_PLACE_ROWS = ((0, 4), (0, 3), (1, 5), (1, 4))
 IN_PLACE_NODES = (6, 7, 8, 9)
-IN_PLACE_LEAD = (193, 201, 218, 222)
+IN_PLACE_OFFSET = 61
 
 # Answer every burst after one latency and never stall a handshake, so that the cycles
 # from a release to the in-place pass do not depend on the memory's random stream
@@ -359,7 +371,7 @@ def wdog_in_place(seed):
     # Stars that pair with no graph, each with one edge on its own held row, and their
     # references
     stalled = _stars(rng, IN_PLACE_NODES, IN_PLACE_ROWS, "stalled")
-    references = _references(rng, IN_PLACE_NODES, IN_PLACE_ROWS)
+    references = _references(stalled, IN_PLACE_ROWS)
 
     # Each engine's next waves, loaded during the stall and run after the flush
     after = [gcn_setup.molecule(rng, int(rng.integers(24, 41)), name=f"after {i}")
@@ -369,12 +381,13 @@ def wdog_in_place(seed):
         graph.num_slots = graph.slots_used(3)
     _unique_sizes(IN_PLACE_NODES, after)
 
-    # Release each row its lead before its star's expiry
+    # Release each row by its reference's passes before its star's expiry
     row_bytes = 64 * gin.EDGE_ROW_WORDS
-    for (attr, code), nodes, lead in zip(IN_PLACE_ROWS, IN_PLACE_NODES, IN_PLACE_LEAD):
+    for (attr, code), nodes in zip(IN_PLACE_ROWS, IN_PLACE_NODES):
         low = edge_refs[attr][0] + code * row_bytes
         bound = star_bound(nodes, IN_PLACE_PASSES, IN_PLACE_LAYERS, IN_PLACE_TERM, cfg.wpn)
-        _aim(built, (low, low + row_bytes), nodes, lead, IN_PLACE_PASS, bound)
+        _aim_reference(built, (low, low + row_bytes), nodes, IN_PLACE_PASS - 1, IN_PLACE_OFFSET,
+                       IN_PLACE_PASS, bound)
 
     built.reg_write(lay.REG_WDOG_MEM_TERM, IN_PLACE_TERM)
     built.enable()
