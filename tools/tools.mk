@@ -36,11 +36,19 @@ VL_TB_CONFIG := dv/scripts/tb_waivers.vlt
 VL_OPT ?= -O1
 VL_OPT_SLOW ?= -O0
 VL_COVERAGE ?= --coverage-line --coverage-user
-VL_BUILD = $(VL) --binary --timing --assert \
-  --x-assign unique --x-initial unique \
-  $(VL_TB_CONFIG) $(4) \
+VL_OPTIONS = --timing --assert --x-assign unique --x-initial unique $(VL_TB_CONFIG)
+VL_MAKE_VARIABLES = OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT_SLOW) OPT_GLOBAL=$(VL_OPT)
+VL_BUILD = $(if $(filter --hierarchical,$(4)),$(VL_BUILD_HIER),$(VL_BUILD_FLAT))
+VL_BUILD_FLAT = $(VL) --binary $(VL_OPTIONS) $(4) \
   -j $(VL_BUILD_JOBS) -Mdir $(3) \
-  -MAKEFLAGS OPT_FAST=$(VL_OPT) -MAKEFLAGS OPT_SLOW=$(VL_OPT_SLOW) -MAKEFLAGS OPT_GLOBAL=$(VL_OPT) \
+  $(foreach v,$(VL_MAKE_VARIABLES),-MAKEFLAGS $(v)) \
+  -f $(1) --top-module $(2)
+
+# A hierarchical build is verilated with one job and compiled with VL_BUILD_JOBS. With
+# --binary and several jobs, Verilator 5.052's makefile verilates each block twice at
+# once, and the block's library could be compiled while the second run rewrote its files.
+VL_BUILD_HIER = dv/scripts/vl_build_hier.sh $(3) $(2) $(VL_BUILD_JOBS) $(VL_MAKE_VARIABLES) -- \
+  $(VL) --cc --exe --main $(VL_OPTIONS) $(4) -Mdir $(3) \
   -f $(1) --top-module $(2)
 
 # VL_START gives the random start state a seed of its own.
