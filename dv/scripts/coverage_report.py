@@ -7,13 +7,16 @@ coverage per unit folder and in all. Exits 1 when the file is missing or holds a
 line it cannot parse, or when no RTL file is in it. A figure under the target, or a
 design file that no run measured, is reported as MISS and does not change the exit
 status, because a missed target is listed in the known issues rather than failing the
-build.
+build. A design file that holds only continuous assignments and instances has no line
+or branch for Verilator to count, so it is listed apart and does not count as
+unmeasured.
 """
 
 import argparse
 import collections
 import fnmatch
 import pathlib
+import re
 import sys
 
 # Files left out of the figures, each with its reason
@@ -26,8 +29,18 @@ EXCLUDED = {
 }
 
 
+# Procedural code, the only code that Verilator's line coverage counts
+PROCEDURAL = re.compile(r"^\s*(always\w*|initial|final|function|task)\b", re.MULTILINE)
+COMMENT = re.compile(r"//[^\n]*|/\*.*?\*/", re.DOTALL)
+
+
 def excluded(path):
     return any(fnmatch.fnmatch(path, pattern) for pattern in EXCLUDED)
+
+
+def procedural(path):
+    """Whether a source file holds code that line coverage can count"""
+    return bool(PROCEDURAL.search(COMMENT.sub("", path.read_text())))
 
 
 def parse(info_path):
@@ -116,9 +129,14 @@ def main():
     # List the design files that no run measured
     measured = set(lines) | set(branches)
     root = args.info.resolve().parents[2] if args.root is None else args.root
-    unmeasured = sorted(
-        str(path.relative_to(root)) for path in (root / "rtl").rglob("*.sv")
+    missing = sorted(
+        path for path in (root / "rtl").rglob("*.sv")
         if not excluded(str(path.relative_to(root))) and str(path.relative_to(root)) not in measured)
+    unmeasured = [str(path.relative_to(root)) for path in missing if procedural(path)]
+    countless = [str(path.relative_to(root)) for path in missing if not procedural(path)]
+    print(f"no lines to count: {len(countless)} files with only continuous assignments and instances")
+    for path in countless:
+        print(f"  {path}")
     print(f"not measured: {len(unmeasured)} files that no coverage run compiled")
     for path in unmeasured:
         print(f"  {path}")
