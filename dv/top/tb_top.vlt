@@ -7,3 +7,9 @@
 // modules without parameters, interface ports or bound checkers are split off this way,
 // because Verilator 5.052 keeps the others flat.
 hier_block -module "pgn_mpu_slots"
+
+// Count no lines in the slots' library. Its counters do not start from zero, so a top
+// run reported every ALU line hit about 2e11 times in 43,238 cycles. The MPU and routed
+// testbenches build the slots flat and count them.
+coverage_off -file "rtl/engine/routed/pgn_mpu_slots.sv"
+coverage_off -file "rtl/engine/routed/pgn_mpu_alu.sv"

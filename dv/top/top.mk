@@ -181,16 +181,12 @@ TB_TIMEOUT_lead_faults ?= 3600
 TB_TIMEOUT_wave_end_fetch ?= 3600
 TB_TIMEOUT_mshr_held_fill ?= 3600
 
-# The top's model is built without coverage. With coverage, Verilator 5.052 writes a
-# hierarchical block whose symbol table names the testbench package's classes without
-# their definitions, and the C++ compile fails.
 define top_case
 TB_F_$(1) := dv/top/tb.f
 TB_TOP_$(1) := tb_top
 TB_ARGS_$(1) := +case=$(2)
 TB_VL_DIR_$(1) := $(BUILD)/vl/tb_top
 TB_VL_ARGS_$(1) := --hierarchical dv/top/tb_top.vlt
-TB_VL_COVERAGE_$(1) :=
 TB_VL_TIMEOUT_$(1) = $$(TOP_VL_TIMEOUT)
 endef
 
