@@ -93,13 +93,14 @@ tb_vl_coverage = $(if $(filter undefined,$(origin TB_VL_COVERAGE_$(1))),$(VL_COV
 help:
 	@echo "make lint        Verilator and slang lint of every shipped file list"
 	@echo "make elab        synthesis chip-rule lint ($(TOP), or each common cell)"
-	@echo "make test        unit testbenches in both simulators, top-level tests in the simulator"
-	@echo "                 and the short ones in Verilator, the GIN batch, and the Python tests"
+	@echo "make test        unit testbenches in both simulators, top-level tests in Verilator,"
+	@echo "                 and the Python tests"
 	@echo "make test-top-vl top-level tests in Verilator only"
-	@echo "make test-top-sim top-level tests in the simulator only"
+	@echo "make test-top-sim top-level tests in the simulator (not in make test)"
+	@echo "make perf-gin    the GIN batch of the performance targets in the simulator (not in make test)"
 	@echo "make test-unit T=NAME   one testbench in both simulators"
 	@echo "make coverage    line and branch coverage and cover points of the last make test's"
-	@echo "                 Verilator runs"
+	@echo "                 Verilator runs, unit and top-level"
 	@echo "make formal      formal proofs of dv/formal"
 	@echo "make mutants     deliberate one-line faults against their unit tests"
 	@echo "make synth       synthesis of the whole top; make synth-unit U=MODULE for one unit"
@@ -136,33 +137,28 @@ elab: tools-check
 PY_TESTS += regs
 PY_SCRIPT_regs := sw/test/check_regs.py
 
-# Top-level tests run in the simulator and the short ones (TOP_VL_TESTS) in Verilator,
-# the longest cases (TOP_LONGEST) first, so that the last runs to finish are short ones.
-# The Verilator runs wait for their one shared build (below). Make starts every other
-# run while it builds, and comes back to them once the last of those has started.
-# make test-top-vl and make test-top-sim run every case in one of them.
-TOP_SIMS ?= vl sim
+# Top-level tests run in Verilator (TOP_VL_TESTS), the longest cases (TOP_LONGEST)
+# first, so that the last runs to finish are short ones. The Verilator runs wait for
+# their one shared build (below). Make starts every other run while it builds, and comes
+# back to them once the last of those has started. The simulator's runs of the top-level
+# cases (make test-top-sim) and the GIN batch (make perf-gin) are left out of make test.
 TOP_VL_TESTS ?= $(TOP_TESTS)
 longest_first = $(foreach t,$(TOP_LONGEST),$(filter $(t),$(1))) $(filter-out $(TOP_LONGEST),$(1))
-TOP_VL_RUNS := $(if $(filter vl,$(TOP_SIMS)),$(addprefix vl/,$(call longest_first,$(TOP_VL_TESTS))))
-# The GIN batch of the system targets runs in the simulator only, first, and its
-# counters are reported after the summary
-PERF_RUNS := sim/gin_batch
-RUNS := $(PERF_RUNS) $(TOP_VL_RUNS) \
-  $(foreach t,$(call longest_first,$(TOP_TESTS)),$(foreach s,$(filter-out vl,$(TOP_SIMS)),$(s)/$(t))) \
+TOP_VL_RUNS := $(addprefix vl/,$(call longest_first,$(TOP_VL_TESTS)))
+RUNS := $(TOP_VL_RUNS) \
   $(foreach t,$(UNIT_TESTS),$(foreach s,$(SIMS),$(s)/$(t))) \
   $(PY_TESTS:%=py/%)
 
 # A build's limit includes the wait for a shared build, and is kept apart
-# from the run's own limit
-TB_BUILD_TIMEOUT ?= 3600
+# from the run's own limit. The top's model with coverage took 51 minutes with four
+# compile jobs on a machine loaded about 35 times over.
+TB_BUILD_TIMEOUT ?= 5400
 
 test: tools-check
 	@echo "test: $(words $(TESTS)) testbenches, $(words $(RUNS)) runs, $(JOBS) jobs, seed $(SEED)"
 	@rm -f $(RUNS:%=$(BUILD)/%/result) $(BUILD)/vl/*/coverage.dat
 	@$(MAKE) -k -j$(JOBS) $(RUNS:%=run/%) || true
 	@dv/scripts/summarize.sh $(BUILD) $(KNOWN_FAILING) $(RUNS)
-	@dv/scripts/perf_report.py --graphs 1024 $(BUILD)/sim/gin_batch
 
 test-top-vl: tools-check
 	@echo "test-top-vl: $(words $(TOP_TESTS)) runs, $(JOBS) jobs, seed $(SEED)"

@@ -97,62 +97,87 @@ TB_TIMEOUT_gcn_malformed ?= 2400
 
 TOP_TESTS += top_regs $(TOP_CASES)
 
-# The longest runs, longest first, which make test starts ahead of the others. The
-# order follows the cycles that each case ran, and the simulator's time for the last six.
+# Every case in the order in which make test starts it, longest first, so that the runs
+# that finish last are short. The order follows the clock cycles that each case ran in
+# the simulator at seed 1, which differ from Verilator's only by the memory model's
+# latencies.
 TOP_LONGEST := \
   fault_malformed \
-  gat_hub \
+  lead_identical_gin \
   gcn_malformed \
-  mixed_models \
-  gcn_random1 \
-  pna_hub \
+  lead_mid_job \
+  lead_identical_gat \
+  mshr_held_fill \
+  gat_hub \
+  wdog_in_place \
   fault_wdog_compute_pair \
-  gat_molecules \
-  wdog_write_response \
-  fault_wdog_writeback \
-  fault_wdog_compute \
-  pna_molecules \
-  gin_tables \
-  gin_fused_bn \
-  top_regs \
+  gin_vn_sum \
   gcn_random2 \
-  pna_empty \
-  pna_star_layer
-
-# Cases that make test also runs in Verilator. The Verilator model of the top simulates
-# about a tenth as many cycles a second as the simulator, so make test runs the short
-# cases there (about 40,000 cycles or fewer each, one of every kind of fault, program
-# and interrupt test) and every case in the simulator. make test-top-vl runs every case
-# in Verilator.
-TOP_VL_TESTS := \
-  gcn_single \
-  gcn_window \
-  gcn_empty \
+  gin_vn_mean \
+  wdog_late_fill_same_slot \
+  lead_faults \
+  gcn_random1 \
+  wdog_flush_contention \
+  wdog_compute_mid_chunk \
+  lead_slot_wait \
+  wave_end_fetch \
+  fault_wdog_writeback \
+  gcn_cache_groups \
+  fault_wdog_compute \
+  wdog_write_response \
+  mixed_models \
+  gin_pairs \
+  fault_bus_write \
+  gin_tables \
+  fault_bus_desc \
+  gcn_full \
+  top_regs \
+  program_random \
+  fault_bus_weight \
+  gin_fused_bn \
+  gat_molecules \
   gcn_star \
-  gcn_widths \
-  gcn_order \
-  gcn_edge_saturate \
+  wdog_lost_fill \
+  wdog_late_fill \
+  fault_wdog_load \
+  gcn_watchdog \
+  pna_molecules \
+  fault_bus_fill \
+  gin_early_start \
+  gcn_graph_errors \
+  pna_hub \
+  fault_graph_checks \
+  pna_empty \
+  lead_zero \
   gcn_wave_queue \
   gcn_job_errors \
-  mpu_ops \
-  mpu_operands \
-  irq_coal_count \
-  irq_coal_timer \
-  irq_coal_both \
-  irq_coal_mask \
-  irq_coal_service \
-  gat_large_logits \
-  fault_graph_checks \
-  fault_job_checks \
-  fault_bus_load \
-  fault_bus_write \
-  fault_bus_fill \
-  fault_bus_desc \
-  fault_bus_weight \
-  fault_weight_before_dispatch \
-  fault_weight_after_dispatch \
+  gcn_window \
   fault_bus_job \
-  lead_zero
+  gin_empty_pair \
+  gat_large_logits \
+  fault_job_checks \
+  irq_coal_service \
+  gcn_empty \
+  fault_bus_load \
+  gcn_widths \
+  mpu_ops \
+  gcn_order \
+  pna_star_layer \
+  fault_weight_after_dispatch \
+  gcn_tables \
+  mpu_operands \
+  gcn_edge_saturate \
+  gcn_desc_bus \
+  irq_coal_both \
+  irq_coal_timer \
+  gcn_single \
+  irq_coal_count \
+  fault_weight_before_dispatch \
+  irq_coal_mask
+
+# make test runs every top-level case in Verilator, and make test-top-sim runs them in
+# the simulator
+TOP_VL_TESTS = $(TOP_TESTS)
 
 # A Verilator run of the whole top takes several times as long as a run in the
 # simulator, so every top-level case has one limit of its own there, which replaces the
