@@ -1626,13 +1626,9 @@ a new request).
      - The top address bit marks one request, chosen by the solver. Its bursts cover
        its beats in address order, and its completion reaches its client with its tag
        and wave only after every one of its bursts is answered, with the worst
-       response of those bursts, and no more than once.
-     - k-induction, depth 6
-   * - ``mem_write_given``
-     - The same harness and size
-     - The marked request completes exactly once when nothing has been requested, open
-       or in flight for 7 cycles.
-     - bounded, depth 24
+       response of those bursts, no more than once, and exactly once when nothing has
+       been requested, open or in flight for 7 cycles.
+     - k-induction, depth 10
    * - ``writeback``
      - ``pgn_writeback``, package resized to 8 nodes, requests of up to 4 beats and
        16-bit addresses, read answers, write completions, stops and flushes left free
@@ -1673,21 +1669,21 @@ vector store), the watchdog's phase bounds and expiry cycle from the interface
 specification (section Watchdog), the output slot from the interface specification
 (section Output slot), and the status record's place and the completion entry's order
 after the records' responses from the interface specification (sections Job descriptor
-and Ordering). The last ``make formal JOBS=2`` took 276 s on a machine shared with other
-jobs (a load of about 30 on 8 cores). The longest tasks were ``mem_write`` (148 s),
-``mem_read`` (83 s), ``fbuf`` (69 s), ``mem_write_given`` (58 s), ``cmd_record`` (25 s),
-``fifo_ram`` (24 s) and ``barrier`` (19 s), and the others took 10 s or less each. On a
-machine shared with other jobs, PDR did not finish on the feature memory (2 ports with 4
-words in 2 banks, and with 2 words in one bank) or on the memory engine's read path (3
-clients with 4 IDs, and 2 clients with 2 IDs) within 13 to 15 minutes, so those two
-tasks are bounded. A bounded run of the watchdog with its multipliers in reached only 21
-cycles in 10 minutes, so its proof is split into the bound arithmetic and the counting.
-PDR left open the write path's completions after 11 minutes, the write-back's slot bound
-after 8 minutes, four of the record unit's five properties after 5 minutes, and two to
-six of the cache's properties in runs of 5 and 6 minutes, so those proofs add lemmas and
-close by k-induction. A bounded run of the record unit's first harness, with 32-bit
-indices and bases, reached 11 cycles in two minutes, and its inputs were then narrowed
-and widened with zeros.
+and Ordering). The last ``make formal JOBS=2`` took 321 s on a machine shared with other
+jobs (a load of about 25 on 8 cores). The longest tasks were ``mem_write`` (195 s),
+``mem_read`` (86 s), ``fbuf`` (79 s), ``mem_write_done`` (44 s), ``fifo_ram`` (22 s),
+``barrier`` (16 s), ``cmd_record`` (14 s) and ``watchdog_count`` (13 s), and the others
+took 4 s or less each. On a machine shared with other jobs, PDR did not finish on the
+feature memory (2 ports with 4 words in 2 banks, and with 2 words in one bank) or on the
+memory engine's read path (3 clients with 4 IDs, and 2 clients with 2 IDs) within 13 to
+15 minutes, so those two tasks are bounded. A bounded run of the watchdog with its
+multipliers in reached only 21 cycles in 10 minutes, so its proof is split into the
+bound arithmetic and the counting. PDR left open the write path's completions after 11
+minutes, the write-back's slot bound after 8 minutes, four of the record unit's five
+properties after 5 minutes, and two to six of the cache's properties in runs of 5 and 6
+minutes, so those proofs add lemmas and close by k-induction. A bounded run of the
+record unit's first harness, with 32-bit indices and bases, reached 11 cycles in two
+minutes, and its inputs were then narrowed and widened with zeros.
 
 Each proof fails when a one-line fault is planted in a copy of its cell or unit:
 
@@ -1728,9 +1724,9 @@ Each proof fails when a one-line fault is planted in a copy of its cell or unit:
    * - ``mem_write_done``
      - A request completes on a burst's response while it still has bursts to issue
      - ``l_id_use`` in the induction step, ``a_done_matches``, cycle 12
-   * - ``mem_write_given``
-     - A request completes only when two of its bursts are still counted
-     - ``a_done_given``, cycle 15
+   * - ``mem_write_done``
+     - A request's completion is never sent
+     - ``l_id_use`` in the induction step, ``a_done_given``, cycle 15
    * - ``writeback``
      - A request's address lies one beat past its place
      - ``l_request`` in the induction step, ``a_request_in_slot``, cycle 7
@@ -1806,24 +1802,21 @@ on its new checker: the memory engine's on ``a_done_expected``, the sequencer's 
 requests), the command processor's on ``a_write_expected`` and the cache's on
 ``a_closed_no_match``. The same copies were not run in Verilator.
 
-These are not proved. That the memory engine's write path completes every request once
-everything has drained is proved to 24 cycles only, because PDR did not finish on it and
-the lemmas it would need about the splitter, the order queue and the ID pool when
-nothing is in flight were not written. The subordinate model takes a burst's data only
-after its address, so data taken ahead of its address is not covered. The record proof
-starts at the record unit's inputs: that each dispatched graph reaches the unit exactly
-once, from the graph front end or an engine, is not proved, and neither are the error
-log's entries. The write-back proof leaves stops and flushes free and checks where
-writes go, not what they carry. The cache proof covers the lookup and MSHR units. The
-data that a delivery returns, the fill's sums and the response ports are not proved, and
-that every waiter is answered in the end depends on the fill's read returning and is not
-proved either. A hit is proved to return a way of the current generation, but a merge
-needs only an equal key, epoch included, so a stale fill keeps taking merges of its own
-epoch. The epoch has 4 bits, so a fill that stayed open while 16 epochs started would
-take merges of lookups of the new generation with the same epoch value and give them
-data of an old table. Whether the command processor can start 16 epochs while a wave
-waits for one fill was not examined. The units' older checkers were not compared with
-this list property by property.
+These are not proved. In the write path's proofs, the subordinate model takes a burst's
+data only after its address, so data taken ahead of its address is not covered. The
+record proof starts at the record unit's inputs: that each dispatched graph reaches the
+unit exactly once, from the graph front end or an engine, is not proved, and neither are
+the error log's entries. The write-back proof leaves stops and flushes free and checks
+where writes go, not what they carry. The cache proof covers the lookup and MSHR units.
+The data that a delivery returns, the fill's sums and the response ports are not proved,
+and that every waiter is answered in the end depends on the fill's read returning and is
+not proved either. A hit is proved to return a way of the current generation, but a
+merge needs only an equal key, epoch included, so a stale fill keeps taking merges of
+its own epoch. The epoch has 4 bits, so a fill that stayed open while 16 epochs started
+would take merges of lookups of the new generation with the same epoch value and give
+them data of an old table. Whether the command processor can start 16 epochs while a
+wave waits for one fill was not examined. The units' older checkers were not compared
+with this list property by property.
 
 Coverage
 --------

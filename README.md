@@ -131,8 +131,8 @@ expires. The stream and arbitration cells, the feature memory
 queue, the watchdog, the layer barrier's lead, the memory engine's write bursts and
 completions, the write-back's slot bound, the command processor's status records and
 the encoding cache's generations and MSHR waiters are proved formally at small sizes,
-and the feature memory's ports, the memory engine's read path and the completion of a
-drained write to a bounded depth (`make formal`). Three
+and the feature memory's ports and the memory engine's read path to a bounded depth
+(`make formal`). Three
 blocks are laid out at 2.5 ns.
 
 Measured results:
@@ -154,7 +154,7 @@ Measured results:
 | Barrier idle time, first 128 graphs, same program and leads | 12.3% at lead 1, 9.0% at lead 2 | (no target on this subset) | the same |
 | Encoding-cache hit rate at the top, first 128 graphs, same program and leads | 97.7% at both | (no target on this subset) | the same |
 | Line and branch coverage, unit testbenches in Verilator | 97.0% of lines and 97.4% of branches of the files they compile, 5 design files not measured because the top's model is built without coverage, MISS | 90% of the RTL | `make coverage` after `make test` |
-| Formal proofs at small sizes | 15 of 18 tasks proved without a bound (the stream cells, the feature memory queue, the watchdog, the layer barrier's lead and progress rules at 2 engines, 2-layer jobs and every lead from 0 to 15, the memory engine's write bursts, ID limit and completions matched to their writes, the write-back's slot bound, one status record per taken record with the completion after its response, and the encoding cache's current-generation hits, waiters answered at most once and closed fills matching no lookup), the feature memory's ports to 14 cycles, the memory engine's read path to 16 cycles and its write completion once drained to 24 cycles, MISS | every property proved | `make formal` |
+| Formal proofs at small sizes | 15 of 17 tasks proved without a bound (the stream cells, the feature memory queue, the watchdog, the layer barrier's lead and progress rules at 2 engines, 2-layer jobs and every lead from 0 to 15, the memory engine's write bursts, ID limit and completions matched to their writes exactly once, the write-back's slot bound, one status record per taken record with the completion after its response, and the encoding cache's current-generation hits, waiters answered at most once and closed fills matching no lookup), the feature memory's ports to 14 cycles and the memory engine's read path to 16 cycles, MISS | every property proved | `make formal` |
 | Routed block at 2.5 ns, MPUs and gathers built once | 2.02 M cells, 385 k registers, -380 ps (-34 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
 | Feature memory at 2.5 ns | +93 ps (+72 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
 | Scatter at 2.5 ns | +80 ps (+65 ps layout estimate) | met | `make synth-unit U=pgn_scatter` |
@@ -409,11 +409,9 @@ reason.
   feature memory's ports (read data in acceptance order, answers in order) are proved
   to a depth of 14 cycles and the memory engine's read path (routing, beat places, no
   loss or duplication, ID reuse) to 16 cycles, because PDR did not finish on either in
-  13 minutes. The memory engine's write path is proved without a bound for its bursts,
-  its ID limit and its completions (each matched to its request after all of its
-  bursts' responses, at most once), but that a request completes once everything has
-  drained only to 24 cycles, for want of lemmas about the splitter and the order queue
-  when nothing is in flight. Its subordinate model takes a burst's data only after its
+  13 minutes. The memory engine's write path is proved without a bound (bursts, ID
+  limit, each completion matched to its request after all of its bursts' responses,
+  exactly once), with a subordinate model that takes a burst's data only after its
   address. The command processor's proof starts at the record unit's inputs, so that
   every dispatched graph reaches the unit exactly once is not proved. The encoding
   cache's proof holds the lookup and MSHR units with the fill, sequencer and response
