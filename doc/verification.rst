@@ -147,6 +147,9 @@ In the simulator, ``make run/sim/gcn_single TOP_ENGINES=2 TOP_MPUS=2`` passed at
 (15,398 cycles in 35 s of wall time). After the change to the testbench, ``gcn_single``,
 ``gat_molecules`` and ``fault_malformed`` passed at the shipped size in the simulator at
 seed 1, the malformed run in 332,611 cycles against 356,614 on two engines of two MPUs.
+``top_regs``, which checks the reset value of ``CONFIG`` among the others, passed at the
+shipped size in the simulator and on two engines of two MPUs in Verilator
+(``make run/vl/top_regs TOP_ENGINES=2 TOP_MPUS=2``), both at seed 1.
 
 The reduced top is built without coverage, like the shipped one. A build with coverage
 (``VL_COVERAGE``) and without the hierarchical block stopped in Verilator on a warning
