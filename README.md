@@ -251,11 +251,12 @@ reason.
   design. `wave_end_fetch` passes in the simulator (`make run/sim/wave_end_fetch`, seed
   1): its graph is logged with `FILL_SLVERR` at cycle 7,890, 40 cycles after the memory
   model releases the failed row and while the held row is still outstanding, and the
-  other 39 graphs are bit-exact. It has not run in Verilator on this design. A failed
-  lookup of a node encoding still faults its graph only when the load ends, so a load
-  that also waits on a lookup that never returns expires with `WATCHDOG`, as the
-  interface specification (section Memory errors) states. No top-level case fails one
-  graph's slot-fetch lookup while its partner still fetches.
+  other 39 graphs are bit-exact. It passes in Verilator too (`make run/vl/wave_end_fetch`,
+  logged at cycle 7,748, 42 cycles after the release). A failed lookup of a node
+  encoding still faults its graph only when the load ends, so a load that also waits on
+  a lookup that never returns expires with `WATCHDOG`, as the interface specification
+  (section Memory errors) states. No top-level case fails one graph's slot-fetch lookup
+  while its partner still fetches.
 - The barrier lead's top-level cases (`lead_zero`, `lead_slot_wait`,
   `lead_identical_gin`, `lead_identical_gat`, `lead_mid_job`, `lead_faults`) and
   `mshr_held_fill` pass in the simulator in `make test`, but only `lead_zero` also runs
