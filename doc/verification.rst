@@ -1216,7 +1216,7 @@ leads.
        must carry ``FILL_SLVERR``. Fifteen molecules share its job and a second job of 24 molecules
        follows at once, so every engine takes new waves. Every graph of the second
        job must be bit-exact and none may carry ``WATCHDOG``.
-     - fails, listed in ``dv/known_failing.txt``, see below
+     - passes in both simulators, see below
    * - ``mshr_held_fill``
      - Node 0 of each of 64 molecules of 4 to 40 nodes, and no other node, takes one
        code of node attribute 0, and the first read of that table row never returns.
@@ -1322,16 +1322,15 @@ The table gives the results of the last ``.ci/run``, at seed 1 in the simulator
      - 312 s
      - Passes. Every graph that started after the first expiry is bit-exact.
    * - ``wave_end_fetch``
-     - 309 s
-     - Fails with one error (listed in ``dv/known_failing.txt``). The failing row is
-       read at cycle 5,169 and the held row at 5,850, and the SLVERR is released 2,000
-       cycles later. The edge processor keeps a fetch's fill errors until every lookup
-       of the fetch has been answered, so the graph is never recorded with
-       ``FILL_SLVERR``. It expires instead, with ``WATCHDOG`` (detail 0x40000101) at
-       cycle 94,008, and its wave ends by its watchdog. The other 15 graphs of its job
-       and the 24 of the job after it are bit-exact. The interface specification does
-       not say when a fill error of a graph is taken while another lookup of the same
-       fetch is outstanding.
+     - 309 s on the previous design
+     - Passes. The failing row's SLVERR reaches the edge processor while the held row
+       is still outstanding, and the graph is recorded with ``FILL_SLVERR`` two cycles
+       later (cycle 7,890 in the simulator, 7,748 in Verilator, seed 1), as the
+       interface specification's section Memory errors now requires. The run ends at
+       cycle 22,401 in the simulator. On the previous design, which kept a fetch's fill
+       errors until every lookup of the fetch was answered, the graph expired with
+       ``WATCHDOG`` (detail 0x40000101) at cycle 94,008 instead. The other 39 graphs
+       are bit-exact.
 
 Fault tests
 ~~~~~~~~~~~
