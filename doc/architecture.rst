@@ -1061,6 +1061,16 @@ the slot fetch nor the next wave. A load that takes the fetch's table buffer or 
 also aborts it, before the load writes the slots that the fetch reads. An aborted fetch
 reports no overflow or fill error, because its context may already hold the next wave.
 
+**Failed lookups of a slot fetch.** The slot fetch counts its outstanding lookups per
+graph. A lookup answered with a fill error sets that graph's error bit in the next
+cycle, clears the graph's pending slots and its count, and marks the graph dropped for
+that routing-table buffer until the next load into it, so later fetches skip its slots
+and late answers for them are ignored. The sequencer takes the error when it is first
+shown, not when the fetch reports done, so the graph is recorded while its partner's
+lookups are still outstanding. A fetch that dropped lookups has the cache kill its
+lookup wave before it reports done, because the wave's next fetch reuses that tag. A
+failed node-encoding lookup of a load still faults its graph only when the load ends.
+
 **Watchdog.** At dispatch ``pgn_watchdog`` computes the three phase bounds of the
 Watchdog section of the Perugia-GNN interface specification. The per-chunk cycles of an
 item (320) are the parameter ``WATCHDOG_CHUNK_ITEM_CYCLES`` of ``pgn_engine``, and the
