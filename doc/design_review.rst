@@ -108,7 +108,7 @@ yet, and the known issues in the README list it.
      - medium
      - Destination pieces prefetched into a second set, double-buffered gather
        registers, and weight images resident for the job.
-     - the 1,024-graph GIN batch (``make perf-gin``, the same run in ``make test``):
+     - the 1,024-graph GIN batch (``make perf-gin``, then also run by ``make test``):
        69.3% GEMM MAC utilization and 11.4% barrier idle at the reset lead of 2
    * - DR-13
      - The MPU function tables were missing from the storage budget.
@@ -347,8 +347,9 @@ yet, and the known issues in the README list it.
        most 2 cycles without a grant, for every lead from 0 to 15, unbounded), the
        barrier checker's ``a_slowest_granted`` and ``a_grant_in_time`` in every
        simulation of the command processor, top-level ``lead_zero``, ``lead_identical_gin``,
-       ``lead_identical_gat``, ``lead_mid_job`` and ``lead_faults`` (in the simulator;
-       only ``lead_zero`` also runs in Verilator in ``make test``)
+       ``lead_identical_gat``, ``lead_mid_job`` and ``lead_faults`` (passed in the
+       simulator, and only ``lead_zero`` also in Verilator, where ``make test`` now runs
+       all of them)
    * - RL-4
      - The claim that results do not depend on the configuration or the lead fails
        under memory errors, because which waves merged into a failed fill, or were

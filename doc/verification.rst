@@ -13,10 +13,12 @@ Running the tests
 -----------------
 
 Every top-level test runs on one testbench, ``tb_top``, and is named by the case that it
-runs. ``make test`` runs each of them in the simulator and the short ones
-(``TOP_VL_TESTS`` in ``dv/top/top.mk``) also in Verilator. ``make test-top-vl`` runs
-every one of them in Verilator and ``make test-top-sim`` every one in the simulator. You
-run one test in both with
+runs. ``make test`` runs each of them in Verilator (``TOP_VL_TESTS`` in
+``dv/top/top.mk``), and so does ``make test-top-vl``. ``make test-top-sim`` runs every
+one in the simulator, and ``make perf-gin`` the GIN batch of the performance targets.
+Neither is part of ``make test``, because the simulator's runs took about 16,700 of the
+slot-seconds of the last whole run (the GIN batch 2,736 s alone). You run one test in
+both simulators with
 
 .. code-block:: sh
 
@@ -31,11 +33,11 @@ its progress and ends with ``RESULT: PASS`` or ``RESULT: FAIL (<n> errors)``.
 
 All top-level cases share one Verilator build of ``tb_top`` in ``build/vl/tb_top``.
 ``make test`` builds it as a target of its own (``vl-build/top_regs``, logged in
-``build/vl-build/``) and runs the GIN batch in the simulator and the unit testbenches
-while it builds. The Verilator runs of the top-level cases wait for that target, and
-each of them then calls the build under a lock and finds it up to date. A failed build leaves a
-``.failed`` mark in the build folder, and every later run fails at once until a source
-changes or you delete the mark. The top-level runs start with the longest cases
+``build/vl-build/``) and runs the unit testbenches while it builds. The Verilator runs
+of the top-level cases wait for that target, and each of them then calls the build under
+a lock and finds it up to date. A failed build leaves a ``.failed`` mark in the build
+folder, and every later run fails at once until a source changes or you delete the
+mark. The top-level runs start with the longest cases
 (``TOP_LONGEST`` in ``dv/top/top.mk``), so the runs that finish last are short.
 Make starts every other run before it comes back to the Verilator runs that waited for
 the build.
@@ -51,7 +53,12 @@ The four ALU slots of each MPU (``pgn_mpu_slots``) are verilated once as a hiera
 block (``dv/top/tb_top.vlt``), because a flat build emits the code of each of the 256
 slots apart. Verilator 5.052 built the GEMM adder trees, the GEMM rounding stage and the
 MPU function stage as hierarchical blocks too, but kept them flat in the top because
-they have parameters or a bound checker, so they are not listed. A build, including the
+they have parameters or a bound checker, so they are not listed. A hierarchical build
+is verilated with one job and then compiled with ``VL_BUILD_JOBS`` jobs
+(``dv/scripts/vl_build_hier.sh``). Verilator's own makefile for the blocks names a
+block's wrapper and its makefile in one rule, so make with several jobs verilated the
+block twice at once, and the second run could rewrite the block's files while the
+block's library was compiled from them. A build, including the
 wait for the lock, may take ``TB_BUILD_TIMEOUT`` seconds (3,600). The run that follows
 has a limit of its own, ``TOP_VL_TIMEOUT`` (5,400 s) for every top-level case in
 Verilator, and in the simulator ``TB_TIMEOUT`` (900 s) unless ``TB_TIMEOUT_<test>`` sets
@@ -121,14 +128,11 @@ work loaded about six times over.
    * - Verilator's runtime library, the C library and the rest
      - 2.9%
 
-Two costs come from the way the model is driven rather than from the design. The
-wrapper that Verilator writes for the slot library calls it at every change of the
+The wrapper that Verilator writes for the slot library calls it at every change of the
 clock, and it writes the library's output again at the falling edge, so the MPUs'
-logic that follows the slots runs at both edges. Because the testbench holds the
-checkers off with ``$assertoff`` until the first reset has passed the reset tree,
-Verilator checks the assertion control at every evaluation of every assertion (the
-"assertion control checks" above). The models of the routed block's and the GEMM
-unit's testbenches, which do not use ``$assertoff``, carry no such check.
+logic that follows the slots runs at both edges. The "assertion control checks" above
+are queries that Verilator emits for the checkers' multi-cycle properties, whether or
+not the testbench uses ``$assertoff`` (see below).
 
 The table compares earlier models on ``gcn_window`` (44,300 cycles, seed 1), run side
 by side with the command that ``make run/vl/gcn_window`` runs, on a machine that other
@@ -165,18 +169,99 @@ in ``make test``, so a model with more than one thread (``--threads``) would not
 shorten it. A flat build of the slots did not finish in an earlier attempt, where it
 wrote 687 MB of C++, and a flat build of 16 slots wrote 41 MB.
 
+The top's model carries line and user coverage. The table compares it with the model
+without coverage, built from the same sources, on ``gcn_window`` (43,238 cycles, seed
+1). Both runs were started together with the command that ``make run/vl/gcn_window``
+runs, on a machine that other work loaded 30 to 45 times over, so the CPU times are
+about 1.7 times that of the same run in the last ``.ci/run`` (141.7 s without
+coverage). Both models were built by ``make vl-build/gcn_single VL_BUILD_JOBS=4``, and
+the memory is the one that Verilator reports as allocated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Figure
+     - Without coverage
+     - With line and user coverage
+     - Change
+   * - C++ of the model
+     - 281 MB in 478 files
+     - 366 MB in 612 files
+     - +30%
+   * - Verilation, CPU and memory
+     - 152 s, 2.1 GB
+     - 192 s, 2.9 GB
+     - +26%, +38%
+   * - Whole build with four jobs
+     - not measured
+     - 2,558 CPU seconds, 51 minutes
+     - not measured
+   * - ``gcn_window``, CPU time of the run
+     - 240 s
+     - 327 s
+     - +36%
+   * - Cycles per CPU second
+     - 180
+     - 132
+     - -27%
+
+The coverage file of a top-level run holds about 1 MB, and merging the 20 unit files
+with one top-level file took 4 seconds.
+
+The other costs were measured on unit testbenches, with each pair of runs side by side,
+and only a gain in a top-level run would have changed the top's build.
+
+* The wrapper that Verilator writes for the slot library calls it at both clock edges.
+  A copy of the wrapper that calls it at the rising edge only ran the MPU testbench,
+  built with the slots as a hierarchical block, in 29.9 and 30.0 CPU seconds against
+  33.3 and 29.7 for the wrapper as written (two runs each). That is no measurable gain,
+  so the wrapper is left as Verilator writes it.
+* The assertion control checks of the profile do not come from ``$assertoff``. The
+  engine testbench, which holds its checkers off with ``$assertoff`` like ``tb_top``,
+  was built once more without it. Its C++ still holds all 939 calls that query the
+  assertion control (814 of them check whether a multi-cycle property was killed), and
+  only the two calls of ``$assertoff`` and ``$asserton`` are gone. Verilator emits
+  these queries for the checkers' multi-cycle properties, so an enable on the checkers'
+  side in place of ``$assertoff`` would not remove them. The copy without
+  ``$assertoff`` stopped at cycle 5 on ``a_slots_in_range`` of the GEMM tile checker,
+  whose flops had not yet been reset, which is why the testbenches hold the checkers
+  off.
+* With line coverage off for the engine's files (``coverage_off -file "rtl/engine/*"``
+  in a configuration file of its own), the engine testbench ran in 4.35 CPU seconds
+  against 5.58 with it, the medians of 12 runs each, and faster in 10 of the 12 pairs.
+  The top holds eight engines, whose files carry most of its coverage counters, and
+  the unit testbenches already measure them at 96.5% to 100% of their lines, so the
+  same line in ``dv/top/tb_top.vlt`` should win back most of the 36% that coverage
+  costs a top-level run. It has not been built into the top, so it is not used.
+* A build of the routed testbench at ``-O2`` was stopped, because its two compile jobs
+  took 2.4 and 2.2 GB on a machine with 1.6 GB left. At ``-O1`` it took 892 CPU seconds
+  to build with two jobs, and its run 42.7 CPU seconds.
+
 Time of make test
 ~~~~~~~~~~~~~~~~~
 
 The last ``.ci/run`` on 8 cores of an otherwise idle machine took 3,411 s for lint,
 elaboration, ``make test`` and ``make coverage``, and 224 s for ``make formal`` and
-``make mutants``. Lint and elaboration took about 5 minutes. In ``make test`` the top's
-Verilator model took about 20 minutes to build while the simulator ran the longest
-top-level cases, and the GIN batch (1.84 million cycles) took 2,736 s in the simulator,
-the longest run. The 64 top-level tests run about 4 million cycles in all. Running
-every one of them in Verilator would take about 200 to 330 CPU minutes at the rates of
-the table below, which is why ``make test`` runs only the short ones there. No whole
-``make test-top-vl`` has run on the current design.
+``make mutants``, when ``make test`` still ran every top-level case in the simulator
+and the short ones in Verilator. Lint and elaboration took about 5 minutes, the top's
+Verilator model about 20 minutes to build, and the GIN batch (1.84 million cycles)
+2,736 s in the simulator, the longest run.
+
+``make test`` now runs the 72 top-level tests and ``gcn_single_start`` in Verilator only.
+They ran 5.26 million cycles in the simulator at seed 1. In that run ``gcn_window``
+took 141.7 CPU seconds in Verilator without coverage (304 cycles per CPU second), and
+with coverage's 36% that rate becomes about 224, so the top-level runs need about
+23,500 CPU seconds, or 49 minutes on 8 cores. The longest, ``fault_malformed``
+(332,000 cycles, about 25 minutes), starts first and fits within them. The expected
+time of ``.ci/run`` on 8 cores is therefore about 5 minutes for lint and elaboration,
+about 20 to 25 minutes for the build of the top's model with coverage while the unit
+testbenches run, 49 minutes for the top-level runs, under a minute for
+``make coverage`` and 4 minutes for ``make formal`` and ``make mutants``, about 80
+minutes in all. This is a computation from the figures above, and no whole ``.ci/run``
+or ``make test`` has run in this shape. It misses the aim of about 30 minutes, which
+would need the top-level cycles in Verilator to run about three times as fast or to be
+about a third as many.
 
 The idle phases of the cases (interrupt timers, watchdog expiries) are set by the case
 generator and were left as they are, so every case checks what it checked before.
@@ -258,22 +343,20 @@ generator and were left as they are, so every case checks what it checked before
      - 1,156 s
      - passes
    * - ``fault_bus_weight``
-     - 70,800
-     - about 330 s
-     - fails, listed in ``dv/known_failing.txt``
+     - 61,700
+     - 227 s
+     - passes on the corrected design (see `Fault tests`_)
    * - ``fault_wdog_load``
      - 55,500
      - about 250 s
      - fails, listed in ``dv/known_failing.txt``
 
 The CPU times were taken on a machine with a varying load, which is why they range from
-170 to 335 cycles a second. Both failures were seen only in Verilator, because the simulator's runs
-of the same seed pass. ``fault_bus_weight`` completes the job after the one whose weight
-load takes a bus error without a status record for any of its graphs, and fails the
-same way with another Verilator seed and on the model with one block per ALU slot. Its
-cause was a rule of the design that made the number of records depend on memory
-latency (see `Fault tests`_), not a difference between the simulators.
-``fault_wdog_load`` reports the detail words ``80000402`` and ``80000000`` in two
+170 to 335 cycles a second. The table shows the earlier models, without coverage. The
+row of ``fault_bus_weight`` is from the last ``.ci/run``, and the failure it had before
+came from a rule of the design that made the number of records depend on memory
+latency (see `Fault tests`_), not from a difference between the simulators. On an
+earlier design ``fault_wdog_load`` reported the detail words ``80000402`` and ``80000000`` in two
 ``WATCHDOG`` records, which the case's phase mask refuses. The memory model draws its
 latencies from ``$urandom``, whose stream differs between the two simulators, so a
 Verilator run sees other timing than the simulator's. The other cases have not been
@@ -1184,8 +1267,9 @@ that started earlier may have merged into the held fill and may expire. The case
 the rule of the interface specification (section Watchdog) that an MSHR closes to new
 lookups as soon as one wave that waits on it has expired.
 
-The table gives the results of the last ``.ci/run``, at seed 1 in the simulator
-(``make test``). Of these cases only ``lead_zero`` also runs in Verilator there.
+The table gives the results of the last ``.ci/run``, at seed 1 in the simulator, whose
+``make test`` still ran the top-level cases there. Only ``lead_zero`` also ran in
+Verilator. ``make test`` now runs all of them in Verilator only.
 
 .. list-table::
    :header-rows: 1
@@ -1684,20 +1768,58 @@ compared with this list property by property.
 Coverage
 --------
 
-Every unit testbench is built in Verilator with line and user coverage, and each run
-writes its own coverage file. ``make coverage`` merges the files that the last
-``make test`` left and reports line and branch coverage of the RTL per unit folder and
-in all, against the target of 90%. Checkers, the memory macro models and the packages
-are left out of the figures, each with its reason in ``dv/scripts/coverage_report.py``.
+Every unit testbench and the top's model are built in Verilator with line and user
+coverage, and each run writes its own coverage file. ``make coverage`` merges the files
+that the last ``make test`` left, from the unit testbenches and every top-level run,
+and reports line and branch coverage of the RTL per unit folder and in all, against the
+target of 90%. Checkers, the memory macro models and the packages are left out of the
+figures, each with its reason in ``dv/scripts/coverage_report.py``. Verilator counts
+procedural code only, so a design file that holds nothing but continuous assignments
+and instances has no lines to count. The report lists such files apart
+(``pgn_mem_engine``, ``pgn_mpu_slots`` and the two macro wrappers), and a file with
+procedural code that no run measured makes both figures a MISS.
 
-The top-level cases add nothing to the figures yet. The top's Verilator model is built
-without coverage, because with it Verilator 5.052 writes a hierarchical block (the ALU
-slots of an MPU) whose symbol table names the testbench package's classes without their
-definitions, and the C++ compile fails. The same hierarchical build with coverage, but
-with a small top that instantiates the slots and imports the testbench package, compiled
-and wrote the slots' coverage, so the failure lies in the whole top's build, which has
-not been repeated. A flat build of the top is too large to compile (see "Verilator
-speed"), and the simulator counts no line or branch coverage.
+The top's model counts no lines in the ALU slots' library (``dv/top/tb_top.vlt``). In
+the first top-level run with coverage the library's counters did not start from zero:
+every line of ``pgn_mpu_alu`` was reported about 2 x 10\ :sup:`11` times in 43,238
+cycles, where the MPU testbench, which builds the slots flat, counts at most
+6.8 x 10\ :sup:`7`. The MPU and routed testbenches count the slots instead. The
+configuration line that turns the library's coverage off was tried on a small
+hierarchical build, not on a build of the whole top.
+
+The earlier coverage build of the top failed in the C++ compile of the slots' library,
+whose symbol table named the testbench package's classes without their definitions.
+Verilator 5.052's makefile verilates a hierarchical block twice at once when make runs
+it with several jobs, and both runs write the block's files with truncation while the
+library may already be compiled, which is the likely cause. Three builds of the block
+alone with two concurrent verilations compiled without error, so the failure was not
+reproduced. The top's model is now verilated with one job and compiled afterwards
+(see `Running the tests`_), and it built and ran with coverage.
+
+The unit testbenches' coverage files of the last ``.ci/run`` merged with that of one
+top-level run (``gcn_window``, seed 1) give the figures below, which
+``dv/scripts/coverage_report.py`` printed. A whole ``make test`` with the top's coverage
+has not run, so ``make coverage`` has not yet counted every top-level case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Files
+     - Lines
+     - Branches
+   * - Every measured design file
+     - 7,165 of 7,319 (97.9%)
+     - 8,329 of 8,534 (97.6%)
+   * - Host interface (``rtl/host``)
+     - 169 of 219 (77.2%), against 53.9% from the unit testbench alone
+     - 193 of 260 (74.2%)
+   * - Common cells (``rtl/common``)
+     - 121 of 181 (66.9%)
+     - 154 of 216 (71.3%)
+   * - ``pgn_top``
+     - 33 of 33
+     - 8 of 8
 
 Cover points
 ------------
@@ -1820,10 +1942,12 @@ The covergroups were counted in Verilator by the six unit testbenches that carry
 printed from their coverage files. The top-level cases ran in the simulator with
 ``+cover_report``, which gives only the share of bins per bound instance, so the table
 gives the largest share that one instance reached in ``gcn_single``, ``top_regs``,
-``irq_coal_timer``, ``gcn_star`` and ``gcn_graph_errors`` (seed 1, each passing). The top's Verilator model
-with the covergroups has not been built, because the machine had far less free memory
-than that build needs, so ``make coverage`` has not counted any bin that only the top
-reaches and fails on them.
+``irq_coal_timer``, ``gcn_star`` and ``gcn_graph_errors`` (seed 1, each passing). The
+top's Verilator model now counts the covergroups. Merged with one top-level run in
+Verilator (``gcn_window``), the unit testbenches' files give all 18 covergroups measured
+and 100 of their 200 bins missed, because the cases meant for those bins were not run.
+No whole ``make test`` has counted them yet, so the table still shows the earlier
+sources.
 
 .. list-table::
    :header-rows: 1

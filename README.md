@@ -63,18 +63,19 @@ This is the command that `.ci/run` runs after it has installed the Debian packag
 that the build needs. `make lint` runs Verilator `-Wall` and slang on the shipped file
 lists, and `make elab` runs the synthesis tool's chip-rule lint on the whole top.
 `make test` runs every unit testbench in Verilator and in the simulator, every
-top-level test in the simulator, the short top-level tests (`TOP_VL_TESTS` in
-`dv/top/top.mk`) in Verilator, one of them again from another random start state, the
-GIN batch in the simulator (see below), and the Python checks of the register header
-and the reference model. It ends with a `test: N passed, M failed` line. The top-level
-Verilator runs share one build of `tb_top`, which make starts first and runs the other
-tests while it builds. The GIN batch and then the longest top-level cases
-(`TOP_LONGEST` in `dv/top/top.mk`) start first, and `JOBS` and the build's compile jobs
-default to the number of cores (`nproc`).
+top-level test in Verilator, one of them again from another random start state, and
+the Python checks of the register header and the reference model. It ends with a
+`test: N passed, M failed` line. The top-level runs share one Verilator build of
+`tb_top`, with line and user coverage, which make starts first and runs the unit
+testbenches while it builds. The top-level cases then start longest first
+(`TOP_LONGEST` in `dv/top/top.mk`), and `JOBS` and the build's compile jobs default to
+the number of cores (`nproc`). The simulator's runs of the top-level cases and the GIN
+batch are not part of `make test` and CI, to keep CI's time down. You run them with
+`make test-top-sim` and `make perf-gin` (see below).
 `make coverage` reports the line and branch coverage of the RTL that the Verilator runs
-of the last `make test` reached and the hits of every bin of the test plan's cover
-points (`dv/cover`), and fails on a bin never hit unless `dv/known_failing.txt` lists
-the cover points with a reason. `make formal` runs the formal
+of the last `make test` reached, unit and top-level, and the hits of every bin of the
+test plan's cover points (`dv/cover`), and fails on a bin never hit unless
+`dv/known_failing.txt` lists the cover points with a reason. `make formal` runs the formal
 proofs of `dv/formal`, `make mutants` runs the deliberate test bugs of `dv/mutants/table.tsv`, and
 `make synth` and `make synth-unit U=MODULE` run synthesis (see `syn/README.rst`).
 `make pnr` lays out the blocks that `pnr/README.rst` lists, one at a time, and
@@ -84,15 +85,15 @@ unknown values. Layout runs outside CI.
 
 To work on one test, `make test-unit T=NAME` runs it in both simulators, and
 `make run/vl/NAME`, `make run/sim/NAME` and `make run/py/NAME` run it in one.
-`make test-top-vl` runs every top-level test in Verilator and `make test-top-sim` every
-one in the simulator. The tools and the step that each one runs are listed in
+`make test-top-vl` runs every top-level test in Verilator, as `make test` does, and
+`make test-top-sim` every one in the simulator. The tools and the step that each one runs are listed in
 `tools/README.rst`.
 
 `make perf-gin` runs the five-layer GIN batch of 1,024 graphs on which the utilization,
 barrier-idle and encoding-cache targets are specified, in the simulator, and prints the
-figures that the performance counters give. `make test` runs the same batch in the
-simulator and prints the figures after its summary. It takes about 10 to 15 minutes
-there, and a Verilator run would need hours, so the batch has no Verilator run.
+figures that the performance counters give. It takes about 45 minutes in the
+simulator (2,736 s in the last whole run), and a Verilator run would need hours, so the
+batch has no Verilator run and is not part of `make test`.
 `make perf-gin-128` runs the first 128 graphs of the same batch in a
 fraction of that time. Both runs also print, for every engine, where its layer cycles
 went (MAC issue, weight-tile and feature waits, GEMM setup and drain, routed and
@@ -144,14 +145,14 @@ Measured results:
 | Encoding-cache hit rate on the specified workload, unit testbench | 97.7% (seed 1 in the simulator, 96.9% in Verilator) | 95% | `make test-unit T=enc_cache` |
 | Routed stage on a 40-node molecular graph | 86.0 cycles per chunk | at most 115 (the review's cost bound for this graph) | `make test-unit T=routed` |
 | Malformed run, 300 graphs with 30 malformed (15 kinds, twice each), seed 1 | 270 of 270 valid graphs bit-identical to the clean run, 30 of 30 malformed graphs with the right code | every valid graph identical, every malformed graph with its code | `make run/sim/fault_malformed` |
-| GEMM MAC utilization, five-layer GIN, 1,024 graphs, in-place program, at the reset barrier lead of 2 | 69.3% | at least 65% | `make perf-gin` (the same run in `make test`) |
-| Barrier idle time, same batch, at the reset lead | 11.4% | under 15% | `make perf-gin` (the same run in `make test`) |
-| Encoding-cache hit rate at the top, same batch, at the reset lead | 98.0% | at least 95% | `make perf-gin` (the same run in `make test`) |
+| GEMM MAC utilization, five-layer GIN, 1,024 graphs, in-place program, at the reset barrier lead of 2 | 69.3% | at least 65% | `make perf-gin` (this run in the last `make test`, which then held the batch) |
+| Barrier idle time, same batch, at the reset lead | 11.4% | under 15% | `make perf-gin` (this run in the last `make test`, which then held the batch) |
+| Encoding-cache hit rate at the top, same batch, at the reset lead | 98.0% | at least 95% | `make perf-gin` (this run in the last `make test`, which then held the batch) |
 | The same three figures at lead 1, the lock-step barrier | 65.4% utilization, 16.3% barrier idle, 98.0% hit rate (62.2%, 11.9% and 98.0% with a batch-norm pass of its own) | the targets above | `make perf-gin`, run before the lead was built, on the lock-step barrier that lead 1 keeps |
 | GEMM MAC utilization, first 128 graphs of the same batch, in-place program, at lead 1 and at the reset lead of 2 | 68.5% at lead 1, 71.1% at lead 2 | (no target on this subset) | `make perf-gin-128 LEAD=1`, `make perf-gin-128 LEAD=2` |
 | Barrier idle time, first 128 graphs, same program and leads | 12.3% at lead 1, 9.0% at lead 2 | (no target on this subset) | the same |
 | Encoding-cache hit rate at the top, first 128 graphs, same program and leads | 97.7% at both | (no target on this subset) | the same |
-| Line and branch coverage, unit testbenches in Verilator | 97.0% of lines and 97.4% of branches of the files they compile, 5 design files not measured because the top's model is built without coverage, MISS | 90% of the RTL | `make coverage` after `make test` |
+| Line and branch coverage, unit testbenches of the last `.ci/run` and one top-level run (`gcn_window`) in Verilator | 97.9% of lines and 97.6% of branches, every design file with procedural code measured, not yet taken over a whole `make test` | 90% of the RTL | the coverage report of `make coverage` on those coverage files |
 | Formal proofs at small sizes | 10 of 12 tasks proved without a bound (the stream cells, the feature memory queue, the watchdog, and the layer barrier's lead and progress rules at 2 engines, 2-layer jobs and every lead from 0 to 15), the feature memory's ports to 14 cycles and the memory engine's read path to 16 cycles; the memory engine's write path, the command processor's records and write-back and the encoding cache's MSHRs have no proof, MISS | every property proved | `make formal` |
 | Routed block at 2.5 ns, MPUs and gathers built once | 2.02 M cells, 385 k registers, -380 ps (-34 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
 | Feature memory at 2.5 ns | +93 ps (+72 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
@@ -253,8 +254,9 @@ reason.
   wave by its records while a table read of its fetch is outstanding.
 - The barrier lead's top-level cases (`lead_zero`, `lead_slot_wait`,
   `lead_identical_gin`, `lead_identical_gat`, `lead_mid_job`, `lead_faults`) and
-  `mshr_held_fill` pass in the simulator in `make test`, but only `lead_zero` also runs
-  in Verilator there, so the others have not passed in both simulators. The reset lead
+  `mshr_held_fill` passed in the simulator in the last `.ci/run`, but only `lead_zero`
+  has also passed in Verilator. `make test` now runs all of them in Verilator, and
+  `make test-top-sim` in the simulator, and the others have not yet run in Verilator. The reset lead
   of 2 is the smallest that meets the barrier-idle and utilization targets on the GIN
   batch, because lead 1 left 16.3% barrier idle in a run made before the lead was built
   (on the lock-step barrier that lead 1 keeps). Leads 3 and above were not measured on
@@ -289,19 +291,24 @@ reason.
   layout must place. `pgn_ram_1r1w` addresses a tile with the tile's own address
   width, so a shape with fewer words than its macro would read beyond the address
   port; the gather pads its stores to 32 words to avoid it.
-- `.ci/run` misses its aim of about 30 minutes (about 61 minutes in its last run, see the item above), and `make test` still runs
-  only the short top-level cases (`TOP_VL_TESTS`) in Verilator, not every case. The
-  Verilator model of the top runs about 200 to 335 cycles per CPU second, a tenth of the
-  simulator's speed, and the cases add up to about 4 M cycles, or about 220 to 350 CPU
-  minutes in Verilator, more than a whole run can spend on 8 cores. A profile
-  (verification document, "Verilator speed") puts 27% of a run in the engines' logic, 18%
-  in the MPUs and 19% in their ALU slots, because Verilator emits the code of each
-  instance apart (275 MB of C++). Marking modules so that their code is shared made
-  unit runs slower, and no faster model was built. Every case runs in Verilator with
-  `make test-top-vl`, which was not run on the current design, so a fault that only
-  Verilator's start state or memory timing shows in a longer case would not be seen by
-  `make test`. A top-level run in the simulator takes about 2.4 GB, so eight of them
-  beside the Verilator build fill the machine's memory.
+- `.ci/run` misses its aim of about 30 minutes. Its last run took about 61 minutes (see
+  the item above), when `make test` still ran every top-level case in the simulator.
+  `make test` now runs every top-level case in Verilator instead, on a model with line
+  and user coverage, and the simulator's top-level runs and the GIN batch moved to
+  `make test-top-sim` and `make perf-gin`. Computed from the measured speed, `.ci/run`
+  should take about 80 minutes on 8 cores (verification document, "Time of make
+  test"), because the top-level cases add up to about 5.3 M cycles and the model with
+  coverage runs about 224 cycles per CPU second in a loaded `make test` (36% slower
+  than without coverage, measured side by side on `gcn_window`). No whole `make test`
+  or `.ci/run` has run in this shape, so the figure is not measured. Most of a
+  top-level run goes to the eight engines' logic (verification document, "Verilator
+  speed"). Calling the slot library at the rising edge only gave no measurable gain on
+  the MPU testbench, and the assertion control checks do not come from `$assertoff`.
+  Turning line coverage off for the engine's files, which their unit testbenches
+  measure, made the engine testbench 22% faster, but it has not been built into the
+  top. Most top-level cases had never run in Verilator before this change (see "Time of
+  make test" for those that did), so a case that fails only in Verilator may still show
+  up in the first whole run.
 - `wdog_compute_mid_chunk` and `wdog_flush_contention` place their expiries inside a
   pass by releasing held edge rows, because no port can stall a wave inside a chunk and
   the compute bound keeps a pass that is not stalled far from expiring. Each release is
@@ -326,9 +333,9 @@ reason.
   Verilator's random stream orders the stars' first reads differently (cycles 2,399 to
   4,098 against 2,406 to 5,169), and the case fails there (`dv/known_failing.txt`). At
   seed 1 stars 0 to 2 were released early enough to finish without expiring, and star
-  3 expired in the routed pass (detail 0x40000000). It runs in the simulator in
-  `make test`, where it passed in the last `.ci/run`, and in Verilator only in
-  `make test-top-vl`. The stars' expiry points were measured on the design before the
+  3 expired in the routed pass (detail 0x40000000). It runs in Verilator in
+  `make test` and in the simulator in `make test-top-sim`. It passed in the simulator
+  in the last `.ci/run`, whose `make test` still ran the simulator's top-level runs. The stars' expiry points were measured on the design before the
   barrier lead and `wave_end`, and not again since.
 - `wdog_flush_contention` expires a star on every engine inside its projecting and
   routing pass, and each engine's next waves must be bit-exact, but no port shows
@@ -380,26 +387,23 @@ reason.
   before the first clock, on selects that are data registers loaded only with an input
   (its checker asserts the select known whenever an input is taken). See "Initial
   state" in the verification document for every run.
-- Line and branch coverage misses its target: the unit testbenches reach 97.0% of the
-  lines and 97.4% of the branches of the files they compile (`make coverage` after the
-  last `.ci/run`), but the top's model is built without coverage (Verilator 5.052
-  failed to compile its hierarchical build with it in an earlier run, and the last
-  attempt was stopped before its end), so five files that only the top compiles are
-  not measured: `pgn_top`, `pgn_mem_engine`, `pgn_mpu_slots` and the two macro
-  wrappers. The host interface (53.9% of lines) and the common cells (66.9%) are
-  covered least, because their unit testbenches exercise only part of them and the top
-  does not count. Checkers, packages, interfaces and the macro models are left out, each
-  with its reason.
+- Line and branch coverage has not been measured over a whole `make test` since the top's
+  model gained coverage. The unit testbenches' coverage files of the last `.ci/run`,
+  merged with one top-level run (`gcn_window`), reach 97.9% of lines and 97.6% of
+  branches, and every design file with procedural code is measured. Four files hold
+  only continuous assignments and instances, which Verilator does not count
+  (`pgn_mem_engine`, `pgn_mpu_slots` and the two macro wrappers), and the report lists
+  them apart. The ALU slots are counted by the MPU and routed testbenches only, because
+  the counters of the top's slot library did not start from zero. The common cells
+  (66.9%) and the host interface (77.2%) are covered least. Checkers, packages,
+  interfaces and the macro models are left out, each with its reason.
 - The test plan's cover points (`dv/cover`, listed in the verification document's
-  section Cover points) are reported by `make coverage`, bin by bin, and the check fails
-  (listed in `dv/known_failing.txt`, so it does not stop CI). Most points are hit only by
-  top-level cases, and the top's Verilator model is built without coverage, so those
-  covergroups are not measured. The unit testbenches of the encoding cache, the host
-  interface, the command processor, the engine sequencer, the edge processor and the
-  MPU carry the points of their own unit. A build of the whole top with
-  coverage got through Verilator and well into its C++ compile without an error before it
-  was stopped to free the machine, so whether it builds, and how fast its model runs, is
-  not known.
+  section Cover points) are reported by `make coverage`, bin by bin, and the check is
+  listed in `dv/known_failing.txt`, so it does not stop CI. The top's model now counts
+  the covergroups, and with one top-level run (`gcn_window`) beside the unit
+  testbenches all 18 covergroups are measured and 100 of 200 bins are missed. Which
+  bins a whole `make test` leaves missed is not known, because none has run with the
+  top's coverage.
 - The formal proofs (`make formal`) miss their goal. The stream cells (the FIFO in all
   three forms, the skid buffer, the arbiter, the credit counter), the feature memory
   queue and the watchdog are proved without a bound, the watchdog's bound arithmetic
