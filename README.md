@@ -324,6 +324,15 @@ reason.
   alone cannot tell, because a star stalled before its last pass reports the same
   pass and layer. No port shows whether the GEMM unit or the routed block held part of
   a chunk at the flush.
+  Both cases fail in Verilator at seed 1 (`dv/known_failing.txt`), where `make test`
+  now runs them, because the gaps were measured in the simulator and Verilator's
+  random stream times the reads otherwise. In `wdog_compute_mid_chunk` one released
+  star (graph 2 of job 101) finished normally and wrote its output instead of expiring.
+  In `wdog_flush_contention` every star expired with detail 0x40000101, but the MAC
+  counters fell one short of the least count, so at least one star expired before its
+  layer 1 GEMM had begun. In both the second job is bit-exact. The simulator ran both
+  cases in the last `.ci/run`, where they passed, and now runs them in
+  `make test-top-sim`.
 - `wdog_in_place` expires four stars inside the in-place pass of a one-layer GIN
   program in the same way, but that pass lasts only 75 cycles for a star of six nodes.
   At seed 1 in the simulator the stars expired 0, 49, 37 and 28 cycles into it, so star
@@ -335,8 +344,9 @@ reason.
   seed 1 stars 0 to 2 were released early enough to finish without expiring, and star
   3 expired in the routed pass (detail 0x40000000). It runs in Verilator in
   `make test` and in the simulator in `make test-top-sim`. It passed in the simulator
-  in the last `.ci/run`, whose `make test` still ran the simulator's top-level runs. The stars' expiry points were measured on the design before the
-  barrier lead and `wave_end`, and not again since.
+  in the last `.ci/run`, whose `make test` still ran the simulator's top-level runs.
+  The stars' expiry points were measured on the design before the barrier lead and
+  `wave_end`, and not again since.
 - `wdog_flush_contention` expires a star on every engine inside its projecting and
   routing pass, and each engine's next waves must be bit-exact, but no port shows
   whether a GEMM, walker or loader read was queued at the flush. The drop of such
