@@ -234,9 +234,12 @@ and only a gain in a top-level run would have changed the top's build.
   the unit testbenches already measure them at 96.5% to 100% of their lines, so the
   same line in ``dv/top/tb_top.vlt`` should win back most of the 36% that coverage
   costs a top-level run. It has not been built into the top, so it is not used.
-* A build of the routed testbench at ``-O2`` was stopped, because its two compile jobs
-  took 2.4 and 2.2 GB on a machine with 1.6 GB left. At ``-O1`` it took 892 CPU seconds
-  to build with two jobs, and its run 42.7 CPU seconds.
+* A build of the routed testbench at ``-O2`` was stopped twice, once when its two
+  compile jobs took 2.4 and 2.2 GB on a machine with 1.6 GB left, and once with one job
+  after a single file (11 MB of C++) had compiled for 35 minutes and reached 4.3 GB.
+  At ``-O1`` the whole build took 892 CPU seconds with two jobs, and its run 42.7 CPU
+  seconds. The run time at ``-O2`` is therefore not known, and the earlier measurement
+  on the top stands.
 
 Time of make test
 ~~~~~~~~~~~~~~~~~
@@ -359,8 +362,62 @@ latency (see `Fault tests`_), not from a difference between the simulators. On a
 earlier design ``fault_wdog_load`` reported the detail words ``80000402`` and ``80000000`` in two
 ``WATCHDOG`` records, which the case's phase mask refuses. The memory model draws its
 latencies from ``$urandom``, whose stream differs between the two simulators, so a
-Verilator run sees other timing than the simulator's. The other cases have not been
-run in Verilator since the slots were grouped.
+Verilator run sees other timing than the simulator's.
+
+On the model with coverage, at seed 1 and with the command of ``run/vl/<case>``, these
+cases ran in Verilator, two at a time on a machine loaded 20 to 30 times over. Only
+``mpu_ops`` had run there since the slots were grouped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Test
+     - Clock cycles
+     - CPU time
+     - Result in Verilator
+   * - ``mpu_ops``
+     - 27,117
+     - 214 s
+     - passes
+   * - ``fault_wdog_load``
+     - 55,379
+     - 412 s
+     - passes
+   * - ``wdog_compute_mid_chunk``
+     - 106,843
+     - not reported
+     - fails, listed in ``dv/known_failing.txt``
+   * - ``wdog_flush_contention``
+     - 108,428
+     - not reported
+     - fails, listed in ``dv/known_failing.txt``
+   * - ``gcn_tables``
+     - 23,119
+     - 176 s
+     - passes
+   * - ``gin_empty_pair``
+     - 38,037
+     - 291 s
+     - passes
+   * - ``gcn_desc_bus``
+     - 18,468
+     - 132 s
+     - passes
+   * - ``gcn_graph_errors``
+     - 47,118
+     - 290 s
+     - passes
+   * - ``pna_star_layer``
+     - 25,476
+     - 160 s
+     - passes
+
+Both failures come from release gaps that were measured in the simulator (see the
+README's known issues). A run that fails stops before Verilator reports its CPU time.
+The other cases that did not run in Verilator before (``make test`` ran 28 short ones
+there) have not been run in it. These runs took 127 to 165 cycles per CPU second,
+against 132 for ``gcn_window`` beside the model without coverage.
 
 The float64 check and the model check are Python tests. ``make run/py/gcn_float`` and
 ``make run/py/model_check`` run them, and ``make test`` runs them too.
@@ -1777,7 +1834,9 @@ figures, each with its reason in ``dv/scripts/coverage_report.py``. Verilator co
 procedural code only, so a design file that holds nothing but continuous assignments
 and instances has no lines to count. The report lists such files apart
 (``pgn_mem_engine``, ``pgn_mpu_slots`` and the two macro wrappers), and a file with
-procedural code that no run measured makes both figures a MISS.
+procedural code that no run measured makes both figures a MISS. A run that fails stops
+at ``$stop`` and writes no coverage file, so the top-level cases listed in
+``dv/known_failing.txt`` add nothing to the figures or the cover points.
 
 The top's model counts no lines in the ALU slots' library (``dv/top/tb_top.vlt``). In
 the first top-level run with coverage the library's counters did not start from zero:
@@ -1796,9 +1855,11 @@ alone with two concurrent verilations compiled without error, so the failure was
 reproduced. The top's model is now verilated with one job and compiled afterwards
 (see `Running the tests`_), and it built and ran with coverage.
 
-The unit testbenches' coverage files of the last ``.ci/run`` merged with that of one
-top-level run (``gcn_window``, seed 1) give the figures below, which
-``dv/scripts/coverage_report.py`` printed. A whole ``make test`` with the top's coverage
+The unit testbenches' coverage files of the last ``.ci/run`` merged with those of eight
+passing top-level runs (``gcn_window``, ``mpu_ops``, ``fault_wdog_load``,
+``gcn_tables``, ``gin_empty_pair``, ``gcn_desc_bus``, ``gcn_graph_errors`` and
+``pna_star_layer``, seed 1, the ALU slots' lines left out as the configuration now
+does) give the figures below, which ``dv/scripts/coverage_report.py`` printed. A whole ``make test`` with the top's coverage
 has not run, so ``make coverage`` has not yet counted every top-level case.
 
 .. list-table::
@@ -1809,11 +1870,11 @@ has not run, so ``make coverage`` has not yet counted every top-level case.
      - Lines
      - Branches
    * - Every measured design file
-     - 7,165 of 7,319 (97.9%)
-     - 8,329 of 8,534 (97.6%)
+     - 7,173 of 7,319 (98.0%)
+     - 8,343 of 8,534 (97.8%)
    * - Host interface (``rtl/host``)
-     - 169 of 219 (77.2%), against 53.9% from the unit testbench alone
-     - 193 of 260 (74.2%)
+     - 177 of 219 (80.8%), against 53.9% from the unit testbench alone
+     - 206 of 260 (79.2%)
    * - Common cells (``rtl/common``)
      - 121 of 181 (66.9%)
      - 154 of 216 (71.3%)
@@ -1943,9 +2004,10 @@ printed from their coverage files. The top-level cases ran in the simulator with
 ``+cover_report``, which gives only the share of bins per bound instance, so the table
 gives the largest share that one instance reached in ``gcn_single``, ``top_regs``,
 ``irq_coal_timer``, ``gcn_star`` and ``gcn_graph_errors`` (seed 1, each passing). The
-top's Verilator model now counts the covergroups. Merged with one top-level run in
-Verilator (``gcn_window``), the unit testbenches' files give all 18 covergroups measured
-and 100 of their 200 bins missed, because the cases meant for those bins were not run.
+top's Verilator model now counts the covergroups. Merged with the eight top-level runs
+in Verilator of the section Coverage, the unit testbenches' files give all 18
+covergroups measured and 53 of their 200 bins missed, because most cases meant for
+those bins were not run.
 No whole ``make test`` has counted them yet, so the table still shows the earlier
 sources.
 

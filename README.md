@@ -152,7 +152,7 @@ Measured results:
 | GEMM MAC utilization, first 128 graphs of the same batch, in-place program, at lead 1 and at the reset lead of 2 | 68.5% at lead 1, 71.1% at lead 2 | (no target on this subset) | `make perf-gin-128 LEAD=1`, `make perf-gin-128 LEAD=2` |
 | Barrier idle time, first 128 graphs, same program and leads | 12.3% at lead 1, 9.0% at lead 2 | (no target on this subset) | the same |
 | Encoding-cache hit rate at the top, first 128 graphs, same program and leads | 97.7% at both | (no target on this subset) | the same |
-| Line and branch coverage, unit testbenches of the last `.ci/run` and one top-level run (`gcn_window`) in Verilator | 97.9% of lines and 97.6% of branches, every design file with procedural code measured, not yet taken over a whole `make test` | 90% of the RTL | the coverage report of `make coverage` on those coverage files |
+| Line and branch coverage, unit testbenches of the last `.ci/run` and eight top-level runs in Verilator | 98.0% of lines and 97.8% of branches, every design file with procedural code measured, not yet taken over a whole `make test` | 90% of the RTL | the coverage report of `make coverage` on those coverage files |
 | Formal proofs at small sizes | 10 of 12 tasks proved without a bound (the stream cells, the feature memory queue, the watchdog, and the layer barrier's lead and progress rules at 2 engines, 2-layer jobs and every lead from 0 to 15), the feature memory's ports to 14 cycles and the memory engine's read path to 16 cycles; the memory engine's write path, the command processor's records and write-back and the encoding cache's MSHRs have no proof, MISS | every property proved | `make formal` |
 | Routed block at 2.5 ns, MPUs and gathers built once | 2.02 M cells, 385 k registers, -380 ps (-34 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
 | Feature memory at 2.5 ns | +93 ps (+72 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
@@ -399,19 +399,21 @@ reason.
   state" in the verification document for every run.
 - Line and branch coverage has not been measured over a whole `make test` since the top's
   model gained coverage. The unit testbenches' coverage files of the last `.ci/run`,
-  merged with one top-level run (`gcn_window`), reach 97.9% of lines and 97.6% of
-  branches, and every design file with procedural code is measured. Four files hold
+  merged with eight passing top-level runs in Verilator (verification document,
+  section Coverage), reach 98.0% of lines and 97.8% of branches, and every design file
+  with procedural code is measured. Four files hold
   only continuous assignments and instances, which Verilator does not count
   (`pgn_mem_engine`, `pgn_mpu_slots` and the two macro wrappers), and the report lists
   them apart. The ALU slots are counted by the MPU and routed testbenches only, because
   the counters of the top's slot library did not start from zero. The common cells
-  (66.9%) and the host interface (77.2%) are covered least. Checkers, packages,
+  (66.9%) and the host interface (80.8%) are covered least. Failing runs write no
+  coverage file, so the known failing top-level cases add nothing. Checkers, packages,
   interfaces and the macro models are left out, each with its reason.
 - The test plan's cover points (`dv/cover`, listed in the verification document's
   section Cover points) are reported by `make coverage`, bin by bin, and the check is
   listed in `dv/known_failing.txt`, so it does not stop CI. The top's model now counts
-  the covergroups, and with one top-level run (`gcn_window`) beside the unit
-  testbenches all 18 covergroups are measured and 100 of 200 bins are missed. Which
+  the covergroups, and with eight top-level runs beside the unit testbenches all 18
+  covergroups are measured and 53 of 200 bins are missed. Which
   bins a whole `make test` leaves missed is not known, because none has run with the
   top's coverage.
 - The formal proofs (`make formal`) miss their goal. The stream cells (the FIFO in all
