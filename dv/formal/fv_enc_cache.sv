@@ -3,7 +3,9 @@
 module fv_enc_cache
   import pgn_pkg::*;
   import pgn_enc_cache_pkg::*;
-(
+#(
+    parameter int unsigned PORTS = NUM_ENGINES
+) (
     input logic                                             clk,
     input logic                                             rst_n,
     input logic           [        PORTS-1:0]               req_valid,

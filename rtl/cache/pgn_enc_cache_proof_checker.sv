@@ -3,7 +3,9 @@
 module pgn_enc_cache_proof_checker
   import pgn_pkg::*;
   import pgn_enc_cache_pkg::*;
-(
+#(
+    parameter int unsigned PORTS = NUM_ENGINES
+) (
     input logic                                           clk,
     input logic                                           rst_n,
     input logic                                           epoch_start,
@@ -170,7 +172,9 @@ module pgn_enc_cache_proof_checker
 
 endmodule
 
-bind pgn_enc_cache pgn_enc_cache_proof_checker u_proof_checker (
+bind pgn_enc_cache pgn_enc_cache_proof_checker #(
+    .PORTS(PORTS)
+) u_proof_checker (
     .clk(clk),
     .rst_n(rst_n),
     .epoch_start(epoch_start),

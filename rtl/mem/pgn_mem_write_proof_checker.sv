@@ -3,19 +3,20 @@
 module pgn_mem_write_proof_checker
   import pgn_pkg::*;
 #(
+    parameter int unsigned CLIENTS      = WR_CLIENTS,
     // Cycles a completion may take after the last response of its request
     parameter int unsigned DONE_LATENCY = 8
 ) (
     input logic                       clk,
     input logic                       rst_n,
-    input logic [     WR_CLIENTS-1:0] req_valid,
-    input logic [     WR_CLIENTS-1:0] req_ready,
-    input logic [MEM_REQ_BEATS_W-1:0] req_beats    [WR_CLIENTS],
-    input logic [      MEM_TAG_W-1:0] req_tag      [WR_CLIENTS],
-    input logic [         WAVE_W-1:0] req_wave     [WR_CLIENTS],
-    input logic [     WR_CLIENTS-1:0] data_valid,
-    input logic [     WR_CLIENTS-1:0] data_ready,
-    input logic [     WR_CLIENTS-1:0] done_valid,
+    input logic [        CLIENTS-1:0] req_valid,
+    input logic [        CLIENTS-1:0] req_ready,
+    input logic [MEM_REQ_BEATS_W-1:0] req_beats    [CLIENTS],
+    input logic [      MEM_TAG_W-1:0] req_tag      [CLIENTS],
+    input logic [         WAVE_W-1:0] req_wave     [CLIENTS],
+    input logic [        CLIENTS-1:0] data_valid,
+    input logic [        CLIENTS-1:0] data_ready,
+    input logic [        CLIENTS-1:0] done_valid,
     input logic [      MEM_TAG_W-1:0] done_tag,
     input logic [         WAVE_W-1:0] done_wave,
     input logic [                1:0] done_resp,
@@ -36,35 +37,35 @@ module pgn_mem_write_proof_checker
   // Open requests of each client by wave and tag, because a client may use one tag in
   // two waves: beats not yet in a burst, bursts awaiting their response, worst
   // response, and cycles since the last response
-  int unsigned                  open_wave     [WR_CLIENTS] [tag_t];
-  int unsigned                  open_left     [WR_CLIENTS] [tag_t];
-  int unsigned                  open_bursts   [WR_CLIENTS] [tag_t];
-  int unsigned                  open_worst    [WR_CLIENTS] [tag_t];
-  int unsigned                  open_waited   [WR_CLIENTS] [tag_t];
+  int unsigned                open_wave     [ CLIENTS] [tag_t];
+  int unsigned                open_left     [ CLIENTS] [tag_t];
+  int unsigned                open_bursts   [ CLIENTS] [tag_t];
+  int unsigned                open_worst    [ CLIENTS] [tag_t];
+  int unsigned                open_waited   [ CLIENTS] [tag_t];
   // Tags of each client whose beats are not all in bursts, in request order
-  tag_t                         filling       [WR_CLIENTS] [    $];
+  tag_t                       filling       [ CLIENTS] [    $];
   // Bursts on the address channel and clients of the data beats, in order
-  int unsigned                  aw_ids        [         $];
-  int unsigned                  aw_beats      [         $];
-  int unsigned                  beat_client   [         $];
+  int unsigned                aw_ids        [       $];
+  int unsigned                aw_beats      [       $];
+  int unsigned                beat_client   [       $];
   // Request of each burst in flight, by ID
-  logic        [  WriteIds-1:0] burst_live;
-  int unsigned                  burst_client  [  WriteIds];
-  tag_t                         burst_tag     [  WriteIds];
-  logic                         pairing_error;
-  logic                         late;
-  logic        [WR_CLIENTS-1:0] done_expected;
-  int unsigned                  client;
-  int unsigned                  length;
-  tag_t                         owner;
-  tag_t                         done_key;
-  tag_t                         request_key;
+  logic        [WriteIds-1:0] burst_live;
+  int unsigned                burst_client  [WriteIds];
+  tag_t                       burst_tag     [WriteIds];
+  logic                       pairing_error;
+  logic                       late;
+  logic        [ CLIENTS-1:0] done_expected;
+  int unsigned                client;
+  int unsigned                length;
+  tag_t                       owner;
+  tag_t                       done_key;
+  tag_t                       request_key;
 
   assign done_key = {done_wave, done_tag};
 
   // Match each completion with an open request of its client whose bursts are all answered
   always_comb begin
-    for (int index = 0; index < WR_CLIENTS; index++) begin
+    for (int index = 0; index < CLIENTS; index++) begin
       done_expected[index] = open_wave[index].exists(done_key) &&
           (open_left[index][done_key] == 0) && (open_bursts[index][done_key] == 0) &&
           (open_worst[index][done_key] == int'(done_resp));
@@ -76,7 +77,7 @@ module pgn_mem_write_proof_checker
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int index = 0; index < WR_CLIENTS; index++) begin
+      for (int index = 0; index < CLIENTS; index++) begin
         open_wave[index].delete();
         open_left[index].delete();
         open_bursts[index].delete();
@@ -92,7 +93,7 @@ module pgn_mem_write_proof_checker
       late          = 1'b0;
     end else begin
       // Close completed requests
-      for (int index = 0; index < WR_CLIENTS; index++) begin
+      for (int index = 0; index < CLIENTS; index++) begin
         if (done_valid[index] && open_wave[index].exists(done_key)) begin
           open_wave[index].delete(done_key);
           open_left[index].delete(done_key);
@@ -103,7 +104,7 @@ module pgn_mem_write_proof_checker
       end
 
       // Count the wait of each request whose bursts are all answered
-      for (int index = 0; index < WR_CLIENTS; index++) begin
+      for (int index = 0; index < CLIENTS; index++) begin
         if (open_wave[index].first(owner) != 0) begin
           do begin
             if (open_left[index][owner] == 0 && open_bursts[index][owner] == 0) begin
@@ -119,7 +120,7 @@ module pgn_mem_write_proof_checker
       end
 
       // Open new requests
-      for (int index = 0; index < WR_CLIENTS; index++) begin
+      for (int index = 0; index < CLIENTS; index++) begin
         if (req_valid[index] && req_ready[index]) begin
           request_key = {req_wave[index], req_tag[index]};
           if (open_wave[index].exists(request_key)) begin
@@ -156,7 +157,7 @@ module pgn_mem_write_proof_checker
         aw_ids.push_back(int'(m_axi_awid));
         aw_beats.push_back(int'(m_axi_awlen) + 1);
       end
-      for (int index = 0; index < WR_CLIENTS; index++) begin
+      for (int index = 0; index < CLIENTS; index++) begin
         if (data_valid[index] && data_ready[index]) begin
           beat_client.push_back(index);
         end
@@ -204,7 +205,7 @@ module pgn_mem_write_proof_checker
 
   // A completion names an open request of its client with its wave, after every burst
   // of the request has its response, and with the worst response of those bursts
-  for (genvar index = 0; index < WR_CLIENTS; index++) begin : g_client
+  for (genvar index = 0; index < CLIENTS; index++) begin : g_client
     a_done_expected :
     assert property (@(posedge clk) disable iff ($sampled(
         !rst_n
@@ -217,7 +218,9 @@ module pgn_mem_write_proof_checker
 
 endmodule
 
-bind pgn_mem_write pgn_mem_write_proof_checker u_proof_checker (
+bind pgn_mem_write pgn_mem_write_proof_checker #(
+    .CLIENTS(CLIENTS)
+) u_proof_checker (
     .clk(clk),
     .rst_n(rst_n),
     .req_valid(req_valid),
