@@ -2369,19 +2369,501 @@ passed its wall-clock limit, has no result and is listed as not run.
    * - seed 23, simulator
      - ``gcn_single`` passes. No other case was run.
    * - seed 11, Verilator
-     - 15 cases pass: ``gcn_edge_saturate``, ``gcn_empty``, ``gcn_job_errors``,
-       ``gcn_order``, ``gcn_single``, ``gcn_star``, ``gcn_wave_queue``, ``gcn_widths``,
-       ``gcn_window``, ``irq_coal_both``, ``irq_coal_count``, ``irq_coal_mask``,
-       ``irq_coal_timer``, ``mpu_operands`` and ``mpu_ops``. The other short cases of
-       ``TOP_VL_TESTS`` and every longer case were not run.
+     - 8 cases pass: ``fault_weight_before_dispatch``, ``gcn_desc_bus``,
+       ``gcn_edge_saturate``, ``gcn_single``, ``irq_coal_both``, ``irq_coal_count``,
+       ``irq_coal_mask`` and ``irq_coal_timer``. The other 64 cases were not run, for lack
+       of time on the shared machine.
    * - seed 23, Verilator
-     - ``gcn_empty``, ``gcn_single`` and ``gcn_window`` pass. No other case was run.
+     - 8 cases pass: ``fault_weight_before_dispatch``, ``gcn_desc_bus``,
+       ``gcn_edge_saturate``, ``gcn_single``, ``irq_coal_both``, ``irq_coal_count``,
+       ``irq_coal_mask`` and ``irq_coal_timer``. The other 64 cases were not run, for lack
+       of time on the shared machine.
+   * - seed 7, Verilator
+     - ``gcn_single_start`` passes in the last ``.ci/run``.
 
 No run of the sweep failed on a check, and no case gave different counter lines from
-two start states in one simulator. ``gcn_single_start`` (seed 7) was not run. The counter lines of ``gcn_single`` agree
-from X and from seeds 11 and 23 in the simulator, and those of ``gcn_empty``,
-``gcn_single`` and ``gcn_window`` from seeds 11 and 23 in Verilator. The Verilator runs
+two start states in one simulator. The counter lines of ``gcn_single`` agree
+from X and from seeds 11 and 23 in the simulator. In Verilator every case that ran from
+seed 11 or 23 printed the same log as from its default start state, counter line and
+completion cycles included, and ``gcn_single_start`` (seed 7) the same counter line as
+``gcn_single``. The Verilator runs
 used the command of ``run/vl/<case>`` with ``VL_START`` on a model of the same design
 built with the options of ``make test``. Every run from X prints the function unit's
 192 warnings at time zero (three statements in each of 64 MPUs) and no other warning or
 assertion.
+
+Every top-level case is to run in Verilator in ``make test``, from the default start
+state, whose seed is the case's own (seed 1). The cases that ``make test`` does not run
+in Verilator yet were run as far as time allowed, three at a time, with the command of
+``make test``,
+
+.. code-block:: sh
+
+   make -k -j3 BUILD=build $(addprefix run/vl/,lead_zero lead_slot_wait lead_faults)
+
+on a model built with ``make BUILD=build vl-build/gcn_single VL_BUILD_JOBS=4`` (1,111 s
+of wall time on the loaded machine). The runs from seeds 11 and 23 used the same model
+from build folders of their own, each holding a link ``vl/tb_top`` to
+``build/vl/tb_top`` so that the run finds the model up to date:
+
+.. code-block:: sh
+
+   make BUILD=build/s11 VL_START=11 run/vl/irq_coal_mask
+
+Other work loaded the machine three to five times over while they ran (a load average of
+about 20 to 44 on 8 cores), so a run took 1.1 to 2.6 times its CPU time, and a CPU
+second simulated 160 to 240 cycles, against 270 to 340 in the last ``.ci/run``. The
+table lists every case in order of its cycles, and gives no figures for a case that was
+not run. The CPU time is the model's own, as Verilator reports it at the end of the run,
+and the wall time is that of ``run/vl/<case>``, case generator included. The other 27
+cases of ``TOP_VL_TESTS`` are given from the Verilator runs of the last ``.ci/run``
+(``make test`` on an otherwise idle machine, with the same RTL and testbench), and were
+not run again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 12 14 14 14 14
+
+   * - Case
+     - Result
+     - Cycles
+     - CPU (s)
+     - Wall (s)
+     - Run
+   * - ``irq_coal_mask``
+     - passes
+     - 11,524
+     - 35
+     - 36
+     - ``make test``
+   * - ``fault_weight_before_dispatch``
+     - passes
+     - 12,475
+     - 44
+     - 48
+     - ``make test``
+   * - ``irq_coal_count``
+     - passes
+     - 14,675
+     - 43
+     - 44
+     - ``make test``
+   * - ``irq_coal_timer``
+     - passes
+     - 15,823
+     - 48
+     - 49
+     - ``make test``
+   * - ``gcn_single``
+     - passes
+     - 16,136
+     - 57
+     - 64
+     - ``make test``
+   * - ``gcn_desc_bus``
+     - passes
+     - 18,468
+     - 104
+     - 271
+     - ``run/vl``
+   * - ``irq_coal_both``
+     - passes
+     - 18,538
+     - 56
+     - 56
+     - ``make test``
+   * - ``gcn_edge_saturate``
+     - passes
+     - 22,026
+     - 67
+     - 68
+     - ``make test``
+   * - ``mpu_operands``
+     - passes
+     - 22,755
+     - 68
+     - 68
+     - ``make test``
+   * - ``gcn_tables``
+     - passes
+     - 23,119
+     - 135
+     - 269
+     - ``run/vl``
+   * - ``fault_weight_after_dispatch``
+     - passes
+     - 24,457
+     - 91
+     - 93
+     - ``make test``
+   * - ``pna_star_layer``
+     - passes
+     - 25,476
+     - 157
+     - 319
+     - ``run/vl``
+   * - ``mpu_ops``
+     - passes
+     - 27,117
+     - 84
+     - 85
+     - ``make test``
+   * - ``fault_bus_load``
+     - passes
+     - 27,431
+     - 89
+     - 91
+     - ``make test``
+   * - ``gcn_widths``
+     - passes
+     - 28,509
+     - 96
+     - 97
+     - ``make test``
+   * - ``gcn_order``
+     - passes
+     - 32,208
+     - 110
+     - 112
+     - ``make test``
+   * - ``gcn_empty``
+     - passes
+     - 34,814
+     - 117
+     - 118
+     - ``make test``
+   * - ``fault_job_checks``
+     - passes
+     - 36,100
+     - 120
+     - 122
+     - ``make test``
+   * - ``irq_coal_service``
+     - passes
+     - 36,789
+     - 117
+     - 118
+     - ``make test``
+   * - ``gat_large_logits``
+     - passes
+     - 37,038
+     - 123
+     - 125
+     - ``make test``
+   * - ``gin_empty_pair``
+     - passes
+     - 38,037
+     - 229
+     - 446
+     - ``run/vl``
+   * - ``gcn_job_errors``
+     - passes
+     - 39,170
+     - 119
+     - 120
+     - ``make test``
+   * - ``fault_bus_job``
+     - passes
+     - 39,909
+     - 144
+     - 145
+     - ``make test``
+   * - ``gcn_wave_queue``
+     - passes
+     - 40,075
+     - 131
+     - 133
+     - ``make test``
+   * - ``lead_zero``
+     - passes
+     - 42,814
+     - 191
+     - 462
+     - ``run/vl``
+   * - ``gcn_window``
+     - passes
+     - 43,238
+     - 142
+     - 144
+     - ``make test``
+   * - ``pna_hub``
+     - passes
+     - 44,978
+     - 271
+     - 558
+     - ``run/vl``
+   * - ``pna_empty``
+     - passes
+     - 46,302
+     - 287
+     - 579
+     - ``run/vl``
+   * - ``fault_graph_checks``
+     - passes
+     - 46,654
+     - 150
+     - 153
+     - ``make test``
+   * - ``gcn_graph_errors``
+     - passes
+     - 47,118
+     - 284
+     - 565
+     - ``run/vl``
+   * - ``gin_early_start``
+     - passes
+     - 48,761
+     - 288
+     - 507
+     - ``run/vl``
+   * - ``gcn_watchdog``
+     - passes
+     - 51,409
+     - 301
+     - 562
+     - ``run/vl``
+   * - ``fault_bus_fill``
+     - passes
+     - 51,883
+     - 181
+     - 183
+     - ``make test``
+   * - ``pna_molecules``
+     - passes
+     - 53,593
+     - 324
+     - 592
+     - ``run/vl``
+   * - ``fault_wdog_load``
+     - passes
+     - 55,379
+     - 328
+     - 626
+     - ``run/vl``
+   * - ``wdog_late_fill``
+     - passes
+     - 58,001
+     - 324
+     - 611
+     - ``run/vl``
+   * - ``wdog_lost_fill``
+     - passes
+     - 59,277
+     - 334
+     - 593
+     - ``run/vl``
+   * - ``gcn_star``
+     - passes
+     - 60,794
+     - 199
+     - 200
+     - ``make test``
+   * - ``gat_molecules``
+     - passes
+     - 61,430
+     - 348
+     - 608
+     - ``run/vl``
+   * - ``fault_bus_weight``
+     - passes
+     - 61,947
+     - 227
+     - 230
+     - ``make test``
+   * - ``program_random``
+     - passes
+     - 65,206
+     - 304
+     - 499
+     - ``run/vl``
+   * - ``gin_fused_bn``
+     - passes
+     - 65,320
+     - 354
+     - 616
+     - ``run/vl``
+   * - ``gcn_full``
+     - passes
+     - 67,463
+     - 280
+     - 363
+     - ``run/vl``
+   * - ``top_regs``
+     - passes
+     - no counter line
+     - 286
+     - 335
+     - ``run/vl``
+   * - ``gin_tables``
+     - passes
+     - 73,362
+     - 316
+     - 348
+     - ``run/vl``
+   * - ``fault_bus_desc``
+     - passes
+     - 74,178
+     - 262
+     - 264
+     - ``make test``
+   * - ``fault_bus_write``
+     - passes
+     - 77,860
+     - 269
+     - 270
+     - ``make test``
+   * - ``gin_pairs``
+     - passes
+     - 79,813
+     - 354
+     - 376
+     - ``run/vl``
+   * - ``mixed_models``
+     - not run
+     -
+     -
+     -
+     -
+   * - ``wdog_write_response``
+     - not run
+     -
+     -
+     -
+     -
+   * - ``fault_wdog_compute``
+     - not run
+     -
+     -
+     -
+     -
+   * - ``gcn_cache_groups``
+     - not run
+     -
+     -
+     -
+     -
+   * - ``fault_wdog_writeback``
+     - not run
+     -
+     -
+     -
+     -
+   * - ``wave_end_fetch``
+     - not run
+     -
+     -
+     -
+     -
+   * - ``lead_slot_wait``
+     - passes
+     - 103,198
+     - 465
+     - 1,111
+     - ``run/vl``
+   * - ``wdog_compute_mid_chunk``
+     - not run
+     -
+     -
+     -
+     -
+   * - ``wdog_flush_contention``
+     - not run
+     -
+     -
+     -
+     -
+   * - ``gcn_random1``
+     - not run
+     -
+     -
+     -
+     -
+   * - ``lead_faults``
+     - passes
+     - 123,022
+     - 547
+     - 1,205
+     - ``run/vl``
+   * - ``wdog_late_fill_same_slot``
+     - not run
+     -
+     -
+     -
+     -
+   * - ``gin_vn_mean``
+     - not run
+     -
+     -
+     -
+     -
+   * - ``gcn_random2``
+     - not run
+     -
+     -
+     -
+     -
+   * - ``gin_vn_sum``
+     - not run
+     -
+     -
+     -
+     -
+   * - ``fault_wdog_compute_pair``
+     - not run
+     -
+     -
+     -
+     -
+   * - ``wdog_in_place``
+     - not run
+     -
+     -
+     -
+     -
+   * - ``mshr_held_fill``
+     - passes
+     - 153,825
+     - 682
+     - 1,153
+     - ``run/vl``
+   * - ``gat_hub``
+     - not run
+     -
+     -
+     -
+     -
+   * - ``lead_identical_gat``
+     - passes
+     - 179,470
+     - 1,027
+     - 2,515
+     - ``run/vl``
+   * - ``lead_mid_job``
+     - passes
+     - 221,566
+     - 1,253
+     - 3,011
+     - ``run/vl``
+   * - ``gcn_malformed``
+     - not run
+     -
+     -
+     -
+     -
+   * - ``lead_identical_gin``
+     - passes
+     - 249,100
+     - 1,466
+     - 3,417
+     - ``run/vl``
+   * - ``fault_malformed``
+     - not run
+     -
+     -
+     -
+     -
+
+The 27 cases run here simulated 2.06 million cycles in 187 CPU minutes, and the 27 of
+``make test`` 0.95 million in 53 CPU minutes. The 18 cases that were not run in
+Verilator, for lack of time on the shared machine, ran 2.42 million cycles in the
+simulator's last ``.ci/run``.

@@ -253,10 +253,12 @@ reason.
   wave by its records while a table read of its fetch is outstanding.
 - The barrier lead's top-level cases (`lead_zero`, `lead_slot_wait`,
   `lead_identical_gin`, `lead_identical_gat`, `lead_mid_job`, `lead_faults`) and
-  `mshr_held_fill` pass in the simulator in `make test`, but only `lead_zero` also runs
-  in Verilator there, so the others have not passed in both simulators. The reset lead
-  of 2 is the smallest that meets the barrier-idle and utilization targets on the GIN
-  batch, because lead 1 left 16.3% barrier idle in a run made before the lead was built
+  `mshr_held_fill` pass in the simulator in `make test`, and each passed in Verilator
+  at seed 1 from the default start state (`make run/vl/<case>`), but only `lead_zero`
+  runs in Verilator in `make test`, and none of them ran in Verilator from start-state
+  seeds 11 or 23. The reset lead of 2 is the smallest that meets the barrier-idle and
+  utilization targets on the GIN batch, because lead 1 left 16.3% barrier idle in a
+  run made before the lead was built
   (on the lock-step barrier that lead 1 keeps). Leads 3 and above were not measured on
   the whole batch.
 - An encoding-cache MSHR now stops taking lookups as soon as one of its waiters' waves
@@ -298,10 +300,13 @@ reason.
   in the MPUs and 19% in their ALU slots, because Verilator emits the code of each
   instance apart (275 MB of C++). Marking modules so that their code is shared made
   unit runs slower, and no faster model was built. Every case runs in Verilator with
-  `make test-top-vl`, which was not run on the current design, so a fault that only
-  Verilator's start state or memory timing shows in a longer case would not be seen by
-  `make test`. A top-level run in the simulator takes about 2.4 GB, so eight of them
-  beside the Verilator build fill the machine's memory.
+  `make test-top-vl`, which was not run as a whole on the current design. Run one by
+  one at seed 1, 54 of the 72 cases have passed in Verilator (26 of them beyond
+  `TOP_VL_TESTS`) and 18 were not run there, so a fault that only Verilator's start
+  state or memory timing shows in one of those would not yet have been seen. The
+  verification document (section Initial state) gives every case's cycles and CPU
+  time. A top-level run in the simulator takes about 2.4 GB, so eight of them beside
+  the Verilator build fill the machine's memory.
 - `wdog_compute_mid_chunk` and `wdog_flush_contention` place their expiries inside a
   pass by releasing held edge rows, because no port can stall a wave inside a chunk and
   the compute bound keeps a pass that is not stalled far from expiring. Each release is
@@ -373,9 +378,9 @@ reason.
   short of memory, 24 of the 63 top-level cases passed from X in the simulator, 5 more
   have no result (two passed the wall-clock limit and three ran out of memory), and 34
   were not run from X. From start-state seeds 11 and 23 the simulator ran only
-  `gcn_single`, and Verilator ran 15 short cases from seed 11 and 3 from seed 23. Every
-  run that ended passed, and the counter lines of each case agreed between the start
-  states of one simulator. Earlier runs from X found two faults, both fixed.
+  `gcn_single`, and Verilator ran the 8 shortest cases from seed 11 and 8 from
+  seed 23. Every run that ended passed, and the counter lines of each case agreed
+  between the start states of one simulator. Earlier runs from X found two faults, both fixed.
   The function unit's three `unique case` statements still warn once at time zero,
   before the first clock, on selects that are data registers loaded only with an input
   (its checker asserts the select known whenever an input is taken). See "Initial
