@@ -287,9 +287,10 @@ reason.
   while its partner still fetches.
 - The barrier lead's top-level cases (`lead_zero`, `lead_slot_wait`,
   `lead_identical_gin`, `lead_identical_gat`, `lead_mid_job`, `lead_faults`) and
-  `mshr_held_fill` passed in the simulator in the last `.ci/run`, but only `lead_zero`
-  has also passed in Verilator. `make test` now runs all of them in Verilator, and
-  `make test-top-sim` in the simulator, and the others have not yet run in Verilator. The reset lead
+  `mshr_held_fill` passed in the simulator in the last `.ci/run`, and each passed in
+  Verilator at seed 1 from the default start state (`make run/vl/<case>`). `make test`
+  now runs all of them in Verilator, and `make test-top-sim` in the simulator. None of
+  them ran in Verilator from start-state seeds 11 or 23. The reset lead
   of 2 is the smallest that meets the barrier-idle and utilization targets on the GIN
   batch, because lead 1 left 16.3% barrier idle in a run made before the lead was built
   (on the lock-step barrier that lead 1 keeps). Leads 3 and above were not measured on
@@ -340,8 +341,9 @@ reason.
   Turning line coverage off for the engine's files, which their unit testbenches
   measure, made the engine testbench 22% faster, but it has not been built into the
   top. Most top-level cases had never run in Verilator before this change (see "Time of
-  make test" for those that did), so a case that fails only in Verilator may still show
-  up in the first whole run.
+  make test" for those that did). Run one by one at seed 1, 54 of the 72 cases had
+  passed in Verilator before this change and 18 had not run there (verification
+  document, section Initial state).
 - `wdog_compute_mid_chunk` and `wdog_flush_contention` place their expiries inside a
   pass by releasing held edge rows, because no port can stall a wave inside a chunk and
   the compute bound keeps a pass that is not stalled far from expiring. Each release is
@@ -423,9 +425,9 @@ reason.
   short of memory, 24 of the 63 top-level cases passed from X in the simulator, 5 more
   have no result (two passed the wall-clock limit and three ran out of memory), and 34
   were not run from X. From start-state seeds 11 and 23 the simulator ran only
-  `gcn_single`, and Verilator ran 15 short cases from seed 11 and 3 from seed 23. Every
-  run that ended passed, and the counter lines of each case agreed between the start
-  states of one simulator. Earlier runs from X found two faults, both fixed.
+  `gcn_single`, and Verilator ran the 8 shortest cases from seed 11 and 8 from
+  seed 23. Every run that ended passed, and the counter lines of each case agreed
+  between the start states of one simulator. Earlier runs from X found two faults, both fixed.
   The function unit's three `unique case` statements still warn once at time zero,
   before the first clock, on selects that are data registers loaded only with an input
   (its checker asserts the select known whenever an input is taken). See "Initial
