@@ -648,11 +648,20 @@ Testbench
        SLVERR and DECERR by address range, a write error range that first lets a set
        number of bursts pass, withheld reads that never return, the first read bursts
        of a range held until a set cycle, for ever, or a set number of cycles after
-       the first read of another range, the first write bursts of a range
+       the first read of another range, or until the watchdog probe releases them, the
+       first write bursts of a range
        left without a response, and reads answered a set number of cycles late. A host
        step can end a range between jobs. The cycle of the first read of a watched
        range is noted, for a host step that waits for it and for the check of graphs
        that start after an expiry.
+   * - watchdog probe (``tb_wdog_probe``)
+     - Bound into each engine. It follows the engine's computing wave by the compute
+       sequencer's state and the node count of the wave's pass context, counts the
+       wave's compute cycles outside the layer barrier, as the watchdog counts them for
+       a wave alone on its engine, and times each pass. It releases an aimed hold once
+       a wave of the aim's node count has counted the aim's cycles, and keeps the pass
+       lengths of the first other wave of that node count as the reference.
+       ``+wdog_probe_trace`` prints every state change.
    * - protocol checks (``tb_protocol_checker``)
      - Concurrent assertions on both ports, listed below.
    * - scoreboard (``tb_top_pkg``)
@@ -716,6 +725,12 @@ The scoreboard checks these.
 * A graph that the case marks (``early``) must not carry ``WATCHDOG`` when the first
   read of a watched range, whose error should record it, came more than a given number
   of cycles before the first ``WATCHDOG`` record.
+* An aimed hold (``aim``) must be released, and its wave must then stop in the aim's
+  pass, after at least one cycle of it and before the length that the reference wave
+  ran that pass to. The testbench prints both margins.
+* A triggered release that the case places after a graph's status record (``meet``,
+  kind 0) must come after it, and one that it places in a graph's load (kind 1) must
+  come after the first read of the graph's arrays and before its status record.
 * After the last job, ``STATUS`` is idle, ``TAIL`` equals ``HEAD``, ``CQ_PROD`` equals
   ``CQ_CONS``, the error log is empty and ``GENERATION`` is the last job's.
 
@@ -940,62 +955,62 @@ leads.
        again. A later fill takes the way that the orphan gave up.
      - passes (``run/sim``)
    * - ``wdog_compute_mid_chunk``
-     - Four stars of six nodes, each alone in its wave and with every edge into node 0,
-       run a two-layer program at width 32 whose second layer projects and routes in
-       one pass, with five 16-lane table ops in the message sequence and nine in the
-       update. One edge-table row of each star is held when the star fetches its layer
-       1 slot vectors. Three rows are released 300, 650 and 1,000 cycles before their
-       stars' expiries, and the fourth is never answered. Each release is timed from
-       the row's own first read, less the counted compute cycles that the star had
-       spent before that read in a run of the current design at seed 1 (37, 128 and
-       493 cycles). ``WDOG_MEM_TERM`` is 512, so the compute bound is 97,024 cycles
-       and every held lookup is answered or dropped within the encoding-cache checker's
-       100,000 cycles. Every star must carry ``WATCHDOG``, the three released ones
-       with detail 0x40000101 (compute, pass 1, layer 1) and the fourth with the
-       compute bit. Eight molecules share the job, and a second job of 16
-       graphs that pair with none is submitted at once, so every engine takes a wave
-       after the expiry, some of them loaded during the stall. Every other graph must
-       be bit-exact. ``MAC`` and ``CONV_MAC`` must count part of each released star's
-       layer 1 GEMM and none of the fourth star's, so a release that comes after its
-       star's expiry fails the case, as a release early enough for the star to finish
-       does.
-     - passes (``run/sim``). A copy whose first row is released 300 cycles after
-       that star's expiry fails at seed 1. All four detail words still read
-       0x40000101, but ``MAC`` reads 1,372,160, one below its range.
+     - Four stars of six to nine nodes, each alone in its wave and with every edge into
+       node 0, run a two-layer program at width 32 whose second layer projects and
+       routes in one pass, with five 16-lane table ops in the message sequence and nine
+       in the update. One edge-table row of each star is held when the star fetches its
+       layer 1 slot vectors. The watchdog probe releases the rows of the stars of six,
+       seven and eight nodes once each has counted its compute bound less 300, 650 and
+       1,000 cycles, and the fourth row is never answered. ``WDOG_MEM_TERM`` is 512, so
+       the compute bounds are 97,024 to 104,704 cycles. A first job runs a reference
+       star for each released star, a copy whose held edge takes a code that is never
+       held, and the probe takes the length of each pass from it. Every star must carry ``WATCHDOG``, the three released
+       ones with detail 0x40000101 (compute, pass 1, layer 1) and the fourth with the
+       compute bit, and each released star must stop inside pass 1 before its
+       reference's length of that pass (``aim``). Eight molecules of 12 to 20 nodes
+       share the stars' job, so no other wave has a star's node count, and a third job
+       of 16 graphs that pair with none is submitted at once, so every engine takes a
+       wave after the expiry, some of them loaded during the stall. Every other graph
+       must be bit-exact. ``MAC`` and ``CONV_MAC`` must count part of each released
+       star's layer 1 GEMM and none of the fourth star's.
+     - passes (``run/sim``), see Results
    * - ``wdog_flush_contention``
-     - The program of ``wdog_compute_mid_chunk`` on four stars of six nodes, each
-       alone in its wave and with one edge on an edge-table row of its own. Each row is
-       held from its first read until 300, 500, 700 and 900 cycles before the star's
-       expiry, so that the star expires inside its projecting and routing pass while
-       its GEMM rows, source pieces and destination pieces contend for the feature
-       memory. The release is timed from the row's read as for
-       ``wdog_compute_mid_chunk``, with the counted cycles before the read taken from
-       a run of the current design at seed 1 (18, 474, 120 and 487 cycles). A second
-       job of 24 graphs is loaded during the stall and must be bit-exact. Only four
-       rows are held, because each held fill keeps an MSHR of the encoding cache. Every star must carry
-       ``WATCHDOG`` with detail 0x40000101, and ``MAC`` must count part of every
-       star's layer 1 GEMM.
-     - passes (``run/sim``). A copy whose fourth row returns 300 cycles after that
-       star's expiry fails at seed 1 with ``MAC`` at 1,609,728, one below its range.
+     - The program of ``wdog_compute_mid_chunk`` on four stars of six to nine nodes,
+       each alone in its wave and with one edge on an edge-table row of its own. The
+       probe releases each row once its star has counted its compute bound less 300,
+       500, 700 and 900 cycles, so that the star expires inside its projecting and
+       routing pass while its GEMM rows, source pieces and destination pieces contend
+       for the feature memory. A first job runs a reference copy of each star. A
+       third job of 24 graphs is loaded during the stall and must be bit-exact. Only
+       four rows are held, because each held fill keeps an MSHR of the encoding cache.
+       Every star must carry ``WATCHDOG`` with detail 0x40000101 and stop inside pass
+       1 before its reference's length of that pass, and ``MAC`` must count part of
+       every star's layer 1 GEMM.
+     - passes (``run/sim``), see Results
    * - ``wdog_in_place``
-     - One GIN layer at width 32 (the routed pass, the in-place pass of the first
-       linear layer with its batch norm, and the second linear layer) on four stars of
-       six nodes, each alone in its wave on an engine of its own and with one edge on
-       an edge-table row of its own. ``WDOG_MEM_TERM`` is 512, so the compute bound is
-       144,512 cycles. Each row is held from its first read, when the star fetches its
-       layer 0 slot vectors, until 195 (stars 0 and 1) or 210 cycles (stars 2 and 3)
-       before the star's expiry. The release is timed from the row's read, less the
-       counted compute cycles before that read in a run of the current design at seed
-       1 (389, 1,320, 1,137 and 79 cycles). The in-place pass begins 103 to 123 cycles
-       after the slot vectors arrive and lasts 75 cycles. The memory answers every
-       burst after 100 cycles and never stalls a handshake, so that a row arrives after
-       its release as it did in the run that gave these figures. A second job of 24
-       graphs is loaded during the stall and must be bit-exact, so every engine's next
-       waves are checked. Every star must carry ``WATCHDOG`` with detail 0x40000100
-       (compute, pass 1, layer 0). The pass index moves on only when a pass ends, so an
-       expiry in the routed pass or in the second linear layer fails the case.
-     - passes in the simulator and fails in Verilator (a known failure), see
-       Results
+     - A projecting layer without edge vectors, then one GIN layer at width 32 (the
+       routed pass, the in-place pass of the first linear layer with its batch norm,
+       and the second linear layer), on four stars of six to nine nodes, each alone in
+       its wave and with one edge on an edge-table row of its own. The projecting layer
+       is there because the probe knows a wave by the node count of its pass context,
+       which the wave loads with its first pass. ``WDOG_MEM_TERM`` is 512, so the
+       compute bounds are 193,024 to 208,384 cycles. A first job runs a reference
+       star for each star, a copy whose held edge takes a code that is never held. Each
+       row is held from its first read, when the star fetches its layer 1 slot vectors,
+       until the star has counted its bound less a lead that the probe takes from the
+       reference in the same run: the routed pass, half the in-place pass and 61
+       cycles. The 61 cycles are the counted cycles from a release to the routed pass
+       (the slot vectors and a pass switch, 65 at seed 1 in the simulator) less the 4
+       that the probe counts past the bound. The in-place pass lasts 72 to 84 cycles
+       for these stars. The memory answers every burst after 100 cycles and never
+       stalls a handshake, so that the cycles from a release to the pass do not depend
+       on its random stream. A third job of 24 graphs is loaded during the stall and
+       must be bit-exact, so every engine's next waves are checked. Every star must carry
+       ``WATCHDOG`` with detail 0x40000201 (compute, pass 2, layer 1) and stop inside
+       pass 2 before its reference's length of that pass. The pass index moves on only
+       when a pass ends, so an expiry in the routed pass or in the second linear layer
+       fails the case on the detail word as well.
+     - passes in both simulators, see Results
    * - ``wdog_late_fill_same_slot``
      - GCN with ``WDOG_MEM_TERM`` at 1,024, in five jobs. A graph alone in its job
        expires in its load while its node 0 waits for a node-table row of group 0,
@@ -1008,8 +1023,12 @@ leads.
        expiry and the loads, so that a wave context
        reused lowest first has been loaded twice since the expiry and its load bit
        matches the expired wave's again. Both expired graphs carry ``WATCHDOG`` with the
-       load bit, and every other graph must be bit-exact.
-     - passes (``run/sim``)
+       load bit, and every other graph must be bit-exact. Each expired graph must have
+       its status record before its late fill is released, and every graph of the
+       loading job must have had its arrays read and have no status record at that
+       cycle (``meet``), so the case fails when the late fill misses the loading waves.
+       Which engine and wave context each wave takes is not checked.
+     - see Results
    * - ``gin_pairs``
      - Five-layer GIN at width 128 on ten graphs (eight molecules of 1 to 30 nodes that
        pair on the engines, one of 31 to 64 nodes, and a dense graph of 20 nodes and
@@ -2092,41 +2111,57 @@ times are long by a factor of two to eight.
      - The held graph faults in its load, and the second job, with two copies of the
        graph, completes at 62,606 cycles and matches.
    * - ``wdog_compute_mid_chunk``
-     - 58 s
-     - All four stars expire with detail 0x40000101 (compute, pass 1, layer 1), the
-       released ones at 99,524 to 99,952 cycles. ``MAC`` reads 1,378,304, the count with
-       the layer 1 GEMM of the three released stars and without that of the fourth, so
-       the released stars expired after their last pass had started. The first job
-       completes at 99,989 cycles and the second at 104,973, and every other graph
-       matches.
+     - 543 s, 358 s and 418 s at seeds 1, 2 and 3, on a machine loaded 25 to 30 times
+       over
+     - Passes at seeds 1, 2 and 3 in the simulator (``make run/sim/wdog_compute_mid_chunk
+       SEED=N``). All four stars expire with ``WATCHDOG``, the released ones with detail
+       0x40000101, and stop 270, 619 and 970 cycles after the start of pass 1 and 1,017,
+       902 and 705 cycles before its end at seed 1, within two cycles of that at the
+       other seeds. The run at seed 2 was made while the reference stars were still
+       drawn afresh instead of copied from their stars. ``MAC`` reads 1,543,168 and
+       1,559,552 at seeds 1 and 3, inside its range. The jobs complete by 118,145
+       cycles, and every other graph matches.
    * - ``wdog_flush_contention``
-     - 70 s
-     - All four stars expire with detail 0x40000101 at 99,376 to 100,030 cycles, and
-       ``MAC`` reads 1,615,872, the count with the layer 1 GEMM of every star. The
-       first job completes at 100,095 cycles and the second at 107,901, and its 24
-       graphs match.
+     - 134 s, 129 s and 159 s at seeds 1, 2 and 3
+     - Passes at seeds 1, 2 and 3 in the simulator (``make run/sim/wdog_flush_contention
+       SEED=N``). All four stars expire with detail 0x40000101 and stop 269, 470, 670
+       and 869 cycles after the start of pass 1 and 1,005 cycles or more before its end,
+       within two cycles of that at every seed. ``MAC`` reads 1,753,088, 1,693,696 and
+       1,654,784, each inside its range. The jobs complete by 117,711 cycles, and the
+       24 graphs of the third job match.
    * - ``wdog_in_place``
-     - 19 minutes, with the machine loaded six to ten times over
-     - Run in the simulator at seed 1 with a copy of the testbench's file list that
-       adds a monitor, bound into the engine sequencer, of the pass index and the
-       watchdog count. All four stars expire with detail 0x40000100 at 146,800 to
-       148,549 cycles, 0, 49, 37 and 28 cycles into their in-place pass, and their rows
-       arrived 92, 42, 54 and 63 cycles after their releases. Star 0 therefore expired
-       in the first cycle of its pass, in which its update stage started. The first job
-       completes at 148,596 cycles and the second at 149,372, and its 24 graphs match.
-       The run without the monitor (``make run/sim/wdog_in_place``) was stopped by
-       the simulator for lack of memory and has no result. In Verilator (39 minutes,
-       the command of ``run/vl/wdog_in_place`` on a model of the same design) the case
-       fails. Its random stream makes the held rows' reads come at 2,399 to 4,098
-       cycles, so the gaps differ. Stars 0 to 2 finish without expiring, star 3
-       expires in the routed pass with detail 0x40000000, and the 24 graphs of the
-       second job match.
+     - 263 s, 185 s and 1,470 s at seeds 1, 2 and 3 in the simulator, on a machine
+       loaded about 30 times over, and 2,308 s in Verilator
+     - Passes at seeds 1, 2 and 3 in the simulator (``make run/sim/wdog_in_place
+       SEED=N``). All four stars expire with detail 0x40000201 (compute, pass 2, layer
+       1). The leads that the probe took from the references ranged from 193 to 232
+       cycles, and at each seed the stars of six to nine nodes stopped 36, 50, 40 and
+       42 cycles after the start of the in-place pass and 36, 26, 40 and 42 cycles
+       before its end, so the least margin is 26 cycles. The references' routed pass
+       took 96 to 129 cycles, and the expiries did not move with it. The jobs complete
+       by 218,238 cycles, and the 24 graphs of the third job match. On a copy of the
+       case at seed 1 whose first star's offset is 0 (released 61 cycles late) and
+       second star's 150 (89 cycles early), the run fails with 12 errors. The first
+       star expires 74 cycles into the routed pass, with detail 0x40000101, and the
+       second finishes its program, records code 0 and writes its output, which the
+       probe shows as a wave that left compute in pass 3. In Verilator at seed 1
+       (``make run/vl/wdog_in_place``, 2,308 s of wall time on a loaded machine) the
+       case passes, with every expiry one cycle later in its pass than in the
+       simulator (37, 51, 41 and 43 cycles after the start, 35, 25, 39 and 41 before
+       the end).
    * - ``wdog_late_fill_same_slot``
-     - 4,074 s, with the machine loaded about eight times over
-     - With each late fill released from the loading job's own read, the two expired
-       graphs log ``WATCHDOG`` with detail 0x80000000 at 37,752 and 94,464 cycles. The
-       five jobs complete at 37,787, 57,008, 94,536, 103,668 and 124,853 cycles, and
-       all 24 other graphs match.
+     - 136 s, 200 s and 74 s at seeds 1, 2 and 3
+     - Passes at seeds 1, 2 and 3 in the simulator
+       (``make run/sim/wdog_late_fill_same_slot SEED=N``). The two expired graphs log
+       ``WATCHDOG`` with detail 0x80000000, 2,496 cycles or more before their late fills
+       are released. Every graph of each loading job had read its arrays 1,255 to 1,450
+       cycles before the release, and wrote its record 15,430 cycles or more after it.
+       The five jobs complete by 128,204 cycles,
+       and all 24 other graphs match. On a copy of the
+       case at seed 1 whose first late fill is released 40,000 cycles after the loading
+       job's read instead of 1,000, the run fails with 8 errors, one for each graph of
+       the loading job, whose records came at 57,232 to 57,969 cycles, before the
+       release at 79,426.
    * - ``gcn_float``
      - 61 s
      - Passes.

@@ -302,48 +302,49 @@ reason.
   Verilator's start state or memory timing shows in a longer case would not be seen by
   `make test`. A top-level run in the simulator takes about 2.4 GB, so eight of them
   beside the Verilator build fill the machine's memory.
-- `wdog_compute_mid_chunk` and `wdog_flush_contention` place their expiries inside a
-  pass by releasing held edge rows, because no port can stall a wave inside a chunk and
-  the compute bound keeps a pass that is not stalled far from expiring. Each release is
-  timed from the row's own first read, so a shift of the star's start moves it along,
-  but it also subtracts the compute cycles that the star had counted before that read,
-  and these gaps (18 to 493 cycles) are taken from a run of the current design at seed
-  1. The pass lasts about 1,350 cycles after a release, so the leads of 300 to 1,000
-  cycles keep each expiry well inside it. A larger change of the design's timing
-  or another seed can still move a release out of its pass, but the cases then fail.
-  In `wdog_compute_mid_chunk` every star must expire, the three
-  released ones with pass 1 and layer 1 in the detail word, and `MAC` must hold part
-  of each released star's layer 1 GEMM and none of the fourth star's. The detail word
-  alone cannot tell, because a star stalled before its last pass reports the same
-  pass and layer. No port shows whether the GEMM unit or the routed block held part of
-  a chunk at the flush.
-- `wdog_in_place` expires four stars inside the in-place pass of a one-layer GIN
-  program in the same way, but that pass lasts only 75 cycles for a star of six nodes.
-  At seed 1 in the simulator the stars expired 0, 49, 37 and 28 cycles into it, so star
-  0 has no margin, and a change of the design's timing by one cycle can move its expiry
-  into the routed pass before. The case then fails on the detail word, as it should,
-  but it must then be aimed again. The gaps and leads were measured in the simulator.
-  Verilator's random stream orders the stars' first reads differently (cycles 2,399 to
-  4,098 against 2,406 to 5,169), and the case fails there (`dv/known_failing.txt`). At
-  seed 1 stars 0 to 2 were released early enough to finish without expiring, and star
-  3 expired in the routed pass (detail 0x40000000). It runs in the simulator in
-  `make test`, where it passed in the last `.ci/run`, and in Verilator only in
-  `make test-top-vl`. The stars' expiry points were measured on the design before the
-  barrier lead and `wave_end`, and not again since.
-- `wdog_flush_contention` expires a star on every engine inside its projecting and
+- `wdog_compute_mid_chunk`, `wdog_flush_contention` and `wdog_in_place` place their
+  expiries inside a pass by holding an edge row of each star until a probe that the
+  testbench binds into every engine has seen the star count its compute bound less a
+  lead. No port can stall a wave inside a chunk, and the compute bound keeps a pass that
+  is not stalled far from expiring. The release follows the star's own count, so it
+  does not depend on the memory's random stream, and each released star must stop
+  inside its pass, before the length that a reference copy of the star ran that pass
+  to, as well as carry its pass and layer in the detail word. The probe follows the
+  compute sequencer's state encodings and the node count of its pass context, which
+  are internal to the RTL, so a change to either leaves the aims unreleased and the
+  cases fail. Its count leaves out only the barrier's cycles, which is exact for a
+  star alone on its engine, and at every expiry seen the wave left its pass when the
+  probe's count stood 4 cycles past the bound. The stars are told apart by node count,
+  which the generator keeps unique among the waves of a case, and the probe can read
+  it only after a wave's first pass, so `wdog_in_place` runs a projecting layer before
+  its GIN layer. No port shows whether the GEMM unit or the routed block held part of a
+  chunk at the flush.
+- The in-place pass of `wdog_in_place` lasts only 72 to 84 cycles for its stars, so
+  each lead is taken from the star's reference in the same run (the routed pass, half
+  the in-place pass and a fixed 61 cycles, measured at seed 1 in the simulator). A
+  change of the cycles between a release and the routed pass moves every expiry by
+  the same amount, and the case then fails and must be aimed again. At seeds 1 to 3
+  in the simulator and at seed 1 in Verilator, every star stopped 25 cycles or more
+  inside its pass (verification document, section Results). It passed in Verilator
+  (`make run/vl/wdog_in_place`, seed 1) and is no longer listed in
+  `dv/known_failing.txt`. `wdog_compute_mid_chunk`, `wdog_flush_contention` and
+  `wdog_late_fill_same_slot` were run in the simulator only, at seeds 1 to 3.
+- `wdog_flush_contention` expires a star on four engines inside its projecting and
   routing pass, and each engine's next waves must be bit-exact, but no port shows
   whether a GEMM, walker or loader read was queued at the flush. The drop of such
   reads is shown only by the feature memory testbench and its checker.
 - `wdog_late_fill_same_slot` cannot choose the engine or the wave context of a wave,
   because the specification does not say which one takes it. The case makes every
   engine load a new wave when the late fill returns, and its second half relies on wave
-  contexts being reused lowest first. Each late fill is released 1,000 cycles after the
-  loading job's first read of its own held row, so it meets the loading waves at any
-  seed and timing.
+  contexts being reused lowest first, which no port shows. Each late fill is released
+  1,000 cycles after the loading job's first read of its own held row, and the case
+  fails unless the expired graph has its record by then and every graph of the loading
+  job has read its arrays and has no record yet.
 - The tests compare the pass and layer of a `WATCHDOG` detail word for expiries in
   load and write-back, where both fields are zero, and for the released stars of
-  `wdog_compute_mid_chunk`. The model does not know which pass a wave in compute had
-  reached, so the other compute expiries are checked by their phase bit only.
+  `wdog_compute_mid_chunk`, `wdog_flush_contention` and `wdog_in_place`. The model
+  does not know which pass a wave in compute had reached, so the other compute
+  expiries are checked by their phase bit only.
 - A cache fill that never returns keeps its MSHR for good once it is orphaned, so the
   cache runs on with one MSHR fewer for each such fill (its way is freed). A fill that
   is closed to lookups because one waiter's wave expired keeps its MSHR the same way. The
