@@ -57,9 +57,9 @@ HELD_EDGE_ROWS = ((0, 4), (0, 3), (1, 5), (1, 4))
 
 # Each stalled star has a node count of its own, by which the watchdog probe knows its
 # wave. Its row is released once the wave has counted its compute bound less the lead,
-# so the release follows the star wherever its stall began. The pass lasts about 1,250
-# cycles after the slot vectors arrive, so these leads keep each expiry well inside it.
-# The fourth row is never answered.
+# so the release follows the star wherever its stall began. The pass starts about 35
+# counted cycles after a release and lasts 1,300 to 1,700 cycles for these stars, so
+# these leads keep each expiry well inside it. The fourth row is never answered.
 MID_CHUNK_NODES = (6, 7, 8, 9)
 MID_CHUNK_LEAD = (300, 650, 1_000)
 
