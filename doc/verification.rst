@@ -2112,7 +2112,7 @@ times are long by a factor of two to eight.
        graph, completes at 62,606 cycles and matches.
    * - ``wdog_compute_mid_chunk``
      - 543 s, 358 s and 418 s at seeds 1, 2 and 3, on a machine loaded 25 to 30 times
-       over
+       over, and 675 s in Verilator
      - Passes at seeds 1, 2 and 3 in the simulator (``make run/sim/wdog_compute_mid_chunk
        SEED=N``). All four stars expire with ``WATCHDOG``, the released ones with detail
        0x40000101, and stop 270, 619 and 970 cycles after the start of pass 1 and 1,017,
@@ -2120,7 +2120,10 @@ times are long by a factor of two to eight.
        other seeds. The run at seed 2 was made while the reference stars were still
        drawn afresh instead of copied from their stars. ``MAC`` reads 1,543,168 and
        1,559,552 at seeds 1 and 3, inside its range. The jobs complete by 118,145
-       cycles, and every other graph matches.
+       cycles, and every other graph matches. In Verilator at seed 1
+       (``make run/vl/wdog_compute_mid_chunk``) the case passes, with the released stars
+       stopped 269, 621 and 971 cycles after the start of pass 1 and 1,018, 900 and 704
+       before its end.
    * - ``wdog_flush_contention``
      - 134 s, 129 s and 159 s at seeds 1, 2 and 3
      - Passes at seeds 1, 2 and 3 in the simulator (``make run/sim/wdog_flush_contention
@@ -2131,13 +2134,15 @@ times are long by a factor of two to eight.
        24 graphs of the third job match.
    * - ``wdog_in_place``
      - 263 s, 185 s and 1,470 s at seeds 1, 2 and 3 in the simulator, on a machine
-       loaded about 30 times over, and 2,308 s in Verilator
-     - Passes at seeds 1, 2 and 3 in the simulator (``make run/sim/wdog_in_place
+       loaded about 30 times over, 68 to 134 s at seeds 4 to 7, and 2,308 s in
+       Verilator
+     - Passes at seeds 1 to 7 in the simulator (``make run/sim/wdog_in_place
        SEED=N``). All four stars expire with detail 0x40000201 (compute, pass 2, layer
        1). The leads that the probe took from the references ranged from 193 to 232
-       cycles, and at each seed the stars of six to nine nodes stopped 36, 50, 40 and
+       cycles, and at seeds 1 to 6 the stars of six to nine nodes stopped 36, 50, 40 and
        42 cycles after the start of the in-place pass and 36, 26, 40 and 42 cycles
-       before its end, so the least margin is 26 cycles. The references' routed pass
+       before its end. At seed 7 the star of eight nodes stopped 30 cycles after the
+       start and 50 before the end. The least margin is therefore 26 cycles. The references' routed pass
        took 96 to 129 cycles, and the expiries did not move with it. The jobs complete
        by 218,238 cycles, and the 24 graphs of the third job match. On a copy of the
        case at seed 1 whose first star's offset is 0 (released 61 cycles late) and

@@ -323,11 +323,12 @@ reason.
   each lead is taken from the star's reference in the same run (the routed pass, half
   the in-place pass and a fixed 61 cycles, measured at seed 1 in the simulator). A
   change of the cycles between a release and the routed pass moves every expiry by
-  the same amount, and the case then fails and must be aimed again. At seeds 1 to 3
+  the same amount, and the case then fails and must be aimed again. At seeds 1 to 7
   in the simulator and at seed 1 in Verilator, every star stopped 25 cycles or more
   inside its pass (verification document, section Results). It passed in Verilator
   (`make run/vl/wdog_in_place`, seed 1) and is no longer listed in
-  `dv/known_failing.txt`. `wdog_compute_mid_chunk`, `wdog_flush_contention` and
+  `dv/known_failing.txt`. `wdog_compute_mid_chunk` passed at seeds 1 to 3 in the
+  simulator and at seed 1 in Verilator. `wdog_flush_contention` and
   `wdog_late_fill_same_slot` were run in the simulator only, at seeds 1 to 3.
 - `wdog_flush_contention` expires a star on four engines inside its projecting and
   routing pass, and each engine's next waves must be bit-exact, but no port shows
