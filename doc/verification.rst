@@ -2125,13 +2125,16 @@ times are long by a factor of two to eight.
        stopped 269, 621 and 971 cycles after the start of pass 1 and 1,018, 900 and 704
        before its end.
    * - ``wdog_flush_contention``
-     - 134 s, 129 s and 159 s at seeds 1, 2 and 3
+     - 134 s, 129 s and 159 s at seeds 1, 2 and 3, and 613 s in Verilator
      - Passes at seeds 1, 2 and 3 in the simulator (``make run/sim/wdog_flush_contention
        SEED=N``). All four stars expire with detail 0x40000101 and stop 269, 470, 670
        and 869 cycles after the start of pass 1 and 1,005 cycles or more before its end,
        within two cycles of that at every seed. ``MAC`` reads 1,753,088, 1,693,696 and
        1,654,784, each inside its range. The jobs complete by 117,711 cycles, and the
-       24 graphs of the third job match.
+       24 graphs of the third job match. In Verilator at seed 1
+       (``make run/vl/wdog_flush_contention``) the case passes, with the stars stopped
+       271, 470, 670 and 870 cycles after the start of pass 1 and 1,005 or more before
+       its end.
    * - ``wdog_in_place``
      - 263 s, 185 s and 1,470 s at seeds 1, 2 and 3 in the simulator, on a machine
        loaded about 30 times over, 68 to 134 s at seeds 4 to 7, and 2,308 s in

@@ -327,9 +327,12 @@ reason.
   in the simulator and at seed 1 in Verilator, every star stopped 25 cycles or more
   inside its pass (verification document, section Results). It passed in Verilator
   (`make run/vl/wdog_in_place`, seed 1) and is no longer listed in
-  `dv/known_failing.txt`. `wdog_compute_mid_chunk` passed at seeds 1 to 3 in the
-  simulator and at seed 1 in Verilator. `wdog_flush_contention` and
-  `wdog_late_fill_same_slot` were run in the simulator only, at seeds 1 to 3.
+  `dv/known_failing.txt`. `wdog_compute_mid_chunk` and `wdog_flush_contention` passed
+  at seeds 1 to 3 in the simulator and at seed 1 in Verilator, and
+  `wdog_late_fill_same_slot` was run in the simulator only, at seeds 1 to 3. The
+  stars of `wdog_in_place` now stall for about 200,000 cycles, so the case runs about
+  218,000 cycles, and at seed 3 on a loaded machine the simulator took 1,470 s of the
+  case's limit of 1,800 s.
 - `wdog_flush_contention` expires a star on four engines inside its projecting and
   routing pass, and each engine's next waves must be bit-exact, but no port shows
   whether a GEMM, walker or loader read was queued at the flush. The drop of such
