@@ -191,7 +191,7 @@ TB_TIMEOUT_wdog_lost_fill ?= 1800
 TB_TIMEOUT_wdog_compute_mid_chunk ?= 1800
 TB_TIMEOUT_wdog_late_fill_same_slot ?= 1800
 TB_TIMEOUT_wdog_flush_contention ?= 1800
-TB_TIMEOUT_wdog_in_place ?= 1800
+TB_TIMEOUT_wdog_in_place ?= 3600
 
 # The lead cases run GIN and GAT jobs three or four times, and the others wait out an
 # expiry of about 90,000 cycles or load about 1,200 image tiles. On a machine loaded
