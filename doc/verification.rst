@@ -2340,10 +2340,21 @@ The first runs from X found two faults, both fixed:
        ``SIM_START=x``
      - pass
 
-The sweep of the current design ran on a machine loaded six to ten times over (a load
-average of 40 to 78 on 8 cores) and short of memory, three runs at a time. It is not
-complete. A run that the kernel or the simulator stopped for lack of memory, or that
-passed its wall-clock limit, has no result and is listed as not run.
+The sweep of the current design ran in two parts, both on a machine shared with other
+work. The first ran three runs at a time, while the load average stood at 40 to 78 on 8
+cores and memory was short. The second ran the cases not yet passed from X two at a
+time, shortest first by their times in the last whole run, while the load average stood
+at 10 to 41, so many cases took several times as long as there (``gcn_full`` 1,267 s
+against 134 s). Its wall-clock limit was 1,800 s for its first 15 cases and 3,600 s
+after that, in place of the limits of the make files (for example ``make -k -j2
+SIM_START=x BUILD=build/x TB_TIMEOUT=3600 run/sim/gcn_full``). A run from X held 1.9 to
+4.0 GB of memory at its peak (the peak resident size of the simulator's process,
+measured with GNU time). The make runs of ``program_random`` and ``gin_early_start``
+were stopped to raise the limit while their simulations went on, so their verdicts were
+read from their logs (``RESULT: PASS`` and exit status 0). The sweep is not complete. A
+run that the kernel or the simulator stopped for lack of memory, that passed its
+wall-clock limit, or that was still running when the sweep ended has no result and is
+listed as not run.
 
 .. list-table::
    :header-rows: 1
@@ -2352,22 +2363,42 @@ passed its wall-clock limit, has no result and is listed as not run.
    * - Start state
      - Outcome
    * - X, simulator
-     - 24 cases pass: ``fault_graph_checks``, ``fault_job_checks``,
-       ``fault_malformed``, ``gat_hub``, ``gat_large_logits``, ``gat_molecules``,
-       ``gcn_edge_saturate``, ``gcn_empty``, ``gcn_job_errors``, ``gcn_malformed``,
-       ``gcn_order``, ``gcn_single``, ``gcn_star``, ``gcn_wave_queue``, ``gcn_widths``,
-       ``gcn_window``, ``irq_coal_both``, ``irq_coal_count``, ``irq_coal_mask``,
-       ``irq_coal_service``, ``irq_coal_timer``, ``mpu_operands``, ``mpu_ops`` and
-       ``pna_hub``. Five have no result: ``fault_wdog_compute_pair`` and
-       ``fault_wdog_writeback`` passed the wall-clock limit of 900 s (the first at cycle
-       100,000 of its run), ``gcn_random1`` and ``mixed_models`` were stopped by the
-       kernel for lack of memory, and the simulator ran out of memory in
-       ``wdog_write_response``. The other 34 cases, ``top_regs`` and ``wdog_in_place``
-       among them, were not run from X on the current design.
+     - 65 cases pass: ``fault_bus_desc``, ``fault_bus_fill``, ``fault_bus_job``,
+       ``fault_bus_load``, ``fault_bus_weight``, ``fault_bus_write``,
+       ``fault_graph_checks``, ``fault_job_checks``, ``fault_malformed``,
+       ``fault_wdog_compute``, ``fault_wdog_load``, ``fault_weight_after_dispatch``,
+       ``fault_weight_before_dispatch``, ``gat_hub``, ``gat_large_logits``,
+       ``gat_molecules``, ``gcn_cache_groups``, ``gcn_desc_bus``,
+       ``gcn_edge_saturate``, ``gcn_empty``, ``gcn_full``, ``gcn_graph_errors``,
+       ``gcn_job_errors``, ``gcn_malformed``, ``gcn_order``, ``gcn_single``,
+       ``gcn_star``, ``gcn_tables``, ``gcn_watchdog``, ``gcn_wave_queue``,
+       ``gcn_widths``, ``gcn_window``, ``gin_early_start``, ``gin_empty_pair``,
+       ``gin_fused_bn``, ``gin_pairs``, ``gin_tables``, ``gin_vn_mean``,
+       ``gin_vn_sum``, ``irq_coal_both``, ``irq_coal_count``, ``irq_coal_mask``,
+       ``irq_coal_service``, ``irq_coal_timer``, ``lead_faults``,
+       ``lead_identical_gat``, ``lead_identical_gin``, ``lead_mid_job``,
+       ``lead_slot_wait``, ``lead_zero``, ``mpu_operands``, ``mpu_ops``,
+       ``mshr_held_fill``, ``pna_empty``, ``pna_hub``, ``pna_molecules``,
+       ``pna_star_layer``, ``program_random``, ``top_regs``,
+       ``wdog_compute_mid_chunk``, ``wdog_flush_contention``, ``wdog_in_place``,
+       ``wdog_late_fill``, ``wdog_late_fill_same_slot`` and ``wdog_lost_fill``. The
+       first part passed 24 of them and the second part 41. ``wave_end_fetch`` fails
+       from X for its known reason, with the same testbench lines as in the last whole
+       run (its graph's error-log record, read at cycle 94,024, gives ``WATCHDOG`` instead
+       of ``FILL_SLVERR``). ``gcn_random2`` was still running when the sweep ended, so it
+       has no result. The five cases without a result from the first part were not run
+       again, because the second part did not reach them before its end, so their peak
+       memory from X is not known. In the first part ``fault_wdog_compute_pair`` and
+       ``fault_wdog_writeback`` passed the wall-clock limit of 900 s (the first at
+       cycle 100,000 of its run), ``gcn_random1`` and ``mixed_models`` were stopped by
+       the kernel for lack of memory, and the simulator ran out of memory in
+       ``wdog_write_response``.
    * - seed 11, simulator
-     - ``gcn_single`` passes. No other case was run.
+     - ``gcn_single`` passes (first part). No other case was run, because the runs from
+       X took the second part's time.
    * - seed 23, simulator
-     - ``gcn_single`` passes. No other case was run.
+     - ``gcn_single`` passes (first part). No other case was run, because the runs from
+       X took the second part's time.
    * - seed 11, Verilator
      - 15 cases pass: ``gcn_edge_saturate``, ``gcn_empty``, ``gcn_job_errors``,
        ``gcn_order``, ``gcn_single``, ``gcn_star``, ``gcn_wave_queue``, ``gcn_widths``,
@@ -2377,11 +2408,16 @@ passed its wall-clock limit, has no result and is listed as not run.
    * - seed 23, Verilator
      - ``gcn_empty``, ``gcn_single`` and ``gcn_window`` pass. No other case was run.
 
-No run of the sweep failed on a check, and no case gave different counter lines from
-two start states in one simulator. ``gcn_single_start`` (seed 7) was not run. The counter lines of ``gcn_single`` agree
+No run of the sweep failed on a check but ``wave_end_fetch`` from X, and no case gave
+different counter lines from two start states in one simulator. ``gcn_single_start`` (seed 7) was not run. The counter lines of ``gcn_single`` agree
 from X and from seeds 11 and 23 in the simulator, and those of ``gcn_empty``,
 ``gcn_single`` and ``gcn_window`` from seeds 11 and 23 in Verilator. The Verilator runs
 used the command of ``run/vl/<case>`` with ``VL_START`` on a model of the same design
 built with the options of ``make test``. Every run from X prints the function unit's
 192 warnings at time zero (three statements in each of 64 MPUs) and no other warning or
 assertion.
+
+In the second part of the sweep, every case that passed from X ended with the same
+counter line as in the last whole run (``make test``, start-state seed 1, on the same
+RTL and testbench), and printed the same testbench lines with the same cycles
+(completions, error-log records and burst counts).

@@ -369,12 +369,14 @@ reason.
   property of that documented hold (`a_early_emit_waits_route`), not by a functional
   failure, so the hazard itself has no test. Two rows (M04 and M10) are waived as
   equivalent by reasoning, not by an equivalence proof.
-- The initial-state sweep is not complete. On a machine loaded up to ten times over and
-  short of memory, 24 of the 63 top-level cases passed from X in the simulator, 5 more
-  have no result (two passed the wall-clock limit and three ran out of memory), and 34
-  were not run from X. From start-state seeds 11 and 23 the simulator ran only
+- The initial-state sweep is not complete. On a shared machine loaded up to ten times
+  over, 65 of the 72 top-level cases passed from X in the simulator. Five have no
+  result from the sweep's first part (two passed the wall-clock limit and three ran
+  out of memory) and were not run again, `gcn_random2` was still running when the sweep
+  ended, and `wave_end_fetch` fails from X for its known reason, with the same lines
+  as from a two-state start. From start-state seeds 11 and 23 the simulator ran only
   `gcn_single`, and Verilator ran 15 short cases from seed 11 and 3 from seed 23. Every
-  run that ended passed, and the counter lines of each case agreed between the start
+  other run that ended passed, and the counter lines of each case agreed between the start
   states of one simulator. Earlier runs from X found two faults, both fixed.
   The function unit's three `unique case` statements still warn once at time zero,
   before the first clock, on selects that are data registers loaded only with an input
