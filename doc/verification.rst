@@ -2363,42 +2363,44 @@ listed as not run.
    * - Start state
      - Outcome
    * - X, simulator
-     - 65 cases pass: ``fault_bus_desc``, ``fault_bus_fill``, ``fault_bus_job``,
+     - 68 cases pass: ``fault_bus_desc``, ``fault_bus_fill``, ``fault_bus_job``,
        ``fault_bus_load``, ``fault_bus_weight``, ``fault_bus_write``,
        ``fault_graph_checks``, ``fault_job_checks``, ``fault_malformed``,
        ``fault_wdog_compute``, ``fault_wdog_load``, ``fault_weight_after_dispatch``,
        ``fault_weight_before_dispatch``, ``gat_hub``, ``gat_large_logits``,
        ``gat_molecules``, ``gcn_cache_groups``, ``gcn_desc_bus``,
        ``gcn_edge_saturate``, ``gcn_empty``, ``gcn_full``, ``gcn_graph_errors``,
-       ``gcn_job_errors``, ``gcn_malformed``, ``gcn_order``, ``gcn_single``,
-       ``gcn_star``, ``gcn_tables``, ``gcn_watchdog``, ``gcn_wave_queue``,
-       ``gcn_widths``, ``gcn_window``, ``gin_early_start``, ``gin_empty_pair``,
-       ``gin_fused_bn``, ``gin_pairs``, ``gin_tables``, ``gin_vn_mean``,
-       ``gin_vn_sum``, ``irq_coal_both``, ``irq_coal_count``, ``irq_coal_mask``,
-       ``irq_coal_service``, ``irq_coal_timer``, ``lead_faults``,
+       ``gcn_job_errors``, ``gcn_malformed``, ``gcn_order``, ``gcn_random1``,
+       ``gcn_random2``, ``gcn_single``, ``gcn_star``, ``gcn_tables``, ``gcn_watchdog``,
+       ``gcn_wave_queue``, ``gcn_widths``, ``gcn_window``, ``gin_early_start``,
+       ``gin_empty_pair``, ``gin_fused_bn``, ``gin_pairs``, ``gin_tables``,
+       ``gin_vn_mean``, ``gin_vn_sum``, ``irq_coal_both``, ``irq_coal_count``,
+       ``irq_coal_mask``, ``irq_coal_service``, ``irq_coal_timer``, ``lead_faults``,
        ``lead_identical_gat``, ``lead_identical_gin``, ``lead_mid_job``,
-       ``lead_slot_wait``, ``lead_zero``, ``mpu_operands``, ``mpu_ops``,
-       ``mshr_held_fill``, ``pna_empty``, ``pna_hub``, ``pna_molecules``,
+       ``lead_slot_wait``, ``lead_zero``, ``mixed_models``, ``mpu_operands``,
+       ``mpu_ops``, ``mshr_held_fill``, ``pna_empty``, ``pna_hub``, ``pna_molecules``,
        ``pna_star_layer``, ``program_random``, ``top_regs``,
        ``wdog_compute_mid_chunk``, ``wdog_flush_contention``, ``wdog_in_place``,
        ``wdog_late_fill``, ``wdog_late_fill_same_slot`` and ``wdog_lost_fill``. The
-       first part passed 24 of them and the second part 41. ``wave_end_fetch`` fails
+       first part passed 24 of them and the second part 44. ``wave_end_fetch`` fails
        from X for its known reason, with the same testbench lines as in the last whole
-       run (its graph's error-log record, read at cycle 94,024, gives ``WATCHDOG`` instead
-       of ``FILL_SLVERR``). ``gcn_random2`` was still running when the sweep ended, so it
-       has no result. The five cases without a result from the first part were not run
-       again, because the second part did not reach them before its end, so their peak
-       memory from X is not known. In the first part ``fault_wdog_compute_pair`` and
-       ``fault_wdog_writeback`` passed the wall-clock limit of 900 s (the first at
-       cycle 100,000 of its run), ``gcn_random1`` and ``mixed_models`` were stopped by
-       the kernel for lack of memory, and the simulator ran out of memory in
-       ``wdog_write_response``.
+       run (its graph's error-log record, read at cycle 94,024, gives ``WATCHDOG``
+       instead of ``FILL_SLVERR``). ``gcn_random1`` and ``mixed_models`` ran alone,
+       with 2.2 and 2.3 GB at their peak, and their lines equal those of a run of this
+       part from start-state seed 1. ``fault_wdog_compute_pair``,
+       ``fault_wdog_writeback`` and ``wdog_write_response`` were not run again, because
+       the second part did not reach them before its end. In the first part the first
+       two passed the wall-clock limit of 900 s (the first at cycle 100,000 of its
+       run), and the simulator ran out of memory in ``wdog_write_response``.
    * - seed 11, simulator
-     - ``gcn_single`` passes (first part). No other case was run, because the runs from
-       X took the second part's time.
+     - ``fault_wdog_compute``, ``gcn_single``, ``gcn_tables`` and ``irq_coal_count``
+       pass, ``gcn_single`` in the first part and the others in the second, with the
+       same lines as from X. No other case was run, because the runs from X took most
+       of the second part's time.
    * - seed 23, simulator
-     - ``gcn_single`` passes (first part). No other case was run, because the runs from
-       X took the second part's time.
+     - ``gcn_single``, ``gcn_tables`` and ``irq_coal_count`` pass, ``gcn_single`` in
+       the first part and the others in the second, with the same lines as from X. No
+       other case was run, because the runs from X took most of the second part's time.
    * - seed 11, Verilator
      - 15 cases pass: ``gcn_edge_saturate``, ``gcn_empty``, ``gcn_job_errors``,
        ``gcn_order``, ``gcn_single``, ``gcn_star``, ``gcn_wave_queue``, ``gcn_widths``,
@@ -2419,5 +2421,6 @@ assertion.
 
 In the second part of the sweep, every case that passed from X ended with the same
 counter line as in the last whole run (``make test``, start-state seed 1, on the same
-RTL and testbench), and printed the same testbench lines with the same cycles
+RTL and testbench) or, for ``gcn_random1`` and ``mixed_models``, as in a run of this
+part from seed 1, and printed the same testbench lines with the same cycles
 (completions, error-log records and burst counts).

@@ -370,14 +370,14 @@ reason.
   failure, so the hazard itself has no test. Two rows (M04 and M10) are waived as
   equivalent by reasoning, not by an equivalence proof.
 - The initial-state sweep is not complete. On a shared machine loaded up to ten times
-  over, 65 of the 72 top-level cases passed from X in the simulator. Five have no
-  result from the sweep's first part (two passed the wall-clock limit and three ran
-  out of memory) and were not run again, `gcn_random2` was still running when the sweep
-  ended, and `wave_end_fetch` fails from X for its known reason, with the same lines
-  as from a two-state start. From start-state seeds 11 and 23 the simulator ran only
-  `gcn_single`, and Verilator ran 15 short cases from seed 11 and 3 from seed 23. Every
-  other run that ended passed, and the counter lines of each case agreed between the start
-  states of one simulator. Earlier runs from X found two faults, both fixed.
+  over, 68 of the 72 top-level cases passed from X in the simulator. Three have no
+  result from the sweep's first part (two passed the wall-clock limit and one ran out
+  of memory) and were not run again, and `wave_end_fetch` fails from X for its known
+  reason, with the same lines as from a two-state start. From start-state seeds 11
+  and 23 the simulator ran only `gcn_single`, `gcn_tables`, `irq_coal_count` and
+  (seed 11) `fault_wdog_compute`, and Verilator ran 15 short cases from seed 11 and 3
+  from seed 23. Every other run that ended passed, and the counter lines of each case
+  agreed between the start states of one simulator. Earlier runs from X found two faults, both fixed.
   The function unit's three `unique case` statements still warn once at time zero,
   before the first clock, on selects that are data registers loaded only with an input
   (its checker asserts the select known whenever an input is taken). See "Initial
