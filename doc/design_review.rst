@@ -284,10 +284,10 @@ yet, and the known issues in the README list it.
        every response after a flush checked against a read made after it), feature
        memory checker assertions ``a_no_response_after_flush``, ``a_flush_empties``,
        ``a_flush_no_grant`` and ``a_flush_silent``, and top-level
-       ``wdog_flush_contention`` (a star on four engines resumes 300 to 900 cycles
-       before its expiry and expires inside its projecting and routing
-       pass, and each engine's next waves are bit-exact; no port shows whether a read
-       was queued at the flush)
+       ``wdog_flush_contention`` (a star on four engines is released when a probe of
+       its engine has counted its compute bound less a lead of 300 to 900 cycles,
+       must expire inside its projecting and routing pass, and each engine's next
+       waves are bit-exact; no port shows whether a read was queued at the flush)
    * - CR-3
      - A job whose first layer image failed before any of its graphs was recorded or
        dispatched wrote no status records, so the number of records depended on memory
