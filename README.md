@@ -251,6 +251,9 @@ reason.
   number at the width that two MPUs need), which are always zero there. Synthesis is
   expected to remove them, but no synthesis run has been made since, so the cell and
   timing figures above are from the design before the change.
+- `MPUS` takes 2, 4 or 8, not every count from 2 to 8, because the scatter picks a
+  node's MPU from the low bits of the node's number. The top stops elaboration with a
+  message for any other count.
 - The cases listed in `SHIPPED_SIZE_CASES` (`dv/model/gen_case.py`) refuse to run at a
   smaller size. The list was drawn from what each case checks, and the other cases
   have not all been run at a smaller size, so a case that is not listed can still rely
