@@ -13,3 +13,8 @@ hier_block -module "pgn_mpu_slots"
 // testbenches build the slots flat and count them.
 coverage_off -file "rtl/engine/routed/pgn_mpu_slots.sv"
 coverage_off -file "rtl/engine/routed/pgn_mpu_alu.sv"
+
+// Waive the record arbiter's request vector at two engines. With coverage counters in
+// the reduced top, Verilator takes the vector for one circular signal through the
+// arbiter's pick, though no bit depends on itself, and the warning stops the build.
+lint_off -rule UNOPTFLAT -file "rtl/cmd/pgn_cmd_record.sv"
