@@ -199,14 +199,16 @@ Measured results:
 Each line is a failing test, a missed target or a feature not yet built, with its
 reason.
 
-- The last `.ci/run` on a clean clone with an empty HOME ran on 8 cores of an otherwise
-  idle machine, on the design as it stands here but for documents and one change to
-  `make coverage`, which then failed on the cover points' exit status before reading
-  `dv/known_failing.txt`. With that change, `make coverage formal mutants` passed on
-  the same build folder. Lint, elaboration, `make test` and `make coverage` took
-  3,411 s, and `make formal` and `make mutants` 224 s more. `make test` gave 146 passed,
-  0 failed and 1 known failing (`wave_end_fetch`), `make formal` proved its 12 tasks,
-  and `make mutants` killed 28 of the 30 rows with 2 waived.
+- The last complete `.ci/run` (about 61 minutes on 8 cores of an idle machine) ran on
+  the design before the configurable top, the fill-error change, the new proofs and
+  the new shape of `make test`. A `.ci/run` of the design as it stands here but for
+  documents was started on a clean clone with an empty HOME on an idle machine and had
+  not ended when this was written: after 85 minutes, lint, elaboration and 72 of the
+  97 Verilator runs of `make test` (every unit testbench and both top-level builds
+  among them, and the three reduced-top cases) had passed, none had failed, and 25
+  short top-level cases, `make coverage`, `make formal` and `make mutants` were still
+  to run. On the same tree, `make formal` proved its 17 tasks and `make mutants`
+  killed 28 of the 30 rows with 2 waived, each run apart.
 - The in-place pass, the accumulating GEMM pass and its old-value reads, the feature
   memory's drop of a flushed unit's requests, the hold of an early GEMM's upstream count
   until its pass's route stage starts, the edge processor's abort of an ended wave's
@@ -328,25 +330,21 @@ reason.
   layout must place. `pgn_ram_1r1w` addresses a tile with the tile's own address
   width, so a shape with fewer words than its macro would read beyond the address
   port; the gather pads its stores to 32 words to avoid it.
-- `.ci/run` misses its aim of about 30 minutes. Its last run took about 61 minutes (see
-  the item above), when `make test` still ran every top-level case in the simulator.
-  `make test` now runs every top-level case in Verilator instead, on a model with line
-  and user coverage, and the simulator's top-level runs and the GIN batch moved to
-  `make test-top-sim` and `make perf-gin`. Computed from the measured speed, `.ci/run`
-  should take about 80 minutes on 8 cores (verification document, "Time of make
-  test"), because the top-level cases add up to about 5.3 M cycles and the model with
-  coverage runs about 224 cycles per CPU second in a loaded `make test` (36% slower
-  than without coverage, measured side by side on `gcn_window`). No whole `make test`
-  or `.ci/run` has run in this shape, so the figure is not measured. Most of a
-  top-level run goes to the eight engines' logic (verification document, "Verilator
-  speed"). Calling the slot library at the rising edge only gave no measurable gain on
-  the MPU testbench, and the assertion control checks do not come from `$assertoff`.
-  Turning line coverage off for the engine's files, which their unit testbenches
-  measure, made the engine testbench 22% faster, but it has not been built into the
-  top. Most top-level cases had never run in Verilator before this change (see "Time of
-  make test" for those that did). Run one by one at seed 1, 54 of the 72 cases had
-  passed in Verilator before this change and 18 had not run there (verification
-  document, section Initial state).
+- `.ci/run` misses its aim of about 30 minutes, and takes longer than before (more than
+  85 minutes, see the item above, against about 61). `make test` now runs every
+  top-level case in Verilator, on a model with line and user coverage, and the
+  simulator's top-level runs and the GIN batch moved to `make test-top-sim` and
+  `make perf-gin`, outside CI. The top-level cases add up to about 5.3 M cycles, and
+  the model with coverage runs about 224 cycles per CPU second (36% slower than without
+  coverage, measured side by side on `gcn_window`). Most of a top-level run goes to the
+  eight engines' logic (verification document, "Verilator speed"). Calling the slot
+  library at the rising edge only gave no measurable gain on the MPU testbench, and the
+  assertion control checks do not come from `$assertoff`. Turning line coverage off for
+  the engine's files made the engine testbench 22% faster, but it has not been built
+  into the top. The reduced top (two engines of two MPUs) runs about 2,050 cycles per
+  CPU second, ten times the shipped top, but the cases that need the shipped size
+  (`SHIPPED_SIZE_CASES`) cannot run on it, and no split of the cases between the two
+  sizes was tried.
 - `wdog_compute_mid_chunk`, `wdog_flush_contention` and `wdog_in_place` place their
   expiries inside a pass by holding an edge row of each star until a probe that the
   testbench binds into every engine has seen the star count its compute bound less a
