@@ -173,7 +173,7 @@ Measured results:
 | GEMM MAC utilization, first 128 graphs of the same batch, in-place program, at lead 1 and at the reset lead of 2 | 68.5% at lead 1, 71.1% at lead 2 | (no target on this subset) | `make perf-gin-128 LEAD=1`, `make perf-gin-128 LEAD=2` |
 | Barrier idle time, first 128 graphs, same program and leads | 12.3% at lead 1, 9.0% at lead 2 | (no target on this subset) | the same |
 | Encoding-cache hit rate at the top, first 128 graphs, same program and leads | 97.7% at both | (no target on this subset) | the same |
-| Line and branch coverage, unit testbenches of the last `.ci/run` and eight top-level runs in Verilator | 98.0% of lines and 97.8% of branches, every design file with procedural code measured, not yet taken over a whole `make test` | 90% of the RTL | the coverage report of `make coverage` on those coverage files |
+| Line and branch coverage, every unit testbench and top-level case of the last `make test` in Verilator | 98.6% of lines and 98.5% of branches of the measured files, every design file with procedural code measured | 90% of the RTL | `make coverage` after `make test` |
 | Formal proofs at small sizes | 15 of 17 tasks proved without a bound (the stream cells, the feature memory queue, the watchdog, the layer barrier's lead and progress rules at 2 engines, 2-layer jobs and every lead from 0 to 15, the memory engine's write bursts, ID limit and completions matched to their writes exactly once, the write-back's slot bound, one status record per taken record with the completion after its response, and the encoding cache's current-generation hits, waiters answered at most once and closed fills matching no lookup), the feature memory's ports to 14 cycles and the memory engine's read path to 16 cycles, MISS | every property proved | `make formal` |
 | Routed block at 2.5 ns, MPUs and gathers built once | 2.02 M cells, 385 k registers, -380 ps (-34 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
 | Feature memory at 2.5 ns | +93 ps (+72 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
@@ -199,16 +199,15 @@ Measured results:
 Each line is a failing test, a missed target or a feature not yet built, with its
 reason.
 
-- The last complete `.ci/run` (about 61 minutes on 8 cores of an idle machine) ran on
-  the design before the configurable top, the fill-error change, the new proofs and
-  the new shape of `make test`. A `.ci/run` of the design as it stands here but for
-  documents was started on a clean clone with an empty HOME on an idle machine and had
-  not ended when this was written: after 85 minutes, lint, elaboration and 72 of the
-  97 Verilator runs of `make test` (every unit testbench and both top-level builds
-  among them, and the three reduced-top cases) had passed, none had failed, and 25
-  short top-level cases, `make coverage`, `make formal` and `make mutants` were still
-  to run. On the same tree, `make formal` proved its 17 tasks and `make mutants`
-  killed 28 of the 30 rows with 2 waived, each run apart.
+- The last `.ci/run`, on a clean clone with an empty HOME on 8 cores of an otherwise
+  idle machine and on the design as it stands here but for documents, took about 91
+  minutes for lint, elaboration, `make test` and `make coverage`. `make test` gave 122
+  passed, 0 failed and 0 known failing, with every top-level case in Verilator.
+  `make coverage` gave 98.6% of lines and 98.5% of branches, and 15 of 200 cover-point
+  bins missed (listed in `dv/known_failing.txt`). `make formal` and `make mutants` of
+  that run had not ended when this was written. On the same tree, run apart,
+  `make formal` proved its 17 tasks and `make mutants` killed 28 of the 30 rows with 2
+  waived and none surviving.
 - The in-place pass, the accumulating GEMM pass and its old-value reads, the feature
   memory's drop of a flushed unit's requests, the hold of an early GEMM's upstream count
   until its pass's route stage starts, the edge processor's abort of an ended wave's
@@ -330,8 +329,9 @@ reason.
   layout must place. `pgn_ram_1r1w` addresses a tile with the tile's own address
   width, so a shape with fewer words than its macro would read beyond the address
   port; the gather pads its stores to 32 words to avoid it.
-- `.ci/run` misses its aim of about 30 minutes, and takes longer than before (more than
-  85 minutes, see the item above, against about 61). `make test` now runs every
+- `.ci/run` misses its aim of about 30 minutes, and takes longer than before (about 91
+  minutes before `make formal` and `make mutants`, see the item above, against about 61
+  for the whole run before). `make test` now runs every
   top-level case in Verilator, on a model with line and user coverage, and the
   simulator's top-level runs and the GIN batch moved to `make test-top-sim` and
   `make perf-gin`, outside CI. The top-level cases add up to about 5.3 M cycles, and
