@@ -200,14 +200,13 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 reason.
 
 - The last `.ci/run`, on a clean clone with an empty HOME on 8 cores of an otherwise
-  idle machine and on the design as it stands here but for documents, took about 91
-  minutes for lint, elaboration, `make test` and `make coverage`. `make test` gave 122
+  idle machine and on the design as it stands here but for documents, passed in
+  5,777 s (about 96 minutes), about 91 minutes of it for lint, elaboration, `make test`
+  and `make coverage`. `make test` gave 122
   passed, 0 failed and 0 known failing, with every top-level case in Verilator.
   `make coverage` gave 98.6% of lines and 98.5% of branches, and 15 of 200 cover-point
-  bins missed (listed in `dv/known_failing.txt`). `make formal` and `make mutants` of
-  that run had not ended when this was written. On the same tree, run apart,
-  `make formal` proved its 17 tasks and `make mutants` killed 28 of the 30 rows with 2
-  waived and none surviving.
+  bins missed (listed in `dv/known_failing.txt`). `make formal` proved its 17 tasks and
+  `make mutants` killed 28 of the 30 rows with 2 waived and none surviving.
 - The in-place pass, the accumulating GEMM pass and its old-value reads, the feature
   memory's drop of a flushed unit's requests, the hold of an early GEMM's upstream count
   until its pass's route stage starts, the edge processor's abort of an ended wave's
@@ -329,9 +328,8 @@ reason.
   layout must place. `pgn_ram_1r1w` addresses a tile with the tile's own address
   width, so a shape with fewer words than its macro would read beyond the address
   port; the gather pads its stores to 32 words to avoid it.
-- `.ci/run` misses its aim of about 30 minutes, and takes longer than before (about 91
-  minutes before `make formal` and `make mutants`, see the item above, against about 61
-  for the whole run before). `make test` now runs every
+- `.ci/run` misses its aim of about 30 minutes, and takes longer than before (5,777 s, see
+  the item above, against about 61 minutes before). `make test` now runs every
   top-level case in Verilator, on a model with line and user coverage, and the
   simulator's top-level runs and the GIN batch moved to `make test-top-sim` and
   `make perf-gin`, outside CI. The top-level cases add up to about 5.3 M cycles, and
