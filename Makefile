@@ -122,11 +122,19 @@ tools-check:
 lint: tools-check
 	@echo "lint: $(LINT_LISTS)"
 	@test -n "$(strip $(LINT_LISTS))" || { echo "lint: no file list"; exit 1; }
-	$(foreach list,$(LINT_LISTS),$(foreach entry,$(call lint_tops,$(basename $(notdir $(list)))),\
-	  @echo "lint: $(entry) ($(list))"$(\n)\
-	  @$(call VL_LINT,$(list) $(call lint_extra,$(basename $(notdir $(list)))),$(call shape_top,$(entry)),$(call shape_params,$(entry)))$(\n)\
-	  @$(call SLANG_LINT,$(list) $(call lint_extra,$(basename $(notdir $(list)))),$(call shape_top,$(entry)),$(call shape_params,$(entry)))$(\n)))
+	@$(MAKE) -k -j$(JOBS) -Otarget $(LINT_TARGETS) || { echo "lint: FAIL"; exit 1; }
 	@echo "lint: PASS"
+
+# One lint target for each shape of each list, so that the shapes run side by side
+lint_name = lint/$(basename $(notdir $(1)))/$(subst =,_,$(subst +,_,$(2)))
+define lint_entry
+$(call lint_name,$(1),$(2)): FORCE
+	@echo "lint: $(2) ($(1))"
+	@$$(call VL_LINT,$(1) $$(call lint_extra,$(basename $(notdir $(1)))),$$(call shape_top,$(2)),$$(call shape_params,$(2)))
+	@$$(call SLANG_LINT,$(1) $$(call lint_extra,$(basename $(notdir $(1)))),$$(call shape_top,$(2)),$$(call shape_params,$(2)))
+endef
+LINT_TARGETS := $(foreach list,$(LINT_LISTS),$(foreach entry,$(call lint_tops,$(basename $(notdir $(list)))),$(call lint_name,$(list),$(entry))))
+$(foreach list,$(LINT_LISTS),$(foreach entry,$(call lint_tops,$(basename $(notdir $(list)))),$(eval $(call lint_entry,$(list),$(entry)))))
 
 # Elaboration
 elab: tools-check
