@@ -1,4 +1,5 @@
-"""Top-level cases of accumulating and in-place passes."""
+"""Top-level cases of accumulating and in-place passes, and of ops and scalar values that
+the model programs leave out."""
 
 import numpy as np
 
@@ -6,6 +7,7 @@ import gcn_setup
 import pgn_asm as asm
 import pgn_gcn as gcn
 import pgn_gin as gin
+import pgn_layout as lay
 from cases_gin import gin_config, same_words, submit
 from gen_case import case, finish, new_case
 
@@ -281,4 +283,81 @@ def gin_empty_pair(seed):
         alone = submit(built, setup, [batch[index]], node_level=True)
         assert same_words(alone.graphs[0], together.graphs[index]), batch[index].name
     built.wait(1 + len(solo))
+    return finish(built, 1)
+
+
+# Message ops and aggregator and scalar pairs that no model program uses
+
+# The low two bits of an immediate also select the scalar value that SSC or DSC reads, so
+# each MUL's shift is picked for its value (12 and 16 read s0, 13 and 17 s1, 14 s2).
+COVER_PROGRAM = """\
+program regions=6 wpn=2 out_kind=node out_region=4 out_width=48
+layer image_offset={offset} image_tiles={tiles} edge_word_offset=0 edge_words=2
+pass gemm gemm_in=0 gemm_out=1 in_width=40 tile=0 shift=12 out_width=48
+pass route in_width=48 const={const} out_width=48 src=1 dst=1 out=2 agg=min
+    msg MUL T1, SRC, SSC, 16
+    msg NOP T1, T2
+    msg SHL T2, EDGE, 1
+    msg MIN T0, T1, T2
+    msg MUL T3, DST, DSC, 13
+    msg ADD T0, T0, T3
+    upd MUL T1, AGG, DSC, 14
+    upd ADD T2, SSC, ZERO, 3
+    upd SHL T2, T2, 4
+    upd ADD T0, T1, T2
+    upd ADD T0, T0, DST
+pass route in_width=48 const={const} out_width=48 src=2 dst=1 out=3 agg=std agg_shift=4
+    msg SUB T1, SRC, DST
+    msg MUL T0, T1, SSC, 14
+    msg ADD T2, DSC, ZERO, 3
+    msg SHL T2, T2, 3
+    msg NOP T0
+    msg ADD T0, T0, T2
+    msg MIN T0, T0, EDGE
+    upd MUL T1, AGG, DSC, 12
+    upd MUL T2, DST, SSC, 17
+    upd ADD T0, T1, T2
+    upd ADD T0, T0, C0
+pass route in_width=48 out_width=48 src=3 dst=2 out=4 agg=max
+    msg MUL T1, SRC, SSC, 14
+    msg ADD T2, DSC, ZERO, 3
+    msg SHL T2, T2, 2
+    msg ADD T0, T1, T2
+    upd ADD T0, AGG, DST
+"""
+
+
+@case
+def program_cover(seed):
+    """NOP, SHL and MIN in message sequences, and the min and std aggregators with every
+    scalar value, on small graphs, one without edges and one hub."""
+    built = new_case("program_cover", seed)
+    rng = gcn_setup.rng_for(seed, 304)
+    cfg = gcn.GcnConfig(node_width=40, hidden=48, graph_output=False)
+    params = gcn.make_params(rng, cfg)
+    table_addr, _, _ = built.tables(params["node_tables"], params["edge_tables"], cfg.node_width,
+                                    gcn.EDGE_ROW_WORDS, gcn.NODE_GROUPS)
+
+    # Place the first layer's weights and one constant vector
+    weights = gcn.gemm_tiles(rng, params["w0"])
+    constants = gcn.const_tile(rng, [rng.integers(-400, 401, 48)], 48)
+    images = [{"data": weights + constants}]
+    weight_base, offsets = built.weights(images)
+    text = COVER_PROGRAM.format(offset=offsets[0], tiles=len(images[0]["data"]) // 1024,
+                                const=len(weights) // 1024)
+    program, _ = asm.assemble(text)
+    program_addr = built.program(program)
+
+    # Run small graphs, one without edges and one hub of in-degree 39
+    batch = [gcn_setup.molecule(rng, int(n), name=f"molecule {n}") for n in (9, 22)]
+    batch += [gcn_setup.isolated(rng, 6, name="no edges"),
+              gcn_setup.star(rng, 40, 0, name="hub"),
+              gcn_setup.random_graph(rng, 24, 120, name="random 24")]
+    fields = built.job(program_addr, table_addr, weight_base, batch, 64 * 64 * 2)
+    built.enable()
+    expect = built.submit(fields)
+    for graph, result in zip(batch, expect.graphs):
+        assert result.outcomes[0].code == lay.ERR_NONE, graph.name
+        print(f"program_cover: {graph.name}, overflow flag {int(bool(result.outcomes[0].flag))}")
+    built.wait(1)
     return finish(built, 1)

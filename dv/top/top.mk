@@ -63,9 +63,11 @@ TOP_CASES += \
   fault_wdog_compute_pair \
   fault_wdog_writeback
 
-# Accumulating and in-place passes, and the early starts of the in-place GIN program
+# Accumulating and in-place passes, the early starts of the in-place GIN program, and the
+# message ops and aggregator and scalar pairs that no model program uses
 TOP_CASES += \
   program_random \
+  program_cover \
   gin_early_start \
   gin_empty_pair
 
@@ -172,6 +174,7 @@ TOP_LONGEST := \
   irq_coal_timer \
   gcn_single \
   irq_coal_count \
+  program_cover \
   fault_weight_before_dispatch \
   irq_coal_mask
 
