@@ -1308,6 +1308,16 @@ leads.
        and a GEMM-only pass right after an in-place pass, on molecules of 1 to 64 nodes
        and a random graph of 48 nodes and 400 edges.
      - passes (``run/sim``)
+   * - ``program_cover``
+     - One layer of a GEMM pass at width 48 and three routed passes with the min,
+       standard deviation and max aggregators. The message sequences hold ``NOP``,
+       ``SHL`` and ``MIN``, and the ops that read ``SSC`` or ``DSC`` take each of the
+       four scalar values under min and under standard deviation, and the log-degree and
+       degree values under max. The graphs are molecules of 9 and 22 nodes, six nodes
+       without edges, a star of 40 nodes whose centre receives 39 edges, and a random
+       graph of 24 nodes and 120 edges. Every node must be bit-exact.
+     - passes (``run/sim``, and ``run/vl`` at two engines of two MPUs), see Cover
+       points measured
    * - ``lead_zero``
      - ``BARRIER_LEAD`` written 0, 0x1F, 0x10, 0xFFFFFFF7 and 0 must read 1, 15, 1, 7
        and 1. A GCN job with a graph-level output (three layers) then runs at the lead
@@ -2184,10 +2194,13 @@ hit for each point at its end, once for every bound instance.
    * - ``cg_op``, the ops within ``msg_len`` and ``upd_len`` of each pass
      - Every opcode, crossed with the message and update sequence.
      - ``mpu_ops``, ``mpu_operands``, ``gat_molecules``, ``pna_molecules``,
-       ``program_random``
+       ``program_random``, ``program_cover`` (``NOP``, ``SHL`` and ``MIN`` in a
+       message sequence)
    * - ``cg_scaler``, ops of a routed pass that read ``SSC`` or ``DSC``
      - The pass's aggregator crossed with the scalar value read (s0 to s3).
-     - ``pna_molecules``, ``pna_empty``, ``gcn_single``, ``gat_molecules``
+     - ``pna_molecules``, ``pna_empty``, ``gcn_single``, ``gat_molecules``,
+       ``program_cover`` (min and standard deviation with every value, max with s2
+       and s3)
    * - ``cg_aggregator``, each aggregate that a gather unit returns
      - Sum, min, max, mean and standard deviation.
      - ``mpu_ops``, ``pna_molecules``, the MPU testbench
@@ -2264,9 +2277,7 @@ gives the largest share that one instance reached in ``gcn_single``, ``top_regs`
 top's Verilator model now counts the covergroups. Merged with the eight top-level runs
 in Verilator of the section Coverage, the unit testbenches' files give all 18
 covergroups measured and 53 of their 200 bins missed, because most cases meant for
-those bins were not run.
-No whole ``make test`` has counted them yet, so the table still shows the earlier
-sources.
+those bins were not run. The table below shows those earlier runs.
 
 .. list-table::
    :header-rows: 1
@@ -2319,6 +2330,22 @@ sources.
 
 The bin for a row maximum above the EXP range counts every max aggregate, not only a
 GAT logit, so the MPU testbench hits it with its random messages.
+
+The last whole ``make test``, with every top-level case in Verilator at the shipped
+size, left 15 of the 200 bins never hit. They are ``MIN``, ``NOP`` and ``SHL`` in a
+message sequence, the min and standard deviation aggregators of ``cg_scaler`` alone and
+crossed with each of the four scalar values, and max crossed with s2 and s3. The
+specification allows each of them in a routed pass, so none is excluded, and
+``program_cover`` was written for them. Its run in Verilator at two engines of two MPUs
+(``make TOP_ENGINES=2 TOP_MPUS=2 run/vl/program_cover``, seed 1, 15,198 cycles,
+passing) hits all 15, as ``dv/scripts/cover_points.py`` printed from its own coverage
+file, and so do its runs at seeds 2 to 4. Its run in the simulator at the shipped size
+(``make run/sim/program_cover`` with ``+cover_report``, seed 1, 13,999 cycles) passes,
+and each of the three engines that ran a wave reports 9 of the 32 op and sequence
+pairs and 10 of the 20 aggregator and scaler pairs, which are the pairs that its
+program holds. No whole ``make test`` with ``program_cover`` has run yet, so that every
+bin is now hit follows from the last one and this case's own run, and has not been
+measured in one run.
 
 The runs also count these cases themselves, outside the covergroups.
 

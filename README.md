@@ -174,6 +174,7 @@ Measured results:
 | Barrier idle time, first 128 graphs, same program and leads | 12.3% at lead 1, 9.0% at lead 2 | (no target on this subset) | the same |
 | Encoding-cache hit rate at the top, first 128 graphs, same program and leads | 97.7% at both | (no target on this subset) | the same |
 | Line and branch coverage, every unit testbench and top-level case of the last `make test` in Verilator | 98.6% of lines and 98.5% of branches of the measured files, every design file with procedural code measured | 90% of the RTL | `make coverage` after `make test` |
+| Cover points of the test plan | 183 of 200 bins hit and 2 excluded with their reasons by the last `make test`, and the other 15 hit by `program_cover` alone (two engines of two MPUs, seed 1) | every bin hit | `make coverage` after `make test`, and `make TOP_ENGINES=2 TOP_MPUS=2 run/vl/program_cover` with `dv/scripts/cover_points.py` on its coverage file |
 | Formal proofs at small sizes | 15 of 17 tasks proved without a bound (the stream cells, the feature memory queue, the watchdog, the layer barrier's lead and progress rules at 2 engines, 2-layer jobs and every lead from 0 to 15, the memory engine's write bursts, ID limit and completions matched to their writes exactly once, the write-back's slot bound, one status record per taken record with the completion after its response, and the encoding cache's current-generation hits, waiters answered at most once and closed fills matching no lookup), the feature memory's ports to 14 cycles and the memory engine's read path to 16 cycles, MISS | every property proved | `make formal` |
 | Routed block at 2.5 ns, MPUs and gathers built once | 2.02 M cells, 385 k registers, -380 ps (-34 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
 | Feature memory at 2.5 ns | +93 ps (+72 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
@@ -205,8 +206,9 @@ reason.
   and `make coverage`. `make test` gave 122
   passed, 0 failed and 0 known failing, with every top-level case in Verilator.
   `make coverage` gave 98.6% of lines and 98.5% of branches, and 15 of 200 cover-point
-  bins missed (listed in `dv/known_failing.txt`). `make formal` proved its 17 tasks and
-  `make mutants` killed 28 of the 30 rows with 2 waived and none surviving.
+  bins missed, which `program_cover` now hits (see the cover points below). `make formal`
+  proved its 17 tasks and `make mutants` killed 28 of the 30 rows with 2 waived and
+  none surviving.
 - The in-place pass, the accumulating GEMM pass and its old-value reads, the feature
   memory's drop of a flushed unit's requests, the hold of an early GEMM's upstream count
   until its pass's route stage starts, the edge processor's abort of an ended wave's
@@ -443,12 +445,15 @@ reason.
   coverage file, so the known failing top-level cases add nothing. Checkers, packages,
   interfaces and the macro models are left out, each with its reason.
 - The test plan's cover points (`dv/cover`, listed in the verification document's
-  section Cover points) are reported by `make coverage`, bin by bin, and the check is
-  listed in `dv/known_failing.txt`, so it does not stop CI. The top's model now counts
-  the covergroups, and with eight top-level runs beside the unit testbenches all 18
-  covergroups are measured and 53 of 200 bins are missed. Which
-  bins a whole `make test` leaves missed is not known, because none has run with the
-  top's coverage.
+  section Cover points) are reported by `make coverage`, bin by bin, and it fails on a
+  bin never hit. The last whole `make test` left 15 of 200 bins never hit: `MIN`,
+  `NOP` and `SHL` in a message sequence, the min and standard deviation aggregators
+  with each scalar value, and max with s2 and s3. The specification allows
+  all of them, so none is excluded. `program_cover` hits all 15 in its own run in
+  Verilator at two engines of two MPUs (`make TOP_ENGINES=2 TOP_MPUS=2
+  run/vl/program_cover`), so the check is no longer listed in `dv/known_failing.txt`.
+  No whole `make test` with that case has run yet, so a `make coverage` whose cover
+  points all pass has not been seen.
 - The formal proofs (`make formal`) miss their goal. The stream cells (the FIFO in all
   three forms, the skid buffer, the arbiter, the credit counter), the feature memory
   queue and the watchdog are proved without a bound, the watchdog's bound arithmetic
