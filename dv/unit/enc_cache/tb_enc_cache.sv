@@ -1577,6 +1577,274 @@ module tb_enc_cache;
     drain("held fill");
   endtask
 
+  // Find the MSHR that fills for exactly the given ports and still reads its rows
+  function automatic int held_mshr(input logic [Ports-1:0] ports);
+    held_mshr = -1;
+    for (int unsigned mshr = 0; mshr < CACHE_MSHRS; mshr++) begin
+      if (dut.u_mshr.phase_q[mshr] == pgn_enc_cache_pkg::MSHR_FILL &&
+          dut.mshr_waiting[mshr] == ports) begin
+        held_mshr = mshr;
+      end
+    end
+  endfunction
+
+  // A table of one node attribute in one group, so that a key reads one row
+  function automatic table_cfg_t one_row_config(input int unsigned vocab);
+    table_cfg_t cfg;
+    cfg = make_config(2, 1, 64, 1, 2, vocab, vocab);
+    cfg.groups[0].count = 3'd1;
+    cfg.groups[0].attrs = '{default: 4'd0};
+    return cfg;
+  endfunction
+
+  // Hold the row that a one-row node key reads
+  task automatic hold_row(input table_cfg_t cfg, input codes_t codes);
+    longint unsigned row;
+    int unsigned     row_beats;
+    row_beats = (int'(cfg.node_width) + Lanes - 1) / Lanes;
+    row = (longint'(cfg.node_tables[0].base) / BEAT_BYTES) + longint'(codes[0]) * row_beats;
+    u_memory.hold_low = row;
+    u_memory.hold_high = row + row_beats;
+    u_memory.hold_count = 1;
+  endtask
+
+  // A fill held while 16 epochs start, so that the epoch of its key comes round again
+  // under a new table. The new table's lookup of the same codes must read its own rows
+  // and not merge into the held fill, and the held fill must answer its own waiter with
+  // the old table and install nothing.
+  task automatic phase_epoch_wrap();
+    table_cfg_t       old_cfg;
+    table_cfg_t       new_cfg;
+    lookup_t          old_lookup;
+    lookup_t          new_lookup;
+    codes_t           codes;
+    logic       [3:0] held_epoch;
+    int               held;
+    bit               settled;
+    bit               hit;
+
+    $display("tb_enc_cache: a fill held while the epoch wraps under a new table");
+    old_cfg = one_row_config(40);
+    load_table(0, old_cfg);
+    start_epoch(0);
+    clear_counts();
+    min_latency = 20;
+    max_latency = 200;
+    ready_percent = 90;
+    gap_percent = 10;
+
+    // Port 0 waits on a fill whose row is held
+    codes = '0;
+    codes[0] = 16'd5;
+    old_lookup = make_lookup(0, KIND_NODE, 0, codes);
+    hold_row(old_cfg, codes);
+    lookup_wave[0] = 3'd1;
+    queue[0].push_back(old_lookup);
+    repeat (400) @(posedge clk);
+    held = held_mshr(Ports'(1));
+    if (held < 0) begin
+      error("epoch wrap: no MSHR holds the fill of port 0");
+      return;
+    end
+    held_epoch = old_lookup.epoch;
+
+    // Fifteen epochs start in the other slot, then a new table there takes the held epoch
+    for (int unsigned index = 0; index < 15; index++) begin
+      load_table(1, one_row_config(40));
+      start_epoch(1);
+    end
+    new_cfg = one_row_config(40);
+    load_table(1, new_cfg);
+    start_epoch(1);
+    $display("tb_enc_cache: MSHR %0d holds epoch %0d, the new table's epoch is %0d", held,
+             held_epoch, job_slot_epoch[1]);
+    if (job_slot_epoch[1] != held_epoch) begin
+      error("epoch wrap: the epoch did not come round to the held fill's");
+    end
+
+    // The new table's lookup of the same codes is answered while the old fill is held
+    new_lookup = make_lookup(1, KIND_NODE, 0, codes);
+    watched_mshr = held;
+    watched_merges = 0;
+    watching = 1'b1;
+    lookup_wave[1] = 3'd2;
+    queue[1].push_back(new_lookup);
+    settle(0, 20000, settled);
+    watching = 1'b0;
+    if (!settled) begin
+      error("epoch wrap: the new table's lookup waits on the held fill of the old table");
+    end
+    if (watched_merges != 0) begin
+      error($sformatf("epoch wrap: %0d lookups merged into the held MSHR %0d", watched_merges, held
+            ));
+    end
+
+    // Release the held row: port 0 gets the old table's sum, and nothing is installed
+    u_memory.hold_release = 1'b1;
+    drain("epoch wrap");
+    report("epoch wrap");
+    if (count_ok != 2 || count_failed != 0) begin
+      error($sformatf(
+            "epoch wrap: %0d answered and %0d failed, expected 2 and 0", count_ok, count_failed));
+    end
+    if (dut.mshr_busy[held]) begin
+      error($sformatf("epoch wrap: MSHR %0d is still busy after its read returned", held));
+    end
+
+    // Every port now hits the new table's entry
+    clear_counts();
+    for (int unsigned port = 0; port < Ports; port++) begin
+      lookup_wave[port] = 3'd3;
+      single_lookup(port, new_lookup, hit);
+      if (!hit) begin
+        error($sformatf("epoch wrap: port %0d missed the new table's entry", port));
+      end
+    end
+    drain("epoch wrap");
+    report("epoch wrap, hits");
+  endtask
+
+  // Hits of one entry, counted while watching_entry is set
+  bit          watching_entry = 1'b0;
+  int unsigned watched_entry = 0;
+  int unsigned entry_hits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && watching_entry && dut.hit_valid && dut.hit_job.entry == watched_entry) begin
+      entry_hits++;
+    end
+  end
+
+  // A fill closed by an expired wave while another waiter stays, and the new fill of the
+  // same key, both install in one set. The closed fill takes the set's highest way, which
+  // a hit reads first, so that every later lookup of the key reads the older of the two
+  // and must get the table's sum.
+  task automatic phase_two_ways();
+    table_cfg_t        cfg;
+    lookup_t           lookup;
+    codes_t            codes;
+    codes_t            other;
+    logic        [3:0] set;
+    int                held;
+    int unsigned       older_entry;
+    int unsigned       found;
+    int unsigned       ways;
+    bit                settled;
+    bit                hit;
+
+    $display("tb_enc_cache: a closed fill and the new fill of its key install in two ways");
+    cfg = one_row_config(400);
+    load_table(0, cfg);
+    start_epoch(0);
+    clear_counts();
+    min_latency = 20;
+    max_latency = 200;
+    ready_percent = 90;
+    gap_percent = 10;
+
+    // Three other keys take ways 0 to 2 of the key's set, which the new epoch left empty
+    codes = '0;
+    codes[0] = 16'd9;
+    set = key_set(KIND_NODE, 3'd0, codes);
+    found = 0;
+    lookup_wave[0] = 3'd1;
+    for (int unsigned code = 10; code < 400 && found < 3; code++) begin
+      other = '0;
+      other[0] = 16'(code);
+      if (key_set(KIND_NODE, 3'd0, other) == set) begin
+        single_lookup(0, make_lookup(0, KIND_NODE, 0, other), hit);
+        found++;
+      end
+    end
+    if (found < 3) begin
+      error("two ways: three other keys of the set not found");
+      return;
+    end
+    clear_counts();
+
+    // Ports 0 and 1 wait on a fill whose row is held
+    lookup = make_lookup(0, KIND_NODE, 0, codes);
+    lookup.offset = 0;
+    lookup.count = entry_words(cfg, KIND_NODE);
+    hold_row(cfg, codes);
+    lookup_wave[0] = 3'd3;
+    lookup_wave[1] = 3'd4;
+    queue[0].push_back(lookup);
+    queue[1].push_back(lookup);
+    repeat (400) @(posedge clk);
+    held = held_mshr(Ports'(3));
+    if (held < 0) begin
+      error("two ways: no MSHR holds the fill of ports 0 and 1");
+      return;
+    end
+    older_entry = dut.mshr_entry[held];
+    $display("tb_enc_cache: MSHR %0d fills entry %0d (set %0d, way %0d) for ports 0 and 1", held,
+             older_entry, set, older_entry % CACHE_WAYS);
+    if (older_entry % CACHE_WAYS != CACHE_WAYS - 1) begin
+      error("two ways: the held fill did not take the set's highest way");
+    end
+
+    // Expire the wave of port 0, which closes the fill
+    drv_kill_wave[0] <= 3'd3;
+    drv_kill <= Ports'(1);
+    @(posedge clk);
+    drv_kill <= '0;
+    repeat (2) @(posedge clk);
+    for (int unsigned tag = 0; tag < Tags; tag++) begin
+      if (pending[0][tag].active) release_tag(0, tag);
+    end
+
+    // Port 2 misses, and its own fill installs while the closed one is held
+    lookup_wave[2] = 3'd5;
+    queue[2].push_back(lookup);
+    settle(1, 20000, settled);
+    if (!settled) begin
+      error("two ways: the new fill was not answered while the closed one was held");
+    end
+
+    // Release the closed fill, which answers port 1 and installs too
+    u_memory.hold_release = 1'b1;
+    drain("two ways");
+    report("two ways");
+    if (count_ok != 2 || count_failed != 0) begin
+      error($sformatf(
+            "two ways: %0d answered and %0d failed, expected 2 and 0", count_ok, count_failed));
+    end
+    ways = 0;
+    for (int unsigned way = 0; way < CACHE_WAYS; way++) begin
+      pgn_enc_cache_pkg::cache_key_t tag;
+      tag = dut.u_lookup.tags_q[{set, 2'(way)}];
+      if (dut.u_lookup.valid_q[{set, 2'(way)}] && tag.kind == KIND_NODE && tag.group == '0 &&
+          tag.codes == codes && tag.epoch == lookup.epoch) begin
+        $display("tb_enc_cache: way %0d of set %0d holds the key", way, set);
+        ways++;
+      end
+    end
+    if (ways != 2) begin
+      error($sformatf("two ways: %0d ways hold the key, so the case did not reach its aim", ways));
+    end
+
+    // Every port hits the key in the older fill's way, with the table's sum
+    clear_counts();
+    watched_entry = older_entry;
+    entry_hits = 0;
+    watching_entry = 1'b1;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      lookup_wave[port] = 3'd6;
+      single_lookup(port, lookup, hit);
+      if (!hit) begin
+        error($sformatf("two ways: port %0d missed the key", port));
+      end
+    end
+    watching_entry = 1'b0;
+    drain("two ways");
+    report("two ways, hits");
+    $display("tb_enc_cache: %0d of %0d hits read the older fill's way", entry_hits, Ports);
+    if (entry_hits != Ports) begin
+      error("two ways: the hits did not all read the older fill's way");
+    end
+  endtask
+
   // Run
   initial begin
     int unsigned seed;
@@ -1603,6 +1871,8 @@ module tb_enc_cache;
     phase_random();
     phase_reset();
     phase_hit_rate(graphs);
+    phase_epoch_wrap();
+    phase_two_ways();
 
     // Each leaves an MSHR held for good, so they run last
     phase_orphan();

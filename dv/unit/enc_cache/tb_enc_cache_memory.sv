@@ -28,15 +28,19 @@ module tb_enc_cache_memory
     int unsigned          sent;
     logic [MEM_TAG_W-1:0] tag;
     longint unsigned      due;
+    bit                   held;
   } burst_t;
 
-  burst_t          bursts         [$];
+  burst_t          bursts              [$];
   longint unsigned cycle;
 
   // The first hold_count bursts that touch beats hold_low to hold_high never answer
   int unsigned     hold_count = 0;
   longint unsigned hold_low = 0;
   longint unsigned hold_high = 0;
+
+  // Setting hold_release answers the held bursts from the next cycle on
+  bit              hold_release = 1'b0;
 
   // Split a request into bursts of up to 16 beats within a 4 KiB page
   task automatic accept_request(input longint unsigned addr, input int unsigned length,
@@ -56,8 +60,10 @@ module tb_enc_cache_memory
       burst.sent = 0;
       burst.tag  = tag;
       burst.due  = cycle + min_latency + $urandom_range(max_latency - min_latency);
+      burst.held = 1'b0;
       if (hold_count > 0 && burst.addr < hold_high && burst.addr + burst.length > hold_low) begin
-        burst.due = '1;
+        burst.due  = '1;
+        burst.held = 1'b1;
         hold_count--;
       end
       bursts.push_back(burst);
@@ -79,6 +85,17 @@ module tb_enc_cache_memory
       int              chosen;
       longint unsigned beat_addr;
       cycle <= cycle + 1;
+
+      // Release the held bursts
+      if (hold_release) begin
+        foreach (bursts[index]) begin
+          if (bursts[index].held) begin
+            bursts[index].due  = cycle + 1;
+            bursts[index].held = 1'b0;
+          end
+        end
+        hold_release = 1'b0;
+      end
 
       // Requests
       if (rd.req_valid && rd.req_ready) begin
