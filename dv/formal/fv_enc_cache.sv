@@ -302,8 +302,10 @@ module fv_enc_cache
         logic [PORTS-1:0] left;
         left = pending[mshr] & ~(delivered[mshr] | errored[mshr] | dropped[mshr]);
 
-        // A dropped waiter closes its fill, and a fill left without waiters is orphaned
-        if (dropped[mshr] != '0 || (filling[mshr] && (left == '0))) begin
+        // A dropped waiter closes its fill, and a fill left without waiters is orphaned. A
+        // stale fill whose epoch is current again is closed too.
+        if (dropped[mshr] != '0 || (filling[mshr] && (left == '0)) ||
+            (!current[mshr] && (mshr_key[mshr].epoch == current_epoch))) begin
           closed[mshr] <= 1'b1;
         end
         if (fill_done_valid && (fill_done_mshr == MSHR_W'(mshr))) begin
@@ -451,6 +453,13 @@ module fv_enc_cache
     a_closed_no_match :
     assert property (@(posedge clk) !started || !rst_n || !u_lookup.mshr_match[mshr] ||
                      !closed[mshr]);
+
+    // A lookup of the current epoch merges only into a fill of the current generation,
+    // whatever epochs started since the fill was allocated
+    a_merge_current :
+    assert property (@(posedge clk) !started || !rst_n ||
+                     !(merge_valid && (merge_mshr == MSHR_W'(mshr))) ||
+                     (mshr_key[mshr].epoch != current_epoch) || current[mshr]);
   end
 
 endmodule

@@ -75,6 +75,7 @@ module pgn_enc_cache_mshr
   logic        [ CACHE_MSHRS-1:0]                   orphan_q;
   logic        [ CACHE_MSHRS-1:0]                   closed_q;
   logic        [ CACHE_MSHRS-1:0]                   expiring;
+  logic        [ CACHE_MSHRS-1:0]                   reused;
   axi_resp_e   [ CACHE_MSHRS-1:0]                   worst_q;
   logic        [ CACHE_MSHRS-1:0][      ROWS_W-1:0] requested_q;
   logic        [ CACHE_MSHRS-1:0][FILL_BEATS_W-1:0] received_q;
@@ -181,6 +182,10 @@ module pgn_enc_cache_mshr
 
     assign expiring[mshr] = (expired != '0);
 
+    // A stale fill whose epoch has come round again must not take lookups of the new
+    // generation, which carry the same epoch but read another table
+    assign reused[mshr]   = stale_q[mshr] && (key_q[mshr].epoch == current_epoch);
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         phase_q[mshr]     <= MSHR_IDLE;
@@ -226,8 +231,9 @@ module pgn_enc_cache_mshr
 
         waiting_q[mshr] <= waiting_next;
 
-        // Close the fill to lookups once a waiter's wave has gone, as its read may never return
-        if (expiring[mshr]) begin
+        // Close the fill to lookups once a waiter's wave has gone, as its read may never
+        // return, or once its epoch is reused
+        if (expiring[mshr] || reused[mshr]) begin
           closed_q[mshr] <= 1'b1;
         end
 
@@ -267,7 +273,7 @@ module pgn_enc_cache_mshr
     end
 
     assign mshr_busy[mshr] = (phase_q[mshr] != MSHR_IDLE);
-    assign mshr_closed[mshr] = closed_q[mshr] || expiring[mshr] || orphan_q[mshr];
+    assign mshr_closed[mshr] = closed_q[mshr] || expiring[mshr] || reused[mshr] || orphan_q[mshr];
     assign mshr_mergeable[mshr] = !mshr_closed[mshr] && ((phase_q[mshr] == MSHR_FILL) ||
         (phase_q[mshr] == MSHR_COMPLETE) || (phase_q[mshr] == MSHR_INSTALL));
     assign install_ready[mshr] = (phase_q[mshr] == MSHR_COMPLETE) && (barrier_q[mshr] == '0);

@@ -69,7 +69,8 @@ module pgn_enc_cache_proof_checker
     end
   end
 
-  // Close a fill when a waiter is dropped or none is left while it reads
+  // Close a fill when a waiter is dropped or none is left while it reads, or when it is
+  // stale and its epoch is current again
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending <= '0;
@@ -80,7 +81,8 @@ module pgn_enc_cache_proof_checker
       for (int unsigned mshr = 0; mshr < CACHE_MSHRS; mshr++) begin
         logic [PORTS-1:0] left;
         left = pending[mshr] & ~(delivered[mshr] | errored[mshr] | dropped[mshr]);
-        if (dropped[mshr] != '0 || (filling[mshr] && (left == '0))) begin
+        if (dropped[mshr] != '0 || (filling[mshr] && (left == '0)) ||
+            (!current[mshr] && (mshr_key[mshr].epoch == current_epoch))) begin
           closed[mshr] <= 1'b1;
         end
         if (fill_done_valid && (fill_done_mshr == MSHR_W'(mshr))) begin
@@ -168,6 +170,14 @@ module pgn_enc_cache_proof_checker
     assert property (@(posedge clk) disable iff ($sampled(
         !rst_n
     )) mshr_match[mshr] |-> !closed[mshr]);
+
+    // A lookup of the current epoch merges only into a fill of the current generation,
+    // whatever epochs started since the fill was allocated
+    a_merge_current :
+    assert property (@(posedge clk) disable iff ($sampled(
+        !rst_n
+    )) merge_valid && (merge_mshr == MSHR_W'(mshr)) &&
+        (mshr_key[mshr].epoch == current_epoch) |-> current[mshr]);
   end
 
 endmodule
