@@ -186,13 +186,22 @@ module tb_edge_proc;
   longint unsigned kill_cycle[1<<CACHE_WAVE_W];
   logic [CACHE_WAVE_W-1:0] last_edge_wave;
 
+  // First kill of each lookup wave after the cycle kill_mark
+  longint unsigned kill_mark = 0;
+  longint unsigned first_kill_cycle[1<<CACHE_WAVE_W];
+
   always @(posedge clk) begin
     tb_cycle++;
     if (rst_n && cache.req_valid && cache.req_ready && cache.req_kind == KIND_EDGE) begin
       edge_lookup_cycle[cache.req_wave] = tb_cycle;
       last_edge_wave = cache.req_wave;
     end
-    if (rst_n && cache.kill_valid) kill_cycle[cache.kill_wave] = tb_cycle;
+    if (rst_n && cache.kill_valid) begin
+      kill_cycle[cache.kill_wave] = tb_cycle;
+      if (first_kill_cycle[cache.kill_wave] <= kill_mark) begin
+        first_kill_cycle[cache.kill_wave] = tb_cycle;
+      end
+    end
   end
 
   // Load completions seen
@@ -1223,7 +1232,9 @@ module tb_edge_proc;
     $display("tb_edge_proc: wave %0d fetches layer %0d, %0d lookups, one held", wave_id, layer,
              u_cache.edge_lookups - edge_before);
 
-    // End the wave
+    // End the wave. Its lookup wave must be killed at once, as a flush kills that of an
+    // expired wave, so that the held fill closes to other engines' lookups.
+    kill_mark = tb_cycle;
     wave_end = '0;
     wave_end[wave_id] = 1'b1;
     @(negedge clk);
@@ -1246,6 +1257,13 @@ module tb_edge_proc;
                    "wave end: lookup wave %0d was not killed after its last lookup", ended_wave));
     end
     $display("tb_edge_proc: the slot fetch ended %0d cycles after its wave", waited);
+    $display("tb_edge_proc: lookup wave %0d first killed %0d cycles after wave_end was driven",
+             ended_wave, first_kill_cycle[ended_wave] - kill_mark);
+    if (first_kill_cycle[ended_wave] != kill_mark + 1) begin
+      report_error(
+          $sformatf(
+          "wave end: lookup wave %0d was not killed in the cycle its wave ended", ended_wave));
+    end
 
     // The next wave fetches its own slots
     check_slot_fetch(table_buffer, $urandom_range(1), layer);

@@ -71,6 +71,7 @@ module pgn_edge_proc
   logic                                                 load_accept;
   logic                                                 cancel_end;
   logic                                                 fetch_kill_due;
+  logic                                                 fetch_end_kill;
   logic                                                 drop_kill;
   logic                                                 drop_kill_ack;
   logic          [   CACHE_WAVE_W-1:0]                  fetch_kill_wave;
@@ -575,7 +576,7 @@ module pgn_edge_proc
   assign cache.req_word_count = grant[1] ? slot_req_count : node_req_count;
   assign cache.req_tag = grant[1] ? slot_req_tag : node_req_tag;
   assign cache.req_wave = grant[1] ? fetch_lookup_wave : load_lookup_wave;
-  assign cache.kill_valid = flush || load_kill_due || fetch_kill_due || drop_kill;
+  assign cache.kill_valid = flush || load_kill_due || fetch_kill_due || drop_kill || fetch_end_kill;
   assign cache.kill_wave = kill_wave;
   assign node_req_ready = grant[0] && cache.req_ready;
   assign slot_req_ready = grant[1] && cache.req_ready;
@@ -585,6 +586,11 @@ module pgn_edge_proc
   // port when the wave expired reaches the cache after the kill. A slot fetch that
   // dropped lookups asks for its own kill before it reports done.
   assign cancel_end = (state == LOAD_CANCEL) && !loader_busy && !encoder_busy && !tables_busy;
+
+  // Kill the lookup wave of a fetch that ends with its wave in the cycle of the end, as a
+  // flush does, so that the fills it waits on close to other engines' lookups at once.
+  // The kill after done still follows, for a request held at the port meanwhile.
+  assign fetch_end_kill = fetch_running && !fetch_dead && fetch_abort && !flush;
 
   always_comb begin
     if (flush) begin

@@ -156,6 +156,12 @@ module pgn_edge_proc_checker
       !rst_n
   )) fetch_running && wave_end[fetch_wave] |=> fetch_dead || !fetch_running);
 
+  // The slot fetch of a wave that ends has a lookup wave killed in the same cycle
+  a_ended_fetch_kill :
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) fetch_running && !fetch_dead && wave_end[fetch_wave] |-> kill_valid);
+
   // An aborted slot fetch has its lookup wave killed in the cache once it has ended
   logic                    kill_expected;
   logic [CACHE_WAVE_W-1:0] kill_expected_wave;
