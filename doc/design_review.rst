@@ -6,7 +6,10 @@ it and worked concrete cases through it. A second reading of the plan and the
 requirements added the cases marked SR. The first synthesis of the landed design gave
 the findings marked FS, a review of the revised plan the cases marked RR, and a review of
 its revision for closure the cases marked CR, and a review of its revision for
-release the cases marked RL. Each row
+release the cases marked RL. A reading of the RTL against the interface specification,
+of the encoding cache's epochs and of mechanisms built after those reviews (the edge
+processor's end and drop of slot-fetch lookups, the sequencer's ``wave_end`` and the
+feature memory's drop of a flushed unit's requests), gave the cases marked BR. Each row
 gives the failing case, its severity, the fix, and the test or run that covers it. A cover marked *planned* has not been run
 yet, and the known issues in the README list it.
 
@@ -364,3 +367,75 @@ yet, and the known issues in the README list it.
        (``gcn_window``, a clean job, at the shipped size and at two engines of two MPUs,
        every written byte equal) and ``small_fault_malformed`` (the malformed run at two
        engines of two MPUs, each code as the specification gives it).
+   * - BR-1
+     - A cache fill held open while 16 epochs start. Its stale MSHR still matched any
+       lookup with an equal key, 4-bit epoch included, so a lookup of a new table
+       generation whose epoch came round to the fill's merged into it and got the old
+       table's sum. At the top a wave keeps its program slot busy, so at most one epoch
+       starts while it waits, except for a wave whose graphs were all recorded (a failed
+       layer image) while its load still waits for a read that never returns.
+     - medium
+     - A stale MSHR whose epoch is current again is closed to lookups. It still
+       answers its own waiters, and never installs.
+     - encoding cache testbench, epoch-wrap phase (failed on the former design in both
+       simulators), cache proof checker and ``make formal/enc_cache``
+       (``a_merge_current``, k-induction)
+   * - BR-2
+     - A fill closed by an expired wave, with a waiter left, and the new fill of the same
+       key both install in one set. Checked whether a later lookup can read the older
+       copy with data of another generation or fill.
+     - none found
+     - No fix. Both fills read the same rows under one epoch and a stale fill never
+       installs, so both ways hold the same sum, and one way is wasted until evicted.
+     - encoding cache testbench, two-ways phase (the closed fill installs in the
+       set's highest way, and all 8 later lookups hit it with the table's sum)
+   * - BR-3
+     - A slot fetch ended by ``wave_end`` had its lookup wave killed in the cache only
+       after the fetch reported done (3 cycles late in the edge processor testbench,
+       later while a request waited at the cache port), where a flush kills an expired
+       wave's lookups at once. A lookup of another engine could merge in that time
+       into a fill that never returns, and its wave then expired. Also worked through,
+       with no fault: ``wave_end`` in the cycle a fetch starts (the sequencer starts no
+       fetch for a wave without live graphs), a request held at the port at the end
+       (taken later and killed again after done), and late responses of the ended
+       fetch (dropped by lookup wave).
+     - low
+     - The edge processor kills the ended fetch's lookup wave in the cycle of
+       ``wave_end``, and again after done as before.
+     - edge processor testbench, wave-end case (the kill must come in the cycle after
+       ``wave_end`` is driven, failed on the former design), checker assertion
+       ``a_ended_fetch_kill``, top-level ``wave_end_fetch``
+   * - BR-4
+     - The edge processor's drop of a graph's lookups after a failed one. Worked
+       through: a failure while the partner still waits, a failure in the cycle that
+       the graph's next lookup issues, refusals of the dropped graph, a late hit of the
+       dropped graph during the next layer's fetch, which reuses the lookup wave (held
+       off by the dropped flags, which stay until the table buffer is loaded again),
+       and a failure in the cycle of an abort (no drop, and the end or expiry records
+       the graph).
+     - none found
+     - No fix.
+     - edge processor testbench, failed lookup with a held one of the same graph and
+       with a held one of the partner. No case delivers a late hit of a dropped graph
+       during a later fetch, so that filter was read, not run.
+   * - BR-5
+     - The sequencer's ``wave_end``. Worked through: one pulse a cycle after a wave is
+       left without live graphs, none after reset, and no slot fetch for a wave
+       without live graphs. The aborted fetch of a queued wave leaves its slot buffer ready until
+       the wave reaches compute and finishes, so the computing wave fetches one layer
+       at a time meanwhile.
+     - none found (the held buffer costs time only)
+     - No fix.
+     - engine sequencer testbench (each wave ends once, with every graph reported),
+       edge processor testbench wave-end case
+   * - BR-6
+     - The feature memory's drop of a flushed unit's requests. Worked through: a
+       request taken in the last cycle before the units' reset (dropped by the clear),
+       a head granted in the first flush cycle (a read is discarded, and a write lands
+       in the expiring wave's own region before it is freed), a read answered in the
+       first reset cycle (reaches a unit held in reset), and another port's head that
+       waits for an older request of a flushed port (released when it is dropped).
+     - none found
+     - No fix.
+     - feature memory testbench flush cases and checkers (see CR-2), ``make formal``
+       task ``fbuf`` (14 cycles), top-level ``wdog_flush_contention``

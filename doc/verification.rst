@@ -1732,6 +1732,100 @@ run, after the kernel had stopped the first for lack of memory.
 ``mshr_held_fill`` are written from the specification separately and were not part of
 these runs. The failing runs on the previous design were not repeated in Verilator.
 
+Epoch wrap and two installs of one key
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cache tags its entries and fills with the 4-bit epoch, which comes round again
+after 16 epoch starts. A fill allocated before an epoch start is stale and never
+installs, but an MSHR used to match any lookup with an equal key, epoch included. A fill
+that stayed open across 16 epoch starts therefore took merges of lookups of the new
+table generation with the same codes, and answered them with the old table's sum. The
+MSHR now closes a stale fill to lookups as soon as its epoch is current again. The fill
+still answers its own waiters, and a lookup of the new generation takes an MSHR and a
+way of its own.
+
+What bounds an open fill at the top was worked out from the RTL. A fill stays open to
+lookups until one of its waiters is killed. The edge processor kills a wave's lookups
+when the wave expires, and those of its slot fetch when the wave ends. A wave keeps its
+job's program slot busy until every one of its graphs has its record, and a job enters
+a program slot only when the slot's last job has left every engine, so at most one
+epoch starts while the wave runs. A wave whose graphs all have records before its load
+ends (every graph of a job whose layer image failed) is the exception. Its load still
+waits for its node lookups until the load's watchdog expires, which with the reset
+memory term takes at least 829,440 cycles (one node and no edges), while the slot is
+already free for later jobs. Sixteen jobs with new generations could start in that time only if the fill's
+read did not return within the memory model's 400 cycles. No top-level case does this,
+and with the change such a fill takes no lookup of the new generation either.
+
+The cache testbench's epoch-wrap phase holds the one table row that a key of port 0
+reads, starts 16 epochs in the other program slot with a new table configuration at
+each, and then looks up the same codes from port 1 under the last table, whose epoch
+equals the held fill's. Port 1 must be answered while the fill is held, without a merge
+into the held MSHR. When the row is released, port 0 must get the old table's sum, the
+held MSHR must go idle, and every port must then hit the new table's entry with its sum.
+On the previous design the phase failed in both simulators (seed 1). Port 1 merged into
+the held fill, waited on it, and got the old table's words.
+
+The README's known issues listed a second case, a fill closed by an expired wave that
+still has another waiter and the new fill of the same key, which both install in two
+ways of one set. Both read the same rows under one epoch, and a stale fill never
+installs, so both ways hold the same sum. The testbench's two-ways phase shows it. In a
+new epoch three other keys fill ways 0 to 2 of the key's set, ports 0 and 1 wait on the
+key's held fill, which takes way 3, and port 0's wave is killed. Port 2 then misses and
+its fill installs in way 0. After the release the closed fill installs in way 3, which a
+hit reads first, and all 8 lookups that follow must hit way 3 with the table's sum. They
+did, in both simulators, so the second install wastes a way and returns no wrong data.
+
+The cache's proof checker and the formal harness close a stale fill in their model when
+its epoch is current, and assert that a lookup of the current epoch merges only into a
+fill of the current generation (``a_merge_current``). With the change, ``make test-unit
+T=enc_cache`` passed in both simulators at seeds 1 and 2, with the hit rate of seed 1
+unchanged (97.7% in the simulator, 96.9% in Verilator), and ``make formal/enc_cache``
+proved the task. On a copy with the change removed, the testbench failed in the simulator on
+``a_closed_no_match``, ``a_closed_no_merge`` and ``a_merge_current``. The harness failed
+its induction step on ``l_fill_copy``, and a bounded run of it without its lemmas and
+without the new rule in its model failed ``a_merge_current`` at step 5. The top-level
+cases ``gcn_tables`` and ``gin_tables``, which rewrite the tables while the cache is
+warm, passed in the simulator at seed 1 on the changed cache (``make run/sim/gcn_tables``
+and ``make run/sim/gin_tables``), before the edge processor change of the next section.
+They were not run in Verilator.
+
+Reading of the slot fetch's end, wave_end and the flush drop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four mechanisms built after the review of the revision for closure were read against
+the interface specification: the edge processor's end of an ended wave's slot fetch and
+its drop of a failed graph's lookups (``pgn_edge_proc`` and ``pgn_edge_slot_fetch``),
+the sequencer's ``wave_end`` (its pulse in ``pgn_engine_seq``, the slot buffers and
+fetch issue of ``pgn_seq_compute`` and the fault reports of ``pgn_seq_context``), and
+the feature memory's drop of a flushed unit's requests (``pgn_feature_buf``, its queue
+and the flush stages of ``pgn_engine``). The design review lists each case worked
+through as BR-3 to BR-6.
+
+One fault was found. An expired wave's lookup wave is killed in the cache with the
+flush, but the slot fetch of a wave that ended by ``wave_end`` had its lookup wave
+killed only after the fetch reported done. In that time a fill that the fetch waited
+on stayed open, and a lookup of another engine that merged into it waited for a read
+that might never return, and its wave then expired. The edge processor now kills the
+ended fetch's lookup wave in the cycle of ``wave_end``, as the flush does, and kills it
+again after done as before, for a request held at the cache port meanwhile. The edge
+processor testbench's wave-end case checks that the first kill of the lookup wave comes
+in the cycle after ``wave_end`` is driven. On the previous design it came 4 cycles after
+and the case failed in the simulator (seed 1). The edge processor checker asserts the
+kill in the cycle of the end (``a_ended_fetch_kill``). With the change, ``make test-unit
+T=edge_proc`` passed in both simulators at seed 1, and ``wave_end_fetch`` (its graph
+logged with ``FILL_SLVERR`` at cycle 7,890, as before) and ``mshr_held_fill`` passed in
+the simulator at seed 1. The engine testbench passed in the simulator
+(``make run/sim/engine``). Neither top-level case nor the engine testbench was run in
+Verilator.
+
+No case of wrong data or hang was found in the rest. A late hit of a graph whose
+lookups were dropped, arriving during the next layer's fetch of the same wave, is held
+off by the dropped flags, which stay until the table buffer is loaded again. No case
+makes such a hit, so that filter was read and not run. The aborted fetch of a queued
+wave leaves its slot buffer ready until the wave reaches compute and finishes, and the
+computing wave fetches one layer at a time meanwhile, which costs time only.
+
 Performance run
 ~~~~~~~~~~~~~~~
 
@@ -1918,10 +2012,12 @@ a new request).
        waiting bit set until it is answered or dropped, and is answered at most once,
        by its data or an error, with its own tag. A fill whose waiter was dropped, or
        which lost every waiter while reading, takes no merge and matches no lookup
-       until it is allocated again. Inputs stand in for the fill, sequencer and
-       response units and keep to their rules (beats only for a fill that expects
-       them, one install at a time, answers only to waiting ports), and the expired
-       waves are left free.
+       until it is allocated again, and neither does a stale fill whose epoch is
+       current again. A lookup of the current epoch merges only into a fill of the
+       current generation. Inputs stand in for the fill, sequencer and response units
+       and keep to their rules (beats only for a fill that expects them, one install
+       at a time, answers only to waiting ports), and the expired waves and the epoch
+       of each start are left free.
      - k-induction, depth 5
 
 The harnesses take their rules from the documents: the feature memory's order of
@@ -2012,6 +2108,9 @@ Each proof fails when a one-line fault is planted in a copy of its cell or unit:
    * - ``enc_cache``
      - A delivery leaves its waiter waiting
      - ``a_held`` in the induction step, ``a_held``, cycle 8
+   * - ``enc_cache``
+     - A stale fill whose epoch is current again still matches lookups
+     - ``l_fill_copy`` in the induction step, ``a_merge_current``, cycle 5
 
 The cells of the earlier proofs failed in the same way (a read pointer that stays, a
 priority that does not move, a credit returned twice, a skid register that drops its
@@ -2071,13 +2170,11 @@ the error log's entries. The write-back proof leaves stops and flushes free and 
 where writes go, not what they carry. The cache proof covers the lookup and MSHR units.
 The data that a delivery returns, the fill's sums and the response ports are not proved,
 and that every waiter is answered in the end depends on the fill's read returning and is
-not proved either. A hit is proved to return a way of the current generation, but a
-merge needs only an equal key, epoch included, so a stale fill keeps taking merges of
-its own epoch. The epoch has 4 bits, so a fill that stayed open while 16 epochs started
-would take merges of lookups of the new generation with the same epoch value and give
-them data of an old table. Whether the command processor can start 16 epochs while a
-wave waits for one fill was not examined. The units' older checkers were not compared
-with this list property by property.
+not proved either. A hit is proved to return a way of the current generation, and a
+merge of a lookup of the current epoch to join a fill of the current generation (see
+Epoch wrap and two installs of one key). A lookup of an older epoch may still merge into
+a stale fill of its own epoch, which is what it asked for. The units' older checkers
+were not compared with this list property by property.
 
 Coverage
 --------

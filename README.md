@@ -207,13 +207,22 @@ reason.
   `make coverage` gave 98.6% of lines and 98.5% of branches, and 15 of 200 cover-point
   bins missed (listed in `dv/known_failing.txt`). `make formal` proved its 17 tasks and
   `make mutants` killed 28 of the 30 rows with 2 waived and none surviving.
-- The in-place pass, the accumulating GEMM pass and its old-value reads, the feature
-  memory's drop of a flushed unit's requests, the hold of an early GEMM's upstream count
-  until its pass's route stage starts, the edge processor's abort of an ended wave's
-  slot fetch and the sequencer's `wave_end` were built after the review of the revision
-  for closure and have not been reviewed themselves. The early GEMM start, the written-chunk counts and the four
-  edge-piece registers were worked through in that review, which found no failing case
-  in them.
+- The in-place pass, the accumulating GEMM pass and its old-value reads and the hold of
+  an early GEMM's upstream count until its pass's route stage starts were built after
+  the review of the revision for closure and have not been reviewed themselves. The
+  early GEMM start, the written-chunk counts and the four edge-piece registers were
+  worked through in that review, which found no failing case in them. The edge
+  processor's end of an ended wave's slot fetch and drop of a failed graph's lookups
+  (`pgn_edge_proc`, `pgn_edge_slot_fetch`), the sequencer's `wave_end` (its pulse in
+  `pgn_engine_seq`, the slot buffers and fetch issue of `pgn_seq_compute` and the fault
+  reports of `pgn_seq_context`) and the feature memory's drop of a flushed unit's
+  requests (`pgn_feature_buf`, its queue and the flush stages of `pgn_engine`) have
+  since been read against the interface specification (design review BR-3 to BR-6).
+  That reading found one fault, the late kill of an ended fetch's lookup wave (BR-3),
+  and no case of wrong data or hang. No case delivers a late hit of a dropped graph
+  during a later fetch of the same wave, so the filter that drops it was read and not
+  run, and the aborted fetch of a queued wave leaves its slot buffer ready until that
+  wave reaches compute, so the computing wave fetches one layer at a time meanwhile.
 - One engine, synthesized with its MPUs, gathers and reduction trees built once, has
   2.85 M cells against its budget of 2.3 M and misses 2.5 ns by 833 ps in the
   ideal-clock timing (143 ps in the layout estimate), in the two runs allowed after the
@@ -303,7 +312,10 @@ reason.
   The cache testbench (`make test-unit T=enc_cache`) and the top-level case
   `mshr_held_fill` show it, and the cache testbench failed on the previous design. A
   closed fill that still has waiters and the new fill of the same key can both install,
-  in two ways of one set, which wastes a way until one of them is evicted.
+  in two ways of one set, which wastes a way until one of them is evicted. Both hold the
+  same sum, because both read the same rows under one epoch and a stale fill never
+  installs. The cache testbench places the closed fill in the set's highest way, which
+  every later hit reads, and each of 8 hits gets the table's sum (design review BR-2).
 - The synthesis, layout and equivalence figures of the engine sequencer were taken
   before the sequencer gained `wave_end` and was split into `pgn_seq_load`,
   `pgn_seq_context` and `pgn_seq_drain`, and have not been taken again. The edge
@@ -390,6 +402,16 @@ reason.
   `wdog_compute_mid_chunk`, `wdog_flush_contention` and `wdog_in_place`. The model
   does not know which pass a wave in compute had reached, so the other compute
   expiries are checked by their phase bit only.
+- A cache fill that stayed open while 16 epochs started took merges of lookups of the
+  new table generation whose 4-bit epoch had come round to its own, and gave them the
+  old table's sum. The cache testbench's epoch-wrap case failed on that design in both
+  simulators, and the MSHR now closes such a stale fill to lookups (design review
+  BR-1). At the top a waiting wave keeps its job's program slot, so at most one epoch
+  starts while it waits. Only a wave whose graphs were all recorded after a layer-image
+  error, while its load waits for a read that does not return within the memory
+  model's latency, could keep a fill open across 16 epoch starts, until its load's
+  watchdog expires. No top-level case does this, so the fix is shown by the cache
+  testbench and `make formal/enc_cache` only.
 - A cache fill that never returns keeps its MSHR for good once it is orphaned, so the
   cache runs on with one MSHR fewer for each such fill (its way is freed). A fill that
   is closed to lookups because one waiter's wave expired keeps its MSHR the same way. The
@@ -463,12 +485,7 @@ reason.
   every dispatched graph reaches the unit exactly once is not proved. The encoding
   cache's proof holds the lookup and MSHR units with the fill, sequencer and response
   units replaced by inputs, so the data a delivery returns is not proved, and a
-  waiter's answer in the end depends on its fill's read returning. A merge joins a
-  fill of an equal key, epoch included, stale or not, so a fill that stayed open while
-  16 epochs started would give lookups of a new generation with the same 4-bit epoch
-  the data of an old table. This weakness was found by reasoning, and whether the
-  command processor can start 16 epochs while a wave waits for one fill was not
-  examined (see the verification document, section Formal proofs).
+  waiter's answer in the end depends on its fill's read returning.
 - PNA runs two layers at width 64, not four at width 80 as before: a general update
   transformation over the node's features and its twelve scaled aggregates takes
   thirteen accumulating K-pieces a layer, and four such layers do not fit the
