@@ -587,10 +587,11 @@ module pgn_edge_proc
   // dropped lookups asks for its own kill before it reports done.
   assign cancel_end = (state == LOAD_CANCEL) && !loader_busy && !encoder_busy && !tables_busy;
 
-  // Kill the lookup wave of a fetch that ends with its wave in the cycle of the end, as a
-  // flush does, so that the fills it waits on close to other engines' lookups at once.
-  // The kill after done still follows, for a request held at the port meanwhile.
-  assign fetch_end_kill = fetch_running && !fetch_dead && fetch_abort && !flush;
+  // Kill the lookup wave of a fetch whose wave ends in the cycle of wave_end, as a flush
+  // does for an expired wave, so that the fills it waits on close to other engines'
+  // lookups at once. The kill after done still follows, for a request held at the port
+  // meanwhile.
+  assign fetch_end_kill = fetch_ended && !fetch_dead;
 
   always_comb begin
     if (flush) begin
