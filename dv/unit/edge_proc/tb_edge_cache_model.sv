@@ -20,6 +20,8 @@ module tb_edge_cache_model
     logic [WORD_W-1:0]       words[CACHE_ENTRY_WORDS];
     bit                      overflow[CACHE_ENTRY_WORDS];
     longint unsigned         ready_at;
+    int unsigned             hold_number;
+    bit                      released;
   } response_t;
 
   response_t       pending             [$];
@@ -42,6 +44,13 @@ module tb_edge_cache_model
   int unsigned     hold_edge = 0;
   int unsigned     held = 0;
 
+  // Setting release_held answers held lookup number release_number (counted from 1)
+  // release_delay cycles later, and released_cycle gives the cycle of its last word
+  bit              release_held = 1'b0;
+  int unsigned     release_number = 0;
+  int unsigned     release_delay = 1;
+  longint unsigned released_cycle = 0;
+
   function automatic void model_error(input string text);
     errors++;
     if (errors <= 10) begin
@@ -61,6 +70,8 @@ module tb_edge_cache_model
     response.count = port.req_word_count;
     response.sent = 0;
     response.ready_at = cycle + min_latency + $urandom_range(max_latency - min_latency);
+    response.hold_number = 0;
+    response.released = 1'b0;
     for (int unsigned index = 0; index < GROUP_ATTRS; index++) begin
       codes[index] = port.req_codes[index];
     end
@@ -133,6 +144,7 @@ module tb_edge_cache_model
         response.ready_at = '1;
         hold_edge--;
         held++;
+        response.hold_number = held;
       end
     end
     return response;
@@ -146,6 +158,17 @@ module tb_edge_cache_model
       port.req_ready <= 1'b0;
       port.rsp_valid <= 1'b0;
     end else begin
+      // Release one held lookup
+      if (release_held) begin
+        foreach (pending[index]) begin
+          if (pending[index].hold_number == release_number && !pending[index].released) begin
+            pending[index].ready_at = cycle + release_delay;
+            pending[index].released = 1'b1;
+          end
+        end
+        release_held = 1'b0;
+      end
+
       if (port.req_valid && port.req_ready) begin
         lookups++;
         pending.push_back(respond());
@@ -174,6 +197,7 @@ module tb_edge_cache_model
         port.rsp_data <= (response.status == CACHE_OK) ? response.words[response.sent] : 'x;
         port.rsp_overflow <= (response.status == CACHE_OK) ? response.overflow[response.sent] : 1'b0;
         if (response.status != CACHE_OK || response.sent + 1 == response.count) begin
+          if (response.released) released_cycle = cycle;
           port.rsp_last <= 1'b1;
           pending.delete(current);
           current = -1;

@@ -204,6 +204,13 @@ module tb_edge_proc;
     end
   end
 
+  // Cache model cycle of the last slot fetch done
+  longint unsigned fetch_done_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && slot_fetch_done) fetch_done_cycle = u_cache.cycle;
+  end
+
   // Load completions seen
   int unsigned done_pulses = 0;
 
@@ -1288,6 +1295,7 @@ module tb_edge_proc;
     int unsigned partner_slots;
     int unsigned waited;
     int unsigned wave_id;
+    longint unsigned fetch_begin;
     $display("tb_edge_proc: slot fetch with a failed lookup and a held one of the same graph");
     cfg   = slot_cfg[0];
     layer = 0;
@@ -1385,12 +1393,27 @@ module tb_edge_proc;
     exp_dropped[buffer][0] = 1;
     $display("tb_edge_proc: the fetch ended %0d cycles later, graph 1's slots in full", waited);
 
-    // The next fetch of the tables asks only for graph 1's slots
+    // The next fetch of the tables asks only for graph 1's slots. Graph 0's held lookup
+    // is answered while it runs, with the same lookup wave, and must be dropped.
     u_cache.hold_edge = 0;
     set_knobs(1'b0, 0);
     u_cache.refuse_percent = 0;
+    u_cache.min_latency = 40;
+    u_cache.max_latency = 60;
+    u_cache.release_number = u_cache.held;
+    u_cache.release_delay = 10;
+    u_cache.released_cycle = 0;
+    u_cache.release_held = 1'b1;
+    fetch_begin = u_cache.cycle;
     edge_before = u_cache.edge_lookups;
     check_slot_fetch(buffer, 1 - store_buffer, layer);
+    $display("tb_edge_proc: graph 0's late answer came %0d cycles after its release, %0d %s",
+             u_cache.released_cycle - fetch_begin, fetch_done_cycle - u_cache.released_cycle,
+             "before the next fetch was done");
+    if (u_cache.released_cycle <= fetch_begin + 2 || u_cache.released_cycle >= fetch_done_cycle)
+    begin
+      report_error("held fill error: graph 0's held lookup was not answered during the next fetch");
+    end
     if (u_cache.edge_lookups - edge_before != partner_slots) begin
       report_error($sformatf(
                    "held fill error: the next fetch made %0d lookups for %0d slots",
