@@ -415,9 +415,9 @@ yet, and the known issues in the README list it.
        the graph).
      - none found
      - No fix.
-     - edge processor testbench, failed lookup with a held one of the same graph and
-       with a held one of the partner. No case delivers a late hit of a dropped graph
-       during a later fetch, so that filter was read, not run.
+     - edge processor testbench, failed lookup with a held one of the same graph (the
+       held lookup is answered during the next fetch of the same wave and must be
+       dropped) and with a held one of the partner
    * - BR-5
      - The sequencer's ``wave_end``. Worked through: one pulse a cycle after a wave is
        left without live graphs, none after reset, and no slot fetch for a wave

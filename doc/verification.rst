@@ -1787,8 +1787,8 @@ its induction step on ``l_fill_copy``, and a bounded run of it without its lemma
 without the new rule in its model failed ``a_merge_current`` at step 5. The top-level
 cases ``gcn_tables`` and ``gin_tables``, which rewrite the tables while the cache is
 warm, passed in the simulator at seed 1 on the changed cache (``make run/sim/gcn_tables``
-and ``make run/sim/gin_tables``), before the edge processor change of the next section.
-They were not run in Verilator.
+and ``make run/sim/gin_tables``), both before and after the edge processor change of
+the next section. They were not run in Verilator.
 
 Reading of the slot fetch's end, wave_end and the flush drop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1813,18 +1813,24 @@ processor testbench's wave-end case checks that the first kill of the lookup wav
 in the cycle after ``wave_end`` is driven. On the previous design it came 4 cycles after
 and the case failed in the simulator (seed 1). The edge processor checker asserts the
 kill in the cycle of the end (``a_ended_fetch_kill``). With the change, ``make test-unit
-T=edge_proc`` passed in both simulators at seed 1, and ``wave_end_fetch`` (its graph
-logged with ``FILL_SLVERR`` at cycle 7,890, as before) and ``mshr_held_fill`` passed in
-the simulator at seed 1. The engine testbench passed in the simulator
-(``make run/sim/engine``). Neither top-level case nor the engine testbench was run in
-Verilator.
+T=edge_proc`` passed in both simulators at seed 1. In the simulator at seed 1,
+``wave_end_fetch`` (its graph logged with ``FILL_SLVERR`` at cycle 7,890, as before),
+``mshr_held_fill`` (first ``WATCHDOG`` record at cycle 48,383, as before),
+``fault_bus_fill``, ``wdog_late_fill`` and ``wdog_lost_fill`` passed, and so did the
+engine testbench (``make run/sim/engine``). None of them was run in Verilator.
 
-No case of wrong data or hang was found in the rest. A late hit of a graph whose
-lookups were dropped, arriving during the next layer's fetch of the same wave, is held
-off by the dropped flags, which stay until the table buffer is loaded again. No case
-makes such a hit, so that filter was read and not run. The aborted fetch of a queued
-wave leaves its slot buffer ready until the wave reaches compute and finishes, and the
-computing wave fetches one layer at a time meanwhile, which costs time only.
+No case of wrong data or hang was found in the rest. A late answer to a graph whose
+lookups were dropped, arriving during the next layer's fetch of the same wave, which
+uses the same lookup wave, is held off by the dropped flags, which stay until the table
+buffer is loaded again. The edge processor testbench's case of a failed lookup beside a
+held one of the same graph now answers the held lookup 10 cycles into the next fetch of
+the tables. The fetch must still end, make lookups for graph 1's slots only and return
+them in full. It passed in both simulators at seed 1. On a copy without the dropped
+flags' filter the testbench fails in the simulator on the slot fetch checker's
+``a_no_underflow`` and ``a_response_active``, already in its earlier fill-error steps.
+The aborted fetch of a queued wave leaves its slot buffer ready until the wave reaches
+compute and finishes, and the computing wave fetches one layer at a time meanwhile,
+which costs time only.
 
 Performance run
 ~~~~~~~~~~~~~~~

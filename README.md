@@ -218,11 +218,12 @@ reason.
   reports of `pgn_seq_context`) and the feature memory's drop of a flushed unit's
   requests (`pgn_feature_buf`, its queue and the flush stages of `pgn_engine`) have
   since been read against the interface specification (design review BR-3 to BR-6).
-  That reading found one fault, the late kill of an ended fetch's lookup wave (BR-3),
-  and no case of wrong data or hang. No case delivers a late hit of a dropped graph
-  during a later fetch of the same wave, so the filter that drops it was read and not
-  run, and the aborted fetch of a queued wave leaves its slot buffer ready until that
-  wave reaches compute, so the computing wave fetches one layer at a time meanwhile.
+  That reading found one fault, the late kill of an ended fetch's lookup wave, which is
+  fixed (BR-3), and no case of wrong data or hang. The aborted fetch of a queued wave
+  leaves its slot buffer ready until that wave reaches compute, so the computing wave
+  fetches one layer at a time meanwhile. The encoding cache and the edge processor
+  have not been synthesized since the changes of BR-1 and BR-3, so their timing
+  figures above are from the design before them.
 - One engine, synthesized with its MPUs, gathers and reduction trees built once, has
   2.85 M cells against its budget of 2.3 M and misses 2.5 ns by 833 ps in the
   ideal-clock timing (143 ps in the layout estimate), in the two runs allowed after the
