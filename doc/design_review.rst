@@ -371,10 +371,10 @@ yet, and the known issues in the README list it.
      - A cache fill held open while 16 epochs start. Its stale MSHR still matched any
        lookup with an equal key, 4-bit epoch included, so a lookup of a new table
        generation whose epoch came round to the fill's merged into it and got the old
-       table's sum. At the top a wave keeps its program slot busy, so at most one epoch
-       starts while it waits, except for a wave whose graphs were all recorded (a failed
-       layer image) while its load still waits for a read that never returns.
-     - medium
+       table's sum. At the top it cannot happen, because a wave keeps its job's program
+       slot busy until its engine has reported all of its graphs, so at most one epoch
+       starts while a fill is open.
+     - medium (the cache alone)
      - A stale MSHR whose epoch is current again is closed to lookups. It still
        answers its own waiters, and never installs.
      - encoding cache testbench, epoch-wrap phase (failed on the former design in both
@@ -439,3 +439,15 @@ yet, and the known issues in the README list it.
      - No fix.
      - feature memory testbench flush cases and checkers (see CR-2), ``make formal``
        task ``fbuf`` (14 cycles), top-level ``wdog_flush_contention``
+   * - BR-7
+     - A wave of a job whose layer image fails gets its records from the command
+       processor, but its engine learns of the failure only when the wave asks the
+       barrier for a layer. A wave still loading, whose load waits on a node lookup
+       that is never answered, holds the engine's load path until its load watchdog
+       expires (at least 829,440 cycles at the reset memory term), and its lookup wave
+       stays live, so the fill keeps taking lookups of other engines, whose waves then
+       expire.
+     - low (needs a layer-image error and a table read that never returns)
+     - None yet. The engine would need the job's failure for its loading waves.
+     - none. No engine port carries the failure to a loading wave, so no unit
+       testbench can show it, and no top-level case meets both errors.

@@ -1746,16 +1746,14 @@ way of its own.
 
 What bounds an open fill at the top was worked out from the RTL. A fill stays open to
 lookups until one of its waiters is killed. The edge processor kills a wave's lookups
-when the wave expires, and those of its slot fetch when the wave ends. A wave keeps its
-job's program slot busy until every one of its graphs has its record, and a job enters
-a program slot only when the slot's last job has left every engine, so at most one
-epoch starts while the wave runs. A wave whose graphs all have records before its load
-ends (every graph of a job whose layer image failed) is the exception. Its load still
-waits for its node lookups until the load's watchdog expires, which with the reset
-memory term takes at least 829,440 cycles (one node and no edges), while the slot is
-already free for later jobs. Sixteen jobs with new generations could start in that time only if the fill's
-read did not return within the memory model's 400 cycles. No top-level case does this,
-and with the change such a fill takes no lookup of the new generation either.
+when the wave expires, and those of its slot fetch when the wave ends. A job's program
+slot stays busy until the engines have reported every graph dispatched to them, even
+where the command processor has already recorded the graph after a layer-image error,
+and an engine kills a wave's outstanding lookups within a few cycles of reporting its
+last graph. A job enters a program slot only when the slot's last job has left every
+engine, and it reads its program and tables before its epoch starts, so at most one
+epoch starts while a fill is open, and the wrap cannot happen at the top. The change
+keeps the cache correct on its own.
 
 The cache testbench's epoch-wrap phase holds the one table row that a key of port 0
 reads, starts 16 epochs in the other program slot with a new table configuration at
@@ -1800,9 +1798,9 @@ the sequencer's ``wave_end`` (its pulse in ``pgn_engine_seq``, the slot buffers 
 fetch issue of ``pgn_seq_compute`` and the fault reports of ``pgn_seq_context``), and
 the feature memory's drop of a flushed unit's requests (``pgn_feature_buf``, its queue
 and the flush stages of ``pgn_engine``). The design review lists each case worked
-through as BR-3 to BR-6.
+through as BR-3 to BR-7.
 
-One fault was found. An expired wave's lookup wave is killed in the cache with the
+Two faults were found, and the first is fixed. An expired wave's lookup wave is killed in the cache with the
 flush, but the slot fetch of a wave that ended by ``wave_end`` had its lookup wave
 killed only after the fetch reported done. In that time a fill that the fetch waited
 on stayed open, and a lookup of another engine that merged into it waited for a read
@@ -1831,6 +1829,16 @@ flags' filter the testbench fails in the simulator on the slot fetch checker's
 The aborted fetch of a queued wave leaves its slot buffer ready until the wave reaches
 compute and finishes, and the computing wave fetches one layer at a time meanwhile,
 which costs time only.
+
+A second fault was found and is not fixed. A wave of a job whose layer image fails gets
+its records from the command processor, but the engine learns of the failure only when
+the wave asks the barrier for a layer, so ``wave_end`` never comes for a wave that is
+still loading. A load that waits on a node lookup that is never answered then holds the
+engine's load path until its load watchdog expires, and its lookup wave stays live in
+the cache, so the fill keeps taking lookups of other engines, whose waves then expire.
+No engine port carries the job's failure to a loading wave, so no unit testbench can
+show it, and no top-level case meets a layer-image error with a table read that never
+returns.
 
 Performance run
 ~~~~~~~~~~~~~~~

@@ -217,13 +217,25 @@ reason.
   `pgn_engine_seq`, the slot buffers and fetch issue of `pgn_seq_compute` and the fault
   reports of `pgn_seq_context`) and the feature memory's drop of a flushed unit's
   requests (`pgn_feature_buf`, its queue and the flush stages of `pgn_engine`) have
-  since been read against the interface specification (design review BR-3 to BR-6).
-  That reading found one fault, the late kill of an ended fetch's lookup wave, which is
-  fixed (BR-3), and no case of wrong data or hang. The aborted fetch of a queued wave
+  since been read against the interface specification (design review BR-3 to BR-7).
+  That reading found two faults and no case of wrong data. The late kill of an ended
+  fetch's lookup wave is fixed (BR-3). A loading wave of a failed job is not ended
+  (BR-7, see the next item). The aborted fetch of a queued wave
   leaves its slot buffer ready until that wave reaches compute, so the computing wave
   fetches one layer at a time meanwhile. The encoding cache and the edge processor
   have not been synthesized since the changes of BR-1 and BR-3, so their timing
   figures above are from the design before them.
+- A wave of a job whose layer image fails gets its status records from the command
+  processor, but its engine learns of the failure only when the wave asks the barrier
+  for a layer. A wave still loading whose load waits on a node lookup that is never
+  answered therefore keeps the engine's load path until its load watchdog expires, at
+  least 829,440 cycles at the reset memory term, and its lookup wave stays live in the
+  cache. The fill keeps taking lookups of other engines meanwhile (of a next job with
+  the same tables), whose waves then wait on it and expire, although the interface
+  specification (section Watchdog) has the engine stop waiting on an ended wave's
+  lookups and the fill close (design review BR-7). No engine port carries the job's
+  failure to a loading wave, so no unit testbench can show it, and no top-level case
+  meets a layer-image error with a table read that never returns. It is not fixed.
 - One engine, synthesized with its MPUs, gathers and reduction trees built once, has
   2.85 M cells against its budget of 2.3 M and misses 2.5 ns by 833 ps in the
   ideal-clock timing (143 ps in the layout estimate), in the two runs allowed after the
@@ -407,12 +419,12 @@ reason.
   new table generation whose 4-bit epoch had come round to its own, and gave them the
   old table's sum. The cache testbench's epoch-wrap case failed on that design in both
   simulators, and the MSHR now closes such a stale fill to lookups (design review
-  BR-1). At the top a waiting wave keeps its job's program slot, so at most one epoch
-  starts while it waits. Only a wave whose graphs were all recorded after a layer-image
-  error, while its load waits for a read that does not return within the memory
-  model's latency, could keep a fill open across 16 epoch starts, until its load's
-  watchdog expires. No top-level case does this, so the fix is shown by the cache
-  testbench and `make formal/enc_cache` only.
+  BR-1). At the top this cannot happen. A fill stays open to lookups only while none
+  of its waiters has been killed, its waiters' waves keep their job's program slot busy
+  until their engine has reported every one of their graphs, the engine kills a wave's
+  lookups within a few cycles of that report, and a job enters a program slot only when
+  its last job has left every engine, so at most one epoch starts while a fill is open.
+  The fix is shown by the cache testbench and `make formal/enc_cache` only.
 - A cache fill that never returns keeps its MSHR for good once it is orphaned, so the
   cache runs on with one MSHR fewer for each such fill (its way is freed). A fill that
   is closed to lookups because one waiter's wave expired keeps its MSHR the same way. The
