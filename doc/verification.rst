@@ -1800,9 +1800,9 @@ the feature memory's drop of a flushed unit's requests (``pgn_feature_buf``, its
 and the flush stages of ``pgn_engine``). The design review lists each case worked
 through as BR-3 to BR-7.
 
-Two faults were found, and the first is fixed. An expired wave's lookup wave is killed in the cache with the
-flush, but the slot fetch of a wave that ended by ``wave_end`` had its lookup wave
-killed only after the fetch reported done. In that time a fill that the fetch waited
+Two faults were found, and the first is fixed. An expired wave's lookup wave is killed
+in the cache with the flush, but the slot fetch of a wave that ended by ``wave_end``
+had its lookup wave killed only after the fetch reported done. In that time a fill that the fetch waited
 on stayed open, and a lookup of another engine that merged into it waited for a read
 that might never return, and its wave then expired. The edge processor now kills the
 ended fetch's lookup wave in the cycle of ``wave_end``, as the flush does, and kills it
@@ -1815,7 +1815,11 @@ T=edge_proc`` passed in both simulators at seed 1. In the simulator at seed 1,
 ``wave_end_fetch`` (its graph logged with ``FILL_SLVERR`` at cycle 7,890, as before),
 ``mshr_held_fill`` (first ``WATCHDOG`` record at cycle 48,383, as before),
 ``fault_bus_fill``, ``wdog_late_fill`` and ``wdog_lost_fill`` passed, and so did the
-engine testbench (``make run/sim/engine``). None of them was run in Verilator.
+engine testbench (``make run/sim/engine``). The early kill was first taken from every
+abort of the fetch and then narrowed to ``wave_end``. ``wave_end_fetch``,
+``mshr_held_fill`` and the engine testbench passed on both forms, ``fault_bus_fill`` on
+the first only, and ``wdog_late_fill`` and ``wdog_lost_fill`` on the second only. None
+of them was run in Verilator.
 
 No case of wrong data or hang was found in the rest. A late answer to a graph whose
 lookups were dropped, arriving during the next layer's fetch of the same wave, which
