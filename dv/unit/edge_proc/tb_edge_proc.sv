@@ -186,13 +186,29 @@ module tb_edge_proc;
   longint unsigned kill_cycle[1<<CACHE_WAVE_W];
   logic [CACHE_WAVE_W-1:0] last_edge_wave;
 
+  // First kill of each lookup wave after the cycle kill_mark
+  longint unsigned kill_mark = 0;
+  longint unsigned first_kill_cycle[1<<CACHE_WAVE_W];
+
   always @(posedge clk) begin
     tb_cycle++;
     if (rst_n && cache.req_valid && cache.req_ready && cache.req_kind == KIND_EDGE) begin
       edge_lookup_cycle[cache.req_wave] = tb_cycle;
       last_edge_wave = cache.req_wave;
     end
-    if (rst_n && cache.kill_valid) kill_cycle[cache.kill_wave] = tb_cycle;
+    if (rst_n && cache.kill_valid) begin
+      kill_cycle[cache.kill_wave] = tb_cycle;
+      if (first_kill_cycle[cache.kill_wave] <= kill_mark) begin
+        first_kill_cycle[cache.kill_wave] = tb_cycle;
+      end
+    end
+  end
+
+  // Cache model cycle of the last slot fetch done
+  longint unsigned fetch_done_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && slot_fetch_done) fetch_done_cycle = u_cache.cycle;
   end
 
   // Load completions seen
@@ -1223,7 +1239,9 @@ module tb_edge_proc;
     $display("tb_edge_proc: wave %0d fetches layer %0d, %0d lookups, one held", wave_id, layer,
              u_cache.edge_lookups - edge_before);
 
-    // End the wave
+    // End the wave. Its lookup wave must be killed at once, as a flush kills that of an
+    // expired wave, so that the held fill closes to other engines' lookups.
+    kill_mark = tb_cycle;
     wave_end = '0;
     wave_end[wave_id] = 1'b1;
     @(negedge clk);
@@ -1246,6 +1264,13 @@ module tb_edge_proc;
                    "wave end: lookup wave %0d was not killed after its last lookup", ended_wave));
     end
     $display("tb_edge_proc: the slot fetch ended %0d cycles after its wave", waited);
+    $display("tb_edge_proc: lookup wave %0d first killed %0d cycles after wave_end was driven",
+             ended_wave, first_kill_cycle[ended_wave] - kill_mark);
+    if (first_kill_cycle[ended_wave] != kill_mark + 1) begin
+      report_error(
+          $sformatf(
+          "wave end: lookup wave %0d was not killed in the cycle its wave ended", ended_wave));
+    end
 
     // The next wave fetches its own slots
     check_slot_fetch(table_buffer, $urandom_range(1), layer);
@@ -1270,6 +1295,7 @@ module tb_edge_proc;
     int unsigned partner_slots;
     int unsigned waited;
     int unsigned wave_id;
+    longint unsigned fetch_begin;
     $display("tb_edge_proc: slot fetch with a failed lookup and a held one of the same graph");
     cfg   = slot_cfg[0];
     layer = 0;
@@ -1367,12 +1393,27 @@ module tb_edge_proc;
     exp_dropped[buffer][0] = 1;
     $display("tb_edge_proc: the fetch ended %0d cycles later, graph 1's slots in full", waited);
 
-    // The next fetch of the tables asks only for graph 1's slots
+    // The next fetch of the tables asks only for graph 1's slots. Graph 0's held lookup
+    // is answered while it runs, with the same lookup wave, and must be dropped.
     u_cache.hold_edge = 0;
     set_knobs(1'b0, 0);
     u_cache.refuse_percent = 0;
+    u_cache.min_latency = 40;
+    u_cache.max_latency = 60;
+    u_cache.release_number = u_cache.held;
+    u_cache.release_delay = 10;
+    u_cache.released_cycle = 0;
+    u_cache.release_held = 1'b1;
+    fetch_begin = u_cache.cycle;
     edge_before = u_cache.edge_lookups;
     check_slot_fetch(buffer, 1 - store_buffer, layer);
+    $display("tb_edge_proc: graph 0's late answer came %0d cycles after its release, %0d %s",
+             u_cache.released_cycle - fetch_begin, fetch_done_cycle - u_cache.released_cycle,
+             "before the next fetch was done");
+    if (u_cache.released_cycle <= fetch_begin + 2 || u_cache.released_cycle >= fetch_done_cycle)
+    begin
+      report_error("held fill error: graph 0's held lookup was not answered during the next fetch");
+    end
     if (u_cache.edge_lookups - edge_before != partner_slots) begin
       report_error($sformatf(
                    "held fill error: the next fetch made %0d lookups for %0d slots",
