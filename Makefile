@@ -97,8 +97,8 @@ tb_vl_coverage = $(if $(filter undefined,$(origin TB_VL_COVERAGE_$(1))),$(VL_COV
 help:
 	@echo "make lint        Verilator and slang lint of every shipped file list"
 	@echo "make elab        synthesis chip-rule lint ($(TOP), or each common cell)"
-	@echo "make test        unit testbenches in both simulators, top-level tests in Verilator,"
-	@echo "                 and the Python tests"
+	@echo "make test        unit testbenches in both simulators, top-level tests in Verilator"
+	@echo "                 (most at two engines of two MPUs), and the Python tests"
 	@echo "make test-top-vl top-level tests in Verilator only"
 	@echo "make test-top-sim top-level tests in the simulator (not in make test)"
 	@echo "make perf-gin    the GIN batch of the performance targets in the simulator (not in make test)"
@@ -141,17 +141,34 @@ elab: tools-check
 PY_TESTS += regs
 PY_SCRIPT_regs := sw/test/check_regs.py
 
-# Top-level tests run in Verilator (TOP_VL_TESTS), the longest cases (TOP_LONGEST)
-# first, so that the last runs to finish are short ones. The Verilator runs wait for
-# their one shared build (below). Make starts every other run while it builds, and comes
-# back to them once the last of those has started. The simulator's runs of the top-level
-# cases (make test-top-sim) and the GIN batch (make perf-gin) are left out of make test.
-TOP_VL_TESTS ?= $(TOP_TESTS)
-longest_first = $(foreach t,$(TOP_LONGEST),$(filter $(t),$(1))) $(filter-out $(TOP_LONGEST),$(1))
+# Top-level tests run in Verilator in make test, each case once: the shipped-size cases
+# and a few chosen ones on the shipped model (TOP_VL_TESTS), and every other case as
+# small_<case> on the reduced model (TOP_SMALL_VL_TESTS, see dv/top/top.mk). Each list
+# starts with its longest cases (TOP_LONGEST, TOP_SMALL_LONGEST), so that the last runs to
+# finish are short ones. The runs wait for their model's build (below). Make starts every
+# other run while the models build, and comes back to them once the last of those has
+# started. The simulator's runs of the top-level cases (make test-top-sim) and the GIN
+# batch (make perf-gin) are left out of make test.
+order_by = $(foreach t,$(1),$(filter $(t),$(2))) $(filter-out $(1),$(2))
+longest_first = $(call order_by,$(TOP_LONGEST),$(1))
+TOP_VL_TESTS ?= $(filter $(TOP_SHIPPED_SIZE_CASES) $(TOP_SHIPPED_CHOSEN),$(TOP_TESTS)) \
+  gcn_single_start
+TOP_SMALL_CASES := $(filter-out $(TOP_VL_TESTS),$(TOP_TESTS))
+TOP_SMALL_VL_TESTS := $(addprefix small_,$(call order_by,$(TOP_SMALL_LONGEST),$(TOP_SMALL_CASES)))
 TOP_VL_RUNS := $(addprefix vl/,$(call longest_first,$(TOP_VL_TESTS)))
-RUNS := $(TOP_SMALL_VL_TESTS:%=vl/%) $(TOP_VL_RUNS) \
+RUNS := $(TOP_VL_RUNS) $(TOP_SMALL_VL_TESTS:%=vl/%) \
   $(foreach t,$(UNIT_TESTS),$(foreach s,$(SIMS),$(s)/$(t))) \
   $(PY_TESTS:%=py/%)
+
+# Make a case's run on the reduced model with the case's own arguments, but the default
+# work folder, which the testbench keeps apart for each size
+top_case_name = $(patsubst +case=%,%,$(filter +case=%,$(TB_ARGS_$(1))))
+define small_case
+$(call top_case,small_$(1),$(call top_case_name,$(1)),2,2)
+TB_ARGS_small_$(1) += $(filter-out +case=% +workdir=%,$(TB_ARGS_$(1)))
+endef
+$(foreach t,$(TOP_SMALL_CASES),$(eval $(call small_case,$(t))))
+$(addprefix run/vl/,$(TOP_SMALL_VL_TESTS)): vl-build/$(TOP_SMALL_BUILD)
 
 # A build's limit includes the wait for a shared build, and is kept apart
 # from the run's own limit. The top's model with coverage took 51 minutes with four
@@ -204,7 +221,12 @@ run/vl/%: FORCE
 # fails with the build's log. The build leaves make's job slots to the other runs and
 # compiles with its own jobs, because with a shared slot it compiled one file at a time
 # while every slot ran a test, and every Verilator run of the top waited for it.
-$(addprefix run/vl/,$(sort $(TOP_TESTS) $(TOP_VL_TESTS))): vl-build/$(firstword $(TOP_TESTS))
+$(addprefix run/vl/,$(sort $(TOP_TESTS) $(TOP_VL_TESTS))): vl-build/$(TOP_BUILD)
+
+# The shipped model's build starts first in make test and compiles with every job that
+# the reduced model's build leaves
+TOP_BUILD_JOBS ?= $(shell echo $$(( $(JOBS) > $(TOP_SMALL_BUILD_JOBS) ? $(JOBS) - $(TOP_SMALL_BUILD_JOBS) : 1 )))
+vl-build/$(TOP_BUILD): VL_BUILD_JOBS = $(TOP_BUILD_JOBS)
 
 vl-build/%: FORCE
 	@mkdir -p $(call tb_vl_dir,$*) $(BUILD)/vl-build

@@ -97,19 +97,18 @@ TB_TIMEOUT_gcn_malformed ?= 2400
 
 TOP_TESTS += top_regs $(TOP_CASES)
 
-# Every case in the order in which make test starts it, longest first, so that the runs
-# that finish last are short. The order follows the clock cycles that each case ran in
-# the simulator at seed 1, which differ from Verilator's only by the memory model's
-# latencies.
+# Every case at the shipped size, longest first, so that the runs that finish last are
+# short. The order follows the Verilator run times of the last whole make test that ran
+# every case on the shipped model.
 TOP_LONGEST := \
   fault_malformed \
   lead_identical_gin \
   gcn_malformed \
   lead_mid_job \
-  lead_identical_gat \
-  mshr_held_fill \
-  gat_hub \
   wdog_in_place \
+  lead_identical_gat \
+  gat_hub \
+  mshr_held_fill \
   fault_wdog_compute_pair \
   gin_vn_sum \
   gcn_random2 \
@@ -120,64 +119,60 @@ TOP_LONGEST := \
   wdog_flush_contention \
   wdog_compute_mid_chunk \
   lead_slot_wait \
-  wave_end_fetch \
-  fault_wdog_writeback \
   gcn_cache_groups \
   fault_wdog_compute \
   wdog_write_response \
+  fault_wdog_writeback \
   mixed_models \
   gin_pairs \
   fault_bus_write \
-  gin_tables \
   fault_bus_desc \
-  gcn_full \
-  top_regs \
-  program_random \
-  fault_bus_weight \
-  gin_fused_bn \
-  gat_molecules \
-  gcn_star \
-  wdog_lost_fill \
-  wdog_late_fill \
-  fault_wdog_load \
-  gcn_watchdog \
-  pna_molecules \
-  fault_bus_fill \
-  gin_early_start \
-  gcn_graph_errors \
-  pna_hub \
-  fault_graph_checks \
-  pna_empty \
-  lead_zero \
-  gcn_wave_queue \
-  gcn_job_errors \
+  gin_tables \
   gcn_window \
+  top_regs \
+  gcn_full \
   fault_bus_job \
+  gin_fused_bn \
+  program_random \
+  gcn_job_errors \
   gin_empty_pair \
+  fault_bus_weight \
+  gat_molecules \
   gat_large_logits \
   fault_job_checks \
   irq_coal_service \
+  gcn_star \
+  wdog_lost_fill \
+  pna_empty \
+  wdog_late_fill \
   gcn_empty \
-  fault_bus_load \
-  gcn_widths \
-  mpu_ops \
+  fault_bus_fill \
+  gcn_graph_errors \
+  fault_wdog_load \
+  gin_early_start \
+  fault_graph_checks \
+  pna_hub \
+  pna_molecules \
+  lead_zero \
+  gcn_watchdog \
+  gcn_wave_queue \
   gcn_order \
+  gcn_widths \
+  fault_bus_load \
+  mpu_ops \
   pna_star_layer \
   fault_weight_after_dispatch \
   gcn_tables \
   mpu_operands \
+  wave_end_fetch \
   gcn_edge_saturate \
   gcn_desc_bus \
   irq_coal_both \
-  irq_coal_timer \
   gcn_single \
+  irq_coal_timer \
   irq_coal_count \
   fault_weight_before_dispatch \
   irq_coal_mask
-
-# make test runs every top-level case in Verilator, and make test-top-sim runs them in
-# the simulator
-TOP_VL_TESTS = $(TOP_TESTS)
 
 # A Verilator run of the whole top takes several times as long as a run in the
 # simulator, so every top-level case has one limit of its own there, which replaces the
@@ -248,22 +243,39 @@ $(foreach case,$(GAT_PNA_CASES),$(eval TB_TIMEOUT_$(case) ?= 2400))
 START_STATE_SEED := 7
 $(eval $(call top_case,gcn_single_start,gcn_single))
 TB_ARGS_gcn_single_start += +workdir=build/top/vl/gcn_single_start
-TOP_VL_TESTS += gcn_single_start
 run/vl/gcn_single_start: VL_START = $(START_STATE_SEED)
 
-# The reduced top, two engines of two MPUs, in Verilator: a GCN job, a GAT job and the
-# malformed run, each against the model, on a model of its own that make test builds
-# beside the shipped one
-TOP_SMALL_VL_TESTS := small_gcn_single small_gat_large_logits small_fault_malformed
+# Sizes in make test
+#
+# make test runs most top-level cases on the reduced top (two engines of two MPUs), which
+# runs a case 5 to 10 times as fast as the shipped top. The case generator refuses its
+# shipped-size cases at any other size, because their checks of timing hold only at the
+# shipped size, so make test runs them on the shipped model. Beside them it runs a GCN,
+# GAT and PNA job (mixed_models), a failed table fill (fault_bus_fill) and
+# gcn_single_start there, so that the shipped top also sees every kind of job and a
+# memory error.
+TOP_SHIPPED_SIZE_CASES := $(shell sed -n '/^SHIPPED_SIZE_CASES = {/,/^}/s/^ *"\([a-z0-9_]*\)",*$$/\1/p' \
+  dv/model/gen_case.py)
+ifeq ($(strip $(TOP_SHIPPED_SIZE_CASES)),)
+$(error no SHIPPED_SIZE_CASES read from dv/model/gen_case.py)
+endif
+TOP_SHIPPED_CHOSEN ?= mixed_models fault_bus_fill
+
+# Each case that make test runs on the reduced model is small_<case>, made in the Makefile
+# once every top-level case is known. The shipped model is built as gcn_single and the
+# reduced one as small_gcn_single.
+TOP_BUILD := gcn_single
+TOP_SMALL_BUILD := small_gcn_single
 $(eval $(call top_case,small_gcn_single,gcn_single,2,2))
-$(eval $(call top_case,small_gat_large_logits,gat_large_logits,2,2))
-$(eval $(call top_case,small_fault_malformed,fault_malformed,2,2))
-$(addprefix run/vl/,$(TOP_SMALL_VL_TESTS)): vl-build/$(firstword $(TOP_SMALL_VL_TESTS))
 
 # The reduced model builds beside the shipped one in make test, whose compile takes about
-# 10 GB, so it is compiled with few jobs (its largest compile took 0.8 GB)
+# 10 GB, so it is compiled with few jobs (its largest compile took 0.8 GB). The shipped
+# model takes the other cores.
 TOP_SMALL_BUILD_JOBS ?= 2
-vl-build/$(firstword $(TOP_SMALL_VL_TESTS)): VL_BUILD_JOBS = $(TOP_SMALL_BUILD_JOBS)
+vl-build/$(TOP_SMALL_BUILD): VL_BUILD_JOBS = $(TOP_SMALL_BUILD_JOBS)
+
+# The cases that make test runs on the reduced model, longest first there
+TOP_SMALL_LONGEST := $(TOP_LONGEST)
 
 # One clean job at the shipped size in the simulator and at two engines of two MPUs in
 # Verilator, each against the model, and then the bytes that the two runs wrote (outputs,
@@ -272,7 +284,7 @@ $(eval $(call top_case,size_shipped_gcn_window,gcn_window,8,8))
 $(eval $(call top_case,size_small_gcn_window,gcn_window,2,2))
 TB_ARGS_size_shipped_gcn_window += +workdir=$(BUILD)/top/size_shipped/gcn_window
 TB_ARGS_size_small_gcn_window += +workdir=$(BUILD)/top/size_small/gcn_window
-run/vl/size_small_gcn_window: vl-build/$(firstword $(TOP_SMALL_VL_TESTS))
+run/vl/size_small_gcn_window: vl-build/$(TOP_SMALL_BUILD)
 PY_TESTS += size_compare
 PY_SCRIPT_size_compare := dv/scripts/compare_sizes.py \
   --runs $(BUILD)/sim/size_shipped_gcn_window $(BUILD)/vl/size_small_gcn_window \
