@@ -274,8 +274,74 @@ $(eval $(call top_case,small_gcn_single,gcn_single,2,2))
 TOP_SMALL_BUILD_JOBS ?= 2
 vl-build/$(TOP_SMALL_BUILD): VL_BUILD_JOBS = $(TOP_SMALL_BUILD_JOBS)
 
-# The cases that make test runs on the reduced model, longest first there
-TOP_SMALL_LONGEST := $(TOP_LONGEST)
+# The cases that make test runs on the reduced model, longest first there. The order
+# follows the CPU seconds that Verilator reported for each case on the reduced model
+# at seed 1.
+TOP_SMALL_LONGEST := \
+  lead_identical_gat \
+  gat_hub \
+  fault_malformed \
+  lead_identical_gin \
+  gcn_malformed \
+  gat_molecules \
+  gin_vn_sum \
+  gcn_random2 \
+  gin_vn_mean \
+  gcn_random1 \
+  fault_wdog_compute_pair \
+  lead_slot_wait \
+  lead_faults \
+  gin_tables \
+  wdog_write_response \
+  gin_pairs \
+  gcn_cache_groups \
+  gin_fused_bn \
+  pna_molecules \
+  fault_wdog_writeback \
+  fault_bus_desc \
+  fault_wdog_load \
+  fault_bus_write \
+  fault_wdog_compute \
+  gcn_watchdog \
+  gat_large_logits \
+  gcn_full \
+  pna_empty \
+  wdog_lost_fill \
+  wdog_late_fill \
+  gcn_window \
+  gcn_graph_errors \
+  program_random \
+  gcn_wave_queue \
+  gcn_star \
+  fault_graph_checks \
+  lead_zero \
+  pna_hub \
+  fault_bus_job \
+  top_regs \
+  gin_early_start \
+  gcn_job_errors \
+  fault_bus_load \
+  fault_bus_weight \
+  gin_empty_pair \
+  gcn_empty \
+  gcn_order \
+  fault_job_checks \
+  irq_coal_service \
+  mpu_ops \
+  gcn_widths \
+  pna_star_layer \
+  wave_end_fetch \
+  gcn_tables \
+  gcn_desc_bus \
+  fault_weight_after_dispatch \
+  gcn_edge_saturate \
+  mpu_operands \
+  gcn_single \
+  irq_coal_both \
+  fault_weight_before_dispatch \
+  irq_coal_timer \
+  irq_coal_count \
+  irq_coal_mask
 
 # One clean job at the shipped size in the simulator and at two engines of two MPUs in
 # Verilator, each against the model, and then the bytes that the two runs wrote (outputs,
