@@ -99,7 +99,7 @@ help:
 	@echo "make elab        synthesis chip-rule lint ($(TOP), or each common cell)"
 	@echo "make test        unit testbenches in both simulators, top-level tests in Verilator"
 	@echo "                 (most at two engines of two MPUs), and the Python tests"
-	@echo "make test-top-vl top-level tests in Verilator only"
+	@echo "make test-top-vl top-level tests in Verilator only, every one at the shipped size"
 	@echo "make test-top-sim top-level tests in the simulator (not in make test)"
 	@echo "make perf-gin    the GIN batch of the performance targets in the simulator (not in make test)"
 	@echo "make test-unit T=NAME   one testbench in both simulators"

@@ -13,9 +13,10 @@ Running the tests
 -----------------
 
 Every top-level test runs on one testbench, ``tb_top``, and is named by the case that it
-runs. ``make test`` runs each of them in Verilator (``TOP_VL_TESTS`` in
-``dv/top/top.mk``), and so does ``make test-top-vl``. ``make test-top-sim`` runs every
-one in the simulator, and ``make perf-gin`` the GIN batch of the performance targets.
+runs. ``make test`` runs each of them once in Verilator, most of them on the reduced top
+(see `Reduced top`_), and ``make test-top-vl`` runs every one at the shipped size.
+``make test-top-sim`` runs every one in the simulator, and ``make perf-gin`` the GIN
+batch of the performance targets.
 Neither is part of ``make test``, because the simulator's runs took about 16,700 of the
 slot-seconds of the last whole run (the GIN batch 2,736 s alone). You run one test in
 both simulators with
@@ -32,15 +33,19 @@ unless the Makefile says otherwise), so a run can be repeated exactly. Every run
 its progress and ends with ``RESULT: PASS`` or ``RESULT: FAIL (<n> errors)``.
 
 All top-level cases at the shipped size share one Verilator build of ``tb_top`` in
-``build/vl/tb_top``. ``make test`` builds it as a target of its own
-(``vl-build/top_regs``, logged in ``build/vl-build/``) and runs the unit testbenches
-while it builds. The Verilator runs of the top-level cases wait for that target, and
-each of them then calls the build under a lock and finds it up to date. A failed build
-leaves a ``.failed`` mark in the build folder, and every later run fails at once until a
-source changes or you delete the mark. The top-level runs start with the longest cases
-(``TOP_LONGEST`` in ``dv/top/top.mk``), so the runs that finish last are short.
-Make starts every other run before it comes back to the Verilator runs that waited for
-the build.
+``build/vl/tb_top``, and all cases on the reduced top share one in
+``build/vl/tb_top_2x2``. ``make test`` builds each as a target of its own
+(``vl-build/gcn_single`` and ``vl-build/small_gcn_single``, logged in
+``build/vl-build/``). The shipped model's build starts first and compiles with
+``TOP_BUILD_JOBS`` jobs, every job of ``JOBS`` but the two (``TOP_SMALL_BUILD_JOBS``) of
+the reduced model's build, and the unit testbenches run while both build. The Verilator
+runs of the top-level cases wait for their model's target, and each of them then calls
+the build under a lock and finds it up to date. A failed build leaves a ``.failed``
+mark in the build folder, and every later run fails at once until a source changes or
+you delete the mark. Each model's runs start with its longest cases (``TOP_LONGEST``
+and ``TOP_SMALL_LONGEST`` in ``dv/top/top.mk``), so the runs that finish last are
+short. Make starts every other run before it comes back to the Verilator runs that
+waited for a build.
 
 Both simulators start the design from a random state drawn from the test's seed, which
 also seeds the case generator. ``SIM_START`` and ``VL_START`` give the start state a seed
@@ -86,8 +91,16 @@ expected results are the same at every size. Cases whose checks rely on the ship
 (expiries aimed at measured cycles, a wave on every engine, and the GIN batch of the
 performance targets) are listed in ``SHIPPED_SIZE_CASES`` in ``dv/model/gen_case.py``.
 At another size the generator refuses them with a message that names the size they
-need, and the run fails. The list was drawn from what the cases check, not from running
-every case at a smaller size.
+need, and the run fails. The list was drawn from what the cases check. Every other case
+passed on two engines of two MPUs in Verilator at seed 1, so none was added to it.
+
+``make test`` runs every case that the list leaves out on the reduced top, as
+``small_<case>`` (``TOP_SMALL_VL_TESTS``), with the case's own arguments but the
+default work folder. It runs the cases of ``SHIPPED_SIZE_CASES`` on the shipped model,
+and beside them ``mixed_models`` (a GCN, a GAT and a PNA job on the same graphs),
+``fault_bus_fill`` (failed table fills) and ``gcn_single_start``, so that
+the shipped size also sees every kind of job and a memory error (``TOP_SHIPPED_CHOSEN``
+in ``dv/top/top.mk``). The shipped-size cases themselves run GCN and GIN jobs.
 
 .. list-table::
    :header-rows: 1
@@ -96,13 +109,14 @@ every case at a smaller size.
    * - Test
      - What it checks
      - Status
-   * - ``small_gcn_single``, ``small_gat_large_logits``, ``small_fault_malformed``
-     - ``gcn_single``, ``gat_large_logits`` and ``fault_malformed`` on two engines of
-       two MPUs in Verilator (``TOP_SMALL_VL_TESTS``), each against the model as at the
-       shipped size. The malformed run checks every code that the specification gives.
-     - pass (``run/vl``, seed 1). The malformed run took 356,614 cycles, with 270 of
-       270 valid graphs bit-identical to its clean run and 30 of 30 malformed graphs
-       with their codes
+   * - ``small_<case>``
+     - Every top-level case outside ``SHIPPED_SIZE_CASES`` and ``TOP_SHIPPED_CHOSEN``
+       (64 cases) on two engines of two MPUs in Verilator, each against the model as at
+       the shipped size. The malformed run checks every code that the specification
+       gives.
+     - pass, 64 of 64 (``run/vl``, seed 1). The malformed run took 356,614 cycles,
+       with 270 of 270 valid graphs bit-identical to its clean run and 30 of 30
+       malformed graphs with their codes
    * - ``size_compare``
      - ``gcn_window`` (24 graphs of one job, no memory errors) at the shipped size in the
        simulator and on two engines of two MPUs in Verilator. Each run must pass against
@@ -113,36 +127,54 @@ every case at a smaller size.
 A job with a memory error is not compared across sizes, because which graphs wait on a
 failed fill or are already draining at an image error depends on timing.
 
-The model of two engines of two MPUs (``make vl-build/small_gcn_single``) took 17 min
-20 s to build with two compile jobs on a machine that other work loaded about 35 times
-over (548 CPU seconds of user time and 55 of system time). Its largest process held
-0.8 GB, and the build folder holds 505 MB. It runs about ten times as many cycles per CPU
-second as the shipped model, so the three reduced cases fit in ``make test``:
+The model of two engines of two MPUs with line and user coverage
+(``make vl-build/small_gcn_single``) took 11 min 10 s to build with two compile jobs on
+a machine that other work loaded about 20 times over, and its build folder holds 635 MB.
+The 64 cases ran three at a time on the same machine. The CPU seconds are those that
+Verilator reports for each run, start-up included, and the shipped size's are the run
+times of the same cases in the last whole run, which ran every case on the shipped model
+with coverage on an otherwise idle machine.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 20 20 20
 
-   * - Run (seed 1, Verilator, two engines of two MPUs)
+   * - Runs (seed 1, Verilator, with coverage)
      - Cycles
-     - CPU seconds
-     - Cycles per CPU second
-   * - ``make run/vl/small_gcn_single``
-     - 16,334
-     - 7.6
-     - 2,150
-   * - ``make run/vl/small_gat_large_logits``
-     - 78,901
-     - 39.6
-     - 1,990
-   * - ``make run/vl/size_small_gcn_window``
-     - 58,603
-     - 28.6
-     - 2,050
-   * - ``make run/vl/small_fault_malformed``
+     - CPU seconds, two engines of two MPUs
+     - Seconds at the shipped size
+   * - The 64 cases in all
+     - 6.17 million
+     - 2,602
+     - 26,828
+   * - ``small_lead_identical_gat``, the longest
+     - 578,811
+     - 228
+     - 1,057
+   * - ``small_gat_hub``
+     - 445,726
+     - 172
+     - 943
+   * - ``small_fault_malformed``
      - 356,614
-     - 155.0
-     - 2,300
+     - 163
+     - 1,988
+   * - ``small_lead_identical_gin``
+     - 335,403
+     - 145
+     - 1,505
+   * - ``small_gcn_window``
+     - 58,603
+     - 28
+     - 394
+   * - ``small_gcn_single``
+     - 16,334
+     - 6.5
+     - 84
+
+The reduced top ran the 64 cases in a tenth of the time, case by case from 4.0 times as
+fast (``gat_molecules``) to 21.9 times (``fault_job_checks``). ``gat_molecules``,
+``lead_identical_gat`` and ``gat_hub`` gained least, 4.0 to 5.5 times.
 
 The shipped model ran ``gcn_window`` at 201 cycles per CPU second in the profile below.
 The cycles are those of ``PERF_CYCLES`` and the CPU seconds those that Verilator reports
@@ -158,13 +190,11 @@ seed 1, the malformed run in 332,611 cycles against 356,614 on two engines of tw
 shipped size in the simulator and on two engines of two MPUs in Verilator
 (``make run/vl/top_regs TOP_ENGINES=2 TOP_MPUS=2``), both at seed 1.
 
-The reduced top is built without coverage, like the shipped one. A build with coverage
-(``VL_COVERAGE``) and without the hierarchical block stopped in Verilator on a warning
-of circular logic (``UNOPTFLAT``) at ``request`` in ``pgn_cmd_record``, which the
-testbench's waivers do not cover. With that warning waived, Verilator wrote 132 MB of
-C++, twice the 64 MB of the model that ``make test`` builds, and its compile was stopped
-unfinished because the shared machine ran short of memory. Whether the reduced top can
-measure the top's line and branch coverage is therefore still open.
+The reduced top is built with line and user coverage, like the shipped one. With the
+coverage counters in, Verilator took the record unit's request vector
+(``pgn_cmd_record``) for circular logic through the arbiter's pick and stopped, so
+``dv/top/tb_top.vlt`` waives that warning (``UNOPTFLAT``) for the file. No bit of the
+vector depends on itself, and lint at the same size without coverage is clean.
 
 Verilator speed
 ~~~~~~~~~~~~~~~
@@ -346,27 +376,42 @@ and only a gain in a top-level run would have changed the top's build.
 Time of make test
 ~~~~~~~~~~~~~~~~~
 
-The last ``.ci/run`` on 8 cores of an otherwise idle machine took 3,411 s for lint,
-elaboration, ``make test`` and ``make coverage``, and 224 s for ``make formal`` and
-``make mutants``, when ``make test`` still ran every top-level case in the simulator
-and the short ones in Verilator. Lint and elaboration took about 5 minutes, the top's
-Verilator model about 20 minutes to build, and the GIN batch (1.84 million cycles)
-2,736 s in the simulator, the longest run.
+The last ``.ci/run`` on 8 cores of an otherwise idle machine ran every top-level case on
+the shipped model with coverage. Its two builds of the top took about 16 minutes and its
+top-level runs about 70, and the longest of those runs were the ones that the reduced top
+now takes over.
 
-``make test`` now runs the 72 top-level tests and ``gcn_single_start`` in Verilator only.
-They ran 5.26 million cycles in the simulator at seed 1. In that run ``gcn_window``
-took 141.7 CPU seconds in Verilator without coverage (304 cycles per CPU second), and
-with coverage's 36% that rate becomes about 224, so the top-level runs need about
-23,500 CPU seconds, or 49 minutes on 8 cores. The longest, ``fault_malformed``
-(332,000 cycles, about 25 minutes), starts first and fits within them. The expected
-time of ``.ci/run`` on 8 cores is therefore about 5 minutes for lint and elaboration,
-about 20 to 25 minutes for the build of the top's model with coverage while the unit
-testbenches run, 49 minutes for the top-level runs, under a minute for
-``make coverage`` and 4 minutes for ``make formal`` and ``make mutants``, about 80
-minutes in all. This is a computation from the figures above, and no whole ``.ci/run``
-or ``make test`` has run in this shape. It misses the aim of about 30 minutes, which
-would need the top-level cycles in Verilator to run about three times as fast or to be
-about a third as many.
+``make test`` now runs 64 cases on the reduced top and nine on the shipped model. The
+table gives the CPU seconds of each group and where they come from.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Runs
+     - Seconds
+     - Source
+   * - 64 cases on the reduced top
+     - 2,602
+     - measured, CPU seconds that Verilator reported (see `Reduced top`_)
+   * - Nine cases on the shipped model, with coverage
+     - 6,374
+     - run times in the last whole run, 5,517 of them for the six shipped-size cases
+       and 1,321 for the longest, ``lead_mid_job``
+   * - Unit testbenches in both simulators, their builds and the Python checks
+     - 3,276
+     - run times in the last whole run
+
+A schedule of these runs on 8 job slots, in the order that ``make test`` starts them,
+with 16 minutes for the shipped model's build and 10 for the reduced one's while the
+unit testbenches run, ends after about 38 minutes. The last run is ``lead_mid_job``,
+which can only start when the shipped model is built, so that build and the longest
+shipped-size case set the time. The unit testbenches end after about 16 minutes and the
+reduced top's runs after about 26. Without coverage on the shipped model, whose runs are
+then 36% faster, the same schedule ends after about 29 minutes, with its build taken as
+12.5 minutes because the model without coverage has 30% less C++ (see `Verilator
+speed`_). Both figures are computed from the run times above, not measured, because
+``make test`` has not run whole in this shape on an idle machine.
 
 The idle phases of the cases (interrupt timers, watchdog expiries) are set by the case
 generator and were left as they are, so every case checks what it checked before.

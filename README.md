@@ -63,15 +63,24 @@ This is the command that `.ci/run` runs after it has installed the Debian packag
 that the build needs. `make lint` runs Verilator `-Wall` and slang on the shipped file
 lists, and `make elab` runs the synthesis tool's chip-rule lint on the whole top.
 `make test` runs every unit testbench in Verilator and in the simulator, every
-top-level test in Verilator, one of them again from another random start state, and
-the Python checks of the register header and the reference model. It ends with a
-`test: N passed, M failed` line. The top-level runs share one Verilator build of
-`tb_top`, with line and user coverage, which make starts first and runs the unit
-testbenches while it builds. The top-level cases then start longest first
-(`TOP_LONGEST` in `dv/top/top.mk`), and `JOBS` and the build's compile jobs default to
-the number of cores (`nproc`). The simulator's runs of the top-level cases and the GIN
-batch are not part of `make test` and CI, to keep CI's time down. You run them with
-`make test-top-sim` and `make perf-gin` (see below).
+top-level case once in Verilator, and the Python checks of the register header and the
+reference model. It ends with a `test: N passed, M failed` line. Most top-level cases
+run on the reduced top, two engines of two MPUs, under the name `small_<case>`, because
+its model runs the cases about ten times as fast and the block's results do not depend
+on its size. Cases whose checks hold only at the shipped size (`SHIPPED_SIZE_CASES` in
+`dv/model/gen_case.py`: expiries aimed at cycles measured on it, a wave on every
+engine) run on the shipped model under their own names. So do `mixed_models` (a GCN, a
+GAT and a PNA job), `fault_bus_fill` (failed table fills) and `gcn_single_start`
+(`gcn_single` again from another random start state), so that the shipped size still
+sees every kind of job and a memory error. The shipped-size cases themselves run GCN
+and GIN jobs. Both models carry line and user coverage.
+Make starts the shipped model's build first, with every compile job but the two that
+the reduced model's build takes beside it, and runs the unit testbenches while they
+build. Each model's cases then start longest first (`TOP_LONGEST` and
+`TOP_SMALL_LONGEST` in `dv/top/top.mk`), and `JOBS` defaults to the number of cores
+(`nproc`). The simulator's runs of the top-level cases and the GIN batch are not part of
+`make test` and CI, to keep CI's time down. You run them with `make test-top-sim` and
+`make perf-gin` (see below).
 `make coverage` reports the line and branch coverage of the RTL that the Verilator runs
 of the last `make test` reached, unit and top-level, and the hits of every bin of the
 test plan's cover points (`dv/cover`), and fails on a bin never hit unless
@@ -89,17 +98,13 @@ cover the shipped size and two engines of two MPUs. Give `TOP_ENGINES=N TOP_MPUS
 run any top-level case at another size, in either simulator (for example
 `make run/sim/gcn_single TOP_ENGINES=2 TOP_MPUS=2`). Verilator then builds the top in a
 folder of its own (`build/vl/tb_top_2x2`), and the testbench writes its case files apart.
-`make test` also runs three cases at two engines of two MPUs in Verilator
-(`TOP_SMALL_VL_TESTS` in `dv/top/top.mk`: a GCN job, a GAT job and the malformed run),
-and `size_compare`, which runs `gcn_window` at the shipped size in the simulator and at
-two engines of two MPUs in Verilator and compares the bytes that both runs wrote. Cases
-whose checks hold only at the shipped size (expiries aimed at measured cycles, a wave on
-every engine, the GIN batch) are listed in `dv/model/gen_case.py` and refuse to run at
-another size.
+`make test` also runs `size_compare`, which runs `gcn_window` at the shipped size in the
+simulator and at two engines of two MPUs in Verilator and compares the bytes that both
+runs wrote. The cases of `SHIPPED_SIZE_CASES` refuse to run at another size.
 
 To work on one test, `make test-unit T=NAME` runs it in both simulators, and
 `make run/vl/NAME`, `make run/sim/NAME` and `make run/py/NAME` run it in one.
-`make test-top-vl` runs every top-level test in Verilator, as `make test` does, and
+`make test-top-vl` runs every top-level test in Verilator at the shipped size, and
 `make test-top-sim` every one in the simulator. The tools and the step that each one runs are listed in
 `tools/README.rst`.
 
@@ -163,7 +168,7 @@ Measured results:
 | Encoding-cache hit rate on the specified workload, unit testbench | 97.7% (seed 1 in the simulator, 96.9% in Verilator) | 95% | `make test-unit T=enc_cache` |
 | Routed stage on a 40-node molecular graph | 86.0 cycles per chunk | at most 115 (the review's cost bound for this graph) | `make test-unit T=routed` |
 | Malformed run, 300 graphs with 30 malformed (15 kinds, twice each), seed 1 | 270 of 270 valid graphs bit-identical to the clean run, 30 of 30 malformed graphs with the right code | every valid graph identical, every malformed graph with its code | `make run/sim/fault_malformed` |
-| Reduced top, two engines of two MPUs, in Verilator, seed 1 | `gcn_single` and `gat_large_logits` bit-identical to the model, `fault_malformed` with 270 of 270 valid graphs bit-identical to its clean run and 30 of 30 malformed graphs with the right code | every case bit-identical to the model | `make run/vl/small_gcn_single`, `make run/vl/small_gat_large_logits`, `make run/vl/small_fault_malformed` |
+| Reduced top, two engines of two MPUs, in Verilator, seed 1 | 64 of 64 cases that `make test` runs there bit-identical to the model, among them `fault_malformed` with 270 of 270 valid graphs bit-identical to its clean run and 30 of 30 malformed graphs with the right code | every case bit-identical to the model | `make run/vl/small_<case>` for each, the runs that `make test` makes |
 | One clean job (`gcn_window`, 24 graphs) at the shipped size in the simulator and at two engines of two MPUs in Verilator | 61,328 written bytes (outputs, status records, completion entry) identical | identical | `make run/py/size_compare` |
 | Verilator speed of the reduced top on a GCN case | 2,050 cycles per CPU second on `gcn_window` (201 for the shipped top) | (no target) | `make run/vl/size_small_gcn_window` |
 | GEMM MAC utilization, five-layer GIN, 1,024 graphs, in-place program, at the reset barrier lead of 2 | 69.3% | at least 65% | `make perf-gin` (this run in the last `make test`, which then held the batch) |
@@ -328,21 +333,22 @@ reason.
   layout must place. `pgn_ram_1r1w` addresses a tile with the tile's own address
   width, so a shape with fewer words than its macro would read beyond the address
   port; the gather pads its stores to 32 words to avoid it.
-- `.ci/run` misses its aim of about 30 minutes, and takes longer than before (5,777 s, see
-  the item above, against about 61 minutes before). `make test` now runs every
-  top-level case in Verilator, on a model with line and user coverage, and the
-  simulator's top-level runs and the GIN batch moved to `make test-top-sim` and
-  `make perf-gin`, outside CI. The top-level cases add up to about 5.3 M cycles, and
-  the model with coverage runs about 224 cycles per CPU second (36% slower than without
-  coverage, measured side by side on `gcn_window`). Most of a top-level run goes to the
-  eight engines' logic (verification document, "Verilator speed"). Calling the slot
-  library at the rising edge only gave no measurable gain on the MPU testbench, and the
-  assertion control checks do not come from `$assertoff`. Turning line coverage off for
-  the engine's files made the engine testbench 22% faster, but it has not been built
-  into the top. The reduced top (two engines of two MPUs) runs about 2,050 cycles per
-  CPU second, ten times the shipped top, but the cases that need the shipped size
-  (`SHIPPED_SIZE_CASES`) cannot run on it, and no split of the cases between the two
-  sizes was tried.
+- `.ci/run` misses its aim of about 30 minutes (5,777 s in the run of the item above,
+  which ran every top-level case on the shipped model). `make test` now runs 64
+  top-level cases on the reduced top, where they took 2,602 CPU seconds against 26,828
+  at the shipped size, and nine on the shipped model. The shipped model's build and its
+  longest case (`lead_mid_job`, 1,321 s with coverage) then set the time of
+  `make test`, which a schedule of the measured run times on 8 cores puts at about 38
+  minutes, or about 29 without coverage on the shipped model (verification document,
+  section "Time of make test"). `.ci/run` adds about 10 minutes for lint, elaboration,
+  coverage, formal proofs and mutants. `make test` has not run whole in this shape on
+  an idle machine. The shipped model with coverage runs about 224 cycles per CPU second,
+  36% slower than without coverage (measured side by side on `gcn_window`), and most of
+  a shipped-size run goes to the eight engines' logic (verification document, "Verilator
+  speed"). Calling the slot library at the rising edge only gave no measurable gain on
+  the MPU testbench, and the assertion control checks do not come from `$assertoff`.
+  Turning line coverage off for the engine's files made the engine testbench 22% faster,
+  but it has not been built into the top.
 - `wdog_compute_mid_chunk`, `wdog_flush_contention` and `wdog_in_place` place their
   expiries inside a pass by holding an edge row of each star until a probe that the
   testbench binds into every engine has seen the star count its compute bound less a
