@@ -411,7 +411,9 @@ reduced top's runs after about 26. Without coverage on the shipped model, whose 
 then 36% faster, the same schedule ends after about 29 minutes, with its build taken as
 12.5 minutes because the model without coverage has 30% less C++ (see `Verilator
 speed`_). Both figures are computed from the run times above, not measured, because
-``make test`` has not run whole in this shape on an idle machine.
+``make test`` has not run whole in this shape on an idle machine. The shipped model
+keeps its coverage, because three cover-point bins come only from two of its cases (see
+`Coverage`_).
 
 The idle phases of the cases (interrupt timers, watchdog expiries) are set by the case
 generator and were left as they are, so every case checks what it checked before.
@@ -2139,6 +2141,46 @@ and instances has no lines to count. The report lists such files apart
 procedural code that no run measured makes both figures a MISS. A run that fails stops
 at ``$stop`` and writes no coverage file, so the top-level cases listed in
 ``dv/known_failing.txt`` add nothing to the figures or the cover points.
+
+Both top models of ``make test`` carry coverage. The reduced top's runs alone do not
+reach everything that the shipped size reached. ``make coverage`` over the unit
+testbenches and the 64 reduced-top runs, without the nine runs on the shipped model,
+gave the figures below. The last whole run, with every case on the shipped model, gave
+98.6% and 98.5% with 15 bins missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Reduced-top runs and unit testbenches
+     - Last whole run, every case at the shipped size
+   * - Lines of every measured design file
+     - 7,252 of 7,360 (98.5%)
+     - 7,260 of 7,360 (98.6%)
+   * - Branches
+     - 8,439 of 8,580 (98.4%)
+     - 8,480 of 8,609 (98.5%)
+   * - Engine sequencer (``rtl/engine/seq``), lines and branches
+     - 1,020 of 1,040, 1,215 of 1,251
+     - 1,028 of 1,040, 1,227 of 1,251
+   * - Cover-point bins missed
+     - 18 of 200
+     - 15 of 200
+
+Every other unit folder gave the same figures at both sizes, and ``pgn_top`` counts 8
+branches at two engines against 37 at eight. The three bins more are the ``LOG``,
+``RECIP`` and ``SQRT`` ops in message sequences, which only the program of
+``wdog_compute_mid_chunk`` and ``wdog_flush_contention`` holds, and both run on the
+shipped model only. The eight lines of the engine sequencer that only the shipped size
+reached are among the 20 that the reduced runs missed there: the compute sequencer's
+leave state (``pgn_seq_compute``, ``COMPUTE_LEAVE``) and early finish, a context's
+retire (``pgn_seq_context``), the write-back's step to its next graph
+(``pgn_writeback``) and the default arms of five state machines. Which eight they are,
+and whether the nine shipped-model runs of ``make test`` reach them, was not measured,
+because the shipped model could not be built in the time available on a machine shared
+with other work. The shipped model keeps its coverage for the three bins. Without it
+``make test`` would take about 9 minutes less (see `Time of make test`_).
 
 The top's model counts no lines in the ALU slots' library (``dv/top/tb_top.vlt``). In
 the first top-level run with coverage the library's counters did not start from zero:

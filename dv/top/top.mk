@@ -253,7 +253,9 @@ run/vl/gcn_single_start: VL_START = $(START_STATE_SEED)
 # shipped size, so make test runs them on the shipped model. Beside them it runs a GCN,
 # GAT and PNA job (mixed_models), a failed table fill (fault_bus_fill) and
 # gcn_single_start there, so that the shipped top also sees every kind of job and a
-# memory error.
+# memory error. Both models carry line and user coverage, because the program of
+# wdog_compute_mid_chunk and wdog_flush_contention holds the only LOG, RECIP and SQRT ops
+# in message sequences that the cover points count.
 TOP_SHIPPED_SIZE_CASES := $(shell sed -n '/^SHIPPED_SIZE_CASES = {/,/^}/s/^ *"\([a-z0-9_]*\)",*$$/\1/p' \
   dv/model/gen_case.py)
 ifeq ($(strip $(TOP_SHIPPED_SIZE_CASES)),)
