@@ -3004,7 +3004,7 @@ second simulated 160 to 240 cycles, against 270 to 340 in the last ``.ci/run``. 
 table lists every case in order of its cycles, and gives no figures for a case that was
 not run. The CPU time is the model's own, as Verilator reports it at the end of the run,
 and the wall time is that of ``run/vl/<case>``, case generator included. The other 27
-cases of ``TOP_VL_TESTS`` are given from the Verilator runs of the last ``.ci/run``
+top-level cases are given from the Verilator runs of the last ``.ci/run``
 (``make test`` on an otherwise idle machine, with the same RTL and testbench), and were
 not run again.
 

@@ -186,7 +186,7 @@ Measured results:
 | GEMM MAC utilization, first 128 graphs of the same batch, in-place program, at lead 1 and at the reset lead of 2 | 68.5% at lead 1, 71.1% at lead 2 | (no target on this subset) | `make perf-gin-128 LEAD=1`, `make perf-gin-128 LEAD=2` |
 | Barrier idle time, first 128 graphs, same program and leads | 12.3% at lead 1, 9.0% at lead 2 | (no target on this subset) | the same |
 | Encoding-cache hit rate at the top, first 128 graphs, same program and leads | 97.7% at both | (no target on this subset) | the same |
-| Line and branch coverage, every unit testbench and top-level case of the last `make test` in Verilator | 98.6% of lines and 98.5% of branches of the measured files, every design file with procedural code measured | 90% of the RTL | `make coverage` after `make test` |
+| Line and branch coverage, every unit testbench and top-level case of the last whole `make test`, every case at the shipped size in Verilator | 98.6% of lines and 98.5% of branches of the measured files, every design file with procedural code measured | 90% of the RTL | `make coverage` after `make test` |
 | Line and branch coverage, the unit testbenches and the 64 reduced-top runs of `make test`, without its nine shipped-model runs | 98.5% of lines and 98.4% of branches, 18 of 200 cover-point bins missed (the 15 of the whole run, and the `LOG`, `RECIP` and `SQRT` ops in message sequences) | 90% of the RTL | `make coverage` after those runs of `make test` |
 | Formal proofs at small sizes | 15 of 17 tasks proved without a bound (the stream cells, the feature memory queue, the watchdog, the layer barrier's lead and progress rules at 2 engines, 2-layer jobs and every lead from 0 to 15, the memory engine's write bursts, ID limit and completions matched to their writes exactly once, the write-back's slot bound, one status record per taken record with the completion after its response, and the encoding cache's current-generation hits, waiters answered at most once and closed fills matching no lookup), the feature memory's ports to 14 cycles and the memory engine's read path to 16 cycles, MISS | every property proved | `make formal` |
 | Routed block at 2.5 ns, MPUs and gathers built once | 2.02 M cells, 385 k registers, -380 ps (-34 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
