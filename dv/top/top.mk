@@ -248,7 +248,7 @@ run/vl/gcn_single_start: VL_START = $(START_STATE_SEED)
 # Sizes in make test
 #
 # make test runs most top-level cases on the reduced top (two engines of two MPUs), which
-# runs a case 5 to 10 times as fast as the shipped top. The case generator refuses its
+# ran the cases about ten times as fast as the shipped top. The case generator refuses its
 # shipped-size cases at any other size, because their checks of timing hold only at the
 # shipped size, so make test runs them on the shipped model. Beside them it runs a GCN,
 # GAT and PNA job (mixed_models), a failed table fill (fault_bus_fill) and
