@@ -7,7 +7,7 @@ credit
 fifo_ram stream other_engine
 fbuf_queue
 fbuf other_engine bounded
-mem_read other_engine bounded
+mem_read other_engine
 mem_write
 mem_write_done other_engine
 writeback other_engine
@@ -22,7 +22,7 @@ barrier
 bounded: mode bmc
 fifo_ram: depth 12
 fbuf: depth 14
-mem_read: depth 16
+mem_read: depth 2
 mem_write_done: depth 10
 cmd_record: depth 6
 watchdog_bounds: depth 8
@@ -39,6 +39,7 @@ writeback: smtbmc
 enc_cache: smtbmc
 cmd_record: smtbmc
 mem_write_done: smtbmc
+mem_read: smtbmc
 bounded: abc bmc3
 
 [script]
