@@ -7,3 +7,4 @@ rtl/cmd/pgn_cmd_graph_fetch_checker.sv
 rtl/cmd/pgn_cmd_record_checker.sv
 rtl/cmd/pgn_cmd_slots_checker.sv
 rtl/cmd/pgn_cmd_record_proof_checker.sv
+rtl/cmd/pgn_cmd_dispatch_checker.sv
