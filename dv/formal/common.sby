@@ -6,7 +6,7 @@ arb
 credit
 fifo_ram stream other_engine
 fbuf_queue
-fbuf other_engine bounded
+fbuf other_engine
 mem_read other_engine
 mem_write
 mem_write_done other_engine
@@ -21,7 +21,7 @@ barrier
 ~bounded: mode prove
 bounded: mode bmc
 fifo_ram: depth 12
-fbuf: depth 14
+fbuf: depth 8
 mem_read: depth 2
 mem_write_done: depth 10
 cmd_record: depth 6
@@ -40,6 +40,7 @@ enc_cache: smtbmc
 cmd_record: smtbmc
 mem_write_done: smtbmc
 mem_read: smtbmc
+fbuf: smtbmc
 bounded: abc bmc3
 
 [script]

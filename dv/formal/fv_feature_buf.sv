@@ -260,4 +260,267 @@ module fv_feature_buf
     assert property (@(posedge clk) !started || !rst_n || (queued[p] <= 3'd2));
   end
 
+  // Lemmas. Each queue holds its requests in acceptance order, every request is younger
+  // than the stamp's half range, and the counts match the queues and the read pipeline.
+  // The marked write sits at its place in its queue until its grant and its data then
+  // stays in memory while the marked read waits, because every write that could cover
+  // it is younger than the read. The marked read is followed through its queue and the
+  // two read stages.
+  localparam int unsigned StampWidth = $clog2(4 * PORTS * PORTS);
+  localparam int unsigned HalfLanes = 2;
+
+  typedef logic [StampWidth-1:0] stamp_t;
+
+  // Cycles since a stamp was taken
+  function automatic stamp_t age(input stamp_t taken);
+    return stamp_t'(u_dut.stamp - taken);
+  endfunction
+
+  // First stamp taken before the second
+  function automatic logic earlier(input stamp_t first, input stamp_t second);
+    stamp_t distance;
+    distance = second - first;
+    return (distance != '0) && !distance[StampWidth-1];
+  endfunction
+
+  // Lanes of one half
+  function automatic logic [HalfLanes-1:0] half_lanes(input logic [HalfWidth-1:0] half);
+    return {half[HalfWidth-1], half[0]};
+  endfunction
+
+  logic [PORTS-1:0][1:0] held;
+  logic [PORTS-1:0][1:0][StampWidth-1:0] held_stamp;
+  logic [PORTS-1:0][1:0] held_write;
+  logic [PORTS-1:0][1:0][BankAddrWidth-1:0] held_word;
+  logic [PORTS-1:0][1:0][Halves-1:0] held_need;
+  logic [PORTS-1:0][1:0][Lanes-1:0] held_lanes;
+  logic [PORTS-1:0][1:0] held_bank;
+  logic [Halves-1:0][BankWords-1:0][HalfWidth-1:0] memory;
+  logic [Halves-1:0][HalfWidth-1:0] read_word;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_view
+    for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+      assign held[p][slot] = u_dut.queued[p][slot];
+      assign held_stamp[p][slot] = u_dut.entry[p][slot].stamp;
+      assign held_write[p][slot] = u_dut.entry[p][slot].write;
+      assign held_word[p][slot] = u_dut.entry[p][slot].word;
+      assign held_need[p][slot] = u_dut.entry[p][slot].need;
+      assign held_lanes[p][slot] = lanes(u_dut.entry[p][slot].wdata);
+      assign held_bank[p][slot] = u_dut.entry[p][slot].bank;
+    end
+  end
+
+  for (genvar h = 0; h < Halves; h++) begin : g_memory_view
+    for (genvar w = 0; w < BankWords; w++) begin : g_word
+      assign memory[h][w] = u_dut.g_half[h].u_ram.g_flops.memory[w];
+    end
+    assign read_word[h] = u_dut.g_half[h].u_ram.read_word;
+  end
+
+  // Places of the marked write and read
+  logic                  read_queued;
+  logic                  read_slot;
+  logic                  read_first_marked;
+  logic                  read_second_marked;
+  logic [StampWidth-1:0] write_stamp;
+  logic [StampWidth-1:0] read_stamp;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_queued        <= 1'b0;
+      read_first_marked  <= 1'b0;
+      read_second_marked <= 1'b0;
+    end else begin
+      read_second_marked <= read_first_marked && !port_flush[read_port];
+      read_first_marked  <= 1'b0;
+      if (read_queued) begin
+        if (port_flush[read_port]) begin
+          read_queued <= 1'b0;
+        end else if (u_dut.grant[read_port]) begin
+          if (read_slot == 1'b0) begin
+            read_queued       <= 1'b0;
+            read_first_marked <= 1'b1;
+          end else begin
+            read_slot <= 1'b0;
+          end
+        end
+      end
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        if (!read_marked && mark_read[p] && taken_read[p]) begin
+          read_queued <= 1'b1;
+          read_slot   <= (queued[p] - CountWidth'(u_dut.grant[p])) != '0;
+        end
+      end
+    end
+  end
+
+  assign write_stamp = held_stamp[write_port][write_ahead[0]];
+  assign read_stamp  = held_stamp[read_port][read_slot];
+
+  // Queues and counts
+  logic queues_ok;
+
+  always_comb begin
+    queues_ok = 1'b1;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      logic [CountWidth-1:0] reads;
+      reads = CountWidth'(u_dut.read_first[p]) + CountWidth'(u_dut.read_second[p]);
+      if (held[p][1] && !held[p][0]) begin
+        queues_ok = 1'b0;
+      end
+      if (queued[p] != CountWidth'(held[p][0]) + CountWidth'(held[p][1])) begin
+        queues_ok = 1'b0;
+      end
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        if (held[p][slot]) begin
+          if (!held_write[p][slot]) begin
+            reads += 1'b1;
+          end
+          if ((age(
+                  held_stamp[p][slot]
+              ) == '0) || age(
+                  held_stamp[p][slot]
+              ) [StampWidth-1] || held_bank[p][slot]) begin
+            queues_ok = 1'b0;
+          end
+        end
+      end
+      if (held[p][1] && !earlier(held_stamp[p][0], held_stamp[p][1])) begin
+        queues_ok = 1'b0;
+      end
+      if (outstanding[p] != reads) begin
+        queues_ok = 1'b0;
+      end
+      if ((u_dut.read_first[p] && u_dut.bank_first[p]) ||
+          (u_dut.read_second[p] && u_dut.bank_second[p])) begin
+        queues_ok = 1'b0;
+      end
+    end
+  end
+
+  l_queues :
+  assert property (@(posedge clk) !started || !rst_n || queues_ok);
+
+  // The marked write waits at its place, or its data is in memory wherever it is live,
+  // and every other queued write that covers a live half is older while it waits and
+  // younger once it is written
+  logic write_ok;
+
+  always_comb begin
+    write_ok = 1'b1;
+    if (write_marked && write_pending) begin
+      if ((write_ahead > 3'd1) || !held[write_port][write_ahead[0]] ||
+          !held_write[write_port][write_ahead[0]] ||
+          (held_word[write_port][write_ahead[0]] != write_word[BankAddrWidth-1:0]) ||
+          (held_lanes[write_port][write_ahead[0]] != write_lanes) ||
+          ((write_live & ~held_need[write_port][write_ahead[0]]) != '0)) begin
+        write_ok = 1'b0;
+      end
+    end
+    if (write_marked && !write_pending) begin
+      for (int unsigned h = 0; h < Halves; h++) begin
+        if (write_live[h] && (half_lanes(
+                memory[h][write_word[BankAddrWidth-1:0]]
+            ) != write_lanes[2*h+:2])) begin
+          write_ok = 1'b0;
+        end
+      end
+    end
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        if (write_marked && held[p][slot] && held_write[p][slot] &&
+            (held_word[p][slot] == write_word[BankAddrWidth-1:0]) &&
+            ((held_need[p][slot] & write_live) != '0) &&
+            !(write_pending && (PortWidth'(p) == write_port) && (slot == 32'(write_ahead))) &&
+            !(write_pending && earlier(
+                held_stamp[p][slot], write_stamp
+            ))) begin
+          write_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  l_write :
+  assert property (@(posedge clk) !started || !rst_n || write_ok);
+
+  // The marked read waits at its place, younger than the marked write, with the write's
+  // data in memory once the write is done and every write that covers it younger; then
+  // its data passes the RAM output and the half register
+  logic read_ok;
+
+  always_comb begin
+    read_ok = read_marked || !(read_queued || read_first_marked || read_second_marked);
+    if (read_marked) begin
+      if ((32'(read_queued) + 32'(read_first_marked) + 32'(read_second_marked)) != 1) begin
+        read_ok = 1'b0;
+      end
+      if ((read_live != '0) && !write_marked) begin
+        read_ok = 1'b0;
+      end
+      if (read_queued) begin
+        if (!held[read_port][read_slot] || held_write[read_port][read_slot] ||
+            ((read_live != '0) && (held_word[read_port][read_slot] !=
+                                   write_word[BankAddrWidth-1:0])) ||
+            ((read_live & ~held_need[read_port][read_slot]) != '0) ||
+            (32'(read_wait) + 1 != 32'(age(
+                read_stamp
+            ))) || (read_ahead != CountWidth'(read_slot && !held_write[read_port][0]) + CountWidth'(
+                    u_dut.read_first[read_port]) + CountWidth'(u_dut.read_second[read_port]))) begin
+          read_ok = 1'b0;
+        end
+        if ((read_live != '0) && write_pending && !earlier(write_stamp, read_stamp)) begin
+          read_ok = 1'b0;
+        end
+        for (int unsigned h = 0; h < Halves; h++) begin
+          if (read_live[h] && !write_pending && (half_lanes(
+                  memory[h][write_word[BankAddrWidth-1:0]]
+              ) != read_expect[2*h+:2])) begin
+            read_ok = 1'b0;
+          end
+        end
+        for (int unsigned p = 0; p < PORTS; p++) begin
+          for (int unsigned slot = 0; slot < 2; slot++) begin
+            if (held[p][slot] && held_write[p][slot] &&
+                (held_word[p][slot] == write_word[BankAddrWidth-1:0]) &&
+                ((held_need[p][slot] & read_live) != '0) &&
+                !(write_pending && (PortWidth'(p) == write_port) && (slot == 32'(write_ahead))) &&
+                !earlier(
+                    read_stamp, held_stamp[p][slot]
+                ) && !(write_pending && earlier(
+                    held_stamp[p][slot], write_stamp
+                ))) begin
+              read_ok = 1'b0;
+            end
+          end
+        end
+      end
+      if (read_first_marked) begin
+        if (!u_dut.read_first[read_port] || (read_wait > WaitWidth'(7)) ||
+            (read_ahead != CountWidth'(u_dut.read_second[read_port]))) begin
+          read_ok = 1'b0;
+        end
+        for (int unsigned h = 0; h < Halves; h++) begin
+          if (read_live[h] && (half_lanes(read_word[h]) != read_expect[2*h+:2])) begin
+            read_ok = 1'b0;
+          end
+        end
+      end
+      if (read_second_marked) begin
+        if (!u_dut.read_second[read_port] || (read_wait > WaitWidth'(8)) ||
+            (read_ahead != '0)) begin
+          read_ok = 1'b0;
+        end
+        for (int unsigned h = 0; h < Halves; h++) begin
+          if (read_live[h] && (half_lanes(u_dut.half_data[h]) != read_expect[2*h+:2])) begin
+            read_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  l_read :
+  assert property (@(posedge clk) !started || !rst_n || read_ok);
+
 endmodule
