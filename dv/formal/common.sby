@@ -12,6 +12,7 @@ mem_write
 mem_write_done other_engine
 writeback other_engine
 cmd_record other_engine
+cmd_dispatch other_engine bounded
 enc_cache other_engine
 watchdog_bounds other_engine
 watchdog_count other_engine
@@ -25,6 +26,7 @@ fbuf: depth 8
 mem_read: depth 2
 mem_write_done: depth 10
 cmd_record: depth 6
+cmd_dispatch: depth 17
 watchdog_bounds: depth 8
 watchdog_count: depth 12
 writeback: depth 6
@@ -81,6 +83,10 @@ cmd_record: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv MEM_TAG_W=2
 cmd_record: ! python3 resize_pkg.py pgn_cmd_pkg.sv pgn_cmd_pkg_proof.sv JOB_CONTEXTS=2 WRITE_TAGS=2
 cmd_record: read_slang -f cmd_record.f --top fv_cmd_record -G ENGINES=2 -G MAX_GRAPHS=3
 cmd_record: prep -top fv_cmd_record
+cmd_dispatch: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv MEM_TAG_W=2 WINDOW_DEPTH=2 MAX_NODES=4 MAX_EDGES=4 MAX_SLOTS=4
+cmd_dispatch: ! python3 resize_pkg.py pgn_cmd_pkg.sv pgn_cmd_pkg_proof.sv JOB_CONTEXTS=2 WRITE_TAGS=2
+cmd_dispatch: read_slang -f cmd_dispatch.f --top fv_cmd_dispatch -G ENGINES=2
+cmd_dispatch: prep -top fv_cmd_dispatch
 enc_cache: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv NUM_ENGINES=2 CACHE_MSHRS=2 CACHE_SETS=2 CACHE_WAYS=2 CODE_W=2 EPOCH_W=2 CACHE_TAG_W=1 WAVE_W=1
 enc_cache: ! python3 resize_pkg.py pgn_enc_cache_pkg.sv pgn_enc_cache_pkg_proof.sv HIT_QUEUE_DEPTH=2 REFUSE_DEPTH=2
 enc_cache: read_slang -f enc_cache.f --top fv_enc_cache
@@ -130,6 +136,10 @@ cmd_record.f
 ../../rtl/cmd/pgn_cmd_errlog.sv
 ../../rtl/cmd/pgn_cmd_record.sv
 fv_cmd_record.sv
+cmd_dispatch.f
+../../rtl/cmd/pgn_cmd_pair.sv
+../../rtl/cmd/pgn_cmd_window.sv
+fv_cmd_dispatch.sv
 enc_cache.f
 ../../rtl/cache/pgn_enc_cache_pkg.sv
 ../../rtl/cache/pgn_enc_cache_lookup.sv
