@@ -9,4 +9,5 @@ pgn_cmd_errlog.sv
 pgn_cmd_record.sv
 pgn_cmd_pair.sv
 pgn_cmd_window.sv
+fv_storage.sv
 fv_cmd_dispatch.sv

@@ -12,21 +12,20 @@ mem_write
 mem_write_done other_engine
 writeback other_engine
 cmd_record other_engine
-cmd_dispatch other_engine bounded
+cmd_dispatch other_engine
 enc_cache other_engine
 watchdog_bounds other_engine
 watchdog_count other_engine
 barrier
 
 [options]
-~bounded: mode prove
-bounded: mode bmc
+mode prove
 fifo_ram: depth 12
 fbuf: depth 8
 mem_read: depth 2
 mem_write_done: depth 10
 cmd_record: depth 6
-cmd_dispatch: depth 17
+cmd_dispatch: depth 8
 watchdog_bounds: depth 8
 watchdog_count: depth 12
 writeback: depth 6
@@ -40,10 +39,10 @@ watchdog_count: smtbmc
 writeback: smtbmc
 enc_cache: smtbmc
 cmd_record: smtbmc
+cmd_dispatch: smtbmc
 mem_write_done: smtbmc
 mem_read: smtbmc
 fbuf: smtbmc
-bounded: abc bmc3
 
 [script]
 fifo_flops: read_slang -f files.f --top fv_stream -G KIND=0 -G WIDTH=4 -G DEPTH=4 -G PASS_THROUGH=0 -G LATENCY=0

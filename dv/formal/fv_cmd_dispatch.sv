@@ -396,6 +396,8 @@ module fv_cmd_dispatch
   // its status write
   logic                   marked;
   logic [BEAT_ADDR_W-1:0] marked_addr;
+  logic [      CTX_W-1:0] marked_ctx;
+  logic [            1:0] marked_index;
   logic [            1:0] marked_dispatches;
   logic [            1:0] marked_returns;
   logic [            1:0] marked_writes;
@@ -428,6 +430,8 @@ module fv_cmd_dispatch
       marked_writes     <= '0;
     end else begin
       if (job_push && job_mark) begin
+        marked_ctx <= context_next;
+        marked_index <= job_mark_index;
         marked_addr <= BEAT_ADDR_W'(job_base_low) +
             BEAT_ADDR_W'(((1 << MarkIndex) + int'(job_mark_index)) >> PositionW);
       end
@@ -488,4 +492,420 @@ module fv_cmd_dispatch
   cover property (@(posedge clk) started && rst_n && (marked_returns == 2'd1) &&
                   (marked_writes == 2'd1) && (front_state == FRONT_IDLE) && quiet);
 
+
+  // Jobs in the order the fetch pushes them, each with its status base and the records
+  // still to be taken
+  logic [ JOB_CONTEXTS-1:0]                  job_live;
+  logic [ JOB_CONTEXTS-1:0][BEAT_ADDR_W-1:0] job_base;
+  logic [ JOB_CONTEXTS-1:0][            1:0] job_left;
+  logic [        CTX_W-1:0]                  job_tail;
+  logic [        CTX_W-1:0]                  job_head;
+  logic [PROGRAM_SLOTS-1:0][      CTX_W-1:0] slot_job;
+  logic [      ENGINES-1:0][      CTX_W-1:0] engine_ctx;
+  logic                                      front_taken;
+
+  assign front_taken = front_valid && front_ready;
+
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine_ctx
+    assign engine_ctx[engine] = slot_job[engine_slot[engine]];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_live <= '0;
+      job_tail <= '0;
+      job_head <= '0;
+      slot_job <= '0;
+    end else begin
+      if (front_taken) begin
+        job_left[front_ctx] <= job_left[front_ctx] - 1'b1;
+      end
+      for (int unsigned engine = 0; engine < ENGINES; engine++) begin
+        if (engine_taken[engine]) begin
+          job_left[engine_ctx[engine]] <= job_left[engine_ctx[engine]] - 1'b1;
+        end
+      end
+      if (cq_push) begin
+        job_live[job_head] <= 1'b0;
+        job_head <= job_head + 1'b1;
+      end
+      if (job_push) begin
+        job_live[job_tail] <= 1'b1;
+        job_base[job_tail] <= BEAT_ADDR_W'(job_base_low);
+        job_left[job_tail] <= job_accepted ? job_graphs : '0;
+        job_tail <= job_tail + 1'b1;
+        if (job_accepted) begin
+          slot_job[job_slot] <= job_tail;
+        end
+      end
+    end
+  end
+
+  // Lemmas. Every graph of a live job that still awaits its record is at the front end,
+  // in the window, in the wave register or at an engine, and the marked graph is in
+  // exactly one of those places, in the record unit, or written. The record unit's job
+  // table, record queue and tags match the proof's view as in the record unit's own
+  // proof.
+  localparam int unsigned RecordW = STATUS_BYTES * 8;
+  localparam int unsigned EntryW = BEAT_ADDR_W + RecordW + PositionW + CTX_W + 64;
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned WriteTagW = $clog2(WRITE_TAGS);
+
+  logic [WINDOW_DEPTH-1:0]       entry_valid;
+  logic [WINDOW_DEPTH-1:0][31:0] entry_index;
+  logic                          wave_pending;
+  logic                          flush_second;
+  logic [             1:0]       wave_held;
+  logic [             2:0]       window_graphs;
+  logic [             2:0]       front_graphs;
+  logic [     ENGINES-1:0][ 1:0] engine_graphs;
+  logic                          front_marked;
+  logic [             2:0]       window_marks;
+  logic [             2:0]       engine_marks;
+
+  assign entry_valid  = u_window.valid;
+  assign wave_pending = u_window.wave_pending;
+  assign flush_second = u_window.flush_second;
+  assign wave_held    = wave_pending ? (wave.graph_valid & {1'b1, !flush_second}) : '0;
+
+  for (genvar entry = 0; entry < WINDOW_DEPTH; entry++) begin : g_entry
+    assign entry_index[entry] = u_window.graph[entry].graph_index;
+  end
+
+  always_comb begin
+    window_graphs = 3'($countones(entry_valid)) + 3'($countones(wave_held));
+    front_graphs = (front_state == FRONT_IDLE) ? 3'd0 : 3'(front_count - front_next);
+    front_marked  = (front_state != FRONT_IDLE) && front_marked_job &&
+        (front_next <= front_mark_index);
+    window_marks = '0;
+    for (int unsigned entry = 0; entry < WINDOW_DEPTH; entry++) begin
+      if (entry_valid[entry] && entry_index[entry][MarkIndex]) begin
+        window_marks += 3'd1;
+      end
+    end
+    for (int unsigned place = 0; place < GRAPHS_PER_WAVE; place++) begin
+      if (wave_held[place] && wave.graphs[place].graph_index[MarkIndex]) begin
+        window_marks += 3'd1;
+      end
+    end
+    engine_marks = '0;
+    for (int unsigned engine = 0; engine < ENGINES; engine++) begin
+      engine_graphs[engine] = engine_busy[engine] ?
+          (2'(engine_valid[engine][0]) + 2'(engine_valid[engine][1])) : '0;
+      for (int unsigned place = 0; place < 2; place++) begin
+        if (engine_busy[engine] && engine_valid[engine][place] &&
+            engine_index[engine][place][MarkIndex]) begin
+          engine_marks += 3'd1;
+        end
+      end
+    end
+  end
+
+  // Graphs in the window and the wave register are narrow, distinct and of the front
+  // end's job, already offered and not yet offered again
+  logic window_ok;
+
+  always_comb begin
+    window_ok = (front_state != FRONT_IDLE) || ((entry_valid == '0) && !wave_pending);
+    if ((front_state == FRONT_REST) && ((entry_valid != '0) || wave_pending)) begin
+      window_ok = 1'b0;
+    end
+    if (wave_pending && (!wave.graph_valid[0] || (flush_second && !wave.graph_valid[1]) ||
+                         (wave.prog_slot != front_slot))) begin
+      window_ok = 1'b0;
+    end
+    if (flush_second && (!wave_pending || (front_state != FRONT_FLUSH))) begin
+      window_ok = 1'b0;
+    end
+    for (int unsigned entry = 0; entry < WINDOW_DEPTH; entry++) begin
+      if (entry_valid[entry] &&
+          ((entry_index[entry][31:IndexW] != '0) || (entry_index[entry][MarkIndex-1:2] != '0) ||
+           (entry_index[entry][1:0] >= front_next))) begin
+        window_ok = 1'b0;
+      end
+      for (int unsigned other = 0; other < WINDOW_DEPTH; other++) begin
+        if ((other != entry) && entry_valid[entry] && entry_valid[other] &&
+            (entry_index[entry][1:0] == entry_index[other][1:0])) begin
+          window_ok = 1'b0;
+        end
+      end
+      for (int unsigned place = 0; place < GRAPHS_PER_WAVE; place++) begin
+        if (entry_valid[entry] && wave_held[place] &&
+            (entry_index[entry][1:0] == wave.graphs[place].graph_index[1:0])) begin
+          window_ok = 1'b0;
+        end
+      end
+    end
+    for (int unsigned place = 0; place < GRAPHS_PER_WAVE; place++) begin
+      if (wave_pending && wave.graph_valid[place] &&
+          ((wave.graphs[place].graph_index[31:IndexW] != '0) ||
+           (wave.graphs[place].graph_index[MarkIndex-1:2] != '0) ||
+           (wave.graphs[place].graph_index[1:0] >= front_next))) begin
+        window_ok = 1'b0;
+      end
+    end
+    if (wave_pending && wave.graph_valid[1] &&
+        (wave.graphs[0].graph_index[1:0] == wave.graphs[1].graph_index[1:0])) begin
+      window_ok = 1'b0;
+    end
+    if ((front_state != FRONT_IDLE) &&
+        ((front_next > front_count) || !job_live[front_ctx] || (slot_job[front_slot] != front_ctx) ||
+         (front_marked_job && (front_mark_index >= front_count)))) begin
+      window_ok = 1'b0;
+    end
+  end
+
+  l_window :
+  assert property (@(posedge clk) !started || !rst_n || window_ok);
+
+  // Engines hold narrow graphs of live jobs, and the counts of graphs awaiting records
+  // match
+  logic counts_ok;
+
+  always_comb begin
+    counts_ok = 1'b1;
+    for (int unsigned engine = 0; engine < ENGINES; engine++) begin
+      if (engine_busy[engine] &&
+          (!engine_valid[engine][0] && !engine_valid[engine][1] ||
+           !job_live[engine_ctx[engine]])) begin
+        counts_ok = 1'b0;
+      end
+      for (int unsigned place = 0; place < 2; place++) begin
+        if (engine_busy[engine] && engine_valid[engine][place] &&
+            (engine_index[engine][place][MarkIndex-1:2] != '0)) begin
+          counts_ok = 1'b0;
+        end
+      end
+    end
+    for (int unsigned slot = 0; slot < PROGRAM_SLOTS; slot++) begin
+      logic [3:0] held;
+      held = '0;
+      if ((front_state != FRONT_IDLE) && (front_slot == 1'(slot))) begin
+        held += 4'(window_graphs);
+      end
+      for (int unsigned engine = 0; engine < ENGINES; engine++) begin
+        if (engine_slot[engine] == 1'(slot)) begin
+          held += 4'(engine_graphs[engine]);
+        end
+      end
+      if (held != 4'(slot_graphs[slot])) begin
+        counts_ok = 1'b0;
+      end
+    end
+    for (int unsigned ctx = 0; ctx < JOB_CONTEXTS; ctx++) begin
+      logic [3:0] held;
+      held = '0;
+      if ((front_state != FRONT_IDLE) && (front_ctx == CTX_W'(ctx))) begin
+        held += 4'(window_graphs) + 4'(front_graphs);
+      end
+      for (int unsigned engine = 0; engine < ENGINES; engine++) begin
+        if (engine_ctx[engine] == CTX_W'(ctx)) begin
+          held += 4'(engine_graphs[engine]);
+        end
+      end
+      if (job_live[ctx] ? (held != 4'(job_left[ctx])) : (held != '0)) begin
+        counts_ok = 1'b0;
+      end
+    end
+  end
+
+  l_counts :
+  assert property (@(posedge clk) !started || !rst_n || counts_ok);
+
+  // Record unit view
+  logic [  QueueDepth-1:0][EntryW-1:0] queue_words;
+  logic [  QueueDepth-1:0]             queue_held;
+  logic [  QueueDepth-1:0]             queue_marked;
+  logic [             2:0]             queue_count;
+  logic [             1:0]             queue_read;
+  logic                                stage_marked;
+  logic                                register_marked;
+  logic [             2:0]             places;
+  logic [             1:0]             complete_state;
+  logic [JOB_CONTEXTS-1:0][       2:0] queued;
+  logic [JOB_CONTEXTS-1:0][       2:0] flying;
+  logic [JOB_CONTEXTS-1:0]             head_mask;
+  logic [             1:0]             completing;
+
+  assign queue_words     = u_record.u_record_queue.g_flops.u_fifo.u_storage.words;
+  assign queue_count     = 3'(u_record.u_record_queue.g_flops.u_fifo.count);
+  assign queue_read      = 2'(u_record.u_record_queue.g_flops.u_fifo.read_pointer);
+  assign stage_marked    = u_record.stage_valid && u_record.stage_record.graph_index[MarkIndex];
+  assign register_marked = write_valid && write_addr[MarkBit];
+  assign complete_state  = 2'(u_record.complete_state);
+  assign head_mask       = (complete_state == 2'd3) ? (JOB_CONTEXTS'(1) << job_head) : '0;
+
+  always_comb begin
+    places = 3'(stage_marked) + 3'(register_marked);
+    queued = '0;
+    for (int unsigned slot = 0; slot < QueueDepth; slot++) begin
+      queue_held[slot]   = 3'(2'(slot - queue_read)) < queue_count;
+      queue_marked[slot] = queue_held[slot] && queue_words[slot][EntryW-BEAT_ADDR_W+MarkBit];
+      places += 3'(queue_marked[slot]);
+      if (queue_held[slot]) begin
+        queued[queue_words[slot][64+:CTX_W]] += 3'd1;
+      end
+    end
+    flying = '0;
+    completing = '0;
+    for (int unsigned tag = 0; tag < WRITE_TAGS; tag++) begin
+      if (!u_record.tag_free[tag] && !u_record.tag_table[tag].completion) begin
+        flying[u_record.tag_table[tag].ctx] += 3'd1;
+      end
+      if (!u_record.tag_free[tag] && u_record.tag_table[tag].completion) begin
+        completing += 2'd1;
+      end
+    end
+  end
+
+  l_queue_pointers :
+  assert property (@(posedge clk) !started || !rst_n ||
+                   ((queue_count <= 3'(QueueDepth)) &&
+                    (2'(u_record.u_record_queue.g_flops.u_fifo.write_pointer) ==
+                     queue_read + 2'(queue_count))));
+
+  // The marked graph is in one place
+  logic [4:0] marked_copies;
+
+  assign marked_copies = 5'(front_marked) + 5'(window_marks) + 5'(engine_marks) + 5'(places) +
+      5'(marked_writes);
+
+  l_marked_place :
+  assert property (@(posedge clk) !started || !rst_n ||
+                   ((marked_copies == 5'(mark_chosen)) && (marked == (mark_chosen && !front_marked)) &&
+                    (mark_chosen || ((marked_dispatches == '0) && (marked_returns == '0))) &&
+                    ((front_marked || (window_marks != '0)) ?
+                     ((marked_dispatches == '0) && (marked_returns == '0)) :
+                     (engine_marks != '0) ? ((marked_dispatches == 2'd1) && (marked_returns == '0)) :
+                     !mark_chosen || (32'(marked_dispatches) + 32'(marked_returns) == 32'd1))));
+
+  l_marked_address :
+  assert property (@(posedge clk) !started || !rst_n ||
+                   ((!stage_marked || (u_record.record_write.addr == marked_addr)) &&
+                    (!register_marked ||
+                     ((write_addr == marked_addr) &&
+                      !u_record.tag_table[WriteTagW'(write_tag)].completion))));
+
+  for (genvar slot = 0; slot < QueueDepth; slot++) begin : g_queue
+    l_queue_address :
+    assert property (@(posedge clk) !started || !rst_n || !queue_marked[slot] ||
+                     (queue_words[slot][EntryW-1-:BEAT_ADDR_W] == marked_addr));
+  end
+
+  // The marked graph keeps its job and index, and its job stays live until its write
+  logic marked_where;
+
+  always_comb begin
+    marked_where = !front_marked ||
+        ((front_ctx == marked_ctx) && (front_mark_index == marked_index));
+    if ((window_marks != '0) && (front_ctx != marked_ctx)) begin
+      marked_where = 1'b0;
+    end
+    for (int unsigned entry = 0; entry < WINDOW_DEPTH; entry++) begin
+      if (entry_valid[entry] && entry_index[entry][MarkIndex] &&
+          (entry_index[entry][1:0] != marked_index)) begin
+        marked_where = 1'b0;
+      end
+    end
+    for (int unsigned place = 0; place < GRAPHS_PER_WAVE; place++) begin
+      if (wave_held[place] && wave.graphs[place].graph_index[MarkIndex] &&
+          (wave.graphs[place].graph_index[1:0] != marked_index)) begin
+        marked_where = 1'b0;
+      end
+    end
+    for (int unsigned engine = 0; engine < ENGINES; engine++) begin
+      for (int unsigned place = 0; place < 2; place++) begin
+        if (engine_busy[engine] && engine_valid[engine][place] &&
+            engine_index[engine][place][MarkIndex] &&
+            ((engine_index[engine][place][1:0] != marked_index) ||
+             (engine_ctx[engine] != marked_ctx))) begin
+          marked_where = 1'b0;
+        end
+      end
+    end
+    if (stage_marked && ((u_record.stage_record.ctx != marked_ctx) ||
+                         (u_record.stage_record.graph_index[1:0] != marked_index))) begin
+      marked_where = 1'b0;
+    end
+    if (mark_chosen && (marked_writes == '0) && (places == '0) &&
+        (!job_live[marked_ctx] ||
+         (marked_addr != job_base[marked_ctx] +
+          BEAT_ADDR_W'(((1 << MarkIndex) + int'(marked_index)) >> PositionW)))) begin
+      marked_where = 1'b0;
+    end
+    if (stage_marked && (marked_addr != job_base[marked_ctx] +
+                         BEAT_ADDR_W'(((1 << MarkIndex) + int'(marked_index)) >> PositionW))) begin
+      marked_where = 1'b0;
+    end
+  end
+
+  l_marked_where :
+  assert property (@(posedge clk) !started || !rst_n || marked_where);
+
+  // The stage holds a narrow record of a live job, and the completion entry lies low
+  l_stage_narrow :
+  assert property (@(posedge clk) !started || !rst_n || !u_record.stage_valid ||
+                   ((u_record.stage_record.graph_index[31:IndexW-2] == '0) ||
+                    (u_record.stage_record.graph_index[31:IndexW-2] == 2'b10)) &&
+                   (u_record.stage_status_base == job_base[u_record.stage_record.ctx]) &&
+                   job_live[u_record.stage_record.ctx]);
+
+  l_completion_low :
+  assert property (@(posedge clk) !started || !rst_n || (complete_state == 2'd0) ||
+                   !u_record.completion_write.addr[MarkBit] &&
+                   (u_record.completion_write.addr < BEAT_ADDR_W'(1 << MarkBit)));
+
+  // The job table matches the proof's, with the design a cycle ahead at a completion
+  for (genvar ctx = 0; ctx < JOB_CONTEXTS; ctx++) begin : g_job
+    l_job :
+    assert property (@(posedge clk) !started || !rst_n ||
+                     ((u_record.context_valid[ctx] == (job_live[ctx] && !head_mask[ctx])) &&
+                      (job_live[ctx] || ((queued[ctx] == '0) && (flying[ctx] == '0))) &&
+                      (!job_live[ctx] ||
+                       ((u_record.context_status_base[ctx] == job_base[ctx]) &&
+                        (job_base[ctx] < BEAT_ADDR_W'(1 << BaseW)) &&
+                        (u_record.context_remaining[ctx] == 32'(job_left[ctx]) +
+                         32'(u_record.stage_valid && (u_record.stage_record.ctx == CTX_W'(ctx)))) &&
+                        (u_record.context_outstanding[ctx] == 6'(queued[ctx]) + 6'(flying[ctx]))))));
+  end
+
+  l_pointers :
+  assert property (@(posedge clk) !started || !rst_n ||
+                   ((u_record.context_tail == job_tail) && (u_record.slot_context == slot_job) &&
+                    (u_record.context_head == job_head + CTX_W'(complete_state == 2'd3)) &&
+                    (cq_push == (complete_state == 2'd3))));
+
+  // Tags in flight
+  for (genvar tag = 0; tag < (1 << MEM_TAG_W); tag++) begin : g_tag
+    if (tag < WRITE_TAGS) begin : g_used
+      l_tag :
+      assert property (@(posedge clk) !started || !rst_n ||
+                       (!u_record.tag_free[tag] ==
+                        (tag_busy[tag] || (write_valid && (write_tag == MEM_TAG_W'(tag))))));
+    end else begin : g_unused
+      l_tag_unused :
+      assert property (@(posedge clk) !started || !rst_n || !tag_busy[tag]);
+    end
+  end
+
+  l_completion_tag :
+  assert property (@(posedge clk) !started || !rst_n || (completing == 2'(complete_state == 2'd2)));
+
+  l_write_tag :
+  assert property (@(posedge clk) !started || !rst_n || !write_valid ||
+                   ((write_tag < MEM_TAG_W'(WRITE_TAGS)) && !tag_busy[write_tag]));
+
+  // A job's completion starts once every record of the job is written and answered
+  l_completing :
+  assert property (@(posedge clk) !started || !rst_n || (complete_state == 2'd0) ||
+                   (job_live[job_head] && (job_left[job_head] == '0) &&
+                    (u_record.context_remaining[job_head] == '0) &&
+                    (u_record.context_outstanding[job_head] == '0)));
+
 endmodule
+
+// Storage words that the lemmas read
+bind pgn_fifo_flops fv_storage #(
+    .WORDS(DEPTH),
+    .WIDTH(WIDTH)
+) u_storage (.storage(storage));
