@@ -219,9 +219,9 @@ FORMAL_TASKS ?= fifo_flops fifo_pass_through skid arb credit
 FORMAL_TASKS += fifo_ram fbuf_queue
 # Watchdog bounds and counting
 FORMAL_TASKS += watchdog_bounds watchdog_count
-# Memory engine read path, bounded
+# Memory engine read path
 FORMAL_TASKS += mem_read
-# Feature memory ports, bounded
+# Feature memory ports
 FORMAL_TASKS += fbuf
 # Layer barrier's lead and progress
 FORMAL_TASKS += barrier
@@ -229,8 +229,8 @@ FORMAL_TASKS += barrier
 FORMAL_TASKS += mem_write mem_write_done
 # Write-back's slot bound
 FORMAL_TASKS += writeback
-# Command processor's status records
-FORMAL_TASKS += cmd_record
+# Command processor's status records, from the record unit and from the dispatch
+FORMAL_TASKS += cmd_record cmd_dispatch
 # Encoding cache's generations and MSHR waiters
 FORMAL_TASKS += enc_cache
 FORMAL_TIMEOUT ?= 900
