@@ -41,7 +41,7 @@ enc_cache: smtbmc
 cmd_record: smtbmc
 cmd_dispatch: smtbmc
 mem_write_done: smtbmc
-mem_read: smtbmc
+mem_read: smtbmc bitwuzla
 fbuf: smtbmc
 
 [script]
@@ -56,9 +56,9 @@ arb: prep -top fv_rr_arb
 credit: prep -top fv_credit
 fbuf_queue: read_slang -f files.f --top fv_fbuf_queue -G WIDTH=4
 fbuf_queue: prep -top fv_fbuf_queue
-fbuf: read_slang -f files.f -f fbuf.f --top fv_feature_buf -G PORTS=2 -G WORDS=2 -G BANKS=1
+fbuf: read_slang -f files.f -f fbuf.f --top fv_feature_buf -G PORTS=2 -G WORDS=4 -G BANKS=2
 fbuf: prep -top fv_feature_buf
-mem_read: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv MAX_READS=2 AXI_ID_W=1 MAX_BURST_BEATS=2 RD_CLIENTS=2 WR_CLIENTS=2 WBUF_READ_LIMIT=1 MEM_TAG_W=3 AXI_ADDR_W=16
+mem_read: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv MAX_READS=4 AXI_ID_W=2 MAX_BURST_BEATS=2 RD_CLIENTS=3 WR_CLIENTS=2 WBUF_READ_LIMIT=1 MEM_TAG_W=3 AXI_ADDR_W=16
 mem_read: read_slang -f mem.f --top fv_mem_read -G MAX_BEATS=4
 mem_read: prep -top fv_mem_read
 watchdog_bounds: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv MAX_NODES=2 MAX_EDGES=2 MAX_PASSES=1 MAX_LAYERS=2

@@ -268,6 +268,7 @@ module fv_feature_buf
   // two read stages.
   localparam int unsigned StampWidth = $clog2(4 * PORTS * PORTS);
   localparam int unsigned HalfLanes = 2;
+  localparam int unsigned BankWidth = (BANKS > 1) ? $clog2(BANKS) : 1;
 
   typedef logic [StampWidth-1:0] stamp_t;
 
@@ -294,7 +295,8 @@ module fv_feature_buf
   logic [PORTS-1:0][1:0][BankAddrWidth-1:0] held_word;
   logic [PORTS-1:0][1:0][Halves-1:0] held_need;
   logic [PORTS-1:0][1:0][Lanes-1:0] held_lanes;
-  logic [PORTS-1:0][1:0] held_bank;
+  logic [PORTS-1:0][1:0][BankWidth-1:0] held_bank;
+  logic [PORTS-1:0][1:0][StampWidth-1:0] held_age;
   logic [Halves-1:0][BankWords-1:0][HalfWidth-1:0] memory;
   logic [Halves-1:0][HalfWidth-1:0] read_word;
 
@@ -307,6 +309,7 @@ module fv_feature_buf
       assign held_need[p][slot] = u_dut.entry[p][slot].need;
       assign held_lanes[p][slot] = lanes(u_dut.entry[p][slot].wdata);
       assign held_bank[p][slot] = u_dut.entry[p][slot].bank;
+      assign held_age[p][slot] = age(held_stamp[p][slot]);
     end
   end
 
@@ -376,11 +379,8 @@ module fv_feature_buf
           if (!held_write[p][slot]) begin
             reads += 1'b1;
           end
-          if ((age(
-                  held_stamp[p][slot]
-              ) == '0) || age(
-                  held_stamp[p][slot]
-              ) [StampWidth-1] || held_bank[p][slot]) begin
+          if ((held_age[p][slot] == '0) || held_age[p][slot][StampWidth-1] ||
+              (32'(held_bank[p][slot]) >= BANKS)) begin
             queues_ok = 1'b0;
           end
         end
@@ -391,8 +391,8 @@ module fv_feature_buf
       if (outstanding[p] != reads) begin
         queues_ok = 1'b0;
       end
-      if ((u_dut.read_first[p] && u_dut.bank_first[p]) ||
-          (u_dut.read_second[p] && u_dut.bank_second[p])) begin
+      if ((u_dut.read_first[p] && (32'(u_dut.bank_first[p]) >= BANKS)) ||
+          (u_dut.read_second[p] && (32'(u_dut.bank_second[p]) >= BANKS))) begin
         queues_ok = 1'b0;
       end
     end
@@ -407,7 +407,7 @@ module fv_feature_buf
   logic write_ok;
 
   always_comb begin
-    write_ok = 1'b1;
+    write_ok = !write_marked || ((write_live & ~need(FEAT_ADDR_W'(write_word), 2'b11)) == '0);
     if (write_marked && write_pending) begin
       if ((write_ahead > 3'd1) || !held[write_port][write_ahead[0]] ||
           !held_write[write_port][write_ahead[0]] ||
@@ -421,7 +421,7 @@ module fv_feature_buf
       for (int unsigned h = 0; h < Halves; h++) begin
         if (write_live[h] && (half_lanes(
                 memory[h][write_word[BankAddrWidth-1:0]]
-            ) != write_lanes[2*h+:2])) begin
+            ) != write_lanes[2*(h%2)+:2])) begin
           write_ok = 1'b0;
         end
       end
@@ -450,7 +450,8 @@ module fv_feature_buf
   logic read_ok;
 
   always_comb begin
-    read_ok = read_marked || !(read_queued || read_first_marked || read_second_marked);
+    read_ok = read_marked ? ((read_live & ~need(FEAT_ADDR_W'(write_word), 2'b11)) == '0) :
+        !(read_queued || read_first_marked || read_second_marked);
     if (read_marked) begin
       if ((32'(read_queued) + 32'(read_first_marked) + 32'(read_second_marked)) != 1) begin
         read_ok = 1'b0;
@@ -475,7 +476,7 @@ module fv_feature_buf
         for (int unsigned h = 0; h < Halves; h++) begin
           if (read_live[h] && !write_pending && (half_lanes(
                   memory[h][write_word[BankAddrWidth-1:0]]
-              ) != read_expect[2*h+:2])) begin
+              ) != read_expect[2*(h%2)+:2])) begin
             read_ok = 1'b0;
           end
         end
@@ -495,13 +496,21 @@ module fv_feature_buf
           end
         end
       end
+      if (read_first_marked && (read_live != '0) &&
+          (32'(u_dut.bank_first[read_port]) != 32'(write_word >> BankAddrWidth))) begin
+        read_ok = 1'b0;
+      end
+      if (read_second_marked && (read_live != '0) &&
+          (32'(u_dut.bank_second[read_port]) != 32'(write_word >> BankAddrWidth))) begin
+        read_ok = 1'b0;
+      end
       if (read_first_marked) begin
         if (!u_dut.read_first[read_port] || (read_wait > WaitWidth'(7)) ||
             (read_ahead != CountWidth'(u_dut.read_second[read_port]))) begin
           read_ok = 1'b0;
         end
         for (int unsigned h = 0; h < Halves; h++) begin
-          if (read_live[h] && (half_lanes(read_word[h]) != read_expect[2*h+:2])) begin
+          if (read_live[h] && (half_lanes(read_word[h]) != read_expect[2*(h%2)+:2])) begin
             read_ok = 1'b0;
           end
         end
@@ -512,7 +521,7 @@ module fv_feature_buf
           read_ok = 1'b0;
         end
         for (int unsigned h = 0; h < Halves; h++) begin
-          if (read_live[h] && (half_lanes(u_dut.half_data[h]) != read_expect[2*h+:2])) begin
+          if (read_live[h] && (half_lanes(u_dut.half_data[h]) != read_expect[2*(h%2)+:2])) begin
             read_ok = 1'b0;
           end
         end

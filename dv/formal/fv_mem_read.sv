@@ -454,6 +454,7 @@ module fv_mem_read
     l_id_use :
     assert property (@(posedge clk) !started || !rst_n ||
                      ((!id_free[id] == (in_skid[id] || active[id] || released[id])) &&
+                      (id_free[id] || (32'(route_client[id]) < RD_CLIENTS)) &&
                       (!in_skid[id] || (!active[id] && !at_stage[id] && (route_count[id] == '0))) &&
                       (!at_stage[id] || (u_dut.r_last_q ?
                                          (!active[id] && (route_count[id] == burst_len[id])) :
@@ -492,7 +493,8 @@ module fv_mem_read
 
   l_marked_size :
   assert property (@(posedge clk) !started || !rst_n || !marked ||
-                   ((marked_beats != '0) && (marked_beats <= MEM_REQ_BEATS_W'(MAX_BEATS))));
+                   ((marked_beats != '0) && (marked_beats <= MEM_REQ_BEATS_W'(MAX_BEATS)) &&
+                    (32'(marked_client) < RD_CLIENTS)));
 
   l_marked_held :
   assert property (@(posedge clk) !started || !rst_n || !marked ||
