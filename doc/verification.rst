@@ -20,7 +20,6 @@ Neither is part of ``make test``, because the simulator's runs took about 16,700
 slot-seconds of the last whole run (the GIN batch 2,736 s alone). You run one test in
 both simulators with
 
-.. code-block:: sh
 
    make test-unit T=gcn_single
 
@@ -89,7 +88,6 @@ At another size the generator refuses them with a message that names the size th
 need, and the run fails. The list was drawn from what the cases check, not from running
 every case at a smaller size.
 
-.. list-table::
    :header-rows: 1
    :widths: 24 56 20
 
@@ -119,7 +117,6 @@ over (548 CPU seconds of user time and 55 of system time). Its largest process h
 0.8 GB, and the build folder holds 505 MB. It runs about ten times as many cycles per CPU
 second as the shipped model, so the three reduced cases fit in ``make test``:
 
-.. list-table::
    :header-rows: 1
    :widths: 40 20 20 20
 
@@ -198,7 +195,6 @@ model that ``make test`` builds splits the run's time as the table shows. The ru
 215 CPU seconds for 43,238 cycles (201 cycles per CPU second) on a machine that other
 work loaded about six times over.
 
-.. list-table::
    :header-rows: 1
    :widths: 70 30
 
@@ -244,7 +240,6 @@ command that ``make run/vl/gcn_single`` runs with four jobs, the kernel's share
 included. Its wall time (545 s, 1,067 s and 3,377 s) grew mostly with the load of the
 machine, which rose from about 10 to about 35 over the three builds.
 
-.. list-table::
    :header-rows: 1
    :widths: 40 20 20 20
 
@@ -279,7 +274,6 @@ about 1.7 times that of the same run in the last ``.ci/run`` (141.7 s without
 coverage). Both models were built by ``make vl-build/gcn_single VL_BUILD_JOBS=4``, and
 the memory is the one that Verilator reports as allocated.
 
-.. list-table::
    :header-rows: 1
    :widths: 28 24 24 24
 
@@ -371,7 +365,6 @@ about a third as many.
 The idle phases of the cases (interrupt timers, watchdog expiries) are set by the case
 generator and were left as they are, so every case checks what it checked before.
 
-.. list-table::
    :header-rows: 1
    :widths: 30 20 20 30
 
@@ -470,7 +463,6 @@ On the model with coverage, at seed 1 and with the command of ``run/vl/<case>``,
 cases ran in Verilator, two at a time on a machine loaded 20 to 30 times over. Only
 ``mpu_ops`` had run there since the slots were grouped.
 
-.. list-table::
    :header-rows: 1
    :widths: 30 20 20 30
 
@@ -584,7 +576,6 @@ GCN program
 The GCN program has six passes in three layer images, two GCN layers and a readout,
 so that all four pass kinds run.
 
-.. list-table::
    :header-rows: 1
    :widths: 12 22 66
 
@@ -625,7 +616,6 @@ layer reads node features *h* from one region, its home, and leaves its output i
 other, so the two regions swap roles from layer to layer (region 0 is the home of layer
 0). A layer runs these passes.
 
-.. list-table::
    :header-rows: 1
    :widths: 20 20 60
 
@@ -682,7 +672,6 @@ The GAT program runs five layers of four heads of 16 features, which is a hidden
 of 64. Each head is one chunk, so the scalar values of chunk *h* belong to head *h*. A
 layer takes five passes.
 
-.. list-table::
    :header-rows: 1
    :widths: 12 22 66
 
@@ -729,7 +718,6 @@ K-pieces of 64 inputs, one region each. Each piece is a GEMM pass that accumulat
 one running-sum region, so the sum is rounded once per piece, in the order of the table
 below. A layer takes fifteen passes, 30 in all, one below the limit of 31.
 
-.. list-table::
    :header-rows: 1
    :widths: 12 22 66
 
@@ -873,7 +861,6 @@ only in the bit-exact tests, where the overflow flag is compared.
 Testbench
 ---------
 
-.. list-table::
    :header-rows: 1
    :widths: 24 76
 
@@ -1004,7 +991,6 @@ position ahead of the slowest active engine. In the last run (seed 1, in the
 simulator) the largest distance at a grant was 1, 2, 3, 4 and 6 positions at these
 leads.
 
-.. list-table::
    :header-rows: 1
    :widths: 18 62 20
 
@@ -1449,7 +1435,6 @@ The table gives the results of the last ``.ci/run``, at seed 1 in the simulator,
 ``make test`` still ran the top-level cases there. Only ``lead_zero`` also ran in
 Verilator. ``make test`` now runs all of them in Verilator only.
 
-.. list-table::
    :header-rows: 1
    :widths: 20 14 66
 
@@ -1499,7 +1484,6 @@ The tests below cover the checks, bus errors and watchdog expiries beyond the
 ``gcn_*`` error tests above. They run the GCN program (``fault_wdog_compute`` runs a
 two-layer program of its own).
 
-.. list-table::
    :header-rows: 1
    :widths: 18 62 20
 
@@ -1755,21 +1739,21 @@ Formal proofs
 
 ``make formal`` proves the stream cells and the units' own protocols at small sizes,
 with SymbiYosys and Yosys ``read_slang``. Each harness in ``dv/formal`` instantiates one
-cell or unit, and its properties are clocked assertions of one expression. The cells'
-harnesses also run in the simulator (``make test-unit T=props`` drives each with random
-stimulus that keeps to the proofs' assumptions), and the units' properties are written
-again as concurrent assertions in bound checkers, which the unit testbenches run. The
-encoding cache's harness holds two units, its lookup and its MSHRs. A stream or unit
-harness marks one entry or request chosen by the solver and follows it, so a proof
-covers order, data, loss and duplication of every one.
+cell or unit (the dispatch harness two units), and its properties are clocked assertions
+of one expression. The cells' harnesses also run in the simulator (``make test-unit
+T=props`` drives each with random stimulus that keeps to the proofs' assumptions), and
+the units' properties are written again as concurrent assertions in bound checkers,
+which the unit testbenches run. The encoding cache's harness holds two units, its lookup
+and its MSHRs. A stream or unit harness marks one entry or request chosen by the solver
+and follows it, so a proof covers order, data, loss and duplication of every one.
 
 A unit whose sizes come from the package is proved with a resized copy of it.
 ``dv/formal/resize_pkg.py`` writes the copy in the proof's work folder, and it stops
 the proof when a constant it is told to set is not declared exactly once. Where PDR
 does not finish, the harness adds lemmas about the unit's internal state (named
 ``l_*``) and the proof is closed by k-induction. A lemma is an assertion like any
-other, so a wrong lemma fails the proof. A bounded task proves its properties on every
-trace up to its depth only.
+other, so a wrong lemma fails the proof. Every task is a full proof, and none is bounded
+to a depth.
 
 The layer barrier's harness is not in ``make test-unit T=props``, because its
 assumptions read the barrier's own state. The barrier's bound checker asserts the same
@@ -1779,7 +1763,6 @@ properties in the form that holds at any number of engines (a waiting engine wit
 lead whose image is resident is granted in the cycle after one in which no engine made
 a new request).
 
-.. list-table::
    :header-rows: 1
    :widths: 18 30 40 12
 
@@ -1824,18 +1807,20 @@ a new request).
        and a clear drops every request, the one taken in its cycle included.
      - PDR
    * - ``fbuf``
-     - ``pgn_feature_buf``, 2 ports, 2 words in one bank
+     - ``pgn_feature_buf``, 2 ports, 4 words in 2 banks
      - A marked read returns the data of the marked write in every half that no later
        write covered, where later means accepted in a later cycle (writes accepted in
        the same cycle as either are left out, and so is a write whose port is flushed
        before its grant). Every port's reads are answered in order, never more
-       than 4 await an answer, and no answer comes without a read. Data is followed on
-       the lowest and highest bit of each half. The harness also bounds the answer time
-       at 4 x ports\ :sup:`2` + 3 = 19 cycles, which lies beyond the depth, so that
-       bound is not proved.
-     - bounded, depth 14
+       than 4 await an answer, no answer comes without a read, and a read is answered
+       within 4 x ports\ :sup:`2` + 3 = 19 cycles unless its port is flushed. Data is
+       followed on the lowest and highest bit of each half, at the full word width.
+       The lemmas hold every queued request younger than half the stamp range (8
+       cycles) and tie the marked read's wait to its stamp, so the proof also bounds
+       the answer at 8 cycles.
+     - k-induction, depth 8
    * - ``mem_read``
-     - ``pgn_mem_read``, 2 clients, 2 IDs, bursts of up to 2 beats, requests of up to
+     - ``pgn_mem_read``, 3 clients, 4 IDs, bursts of up to 2 beats, requests of up to
        4 beats, 3-bit tags, 16-bit addresses
      - A memory model answers each burst by its ID in any order across IDs, interleaves
        their beats, keeps each ID's beats in order and returns each beat's own address
@@ -1843,8 +1828,10 @@ a new request).
        than IDs. Every answer with the marked request's tag reaches its client with its
        wave, a beat place inside the request and the data of that place's address, the
        marked beat arrives no more than once, and exactly once when everything has
-       drained. Clients number their requests, so a client's tags in flight differ.
-     - bounded, depth 16
+       drained. Clients number their requests and ask only with a tag that none of
+       their requests with beats still to come holds. The read path carries tags and
+       never compares them, so this labelling leaves out no behaviour of the unit.
+     - k-induction, depth 2, with the Bitwuzla solver
    * - ``watchdog_bounds``
      - ``pgn_watchdog``, 2 contexts, package resized to 2 nodes, 2 edges, 1 pass and
        2 layers, inputs up to 1 and *M* up to 15
@@ -1909,6 +1896,23 @@ a new request).
        pushed only after that write's response. Records come only for live jobs
        that still expect one, and write responses only for writes in flight.
      - k-induction, depth 6
+   * - ``cmd_dispatch``
+     - ``pgn_cmd_window`` with its ``pgn_cmd_pair`` and ``pgn_cmd_record``, 2 engines,
+       a window of 2 graphs, 2 job contexts, 2 write tags, jobs of up to 3 graphs,
+       graph sizes up to 3 against limits of 4 nodes, edges and slots
+     - A model of the graph front end offers each accepted job's graphs in index order
+       to the window, or as a record of their own when a descriptor fails. On a job
+       failure it holds the window, takes the window's graphs back as records and
+       records the graphs not yet offered. Engine models take one wave each and return
+       each of its graphs once, after any delay. The fetch pushes a job only into a free
+       context while the front end is idle, and a job takes a program slot only when no
+       graph of the slot awaits its record. The marked graph (one index of one job,
+       chosen by the solver) is dispatched at most once and is then never taken back or
+       recorded by the front end. Its status record is written once, at its job's
+       status base plus its index divided by 4, only after its dispatch or its record
+       by the front end, and exactly once when the front end, the window, the engines
+       and the record unit are idle.
+     - k-induction, depth 8
    * - ``enc_cache``
      - ``pgn_enc_cache_lookup`` and ``pgn_enc_cache_mshr``, 2 ports, 2 MSHRs, 2 sets of
        2 ways, 2-bit codes and epochs, hit and refusal queues of 2
@@ -1930,25 +1934,43 @@ vector store), the watchdog's phase bounds and expiry cycle from the interface
 specification (section Watchdog), the output slot from the interface specification
 (section Output slot), and the status record's place and the completion entry's order
 after the records' responses from the interface specification (sections Job descriptor
-and Ordering). The last ``make formal JOBS=2`` took 321 s on a machine shared with other
-jobs (a load of about 25 on 8 cores). The longest tasks were ``mem_write`` (195 s),
-``mem_read`` (86 s), ``fbuf`` (79 s), ``mem_write_done`` (44 s), ``fifo_ram`` (22 s),
-``barrier`` (16 s), ``cmd_record`` (14 s) and ``watchdog_count`` (13 s), and the others
-took 4 s or less each. On a machine shared with other jobs, PDR did not finish on the
-feature memory (2 ports with 4 words in 2 banks, and with 2 words in one bank) or on the
-memory engine's read path (3 clients with 4 IDs, and 2 clients with 2 IDs) within 13 to
-15 minutes, so those two tasks are bounded. A bounded run of the watchdog with its
-multipliers in reached only 21 cycles in 10 minutes, so its proof is split into the
-bound arithmetic and the counting. PDR left open the write path's completions after 11
-minutes, the write-back's slot bound after 8 minutes, four of the record unit's five
-properties after 5 minutes, and two to six of the cache's properties in runs of 5 and 6
-minutes, so those proofs add lemmas and close by k-induction. A bounded run of the
-record unit's first harness, with 32-bit indices and bases, reached 11 cycles in two
-minutes, and its inputs were then narrowed and widened with zeros.
+and Ordering). The last ``make formal JOBS=2`` proved all 18 tasks in 278 s on a machine
+shared with other jobs (a load of about 23 on 8 cores). The longest tasks were
+``mem_write`` (154 s), ``mem_read`` (100 s), ``fbuf`` (84 s), ``cmd_dispatch`` (40 s),
+``mem_write_done`` (39 s), ``fifo_ram`` (25 s), ``cmd_record`` (20 s), ``barrier`` (18
+s) and ``watchdog_count`` (8 s), and the others took 5 s or less each. With 8 jobs the
+wall time is about that of the longest task, and no run of ``make formal`` on an idle
+machine was made. On a machine shared with other jobs, PDR did not finish on the feature
+memory (2 ports with 4 words in 2 banks, and with 2 words in one bank, also with 16-bit
+words) or on the memory engine's read path (3 clients with 4 IDs, and 2 clients with 2
+IDs, also with its lemmas) within 2 to 15 minutes, and on the dispatch harness it
+reached frame 18 in 2 minutes without closing, so those proofs add lemmas and close by
+k-induction. A bounded run of the dispatch harness took 253 s to 18 cycles on the shared
+machine. The dispatch harness carries two cover statements, which ``make formal`` does
+not run. A cover run of the harness before its lemmas were added reached a dispatched
+graph's status write at cycle 15, a graph taken back and written with every unit idle at
+cycle 9, and a dispatched graph written with every unit idle at cycle 18. A bounded run
+of the watchdog with its multipliers in reached only 21 cycles in 10 minutes, so its
+proof is split into the bound arithmetic and the counting. PDR left open the write
+path's completions after 11 minutes, the write-back's slot bound after 8 minutes, four
+of the record unit's five properties after 5 minutes, and two to six of the cache's
+properties in runs of 5 and 6 minutes, so those proofs add lemmas and close by
+k-induction. A bounded run of the record unit's first harness, with 32-bit indices and
+bases, reached 11 cycles in two minutes, and its inputs were then narrowed and widened
+with zeros.
+
+The read path is proved at 3 clients and 4 IDs, and the feature memory at 2 ports and
+4 words in 2 banks at full word width. Their client, ID, word and bank counts and the
+tag width set how many copies of the same logic a proof holds, not which logic, so the
+rules proved at these sizes are those that the full sizes repeat (an argument from the
+code, not a proof at full size). The feature memory's stamp width and wait bound grow
+with its port count, so that a request stays younger than half the stamp range is
+proved at 2 ports only, and not at the 6 ports of an engine. The dispatch proof holds a
+window of 2 graphs, where the pairing unit ranks one pair, so the ranking of the full
+window of 16 is not proved.
 
 Each proof fails when a one-line fault is planted in a copy of its cell or unit:
 
-.. list-table::
    :header-rows: 1
    :widths: 22 52 26
 
@@ -1966,10 +1988,23 @@ Each proof fails when a one-line fault is planted in a copy of its cell or unit:
      - ``a_order_and_data``, cycle 5
    * - ``fbuf``
      - A head no longer waits for an older request to the same word
-     - ``a_read_data``, cycle 7
+     - ``l_read`` and ``l_write`` in the base case at cycle 6, ``a_read_data``, cycle 7
+   * - ``fbuf``
+     - A flushed port's read in flight is still answered
+     - ``l_queues`` and ``a_no_invented_answer`` in the base case at cycle 5,
+       ``a_no_invented_answer``, cycle 5
+   * - ``fbuf``
+     - The rotation stays put, so port 0's head always wins a shared half
+     - ``l_queues`` in the induction step, ``a_read_data``, cycle 13
    * - ``mem_read``
      - A beat's place leaves out the beats its ID has already returned
-     - ``a_answer_matches``, cycle 8
+     - ``l_marked_held`` in the induction step, ``a_answer_matches``, cycle 8
+   * - ``mem_read``
+     - A splitter goes idle after a request's first burst
+     - ``l_counts`` in the induction step, ``a_beat_answered``, cycle 9
+   * - ``mem_read``
+     - The ID pool does not take the IDs it issues
+     - ``l_id_use`` in the induction step, ``a_id_free``, cycle 5
    * - ``watchdog_bounds``
      - The load bound counts two round trips instead of four
      - ``a_load_bound``, cycle 6
@@ -2000,6 +2035,14 @@ Each proof fails when a one-line fault is planted in a copy of its cell or unit:
    * - ``cmd_record``
      - The record queue never pops, so its head is written again
      - ``l_job`` in the induction step, ``a_write_once``, cycle 8
+   * - ``cmd_dispatch``
+     - A formed wave leaves its second graph in the window, which is dispatched again
+     - ``l_window`` and ``l_counts`` in the induction step, ``a_dispatch_once``,
+       cycle 14
+   * - ``cmd_dispatch``
+     - The flush of a two-graph wave ends after its first graph, so the second is lost
+     - ``l_window`` and ``l_counts`` in the induction step. A bounded run of 17 cycles
+       without the lemmas found no failure of the task's own properties.
    * - ``enc_cache``
      - A closed fill still matches lookups
      - ``a_closed_no_match``, cycle 6
@@ -2017,10 +2060,10 @@ The cells of the earlier proofs failed in the same way (a read pointer that stay
 priority that does not move, a credit returned twice, a skid register that drops its
 word).
 
-A task closed by k-induction fails its induction step on every planted copy above,
-which ``make formal`` counts as a failure. Its cycle in the table comes from a bounded
-run of the same harness on the copy with the lemmas removed, so that the failing
-property is the task's own and not a lemma.
+A task closed by k-induction fails its base case or its induction step on every planted
+copy above, which ``make formal`` counts as a failure. Its cycle in the table comes from
+a bounded run of the same harness on the copy with the lemmas removed, so that the
+failing property is the task's own and not a lemma.
 
 The bound checkers ``pgn_feature_buf_queue_checker``, ``pgn_feature_buf_order_checker``,
 ``pgn_watchdog_bound_checker`` and ``pgn_mem_read_route_checker`` carry the units'
@@ -2047,37 +2090,51 @@ bursts is answered, and that the completion comes within 8 cycles of that answer
 slot checker checks every write request against its graph's slot as the proof does. The
 record checker expects one status write for each record taken, at the job's status base
 plus the graph index divided by 4, and checks that a completion entry is written and
-pushed only once every record of its job is written and answered. The cache checker runs
-the cache harness's model of waiters, closed fills and current ways beside the whole
-cache, with the real fill, sequencer and response units. The testbenches of the memory
-engine, the sequencer, the command processor and the encoding cache pass with them in
-both simulators (``make test-unit``). Seven top-level cases passed in the simulator with
-the four checkers bound (``gcn_single``, ``fault_bus_write``, ``fault_wdog_writeback``,
-``mshr_held_fill``, ``gcn_job_errors``, ``fault_bus_fill`` and ``wdog_late_fill``). The
-engine testbench, which also binds the slot checker, passed in the simulator and was not
-run in Verilator. The other top-level cases and the top in Verilator were not run with
-them. With the planted faults of ``mem_write_done``, ``writeback``, ``cmd_record`` and
-the first of ``enc_cache`` in a copy of the tree, each testbench fails in the simulator
-on its new checker: the memory engine's on ``a_done_expected``, the sequencer's on
+pushed only once every record of its job is written and answered. The dispatch checker
+(``pgn_cmd_dispatch_checker``, bound to the command processor) carries the dispatch
+proof's rule: a graph is dispatched once and is never also recorded by the front end, an
+engine's record is for a dispatched graph of its job, no graph's record is taken twice,
+and a job's completion entry is pushed only after every graph that the job dispatched
+has its record taken. The cache checker runs the cache harness's model of waiters,
+closed fills and current ways beside the whole cache, with the real fill, sequencer and
+response units. The testbenches of the memory engine, the sequencer, the command
+processor and the encoding cache pass with them in both simulators (``make test-unit``).
+Seven top-level cases passed in the simulator with the four checkers bound
+(``gcn_single``, ``fault_bus_write``, ``fault_wdog_writeback``, ``mshr_held_fill``,
+``gcn_job_errors``, ``fault_bus_fill`` and ``wdog_late_fill``). The engine testbench,
+which also binds the slot checker, passed in the simulator and was not run in Verilator.
+The other top-level cases and the top in Verilator were not run with them. With the
+planted faults of ``mem_write_done``, ``writeback``, ``cmd_record`` and the first of
+``enc_cache`` in a copy of the tree, each testbench fails in the simulator on its new
+checker: the memory engine's on ``a_done_expected``, the sequencer's on
 ``a_request_in_slot`` (4 times, beside the write-back's own refusals of the overflowing
 requests), the command processor's on ``a_write_expected`` and the cache's on
-``a_closed_no_match``. The same copies were not run in Verilator.
+``a_closed_no_match``. The same copies were not run in Verilator. The command
+processor's testbench passes with the dispatch checker in both simulators (``make
+test-unit T=cmd_proc``), and no top-level case has run with it. With the first planted
+fault of ``cmd_dispatch`` in a copy of the tree, the testbench fails in the simulator on
+its own record checks and on the dispatch checker's ``a_record_once`` and
+``a_dispatch_once``. That copy was not run in Verilator.
 
 These are not proved. In the write path's proofs, the subordinate model takes a burst's
 data only after its address, so data taken ahead of its address is not covered. The
-record proof starts at the record unit's inputs: that each dispatched graph reaches the
-unit exactly once, from the graph front end or an engine, is not proved, and neither are
-the error log's entries. The write-back proof leaves stops and flushes free and checks
-where writes go, not what they carry. The cache proof covers the lookup and MSHR units.
-The data that a delivery returns, the fill's sums and the response ports are not proved,
-and that every waiter is answered in the end depends on the fill's read returning and is
-not proved either. A hit is proved to return a way of the current generation, but a
-merge needs only an equal key, epoch included, so a stale fill keeps taking merges of
-its own epoch. The epoch has 4 bits, so a fill that stayed open while 16 epochs started
-would take merges of lookups of the new generation with the same epoch value and give
-them data of an old table. Whether the command processor can start 16 epochs while a
-wave waits for one fill was not examined. The units' older checkers were not compared
-with this list property by property.
+dispatch proof starts at the window's input, with models in place of the graph front end
+and the engines, so the front end's descriptor checks and its order of records on a
+failure are not proved, nor is an engine's return of each graph it takes, nor are the
+error log's entries. Its fetch pushes a job only while the front end is idle, so a job
+waiting in the fetch behind a running one is not covered. A job takes a program slot
+only when no graph of the slot awaits its record, which the proof assumes in place of
+the command processor's slot counts (``pgn_cmd_slots``). The write-back proof leaves
+stops and flushes free and checks where writes go, not what they carry. The cache proof
+covers the lookup and MSHR units. The data that a delivery returns, the fill's sums and
+the response ports are not proved, and that every waiter is answered in the end depends
+on the fill's read returning and is not proved either. A hit is proved to return a way
+of the current generation, but a merge needs only an equal key, epoch included, so a
+stale fill keeps taking merges of its own epoch. The epoch has 4 bits, so a fill that
+stayed open while 16 epochs started would take merges of lookups of the new generation
+with the same epoch value and give them data of an old table. Whether the command
+processor can start 16 epochs while a wave waits for one fill was not examined. The
+units' older checkers were not compared with this list property by property.
 
 Coverage
 --------
@@ -2119,7 +2176,6 @@ passing top-level runs (``gcn_window``, ``mpu_ops``, ``fault_wdog_load``,
 does) give the figures below, which ``dv/scripts/coverage_report.py`` printed. A whole ``make test`` with the top's coverage
 has not run, so ``make coverage`` has not yet counted every top-level case.
 
-.. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
@@ -2168,7 +2224,6 @@ The simulator runs the same covergroups but writes no coverage file. With
 TB_ARGS_gcn_single="+case=gcn_single +cover_report"``) a run prints the share of bins
 hit for each point at its end, once for every bound instance.
 
-.. list-table::
    :header-rows: 1
    :widths: 22 42 36
 
@@ -2268,7 +2323,6 @@ those bins were not run.
 No whole ``make test`` has counted them yet, so the table still shows the earlier
 sources.
 
-.. list-table::
    :header-rows: 1
    :widths: 22 44 34
 
@@ -2322,7 +2376,6 @@ GAT logit, so the MPU testbench hits it with its random messages.
 
 The runs also count these cases themselves, outside the covergroups.
 
-.. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
@@ -2426,7 +2479,6 @@ The tables below were taken earlier on the separate pieces of work, with
 seed 1 in the simulator on a machine shared with synthesis and other builds, so their
 times are long by a factor of two to eight.
 
-.. list-table::
    :header-rows: 1
    :widths: 24 14 62
 
@@ -2666,7 +2718,6 @@ The fault tests below ran on a machine loaded about eight times over and short o
 memory, so their times are long by a large factor. Two runs killed for lack of memory
 were repeated.
 
-.. list-table::
    :header-rows: 1
    :widths: 24 14 62
 
@@ -2767,7 +2818,6 @@ same counter line (cycles, MACs, lookups and beats) from every start state. The 
 simulators draw different streams, so their lines differ. You sweep the cases from X
 with, for example,
 
-.. code-block:: sh
 
    make -k -j3 SIM_START=x BUILD=build/x $(addprefix run/sim/,gcn_single gcn_window)
 
@@ -2779,7 +2829,6 @@ other seeds use the model of ``make test`` with ``VL_START`` on the command line
 
 The first runs from X found two faults, both fixed:
 
-.. list-table::
    :header-rows: 1
    :widths: 30 70
 
@@ -2823,7 +2872,6 @@ run that the kernel or the simulator stopped for lack of memory, that passed its
 wall-clock limit, or that was still running when the sweep ended has no result and is
 listed as not run.
 
-.. list-table::
    :header-rows: 1
    :widths: 25 75
 
@@ -2898,7 +2946,6 @@ state, whose seed is the case's own (seed 1). The cases that ``make test`` does 
 in Verilator yet were run as far as time allowed, three at a time, with the command of
 ``make test``,
 
-.. code-block:: sh
 
    make -k -j3 BUILD=build $(addprefix run/vl/,lead_zero lead_slot_wait lead_faults)
 
@@ -2907,7 +2954,6 @@ of wall time on the loaded machine). The runs from seeds 11 and 23 used the same
 from build folders of their own, each holding a link ``vl/tb_top`` to
 ``build/vl/tb_top`` so that the run finds the model up to date:
 
-.. code-block:: sh
 
    make BUILD=build/s11 VL_START=11 run/vl/irq_coal_mask
 
@@ -2921,7 +2967,6 @@ cases of ``TOP_VL_TESTS`` are given from the Verilator runs of the last ``.ci/ru
 (``make test`` on an otherwise idle machine, with the same RTL and testbench), and were
 not run again.
 
-.. list-table::
    :header-rows: 1
    :widths: 32 12 14 14 14 14
 

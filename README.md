@@ -145,11 +145,10 @@ records every one of its graphs. The layer barrier lets an engine run up to
 2 after reset. A wave that ends tells the edge processor, which ends its slot fetch,
 and an encoding-cache MSHR closes to new lookups once one of its waiters' waves
 expires. The stream and arbitration cells, the feature memory
-queue, the watchdog, the layer barrier's lead, the memory engine's write bursts and
-completions, the write-back's slot bound, the command processor's status records and
-the encoding cache's generations and MSHR waiters are proved formally at small sizes,
-and the feature memory's ports and the memory engine's read path to a bounded depth
-(`make formal`). Three
+queue and ports, the watchdog, the layer barrier's lead, the memory engine's read path
+and its write bursts and completions, the write-back's slot bound, the command
+processor's status records from the dispatch and the encoding cache's generations and
+MSHR waiters are proved formally at small sizes (`make formal`). Three
 blocks are laid out at 2.5 ns.
 
 Measured results:
@@ -174,7 +173,7 @@ Measured results:
 | Barrier idle time, first 128 graphs, same program and leads | 12.3% at lead 1, 9.0% at lead 2 | (no target on this subset) | the same |
 | Encoding-cache hit rate at the top, first 128 graphs, same program and leads | 97.7% at both | (no target on this subset) | the same |
 | Line and branch coverage, every unit testbench and top-level case of the last `make test` in Verilator | 98.6% of lines and 98.5% of branches of the measured files, every design file with procedural code measured | 90% of the RTL | `make coverage` after `make test` |
-| Formal proofs at small sizes | 15 of 17 tasks proved without a bound (the stream cells, the feature memory queue, the watchdog, the layer barrier's lead and progress rules at 2 engines, 2-layer jobs and every lead from 0 to 15, the memory engine's write bursts, ID limit and completions matched to their writes exactly once, the write-back's slot bound, one status record per taken record with the completion after its response, and the encoding cache's current-generation hits, waiters answered at most once and closed fills matching no lookup), the feature memory's ports to 14 cycles and the memory engine's read path to 16 cycles, MISS | every property proved | `make formal` |
+| Formal proofs at small sizes | 18 of 18 tasks proved without a bound (the stream cells, the feature memory queue, the feature memory's ports with read data in acceptance order, answers in order and within 19 cycles, the watchdog, the layer barrier's lead and progress rules at 2 engines, 2-layer jobs and every lead from 0 to 15, the memory engine's read path with routing, beat places, no loss or duplication and ID reuse, its write bursts, ID limit and completions matched to their writes exactly once, the write-back's slot bound, one status record per taken record with the completion after its response, one status record per dispatched graph from the dispatch with models of the graph front end and the engines, and the encoding cache's current-generation hits, waiters answered at most once and closed fills matching no lookup), MISS on the cache's waiters answered exactly once and on its old generations after 16 epochs | every property proved | `make formal` |
 | Routed block at 2.5 ns, MPUs and gathers built once | 2.02 M cells, 385 k registers, -380 ps (-34 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
 | Feature memory at 2.5 ns | +93 ps (+72 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
 | Scatter at 2.5 ns | +80 ps (+65 ps layout estimate) | met | `make synth-unit U=pgn_scatter` |
@@ -453,14 +452,19 @@ reason.
   three forms, the skid buffer, the arbiter, the credit counter), the feature memory
   queue and the watchdog are proved without a bound, the watchdog's bound arithmetic
   only for inputs up to 1 and a memory term up to 15 with a resized package. The
-  feature memory's ports (read data in acceptance order, answers in order) are proved
-  to a depth of 14 cycles and the memory engine's read path (routing, beat places, no
-  loss or duplication, ID reuse) to 16 cycles, because PDR did not finish on either in
-  13 minutes. The memory engine's write path is proved without a bound (bursts, ID
+  feature memory's ports (read data in acceptance order, answers in order and within
+  19 cycles) and the memory engine's read path (routing, beat places, no loss or
+  duplication, ID reuse) are proved without a bound by k-induction with lemmas, the
+  read path at 3 clients and 4 IDs with clients that ask only with a tag none of their
+  requests in flight holds, and the feature memory at 2 ports, so that its requests
+  stay younger than half the stamp range is not proved at an engine's 6 ports. The memory engine's write path is proved without a bound (bursts, ID
   limit, each completion matched to its request after all of its bursts' responses,
   exactly once), with a subordinate model that takes a burst's data only after its
-  address. The command processor's proof starts at the record unit's inputs, so that
-  every dispatched graph reaches the unit exactly once is not proved. The encoding
+  address. The command processor's status records are proved from the dispatch, one
+  per dispatched graph, with models in place of the graph front end and the engines,
+  a fetch that pushes a job only while the front end is idle, a program slot taken
+  only when none of its graphs awaits a record, and a window of 2 graphs, so the
+  ranking of a full window of 16 is not proved. The encoding
   cache's proof holds the lookup and MSHR units with the fill, sequencer and response
   units replaced by inputs, so the data a delivery returns is not proved, and a
   waiter's answer in the end depends on its fill's read returning. A merge joins a
