@@ -1959,15 +1959,17 @@ k-induction. A bounded run of the record unit's first harness, with 32-bit indic
 bases, reached 11 cycles in two minutes, and its inputs were then narrowed and widened
 with zeros.
 
-The read path is proved at 3 clients and 4 IDs, and the feature memory at 2 ports and
-4 words in 2 banks at full word width. Their client, ID, word and bank counts and the
-tag width set how many copies of the same logic a proof holds, not which logic, so the
-rules proved at these sizes are those that the full sizes repeat (an argument from the
-code, not a proof at full size). The feature memory's stamp width and wait bound grow
-with its port count, so that a request stays younger than half the stamp range is
-proved at 2 ports only, and not at the 6 ports of an engine. The dispatch proof holds a
-window of 2 graphs, where the pairing unit ranks one pair, so the ranking of the full
-window of 16 is not proved.
+The read path is proved at 3 clients and 4 IDs, and the feature memory at 2 ports and 4
+words in 2 banks at full word width. Their client, ID, word and bank counts and the tag
+width set how many copies of the same logic a proof holds, not which logic, so the rules
+proved at these sizes are those that the full sizes repeat (an argument from the code,
+not a proof at full size). The feature memory's stamp width and wait bound grow with its
+port count, so that a request stays younger than half the stamp range is proved at 2
+ports only, and not at the 6 ports of an engine. A run at 3 ports passed its base case
+of 12 cycles, but its induction step did not close at that depth in 6 to 9 minutes. The
+data property requires a marked read, because at 3 ports the harness's port index can
+name no port. The dispatch proof holds a window of 2 graphs, where the pairing unit
+ranks one pair, so the ranking of the full window of 16 is not proved.
 
 Each proof fails when a one-line fault is planted in a copy of its cell or unit:
 

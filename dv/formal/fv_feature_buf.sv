@@ -237,7 +237,7 @@ module fv_feature_buf
   end
 
   a_read_data :
-  assert property (@(posedge clk) !started || !rst_n || !answer[read_port] ||
+  assert property (@(posedge clk) !started || !rst_n || !read_marked || !answer[read_port] ||
                    ((!half_live[0] || (answer_lanes[1:0] == read_expect[1:0])) &&
                     (!half_live[1] || (answer_lanes[3:2] == read_expect[3:2]))));
 
