@@ -82,9 +82,9 @@ cmd_record: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv MEM_TAG_W=2
 cmd_record: ! python3 resize_pkg.py pgn_cmd_pkg.sv pgn_cmd_pkg_proof.sv JOB_CONTEXTS=2 WRITE_TAGS=2
 cmd_record: read_slang -f cmd_record.f --top fv_cmd_record -G ENGINES=2 -G MAX_GRAPHS=3
 cmd_record: prep -top fv_cmd_record
-cmd_dispatch: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv MEM_TAG_W=2 WINDOW_DEPTH=2 MAX_NODES=4 MAX_EDGES=4 MAX_SLOTS=4
+cmd_dispatch: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv MEM_TAG_W=2 WINDOW_DEPTH=4 MAX_NODES=4 MAX_EDGES=4 MAX_SLOTS=4
 cmd_dispatch: ! python3 resize_pkg.py pgn_cmd_pkg.sv pgn_cmd_pkg_proof.sv JOB_CONTEXTS=2 WRITE_TAGS=2
-cmd_dispatch: read_slang -f cmd_dispatch.f --top fv_cmd_dispatch -G ENGINES=2
+cmd_dispatch: read_slang -f cmd_dispatch.f --top fv_cmd_dispatch -G ENGINES=2 -G GRAPH_W=3
 cmd_dispatch: prep -top fv_cmd_dispatch
 enc_cache: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv NUM_ENGINES=2 CACHE_MSHRS=2 CACHE_SETS=2 CACHE_WAYS=2 CODE_W=2 EPOCH_W=2 CACHE_TAG_W=1 WAVE_W=1
 enc_cache: ! python3 resize_pkg.py pgn_enc_cache_pkg.sv pgn_enc_cache_pkg_proof.sv HIT_QUEUE_DEPTH=2 REFUSE_DEPTH=2

@@ -5,6 +5,8 @@ module fv_cmd_dispatch
   import pgn_cmd_pkg::*;
 #(
     parameter  int unsigned ENGINES = 2,
+    // Jobs hold up to 2 ** GRAPH_W - 1 graphs
+    parameter  int unsigned GRAPH_W = 2,
     // Status bases lie below 2 ** BaseW beats, and graph indices below 2 ** IndexW, of
     // which the top bit marks the followed graph
     localparam int unsigned BaseW   = 8,
@@ -15,10 +17,10 @@ module fv_cmd_dispatch
     input logic                 job_push,
     input logic                 job_accepted,
     input logic                 job_slot,
-    input logic [          1:0] job_graphs,
+    input logic [  GRAPH_W-1:0] job_graphs,
     input logic [    BaseW-1:0] job_base_low,
     input logic                 job_mark,
-    input logic [          1:0] job_mark_index,
+    input logic [  GRAPH_W-1:0] job_mark_index,
     input logic                 weight_fail,
     input logic                 weight_fail_slot,
     input logic                 weight_done,
@@ -102,10 +104,10 @@ module fv_cmd_dispatch
   front_e                                           front_state;
   logic                                             front_slot;
   logic          [      CTX_W-1:0]                  front_ctx;
-  logic          [            1:0]                  front_count;
-  logic          [            1:0]                  front_next;
+  logic          [    GRAPH_W-1:0]                  front_count;
+  logic          [    GRAPH_W-1:0]                  front_next;
   logic                                             front_marked_job;
-  logic          [            1:0]                  front_mark_index;
+  logic          [    GRAPH_W-1:0]                  front_mark_index;
   logic          [     IndexW-1:0]                  front_index;
 
   // Engine models, each holding one wave
@@ -204,7 +206,7 @@ module fv_cmd_dispatch
 
   // The fetch pushes into a free context, and hands an accepted job to an idle front end.
   // A job takes a program slot only when no graph of the slot is left to record.
-  logic [PROGRAM_SLOTS-1:0][2:0] slot_graphs;
+  logic [PROGRAM_SLOTS-1:0][3:0] slot_graphs;
   logic                          mark_chosen;
 
   m_push_room :
@@ -352,17 +354,17 @@ module fv_cmd_dispatch
       slot_graphs <= '0;
     end else begin
       for (int unsigned slot = 0; slot < PROGRAM_SLOTS; slot++) begin
-        logic [2:0] count;
+        logic [3:0] count;
         count = slot_graphs[slot];
         if (window_insert && (front_slot == 1'(slot))) begin
-          count += 3'd1;
+          count += 4'd1;
         end
         if (window_flushed && (front_slot == 1'(slot))) begin
-          count -= 3'd1;
+          count -= 4'd1;
         end
         for (int unsigned engine = 0; engine < ENGINES; engine++) begin
           if (engine_taken[engine] && (engine_slot[engine] == 1'(slot))) begin
-            count -= 3'd1;
+            count -= 4'd1;
           end
         end
         slot_graphs[slot] <= count;
@@ -397,7 +399,7 @@ module fv_cmd_dispatch
   logic                   marked;
   logic [BEAT_ADDR_W-1:0] marked_addr;
   logic [      CTX_W-1:0] marked_ctx;
-  logic [            1:0] marked_index;
+  logic [    GRAPH_W-1:0] marked_index;
   logic [            1:0] marked_dispatches;
   logic [            1:0] marked_returns;
   logic [            1:0] marked_writes;
@@ -497,7 +499,7 @@ module fv_cmd_dispatch
   // still to be taken
   logic [ JOB_CONTEXTS-1:0]                  job_live;
   logic [ JOB_CONTEXTS-1:0][BEAT_ADDR_W-1:0] job_base;
-  logic [ JOB_CONTEXTS-1:0][            1:0] job_left;
+  logic [ JOB_CONTEXTS-1:0][    GRAPH_W-1:0] job_left;
   logic [        CTX_W-1:0]                  job_tail;
   logic [        CTX_W-1:0]                  job_head;
   logic [PROGRAM_SLOTS-1:0][      CTX_W-1:0] slot_job;
@@ -556,8 +558,8 @@ module fv_cmd_dispatch
   logic                          wave_pending;
   logic                          flush_second;
   logic [             1:0]       wave_held;
-  logic [             2:0]       window_graphs;
-  logic [             2:0]       front_graphs;
+  logic [             3:0]       window_graphs;
+  logic [             3:0]       front_graphs;
   logic [     ENGINES-1:0][ 1:0] engine_graphs;
   logic                          front_marked;
   logic [             2:0]       window_marks;
@@ -573,8 +575,8 @@ module fv_cmd_dispatch
   end
 
   always_comb begin
-    window_graphs = 3'($countones(entry_valid)) + 3'($countones(wave_held));
-    front_graphs = (front_state == FRONT_IDLE) ? 3'd0 : 3'(front_count - front_next);
+    window_graphs = 4'($countones(entry_valid)) + 4'($countones(wave_held));
+    front_graphs = (front_state == FRONT_IDLE) ? 4'd0 : 4'(front_count - front_next);
     front_marked  = (front_state != FRONT_IDLE) && front_marked_job &&
         (front_next <= front_mark_index);
     window_marks = '0;
@@ -619,19 +621,19 @@ module fv_cmd_dispatch
     end
     for (int unsigned entry = 0; entry < WINDOW_DEPTH; entry++) begin
       if (entry_valid[entry] &&
-          ((entry_index[entry][31:IndexW] != '0) || (entry_index[entry][MarkIndex-1:2] != '0) ||
-           (entry_index[entry][1:0] >= front_next))) begin
+          ((entry_index[entry][31:IndexW] != '0) || (entry_index[entry][MarkIndex-1:GRAPH_W] != '0) ||
+           (entry_index[entry][GRAPH_W-1:0] >= front_next))) begin
         window_ok = 1'b0;
       end
       for (int unsigned other = 0; other < WINDOW_DEPTH; other++) begin
         if ((other != entry) && entry_valid[entry] && entry_valid[other] &&
-            (entry_index[entry][1:0] == entry_index[other][1:0])) begin
+            (entry_index[entry][GRAPH_W-1:0] == entry_index[other][GRAPH_W-1:0])) begin
           window_ok = 1'b0;
         end
       end
       for (int unsigned place = 0; place < GRAPHS_PER_WAVE; place++) begin
         if (entry_valid[entry] && wave_held[place] &&
-            (entry_index[entry][1:0] == wave.graphs[place].graph_index[1:0])) begin
+            (entry_index[entry][GRAPH_W-1:0] == wave.graphs[place].graph_index[GRAPH_W-1:0])) begin
           window_ok = 1'b0;
         end
       end
@@ -639,13 +641,13 @@ module fv_cmd_dispatch
     for (int unsigned place = 0; place < GRAPHS_PER_WAVE; place++) begin
       if (wave_pending && wave.graph_valid[place] &&
           ((wave.graphs[place].graph_index[31:IndexW] != '0) ||
-           (wave.graphs[place].graph_index[MarkIndex-1:2] != '0) ||
-           (wave.graphs[place].graph_index[1:0] >= front_next))) begin
+           (wave.graphs[place].graph_index[MarkIndex-1:GRAPH_W] != '0) ||
+           (wave.graphs[place].graph_index[GRAPH_W-1:0] >= front_next))) begin
         window_ok = 1'b0;
       end
     end
     if (wave_pending && wave.graph_valid[1] &&
-        (wave.graphs[0].graph_index[1:0] == wave.graphs[1].graph_index[1:0])) begin
+        (wave.graphs[0].graph_index[GRAPH_W-1:0] == wave.graphs[1].graph_index[GRAPH_W-1:0])) begin
       window_ok = 1'b0;
     end
     if ((front_state != FRONT_IDLE) &&
@@ -672,38 +674,38 @@ module fv_cmd_dispatch
       end
       for (int unsigned place = 0; place < 2; place++) begin
         if (engine_busy[engine] && engine_valid[engine][place] &&
-            (engine_index[engine][place][MarkIndex-1:2] != '0)) begin
+            (engine_index[engine][place][MarkIndex-1:GRAPH_W] != '0)) begin
           counts_ok = 1'b0;
         end
       end
     end
     for (int unsigned slot = 0; slot < PROGRAM_SLOTS; slot++) begin
-      logic [3:0] held;
+      logic [4:0] held;
       held = '0;
       if ((front_state != FRONT_IDLE) && (front_slot == 1'(slot))) begin
-        held += 4'(window_graphs);
+        held += 5'(window_graphs);
       end
       for (int unsigned engine = 0; engine < ENGINES; engine++) begin
         if (engine_slot[engine] == 1'(slot)) begin
-          held += 4'(engine_graphs[engine]);
+          held += 5'(engine_graphs[engine]);
         end
       end
-      if (held != 4'(slot_graphs[slot])) begin
+      if (held != 5'(slot_graphs[slot])) begin
         counts_ok = 1'b0;
       end
     end
     for (int unsigned ctx = 0; ctx < JOB_CONTEXTS; ctx++) begin
-      logic [3:0] held;
+      logic [4:0] held;
       held = '0;
       if ((front_state != FRONT_IDLE) && (front_ctx == CTX_W'(ctx))) begin
-        held += 4'(window_graphs) + 4'(front_graphs);
+        held += 5'(window_graphs) + 5'(front_graphs);
       end
       for (int unsigned engine = 0; engine < ENGINES; engine++) begin
         if (engine_ctx[engine] == CTX_W'(ctx)) begin
-          held += 4'(engine_graphs[engine]);
+          held += 5'(engine_graphs[engine]);
         end
       end
-      if (job_live[ctx] ? (held != 4'(job_left[ctx])) : (held != '0)) begin
+      if (job_live[ctx] ? (held != 5'(job_left[ctx])) : (held != '0)) begin
         counts_ok = 1'b0;
       end
     end
@@ -803,13 +805,13 @@ module fv_cmd_dispatch
     end
     for (int unsigned entry = 0; entry < WINDOW_DEPTH; entry++) begin
       if (entry_valid[entry] && entry_index[entry][MarkIndex] &&
-          (entry_index[entry][1:0] != marked_index)) begin
+          (entry_index[entry][GRAPH_W-1:0] != marked_index)) begin
         marked_where = 1'b0;
       end
     end
     for (int unsigned place = 0; place < GRAPHS_PER_WAVE; place++) begin
       if (wave_held[place] && wave.graphs[place].graph_index[MarkIndex] &&
-          (wave.graphs[place].graph_index[1:0] != marked_index)) begin
+          (wave.graphs[place].graph_index[GRAPH_W-1:0] != marked_index)) begin
         marked_where = 1'b0;
       end
     end
@@ -817,14 +819,14 @@ module fv_cmd_dispatch
       for (int unsigned place = 0; place < 2; place++) begin
         if (engine_busy[engine] && engine_valid[engine][place] &&
             engine_index[engine][place][MarkIndex] &&
-            ((engine_index[engine][place][1:0] != marked_index) ||
+            ((engine_index[engine][place][GRAPH_W-1:0] != marked_index) ||
              (engine_ctx[engine] != marked_ctx))) begin
           marked_where = 1'b0;
         end
       end
     end
     if (stage_marked && ((u_record.stage_record.ctx != marked_ctx) ||
-                         (u_record.stage_record.graph_index[1:0] != marked_index))) begin
+                         (u_record.stage_record.graph_index[GRAPH_W-1:0] != marked_index))) begin
       marked_where = 1'b0;
     end
     if (mark_chosen && (marked_writes == '0) && (places == '0) &&
