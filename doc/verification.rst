@@ -1898,7 +1898,7 @@ a new request).
      - k-induction, depth 6
    * - ``cmd_dispatch``
      - ``pgn_cmd_window`` with its ``pgn_cmd_pair`` and ``pgn_cmd_record``, 2 engines,
-       a window of 2 graphs, 2 job contexts, 2 write tags, jobs of up to 3 graphs,
+       a window of 4 graphs, 2 job contexts, 2 write tags, jobs of up to 7 graphs,
        graph sizes up to 3 against limits of 4 nodes, edges and slots
      - A model of the graph front end offers each accepted job's graphs in index order
        to the window, or as a record of their own when a descriptor fails. On a job
@@ -1934,30 +1934,30 @@ vector store), the watchdog's phase bounds and expiry cycle from the interface
 specification (section Watchdog), the output slot from the interface specification
 (section Output slot), and the status record's place and the completion entry's order
 after the records' responses from the interface specification (sections Job descriptor
-and Ordering). The last ``make formal JOBS=2`` proved all 18 tasks in 278 s on a machine
-shared with other jobs (a load of about 23 on 8 cores). The longest tasks were
-``mem_write`` (154 s), ``mem_read`` (100 s), ``fbuf`` (84 s), ``cmd_dispatch`` (40 s),
-``mem_write_done`` (39 s), ``fifo_ram`` (25 s), ``cmd_record`` (20 s), ``barrier`` (18
-s) and ``watchdog_count`` (8 s), and the others took 5 s or less each. With 8 jobs the
+and Ordering). The last ``make formal JOBS=2`` proved all 18 tasks in 262 s on a machine
+shared with other jobs (a load of 25 to 33 on 8 cores). The longest tasks were
+``mem_write`` (124 s), ``mem_read`` (88 s), ``cmd_dispatch`` (85 s), ``fbuf`` (83 s),
+``mem_write_done`` (31 s), ``cmd_record`` (15 s), ``fifo_ram`` (14 s), ``barrier`` (14
+s) and ``watchdog_count`` (10 s), and the others took 4 s or less each. With 8 jobs the
 wall time is about that of the longest task, and no run of ``make formal`` on an idle
 machine was made. On a machine shared with other jobs, PDR did not finish on the feature
 memory (2 ports with 4 words in 2 banks, and with 2 words in one bank, also with 16-bit
 words) or on the memory engine's read path (3 clients with 4 IDs, and 2 clients with 2
 IDs, also with its lemmas) within 2 to 15 minutes, and on the dispatch harness it
 reached frame 18 in 2 minutes without closing, so those proofs add lemmas and close by
-k-induction. A bounded run of the dispatch harness took 253 s to 18 cycles on the shared
-machine. The dispatch harness carries two cover statements, which ``make formal`` does
-not run. A cover run of the harness before its lemmas were added reached a dispatched
-graph's status write at cycle 15, a graph taken back and written with every unit idle at
-cycle 9, and a dispatched graph written with every unit idle at cycle 18. A bounded run
-of the watchdog with its multipliers in reached only 21 cycles in 10 minutes, so its
-proof is split into the bound arithmetic and the counting. PDR left open the write
-path's completions after 11 minutes, the write-back's slot bound after 8 minutes, four
-of the record unit's five properties after 5 minutes, and two to six of the cache's
-properties in runs of 5 and 6 minutes, so those proofs add lemmas and close by
-k-induction. A bounded run of the record unit's first harness, with 32-bit indices and
-bases, reached 11 cycles in two minutes, and its inputs were then narrowed and widened
-with zeros.
+k-induction. At a window of 2 graphs and jobs of up to 3, a bounded run of the dispatch
+harness took 253 s to 18 cycles on the shared machine. The dispatch harness carries two
+cover statements, which ``make formal`` does not run. A cover run of the harness at that
+size and before its lemmas were added reached a dispatched graph's status write at cycle
+15, a graph taken back and written with every unit idle at cycle 9, and a dispatched
+graph written with every unit idle at cycle 18. A bounded run of the watchdog with its
+multipliers in reached only 21 cycles in 10 minutes, so its proof is split into the
+bound arithmetic and the counting. PDR left open the write path's completions after 11
+minutes, the write-back's slot bound after 8 minutes, four of the record unit's five
+properties after 5 minutes, and two to six of the cache's properties in runs of 5 and 6
+minutes, so those proofs add lemmas and close by k-induction. A bounded run of the
+record unit's first harness, with 32-bit indices and bases, reached 11 cycles in two
+minutes, and its inputs were then narrowed and widened with zeros.
 
 The read path is proved at 3 clients and 4 IDs, and the feature memory at 2 ports and 4
 words in 2 banks at full word width. Their client, ID, word and bank counts and the tag
@@ -1968,8 +1968,8 @@ port count, so that a request stays younger than half the stamp range is proved 
 ports only, and not at the 6 ports of an engine. A run at 3 ports passed its base case
 of 12 cycles, but its induction step did not close at that depth in 6 to 9 minutes. The
 data property requires a marked read, because at 3 ports the harness's port index can
-name no port. The dispatch proof holds a window of 2 graphs, where the pairing unit
-ranks one pair, so the ranking of the full window of 16 is not proved.
+name no port. The dispatch proof holds a window of 4 graphs, so the ranking of a full
+window of 16 is not proved.
 
 Each proof fails when a one-line fault is planted in a copy of its cell or unit:
 
@@ -2044,7 +2044,9 @@ Each proof fails when a one-line fault is planted in a copy of its cell or unit:
    * - ``cmd_dispatch``
      - The flush of a two-graph wave ends after its first graph, so the second is lost
      - ``l_window`` and ``l_counts`` in the induction step. A bounded run of 17 cycles
-       without the lemmas found no failure of the task's own properties.
+       without the lemmas, at a window of 2 graphs and jobs of up to 3, found no
+       failure of the task's own properties, and one at the proof's size was stopped
+       after 14 cycles.
    * - ``enc_cache``
      - A closed fill still matches lookups
      - ``a_closed_no_match``, cycle 6

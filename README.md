@@ -463,7 +463,7 @@ reason.
   address. The command processor's status records are proved from the dispatch, one
   per dispatched graph, with models in place of the graph front end and the engines,
   a fetch that pushes a job only while the front end is idle, a program slot taken
-  only when none of its graphs awaits a record, and a window of 2 graphs, so the
+  only when none of its graphs awaits a record, and a window of 4 graphs, so the
   ranking of a full window of 16 is not proved. The encoding
   cache's proof holds the lookup and MSHR units with the fill, sequencer and response
   units replaced by inputs, so the data a delivery returns is not proved, and a
