@@ -1947,17 +1947,18 @@ IDs, also with its lemmas) within 2 to 15 minutes, and on the dispatch harness i
 reached frame 18 in 2 minutes without closing, so those proofs add lemmas and close by
 k-induction. At a window of 2 graphs and jobs of up to 3, a bounded run of the dispatch
 harness took 253 s to 18 cycles on the shared machine. The dispatch harness carries two
-cover statements, which ``make formal`` does not run. A cover run of the harness at that
-size and before its lemmas were added reached a dispatched graph's status write at cycle
-15, a graph taken back and written with every unit idle at cycle 9, and a dispatched
-graph written with every unit idle at cycle 18. A bounded run of the watchdog with its
-multipliers in reached only 21 cycles in 10 minutes, so its proof is split into the
-bound arithmetic and the counting. PDR left open the write path's completions after 11
-minutes, the write-back's slot bound after 8 minutes, four of the record unit's five
-properties after 5 minutes, and two to six of the cache's properties in runs of 5 and 6
-minutes, so those proofs add lemmas and close by k-induction. A bounded run of the
-record unit's first harness, with 32-bit indices and bases, reached 11 cycles in two
-minutes, and its inputs were then narrowed and widened with zeros.
+cover statements, which ``make formal`` does not run. A cover run of the harness at the
+proof's size reached a graph taken back and written with every unit idle at cycle 9 and
+a dispatched graph written with every unit idle at cycle 18, and one at a window of 2
+graphs, before the lemmas were added, reached the status write of a dispatched graph at
+cycle 15. A bounded run of the watchdog with its multipliers in reached only 21 cycles
+in 10 minutes, so its proof is split into the bound arithmetic and the counting. PDR
+left open the write path's completions after 11 minutes, the write-back's slot bound
+after 8 minutes, four of the record unit's five properties after 5 minutes, and two to
+six of the cache's properties in runs of 5 and 6 minutes, so those proofs add lemmas and
+close by k-induction. A bounded run of the record unit's first harness, with 32-bit
+indices and bases, reached 11 cycles in two minutes, and its inputs were then narrowed
+and widened with zeros.
 
 The read path is proved at 3 clients and 4 IDs, and the feature memory at 2 ports and 4
 words in 2 banks at full word width. Their client, ID, word and bank counts and the tag
