@@ -6,25 +6,26 @@ arb
 credit
 fifo_ram stream other_engine
 fbuf_queue
-fbuf other_engine bounded
-mem_read other_engine bounded
+fbuf other_engine
+mem_read other_engine
 mem_write
 mem_write_done other_engine
 writeback other_engine
 cmd_record other_engine
+cmd_dispatch other_engine
 enc_cache other_engine
 watchdog_bounds other_engine
 watchdog_count other_engine
 barrier
 
 [options]
-~bounded: mode prove
-bounded: mode bmc
+mode prove
 fifo_ram: depth 12
-fbuf: depth 14
-mem_read: depth 16
+fbuf: depth 8
+mem_read: depth 2
 mem_write_done: depth 10
 cmd_record: depth 6
+cmd_dispatch: depth 8
 watchdog_bounds: depth 8
 watchdog_count: depth 12
 writeback: depth 6
@@ -38,8 +39,10 @@ watchdog_count: smtbmc
 writeback: smtbmc
 enc_cache: smtbmc
 cmd_record: smtbmc
+cmd_dispatch: smtbmc
 mem_write_done: smtbmc
-bounded: abc bmc3
+mem_read: smtbmc bitwuzla
+fbuf: smtbmc
 
 [script]
 fifo_flops: read_slang -f files.f --top fv_stream -G KIND=0 -G WIDTH=4 -G DEPTH=4 -G PASS_THROUGH=0 -G LATENCY=0
@@ -53,9 +56,9 @@ arb: prep -top fv_rr_arb
 credit: prep -top fv_credit
 fbuf_queue: read_slang -f files.f --top fv_fbuf_queue -G WIDTH=4
 fbuf_queue: prep -top fv_fbuf_queue
-fbuf: read_slang -f files.f -f fbuf.f --top fv_feature_buf -G PORTS=2 -G WORDS=2 -G BANKS=1
+fbuf: read_slang -f files.f -f fbuf.f --top fv_feature_buf -G PORTS=2 -G WORDS=4 -G BANKS=2
 fbuf: prep -top fv_feature_buf
-mem_read: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv MAX_READS=2 AXI_ID_W=1 MAX_BURST_BEATS=2 RD_CLIENTS=2 WR_CLIENTS=2 WBUF_READ_LIMIT=1 MEM_TAG_W=3 AXI_ADDR_W=16
+mem_read: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv MAX_READS=4 AXI_ID_W=2 MAX_BURST_BEATS=2 RD_CLIENTS=3 WR_CLIENTS=2 WBUF_READ_LIMIT=1 MEM_TAG_W=3 AXI_ADDR_W=16
 mem_read: read_slang -f mem.f --top fv_mem_read -G MAX_BEATS=4
 mem_read: prep -top fv_mem_read
 watchdog_bounds: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv MAX_NODES=2 MAX_EDGES=2 MAX_PASSES=1 MAX_LAYERS=2
@@ -79,6 +82,10 @@ cmd_record: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv MEM_TAG_W=2
 cmd_record: ! python3 resize_pkg.py pgn_cmd_pkg.sv pgn_cmd_pkg_proof.sv JOB_CONTEXTS=2 WRITE_TAGS=2
 cmd_record: read_slang -f cmd_record.f --top fv_cmd_record -G ENGINES=2 -G MAX_GRAPHS=3
 cmd_record: prep -top fv_cmd_record
+cmd_dispatch: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv MEM_TAG_W=2 WINDOW_DEPTH=4 MAX_NODES=4 MAX_EDGES=4 MAX_SLOTS=4
+cmd_dispatch: ! python3 resize_pkg.py pgn_cmd_pkg.sv pgn_cmd_pkg_proof.sv JOB_CONTEXTS=2 WRITE_TAGS=2
+cmd_dispatch: read_slang -f cmd_dispatch.f --top fv_cmd_dispatch -G ENGINES=2 -G GRAPH_W=3
+cmd_dispatch: prep -top fv_cmd_dispatch
 enc_cache: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv NUM_ENGINES=2 CACHE_MSHRS=2 CACHE_SETS=2 CACHE_WAYS=2 CODE_W=2 EPOCH_W=2 CACHE_TAG_W=1 WAVE_W=1
 enc_cache: ! python3 resize_pkg.py pgn_enc_cache_pkg.sv pgn_enc_cache_pkg_proof.sv HIT_QUEUE_DEPTH=2 REFUSE_DEPTH=2
 enc_cache: read_slang -f enc_cache.f --top fv_enc_cache
@@ -128,6 +135,10 @@ cmd_record.f
 ../../rtl/cmd/pgn_cmd_errlog.sv
 ../../rtl/cmd/pgn_cmd_record.sv
 fv_cmd_record.sv
+cmd_dispatch.f
+../../rtl/cmd/pgn_cmd_pair.sv
+../../rtl/cmd/pgn_cmd_window.sv
+fv_cmd_dispatch.sv
 enc_cache.f
 ../../rtl/cache/pgn_enc_cache_pkg.sv
 ../../rtl/cache/pgn_enc_cache_lookup.sv
