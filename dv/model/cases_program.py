@@ -323,14 +323,18 @@ pass route in_width=48 out_width=48 src=3 dst=2 out=4 agg=max
     msg ADD T2, DSC, ZERO, 3
     msg SHL T2, T2, 2
     msg ADD T0, T1, T2
+    msg SQRT T3, SRC
+    msg LOG T3, T3
+    msg RECIP T3, T3
+    msg ADD T0, T0, T3
     upd ADD T0, AGG, DST
 """
 
 
 @case
 def program_cover(seed):
-    """NOP, SHL and MIN in message sequences, and the min and std aggregators with every
-    scalar value, on small graphs, one without edges and one hub."""
+    """NOP, SHL, MIN, SQRT, LOG and RECIP in message sequences, and the min and std
+    aggregators with every scalar value, on small graphs, one without edges and one hub."""
     built = new_case("program_cover", seed)
     rng = gcn_setup.rng_for(seed, 304)
     cfg = gcn.GcnConfig(node_width=40, hidden=48, graph_output=False)

@@ -223,6 +223,7 @@ TB_SIM_ARGS_$(1) := $(call SIM_PARAMS,$(call top_params,$(or $(3),$(TOP_ENGINES)
 TB_VL_DIR_$(1) := $(call top_vl_dir,$(or $(3),$(TOP_ENGINES)),$(or $(4),$(TOP_MPUS)))
 TB_VL_ARGS_$(1) := --hierarchical dv/top/tb_top.vlt $(call VL_PARAMS,$(call top_params,$(or $(3),$(TOP_ENGINES)),$(or $(4),$(TOP_MPUS))))
 TB_VL_TIMEOUT_$(1) = $$(TOP_VL_TIMEOUT)
+TB_VL_COVERAGE_$(1) = $(if $(call top_shipped,$(or $(3),$(TOP_ENGINES)),$(or $(4),$(TOP_MPUS))),$$(TOP_SHIPPED_VL_COVERAGE),$$(VL_COVERAGE))
 endef
 
 $(foreach case,$(TOP_CASES),$(eval $(call top_case,$(case),$(case))))
@@ -256,9 +257,11 @@ run/vl/gcn_single_start: VL_START = $(START_STATE_SEED)
 # shipped size, so make test runs them on the shipped model. Beside them it runs a GCN,
 # GAT and PNA job (mixed_models), a failed table fill (fault_bus_fill) and
 # gcn_single_start there, so that the shipped top also sees every kind of job and a
-# memory error. Both models carry line and user coverage, because the program of
-# wdog_compute_mid_chunk and wdog_flush_contention holds the only LOG, RECIP and SQRT ops
-# in message sequences that the cover points count.
+# memory error. Coverage comes from the reduced model alone. The shipped model is built
+# without it, which shortens its build and its runs by about a quarter, so the lines that
+# only the shipped-size cases reach count as missed in make coverage. Give
+# TOP_SHIPPED_VL_COVERAGE='$(VL_COVERAGE)' to measure them too.
+TOP_SHIPPED_VL_COVERAGE ?=
 TOP_SHIPPED_SIZE_CASES := $(shell sed -n '/^SHIPPED_SIZE_CASES = {/,/^}/s/^ *"\([a-z0-9_]*\)",*$$/\1/p' \
   dv/model/gen_case.py)
 ifeq ($(strip $(TOP_SHIPPED_SIZE_CASES)),)
