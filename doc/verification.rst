@@ -388,7 +388,7 @@ table gives the CPU seconds of each group and where they come from.
    * - 64 cases on the reduced top
      - 2,602
      - measured, CPU seconds that Verilator reported (see `Reduced top`_)
-   * - Nine cases on the shipped model, with coverage
+   * - Nine cases on the shipped model, with coverage (as last measured; now without)
      - 6,374
      - run times in the last whole run, 5,517 of them for the six shipped-size cases
        and 1,321 for the longest, ``lead_mid_job``
@@ -405,9 +405,12 @@ reduced top's runs after about 26. Without coverage on the shipped model, whose 
 then 36% faster, the same schedule ends after about 29 minutes, with its build taken as
 12.5 minutes because the model without coverage has 30% less C++ (see `Verilator
 speed`_). Both figures are computed from the run times above, not measured, because
-``make test`` has not run whole in this shape on an idle machine. The shipped model
-keeps its coverage, because three cover-point bins come only from two of its cases (see
-`Coverage`_).
+``make test`` had not run whole in this shape on an idle machine. ``program_cover`` now
+puts ``LOG``, ``RECIP`` and ``SQRT`` into a message sequence, which only two shipped-size
+cases did before, so the shipped model is built without coverage and coverage comes
+from the reduced model's runs and the unit testbenches alone. The lines that only the
+shipped-size cases reach count as missed (see `Coverage`_). The README gives the time
+of the last ``.ci/run``.
 
 The idle phases of the cases (interrupt timers, watchdog expiries) are set by the case
 generator and were left as they are, so every case checks what it checked before.
@@ -2366,8 +2369,10 @@ retire (``pgn_seq_context``), the write-back's step to its next graph
 (``pgn_writeback``) and the default arms of five state machines. Which eight they are,
 and whether the nine shipped-model runs of ``make test`` reach them, was not measured,
 because the shipped model could not be built in the time available on a machine shared
-with other work. The shipped model keeps its coverage for the three bins. Without it
-``make test`` would take about 9 minutes less (see `Time of make test`_).
+with other work. ``program_cover`` now hits the three bins on the reduced model, so the
+shipped model is built without coverage, which takes about 9 minutes off ``make test``
+by the schedule in `Time of make test`_. Those eight lines and twelve branches, and
+whatever else only the shipped-size cases reach, count as missed in ``make coverage``.
 
 The top's model counts no lines in the ALU slots' library (``dv/top/tb_top.vlt``). In
 the first top-level run with coverage the library's counters did not start from zero:

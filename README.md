@@ -73,8 +73,10 @@ engine) run on the shipped model under their own names. So do `mixed_models` (a 
 GAT and a PNA job), `fault_bus_fill` (failed table fills) and `gcn_single_start`
 (`gcn_single` again from another random start state), so that the shipped size still
 sees every kind of job and a memory error. The shipped-size cases themselves run GCN
-and GIN jobs. Both models carry line and user coverage, because three cover-point bins
-come only from two of the shipped-size cases.
+and GIN jobs. Line and user coverage come from the reduced model, and the shipped model
+is built without them, which shortens its build and its runs by about a quarter. The
+lines that only the shipped-size cases reach therefore count as missed in
+`make coverage` (give `TOP_SHIPPED_VL_COVERAGE='$(VL_COVERAGE)'` to count them too).
 Make starts the shipped model's build first, with every compile job but the two that
 the reduced model's build takes beside it, and runs the unit testbenches while they
 build. Each model's cases then start longest first (`TOP_LONGEST` and
@@ -82,13 +84,11 @@ build. Each model's cases then start longest first (`TOP_LONGEST` and
 (`nproc`). The simulator's runs of the top-level cases and the GIN batch are not part of
 `make test` and CI, to keep CI's time down. You run them with `make test-top-sim` and
 `make perf-gin` (see below).
-A whole `make test` in this shape has not been timed. On a machine shared with other
-work, three runs at a time, its 64 reduced-top runs (`make run/vl/small_<case>`) took 30
-minutes of wall time and 2,699 CPU seconds, and its unit testbenches and Python checks
-41 minutes and 3,610 CPU seconds. Its nine shipped-model runs did not run there. A
-schedule of the measured run times on 8 idle cores puts `make test` at about 38 minutes,
-set by the shipped model's build and `lead_mid_job` (verification document, section
-"Time of make test").
+On a machine shared with other work, three runs at a time, the 64 reduced-top runs
+(`make run/vl/small_<case>`) took 30 minutes of wall time and 2,699 CPU seconds, and the
+unit testbenches and Python checks 41 minutes and 3,610 CPU seconds. The time of a whole
+`make test` in this shape is given with the last `.ci/run` in the known issues
+(verification document, section "Time of make test").
 `make coverage` reports the line and branch coverage of the RTL that the Verilator runs
 of the last `make test` reached, unit and top-level, and the hits of every bin of the
 test plan's cover points (`dv/cover`), and fails on a bin never hit unless
@@ -188,7 +188,7 @@ Measured results:
 | Line and branch coverage, every unit testbench and top-level case of the last whole `make test`, every case at the shipped size in Verilator | 98.6% of lines and 98.5% of branches of the measured files, every design file with procedural code measured | 90% of the RTL | `make coverage` after `make test` |
 | Line and branch coverage, the unit testbenches and the 64 reduced-top runs of `make test`, without its nine shipped-model runs | 98.5% of lines and 98.4% of branches, 18 of 200 cover-point bins missed (the 15 of the whole run, and the `LOG`, `RECIP` and `SQRT` ops in message sequences) | 90% of the RTL | `make coverage` after those runs of `make test` |
 | Cover points of the test plan | 183 of 200 bins hit and 2 excluded with their reasons by the last `make test`, and the other 15 hit by `program_cover` alone (two engines of two MPUs, seed 1) | every bin hit | `make coverage` after `make test`, and `make TOP_ENGINES=2 TOP_MPUS=2 run/vl/program_cover` with `dv/scripts/cover_points.py` on its coverage file |
-| Formal proofs at small sizes | 18 of 18 tasks proved without a bound (the stream cells, the feature memory queue, the feature memory's ports with read data in acceptance order, answers in order and within 19 cycles, the watchdog, the layer barrier's lead and progress rules at 2 engines, 2-layer jobs and every lead from 0 to 15, the memory engine's read path with routing, beat places, no loss or duplication and ID reuse, its write bursts, ID limit and completions matched to their writes exactly once, the write-back's slot bound, one status record per taken record with the completion after its response, one status record per dispatched graph from the dispatch with models of the graph front end and the engines, and the encoding cache's current-generation hits, waiters answered at most once and closed fills matching no lookup), MISS on the cache's waiters answered exactly once and on its old generations after 16 epochs | every property proved | `make formal` |
+| Formal proofs at small sizes | 18 of 18 tasks proved without a bound (the stream cells, the feature memory queue, the feature memory's ports with read data in acceptance order, answers in order and within 19 cycles, the watchdog, the layer barrier's lead and progress rules at 2 engines, 2-layer jobs and every lead from 0 to 15, the memory engine's read path with routing, beat places, no loss or duplication and ID reuse, its write bursts, ID limit and completions matched to their writes exactly once, the write-back's slot bound, one status record per taken record with the completion after its response, one status record per dispatched graph from the dispatch with models of the graph front end and the engines, and the encoding cache's current-generation hits, waiters answered at most once and closed fills matching no lookup), MISS on the cache's waiters answered exactly once, which depends on the fill's read returning | every property proved | `make formal` |
 | Routed block at 2.5 ns, MPUs and gathers built once | 2.02 M cells, 385 k registers, -380 ps (-34 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
 | Feature memory at 2.5 ns | +93 ps (+72 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
 | Scatter at 2.5 ns | +80 ps (+65 ps layout estimate) | met | `make synth-unit U=pgn_scatter` |
