@@ -350,9 +350,9 @@ yet, and the known issues in the README list it.
        most 2 cycles without a grant, for every lead from 0 to 15, unbounded), the
        barrier checker's ``a_slowest_granted`` and ``a_grant_in_time`` in every
        simulation of the command processor, top-level ``lead_zero``, ``lead_identical_gin``,
-       ``lead_identical_gat``, ``lead_mid_job`` and ``lead_faults`` (passed in the
-       simulator, and only ``lead_zero`` also in Verilator, where ``make test`` now runs
-       all of them)
+       ``lead_identical_gat``, ``lead_mid_job`` and ``lead_faults`` (each passed in the
+       simulator and in Verilator at the shipped size; ``make test`` runs
+       ``lead_mid_job`` on the shipped model and the others on the reduced top)
    * - RL-4
      - The claim that results do not depend on the configuration or the lead fails
        under memory errors, because which waves merged into a failed fill, or were
