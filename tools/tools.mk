@@ -127,5 +127,5 @@ EQ_RUN = SYN_PLATFORM='$(SYN_PLATFORM)' SYN_VT='$(SYN_VT)' EQ_WALL_S=$(EQ_WALL_S
   tools/eq.sh $(1) $(2) $(3) $(4) $(5)
 
 # Gate-level run of a netlist from X, with the cell models' timing checks off
-#   $(call SIM_GATE_RUN,file list,top,seed)
-SIM_GATE_RUN = $(SIM) sim -f $(1) --top $(2) --seed $(3) -nospecify
+#   $(call SIM_GATE_RUN,file list,top,seed,more options and plusargs)
+SIM_GATE_RUN = $(SIM) sim -f $(1) --top $(2) --seed $(3) -nospecify $(4)
