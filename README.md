@@ -248,9 +248,11 @@ reason.
   `pnr/README.rst` gives the plan. The reset check from unknown values runs on the host
   interface's routed netlist only (`make gate-reset`), where it passes.
 - At the shipped size an MPU item carries two more bits than before (its local node
-  number at the width that two MPUs need), which are always zero there. Synthesis is
-  expected to remove them, but no synthesis run has been made since, so the cell and
-  timing figures above are from the design before the change.
+  number at the width that two MPUs need), which are always zero there. Synthesis does
+  not remove them (`make synth-unit U=pgn_mpu`). They remain as 26 flops in each MPU,
+  two in each of its 13 item registers, or 1,664 over the top's 64 MPUs. The MPU has
+  203,583 cells, -93 ps in the ideal-clock timing and +1 ps in the layout estimate.
+  The other cell and timing figures above are from the design before the change.
 - `MPUS` takes 2, 4 or 8, not every count from 2 to 8, because the scatter picks a
   node's MPU from the low bits of the node's number. The top stops elaboration with a
   message for any other count.
