@@ -15,6 +15,13 @@ SYN_UNIT_KEEP ?=
 # only the layout estimate and its paths. Time paths per unit instead.
 SYN_TOP_PATHS ?= 0
 
+# The reduced top, two engines of two MPUs, is small enough to build flat with its
+# path reports, and its flat netlist is the one that the gate-level runs take
+SYN_SMALL_PARAMS ?= ENGINES=2 MPUS=2
+SYN_SMALL_KEEP ?=
+SYN_SMALL_PATHS ?= 1
+SYN_SMALL_DIR ?= $(SYN_DIR)/small
+
 # Sources of each unit that can be synthesized alone, after the package and
 # common cells
 SYN_BASE := rtl/pkg.f rtl/common.f
@@ -35,7 +42,7 @@ SYN_SOURCES_pgn_mem_engine := rtl/mem.f
 SYN_SOURCES_pgn_weight_buf := rtl/wbuf/pgn_weight_buf.sv
 SYN_SOURCES_pgn_host_if := rtl/host/pgn_host_if.sv
 
-.PHONY: synth synth-unit
+.PHONY: synth synth-unit synth-small
 
 synth: tools-check
 	@test -f $(TOP_F) || { echo "synth: no file list $(TOP_F)"; exit 1; }
@@ -45,3 +52,7 @@ synth-unit: tools-check
 	@test -n "$(U)" || { echo "synth-unit: set U=MODULE"; exit 1; }
 	@test -n "$(SYN_SOURCES_$(U))" || { echo "synth-unit: no sources listed for $(U)"; exit 1; }
 	@$(call SYN_RUN,$(U),$(SYN_SDC),$(SYN_DIR)/$(U),$(SYN_BASE) $(SYN_SOURCES_$(U)),$(SYN_UNIT_KEEP))
+
+synth-small: tools-check
+	@test -f $(TOP_F) || { echo "synth-small: no file list $(TOP_F)"; exit 1; }
+	@$(call SYN_RUN,$(TOP),$(SYN_SDC),$(SYN_SMALL_DIR)/$(TOP),$(TOP_F) $(SYN_SMALL_PARAMS),$(SYN_SMALL_KEEP),$(SYN_SMALL_PATHS))
