@@ -70,3 +70,53 @@ gate-reset:
 	$(call SIM_GATE_RUN,$(BUILD)/gate/reset_$(GATE_UNIT).f,tb_gate_reset_$(GATE_UNIT:pgn_%=%),$(SEED)) \
 	  | tee $(BUILD)/gate/reset_$(GATE_UNIT).log; \
 	grep -q '^gate-reset: PASS' $(BUILD)/gate/reset_$(GATE_UNIT).log
+
+# Gate-level runs of the reduced top's synthesized netlist (make synth-small). The
+# netlist's top is renamed, so that dv/gate/pgn_top.sv can stand in for pgn_top under
+# the testbenches and take its parameters.
+GATE_SMALL_NETLIST ?= $(SYN_SMALL_DIR)/$(TOP)/$(TOP).v
+GATE_SMALL_DIR ?= $(BUILD)/gate/small
+GATE_SMALL_CASE ?= gcn_single
+GATE_SMALL_TIMEOUT ?= 14400
+GATE_SMALL_PROGRESS ?= 500
+GATE_SMALL_FILES = $(GATE_MODELS) rtl/pkg.f rtl/macro_models.f $(GATE_SMALL_DIR)/pgn_top_netlist.v \
+  dv/gate/pgn_top.sv
+
+.PHONY: gate-reset-small gate-run-small
+
+$(GATE_SMALL_DIR)/pgn_top_netlist.v: $(GATE_SMALL_NETLIST)
+	@mkdir -p $(@D)
+	@sed 's/^module $(TOP) *(/module pgn_top_netlist (/' $< > $@.tmp
+	@grep -q '^module pgn_top_netlist (' $@.tmp || { echo "gate: no module $(TOP) in $<"; exit 1; }
+	@mv $@.tmp $@
+
+$(GATE_SMALL_NETLIST):
+	@echo "gate: no netlist $@, run make synth-small first"; exit 1
+
+# Reset from X with every input known
+gate-reset-small: $(GATE_SMALL_DIR)/pgn_top_netlist.v
+	@printf '%s\n' $(GATE_SMALL_FILES) dv/gate/tb_gate_reset_top.sv | sed 's/^\(.*\.f\)$$/-f \1/' \
+	  > $(GATE_SMALL_DIR)/reset.f
+	@echo "gate-reset-small: log $(GATE_SMALL_DIR)/reset.log"
+	@status=0; timeout $(GATE_SMALL_TIMEOUT) \
+	  $(call SIM_GATE_RUN,$(GATE_SMALL_DIR)/reset.f,tb_gate_reset_top,$(SEED)) \
+	  > $(GATE_SMALL_DIR)/reset.log 2>&1 || status=$$?; \
+	  [[ $$status != 124 ]] || echo "gate-reset-small: stopped after $(GATE_SMALL_TIMEOUT) s"
+	@grep '^gate-reset-small' $(GATE_SMALL_DIR)/reset.log || tail -20 $(GATE_SMALL_DIR)/reset.log
+	@grep -q '^gate-reset-small: PASS' $(GATE_SMALL_DIR)/reset.log
+
+# A short GCN case under tb_top, checked against the model as at RTL
+gate-run-small: $(GATE_SMALL_DIR)/pgn_top_netlist.v
+	@printf '%s\n' $(GATE_SMALL_FILES) +incdir+dv/top dv/top/tb_top_pkg.sv dv/top/tb_axi_memory.sv \
+	  dv/top/tb_protocol_checker.sv dv/cover/tb_cover_ports.sv dv/top/tb_top.sv \
+	  | sed 's/^\(.*\.f\)$$/-f \1/' > $(GATE_SMALL_DIR)/run.f
+	@echo "gate-run-small: $(GATE_SMALL_CASE), log $(GATE_SMALL_DIR)/run.log"
+	@status=0; timeout $(GATE_SMALL_TIMEOUT) $(call SIM_GATE_RUN,$(GATE_SMALL_DIR)/run.f,tb_top,$(SEED),\
+	  $(call SIM_PARAMS,$(SYN_SMALL_PARAMS)) +case=$(GATE_SMALL_CASE) +seed=$(SEED) \
+	  +gate_progress=$(GATE_SMALL_PROGRESS) +workdir=$(GATE_SMALL_DIR)/$(GATE_SMALL_CASE)) \
+	  > $(GATE_SMALL_DIR)/run.log 2>&1 || status=$$?; \
+	  [[ $$status != 124 ]] || echo "gate-run-small: stopped after $(GATE_SMALL_TIMEOUT) s"
+	@tail -5 $(GATE_SMALL_DIR)/run.log
+	@grep -q '^RESULT: PASS' $(GATE_SMALL_DIR)/run.log \
+	  && echo "gate-run-small: PASS $(GATE_SMALL_CASE)" \
+	  || { echo "gate-run-small: FAIL $(GATE_SMALL_CASE)"; exit 1; }

@@ -77,11 +77,14 @@ of the last `make test` reached, unit and top-level, and the hits of every bin o
 test plan's cover points (`dv/cover`), and fails on a bin never hit unless
 `dv/known_failing.txt` lists the cover points with a reason. `make formal` runs the formal
 proofs of `dv/formal`, `make mutants` runs the deliberate test bugs of `dv/mutants/table.tsv`, and
-`make synth` and `make synth-unit U=MODULE` run synthesis (see `syn/README.rst`).
+`make synth` and `make synth-unit U=MODULE` run synthesis (see `syn/README.rst`), and
+`make synth-small` synthesizes the reduced top of two engines of two MPUs.
 `make pnr` lays out the blocks that `pnr/README.rst` lists, one at a time, and
 `make pnr-unit U=MODULE` one of them. `make eq` proves each routed netlist equal to its
 RTL, and `make gate-reset` runs the host interface's routed netlist through reset from
-unknown values. Layout runs outside CI.
+unknown values. `make gate-reset-small` and `make gate-run-small` run the reduced top's
+synthesized netlist through reset from unknown values and through a GCN case. Layout and
+the gate-level runs are outside CI.
 
 `pgn_top` takes its engine count (`ENGINES`, 2 to 8) and its MPUs per engine (`MPUS`,
 2, 4 or 8) as parameters, the shipped 8 and 8 by default. `make lint` and `make elab`
@@ -188,11 +191,15 @@ Measured results:
 | Weight buffer at 2.5 ns | +141 ps (+69 ps layout estimate), 128 macros | met | `make synth-unit U=pgn_weight_buf` |
 | Host interface at 2.5 ns | +147 ps (+328 ps layout estimate) | met | `make synth-unit U=pgn_host_if` |
 | Whole top at 2.5 ns, engines, MPUs, gathers and trees built once | 21.77 M cells, 4.20 M registers, 3,178 macros, -1,459 ps (-18 ps layout estimate) | met | `make synth` |
+| Reduced top (two engines of two MPUs) at 2.5 ns, flat, with path reports | 2.80 M cells, 564 k registers, 424 macros, -256 ps in the routed block (+19 ps layout estimate), every path of the top's own logic met (worst +19.7 ps in the encoding cache, +59.6 ps across an engine border) | met | `make synth-small` |
+| One MPU at the shipped size, 2.5 ns | 203,583 cells, 37,715 registers, -93 ps (+1 ps layout estimate) | met | `make synth-unit U=pgn_mpu` |
 | Host interface layout at 2.5 ns, slow and fast corners | setup +898 and +1,277 ps, hold +35 and +28 ps, every net routed, 0 router DRC violations | no negative slack, every net routed, no violation | `make pnr-unit U=pgn_host_if` |
 | Engine sequencer layout, same checks | setup +531 and +1,265 ps, hold +22 and +16 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_engine_seq` |
 | Memory engine layout, same checks | setup +331 and +1,241 ps, hold +47 and +19 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_mem_engine` |
 | Routed netlists of these three blocks against their RTL | proved equal, each | proved equal | `make eq-unit U=MODULE` |
 | Host interface routed netlist, reset from unknown values | every control and register output known after reset | every control output known | `make gate-reset` |
+| Reduced top's synthesized netlist, reset from unknown values | every AXI4 and AXI4-Lite valid, ready and response output and `irq` known in each of 64 cycles after reset | every control output known | `make gate-reset-small` |
+| Reduced top's synthesized netlist, `gcn_single` against the model | both jobs bit-identical to the model in 15,398 cycles, the same counters as at RTL, 9 min 50 s and 6.8 GB | bit-identical to the model | `make gate-run-small` |
 
 ## Known issues
 
@@ -234,7 +241,16 @@ reason.
   the first after its netlist (21.78 M cells, -17 ps in the layout estimate, on a path
   from the edge processor's loader to the engine's memory read port) and the second
   during synthesis. The paths behind the top's ideal-clock figure have still not been
-  read (see `syn/README.rst`, section Top paths).
+  read. The top's own paths were read on the reduced top instead (`make synth-small`),
+  where every one of them meets 2.5 ns with the ideal clock and the layout estimate meets
+  it by 19 ps. Its failing ends, down to -256 ps, all lie in the routed block: the gather
+  finish's inverse degree into its products (-256 ps, mostly unbuffered fan-out), the
+  MPU function unit's `value_negate` into its sum (-110 ps), the gather's `sum_bypass`
+  into the sum store (-98 ps) and `sum_last` (-62 ps), its `local_shift` into the
+  finish (-42 ps) and the scatter's `source_mask` (-40 ps). Only the first was read in
+  full, and none was changed. At two engines each broadcast drives a quarter of the
+  engines that it drives at the shipped size, so these slacks do not bound the whole
+  top's (see `syn/README.rst`, section Top paths).
 - Layout (`make pnr`) covers three blocks so far. The host interface, the engine
   sequencer and the memory engine are laid out at 2.5 ns with every net routed, no
   router DRC violation and positive setup and hold slack at both corners, and their
@@ -242,11 +258,13 @@ reason.
   the command processor are in the list of `make pnr` but have not been laid out yet,
   and the edge processor, the weight buffer, the GEMM unit, the routed block, the
   engine and the whole top are only synthesized. `pnr/README.rst` lists each block.
-- No reduced top is synthesized or laid out, and no top-level test has run on a
-  netlist. `pgn_top` now builds at two engines of two MPUs by its parameters, which
-  by the unit runs would hold about 2.8 M cells, far past one layout run.
-  `pnr/README.rst` gives the plan. The reset check from unknown values runs on the host
-  interface's routed netlist only (`make gate-reset`), where it passes.
+- The reduced top (two engines of two MPUs) is synthesized (2.80 M cells) but not laid
+  out, which is far past one layout run. `pnr/README.rst` gives the plan. Its
+  synthesized netlist, with ideal clocks and no buffers, leaves reset from unknown values
+  with every control output known (`make gate-reset-small`), and runs `gcn_single`
+  bit-identical to the model (`make gate-run-small`, about 28 cycles a second and
+  6.8 GB). Only that one case has run at gate level, with the cells' timing checks off,
+  and the checkers, cover points and probes that are bound into the RTL are left out.
 - At the shipped size an MPU item carries two more bits than before (its local node
   number at the width that two MPUs need), which are always zero there. Synthesis does
   not remove them (`make synth-unit U=pgn_mpu`). They remain as 26 flops in each MPU,
