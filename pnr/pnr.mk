@@ -4,7 +4,8 @@ PNR_HOME := $(abspath pnr)
 PNR_CONFIG := $(PNR_HOME)/config.mk
 PNR_SDC ?= $(SYN_SDC)
 PNR_DIR ?= $(BUILD)/pnr
-PNR_CORES ?= 2
+# Cores of the flow, every core of the machine unless set
+PNR_CORES ?= $(shell nproc)
 
 # Blocks that make pnr lays out, smallest first
 PNR_UNITS ?= pgn_host_if pgn_engine_seq pgn_mem_engine pgn_feature_buf pgn_scatter \
