@@ -22,6 +22,9 @@ done
 platform=${SYN_PLATFORM:?set SYN_PLATFORM to the ASAP7 platform folder}
 vt=${SYN_VT:-RVT}
 wall=${EQ_WALL_S:-1800}
+# NAME=VALUE of a reset that the job holds first, or empty for any power-up
+reset=${EQ_RESET:-}
+reset_cycles=${EQ_RESET_CYCLES:-2}
 
 fail() {
   echo "equivalence: FAIL $top: $*"
@@ -66,6 +69,10 @@ done
 cp "$netlist" "$out/in/net.v"
 cp -r "$stages" "$out/in/stages"
 
+if [[ -n $reset ]]; then
+  echo "equivalence: $top from reset $reset held for $reset_cycles cycles, so the proof holds only after it"
+fi
+
 # Write the reference from the RTL
 echo "equivalence: $top reference"
 lib_args=()
@@ -91,6 +98,10 @@ write_job() {
     echo "clock: ['clk']"
     echo "hints: ['in/stages']"
     echo "budget_wall_s: $wall"
+    if [[ -n $reset ]]; then
+      echo "reset: {${reset%%=*}: ${reset#*=}}"
+      echo "reset_cycles: $reset_cycles"
+    fi
     echo "report_json: eq_$1.json"
   } > "$out/job_$1.yaml"
 }

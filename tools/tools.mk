@@ -120,10 +120,12 @@ PNR_TOOL := laypnr
 PNR_FLOW_VARS = OPENROAD_EXE=$(shell command -v $(PNR_TOOL))
 
 # Equivalence of a routed netlist with its RTL, guided by the stages of synthesis
-#   $(call EQ_RUN,top,netlist,stages folder,output folder,file lists and sources)
+# With a reset (NAME=VALUE) the job holds it first, so the proof holds only after that
+# reset, not from any power-up.
+#   $(call EQ_RUN,top,netlist,stages folder,output folder,file lists and sources,reset)
 EQ_TOOL := eqcheck
 EQ_WALL_S ?= 1800
-EQ_RUN = SYN_PLATFORM='$(SYN_PLATFORM)' SYN_VT='$(SYN_VT)' EQ_WALL_S=$(EQ_WALL_S) \
+EQ_RUN = SYN_PLATFORM='$(SYN_PLATFORM)' SYN_VT='$(SYN_VT)' EQ_WALL_S=$(EQ_WALL_S) EQ_RESET='$(6)' \
   tools/eq.sh $(1) $(2) $(3) $(4) $(5)
 
 # Gate-level run of a netlist from X, with the cell models' timing checks off
