@@ -13,7 +13,7 @@ PNR_MACROS := $(sort $(shell grep -ohE '^ *fake(ram|regfile)[0-9a-z_]+ ' $(PNR_N
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 2 2
 
 # Slow and fast corners
 export CORNER = WC

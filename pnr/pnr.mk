@@ -15,6 +15,12 @@ PNR_UNITS ?= pgn_host_if pgn_engine_seq pgn_mem_engine pgn_feature_buf pgn_scatt
 PNR_UTILIZATION ?= 45
 PNR_UTILIZATION_pgn_mem_engine ?= 25
 
+# Halo of the memory macros in um, wider where register files stand in rows
+# The cache's register files have 210 pins on one edge. Behind a halo of 2 um their
+# pins faced the next macro across a channel too narrow to route out of.
+PNR_MACRO_HALO ?= 2 2
+PNR_MACRO_HALO_pgn_enc_cache ?= 6 6
+
 .PHONY: pnr pnr-unit pnr-check eq eq-unit
 
 pnr:
@@ -35,7 +41,8 @@ pnr-unit:
 	  WORK_HOME=$(abspath $(PNR_DIR)/$(U)) DESIGN_NAME=$(U) \
 	  PNR_NETLIST=$(abspath $(PNR_DIR)/$(U)/syn/$(U)/$(U).v) PNR_SDC=$(abspath $(PNR_SDC)) \
 	  PNR_HOME=$(PNR_HOME) NUM_CORES=$(PNR_CORES) \
-	  CORE_UTILIZATION=$(or $(PNR_UTILIZATION_$(U)),$(PNR_UTILIZATION)) $(PNR_FLOW_VARS) \
+	  CORE_UTILIZATION=$(or $(PNR_UTILIZATION_$(U)),$(PNR_UTILIZATION)) \
+	  MACRO_PLACE_HALO="$(or $(PNR_MACRO_HALO_$(U)),$(PNR_MACRO_HALO))" $(PNR_FLOW_VARS) \
 	  > $(PNR_DIR)/$(U)/flow.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/$(U)/flow.log; echo "pnr: FAIL $(U) (flow stopped)"; exit 1; }
 	@$(MAKE) pnr-check U=$(U)
@@ -52,9 +59,14 @@ eq:
 	done
 	@echo "eq: PASS $(PNR_UNITS)"
 
+# Reset that the proof holds first, for blocks whose registers the proof could not
+# relate from any power-up
+EQ_RESET_pgn_scatter ?= rst_n=0
+EQ_RESET_pgn_cmd_proc ?= rst_n=0
+
 eq-unit:
 	@test -n "$(U)" || { echo "eq-unit: set U=MODULE"; exit 1; }
-	@$(call EQ_RUN,$(U),$(PNR_DIR)/$(U)/results/asap7/$(U)/base/6_final.v,$(PNR_DIR)/$(U)/syn/$(U)/stages,$(PNR_DIR)/$(U)/eq,$(SYN_BASE) $(SYN_SOURCES_$(U)))
+	@$(call EQ_RUN,$(U),$(PNR_DIR)/$(U)/results/asap7/$(U)/base/6_final.v,$(PNR_DIR)/$(U)/syn/$(U)/stages,$(PNR_DIR)/$(U)/eq,$(SYN_BASE) $(SYN_SOURCES_$(U)),$(EQ_RESET_$(U)))
 
 # Reset of a routed netlist from X in the simulator
 GATE_UNIT ?= pgn_host_if
