@@ -15,9 +15,9 @@ PNR_UNITS ?= pgn_host_if pgn_engine_seq pgn_mem_engine pgn_feature_buf pgn_scatt
 PNR_UTILIZATION ?= 45
 PNR_UTILIZATION_pgn_mem_engine ?= 25
 
-# Halo of the memory macros in um, wider where register files stand in rows
-# The cache's register files have 210 pins on one edge. Behind a halo of 2 um their
-# pins faced the next macro across a channel too narrow to route out of.
+# Halo of the memory macros in um
+# The cache's register files have 210 pins on one edge, which a halo of 2 um let
+# macro placement stand 2 um from the back of the next macro.
 PNR_MACRO_HALO ?= 2 2
 PNR_MACRO_HALO_pgn_enc_cache ?= 6 6
 
