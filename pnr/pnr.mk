@@ -59,10 +59,8 @@ eq:
 	done
 	@echo "eq: PASS $(PNR_UNITS)"
 
-# Reset that the proof holds first, for blocks whose registers the proof could not
-# relate from any power-up
-EQ_RESET_pgn_scatter ?= rst_n=0
-EQ_RESET_pgn_cmd_proc ?= rst_n=0
+# A block's proof can hold a reset first (EQ_RESET_<block>=NAME=VALUE), and then holds
+# only after that reset. No block sets one.
 
 eq-unit:
 	@test -n "$(U)" || { echo "eq-unit: set U=MODULE"; exit 1; }
