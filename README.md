@@ -149,7 +149,7 @@ queue, the watchdog, the layer barrier's lead, the memory engine's write bursts 
 completions, the write-back's slot bound, the command processor's status records and
 the encoding cache's generations and MSHR waiters are proved formally at small sizes,
 and the feature memory's ports and the memory engine's read path to a bounded depth
-(`make formal`). Three
+(`make formal`). Six
 blocks are laid out at 2.5 ns.
 
 Measured results:
@@ -189,9 +189,14 @@ Measured results:
 | Host interface at 2.5 ns | +147 ps (+328 ps layout estimate) | met | `make synth-unit U=pgn_host_if` |
 | Whole top at 2.5 ns, engines, MPUs, gathers and trees built once | 21.77 M cells, 4.20 M registers, 3,178 macros, -1,459 ps (-18 ps layout estimate) | met | `make synth` |
 | Host interface layout at 2.5 ns, slow and fast corners | setup +898 and +1,277 ps, hold +35 and +28 ps, every net routed, 0 router DRC violations | no negative slack, every net routed, no violation | `make pnr-unit U=pgn_host_if` |
-| Engine sequencer layout, same checks | setup +531 and +1,265 ps, hold +22 and +16 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_engine_seq` |
+| Engine sequencer layout, same checks | setup +383 and +1,227 ps, hold +21 and +15 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_engine_seq` |
 | Memory engine layout, same checks | setup +331 and +1,241 ps, hold +47 and +19 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_mem_engine` |
-| Routed netlists of these three blocks against their RTL | proved equal, each | proved equal | `make eq-unit U=MODULE` |
+| Feature memory layout, same checks | setup +580 and +1,179 ps, hold +33 and +14 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_feature_buf` |
+| Scatter layout, same checks | setup +420 and +1,091 ps, hold +63 and +25 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_scatter` |
+| Command processor layout, same checks | setup +463 and +1,106 ps, hold +49 and +11 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_cmd_proc` |
+| Encoding cache layout, same checks | 1,416 router violations after two runs, no sign-off slack | no violation | `make pnr-unit U=pgn_enc_cache` |
+| Edge processor layout, same checks | 4,090 router violations after one run, no sign-off slack | no violation | `make pnr-unit U=pgn_edge_proc` |
+| Routed netlists of the six laid-out blocks against their RTL | proved equal, each but the scatter and the command processor, whose proofs gave no answer | proved equal | `make eq-unit U=MODULE` |
 | Host interface routed netlist, reset from unknown values | every control and register output known after reset | every control output known | `make gate-reset` |
 
 ## Known issues
@@ -235,13 +240,23 @@ reason.
   from the edge processor's loader to the engine's memory read port) and the second
   during synthesis. The paths behind the top's ideal-clock figure have still not been
   read (see `syn/README.rst`, section Top paths).
-- Layout (`make pnr`) covers three blocks so far. The host interface, the engine
-  sequencer and the memory engine are laid out at 2.5 ns with every net routed, no
-  router DRC violation and positive setup and hold slack at both corners, and their
-  routed netlists are proved equal to their RTL (`make eq-unit`). The feature memory, the scatter, the encoding cache and
-  the command processor are in the list of `make pnr` but have not been laid out yet,
-  and the edge processor, the weight buffer, the GEMM unit, the routed block, the
-  engine and the whole top are only synthesized. `pnr/README.rst` lists each block.
+- Layout (`make pnr`) covers six blocks at full size. The host interface, the engine
+  sequencer, the memory engine, the feature memory, the scatter and the command
+  processor are laid out at 2.5 ns with every net routed, no router DRC violation and
+  positive setup and hold slack at both corners. The routed netlists of the first four
+  are proved equal to their RTL (`make eq-unit`). The scatter's proof found no relation
+  between its registers from any power-up, and none in 47 minutes with the reset
+  held. The command processor's proof ran out of its budgets of 30 minutes
+  from any power-up and 50 minutes with the reset held. They are not proved. The
+  encoding cache and the edge processor do not route clean. Their layouts end with 1,416
+  and 4,090 router violations, nearly all on M4 at the pin edges of the register-file
+  macro `fakeregfile_128x64`, and extraction refuses them, so they have no sign-off
+  slack and no proof. A wider macro halo in the cache's second run did not clear them,
+  and the edge processor was run once. `pnr/README.rst` (section Results) gives the
+  places and the likely cause in the macro's LEF, which no run has tested. `make pnr`
+  and `make eq` stop at the encoding cache. The weight buffer has not been laid out, and
+  it, the GEMM unit, the routed block, the engine and the whole top are only
+  synthesized. `pnr/README.rst` lists each block.
 - No reduced top is synthesized or laid out, and no top-level test has run on a
   netlist. `pgn_top` now builds at two engines of two MPUs by its parameters, which
   by the unit runs would hold about 2.8 M cells, far past one layout run.
@@ -304,9 +319,10 @@ reason.
   `mshr_held_fill` show it, and the cache testbench failed on the previous design. A
   closed fill that still has waiters and the new fill of the same key can both install,
   in two ways of one set, which wastes a way until one of them is evicted.
-- The synthesis, layout and equivalence figures of the engine sequencer were taken
-  before the sequencer gained `wave_end` and was split into `pgn_seq_load`,
-  `pgn_seq_context` and `pgn_seq_drain`, and have not been taken again. The edge
+- The synthesis figure of the engine sequencer in the table above was taken before the
+  sequencer gained `wave_end` and was split into `pgn_seq_load`, `pgn_seq_context` and
+  `pgn_seq_drain`, and `make synth-unit` has not been run on it again. Its layout and
+  proof were taken again on the split sequencer. The edge
   processor was synthesized again after its slot fetch learned to drop the lookups of a
   graph whose fill failed (see the item on the engine). The node encoder (`pgn_edge_node_enc`) has
   598 lines of logic and is not split.
