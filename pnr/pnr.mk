@@ -4,7 +4,8 @@ PNR_HOME := $(abspath pnr)
 PNR_CONFIG := $(PNR_HOME)/config.mk
 PNR_SDC ?= $(SYN_SDC)
 PNR_DIR ?= $(BUILD)/pnr
-PNR_CORES ?= 2
+# Cores of the flow, every core of the machine unless set
+PNR_CORES ?= $(shell nproc)
 
 # Blocks that make pnr lays out, smallest first
 PNR_UNITS ?= pgn_host_if pgn_engine_seq pgn_mem_engine pgn_feature_buf pgn_scatter \
@@ -13,6 +14,12 @@ PNR_UNITS ?= pgn_host_if pgn_engine_seq pgn_mem_engine pgn_feature_buf pgn_scatt
 # Core utilization in percent, lower for blocks whose ports need a longer edge
 PNR_UTILIZATION ?= 45
 PNR_UTILIZATION_pgn_mem_engine ?= 25
+
+# Halo of the memory macros in um
+# The cache's register files have 210 pins on one edge, which a halo of 2 um let
+# macro placement stand 2 um from the back of the next macro.
+PNR_MACRO_HALO ?= 2 2
+PNR_MACRO_HALO_pgn_enc_cache ?= 6 6
 
 .PHONY: pnr pnr-unit pnr-check eq eq-unit
 
@@ -34,7 +41,8 @@ pnr-unit:
 	  WORK_HOME=$(abspath $(PNR_DIR)/$(U)) DESIGN_NAME=$(U) \
 	  PNR_NETLIST=$(abspath $(PNR_DIR)/$(U)/syn/$(U)/$(U).v) PNR_SDC=$(abspath $(PNR_SDC)) \
 	  PNR_HOME=$(PNR_HOME) NUM_CORES=$(PNR_CORES) \
-	  CORE_UTILIZATION=$(or $(PNR_UTILIZATION_$(U)),$(PNR_UTILIZATION)) $(PNR_FLOW_VARS) \
+	  CORE_UTILIZATION=$(or $(PNR_UTILIZATION_$(U)),$(PNR_UTILIZATION)) \
+	  MACRO_PLACE_HALO="$(or $(PNR_MACRO_HALO_$(U)),$(PNR_MACRO_HALO))" $(PNR_FLOW_VARS) \
 	  > $(PNR_DIR)/$(U)/flow.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/$(U)/flow.log; echo "pnr: FAIL $(U) (flow stopped)"; exit 1; }
 	@$(MAKE) pnr-check U=$(U)
@@ -51,9 +59,12 @@ eq:
 	done
 	@echo "eq: PASS $(PNR_UNITS)"
 
+# A block's proof can hold a reset first (EQ_RESET_<block>=NAME=VALUE), and then holds
+# only after that reset. No block sets one.
+
 eq-unit:
 	@test -n "$(U)" || { echo "eq-unit: set U=MODULE"; exit 1; }
-	@$(call EQ_RUN,$(U),$(PNR_DIR)/$(U)/results/asap7/$(U)/base/6_final.v,$(PNR_DIR)/$(U)/syn/$(U)/stages,$(PNR_DIR)/$(U)/eq,$(SYN_BASE) $(SYN_SOURCES_$(U)))
+	@$(call EQ_RUN,$(U),$(PNR_DIR)/$(U)/results/asap7/$(U)/base/6_final.v,$(PNR_DIR)/$(U)/syn/$(U)/stages,$(PNR_DIR)/$(U)/eq,$(SYN_BASE) $(SYN_SOURCES_$(U)),$(EQ_RESET_$(U)))
 
 # Reset of a routed netlist from X in the simulator
 GATE_UNIT ?= pgn_host_if

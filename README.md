@@ -164,7 +164,7 @@ expires. The stream and arbitration cells, the feature memory
 queue and ports, the watchdog, the layer barrier's lead, the memory engine's read path
 and its write bursts and completions, the write-back's slot bound, the command
 processor's status records from the dispatch and the encoding cache's generations and
-MSHR waiters are proved formally at small sizes (`make formal`). Three
+MSHR waiters are proved formally at small sizes (`make formal`). Six
 blocks are laid out at 2.5 ns.
 
 Measured results:
@@ -208,9 +208,14 @@ Measured results:
 | Reduced top (two engines of two MPUs) at 2.5 ns, flat, with path reports | 2.80 M cells, 564 k registers, 424 macros, -256 ps in the routed block (+19 ps layout estimate), every path of the top's own logic met (worst +19.7 ps in the encoding cache, +59.6 ps across an engine border) | met | `make synth-small` |
 | One MPU at the shipped size, 2.5 ns | 203,583 cells, 37,715 registers, -93 ps (+1 ps layout estimate) | met | `make synth-unit U=pgn_mpu` |
 | Host interface layout at 2.5 ns, slow and fast corners | setup +898 and +1,277 ps, hold +35 and +28 ps, every net routed, 0 router DRC violations | no negative slack, every net routed, no violation | `make pnr-unit U=pgn_host_if` |
-| Engine sequencer layout, same checks | setup +531 and +1,265 ps, hold +22 and +16 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_engine_seq` |
+| Engine sequencer layout, same checks | setup +383 and +1,227 ps, hold +21 and +15 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_engine_seq` |
 | Memory engine layout, same checks | setup +331 and +1,241 ps, hold +47 and +19 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_mem_engine` |
-| Routed netlists of these three blocks against their RTL | proved equal, each | proved equal | `make eq-unit U=MODULE` |
+| Feature memory layout, same checks | setup +580 and +1,179 ps, hold +33 and +14 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_feature_buf` |
+| Scatter layout, same checks | setup +420 and +1,091 ps, hold +63 and +25 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_scatter` |
+| Command processor layout, same checks | setup +463 and +1,106 ps, hold +49 and +11 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_cmd_proc` |
+| Encoding cache layout, same checks | 1,416 router violations after two runs, no sign-off slack | no violation | `make pnr-unit U=pgn_enc_cache` |
+| Edge processor layout, same checks | 4,090 router violations after one run, no sign-off slack | no violation | `make pnr-unit U=pgn_edge_proc` |
+| Routed netlists of the six laid-out blocks against their RTL | proved equal, each but the scatter and the command processor, whose proofs gave no answer | proved equal | `make eq-unit U=MODULE` |
 | Host interface routed netlist, reset from unknown values | every control and register output known after reset | every control output known | `make gate-reset` |
 | Reduced top's synthesized netlist, reset from unknown values | every AXI4 and AXI4-Lite valid, ready and response output and `irq` known in each of 64 cycles after reset | every control output known | `make gate-reset-small` |
 | Reduced top's synthesized netlist, `gcn_single` against the model | both jobs bit-identical to the model in 15,398 cycles, the same counters as at RTL, 9 min 50 s and 6.8 GB | bit-identical to the model | `make gate-run-small` |
@@ -288,13 +293,23 @@ reason.
   full, and none was changed. At two engines each broadcast drives a quarter of the
   engines that it drives at the shipped size, so these slacks do not bound the whole
   top's (see `syn/README.rst`, section Top paths).
-- Layout (`make pnr`) covers three blocks so far. The host interface, the engine
-  sequencer and the memory engine are laid out at 2.5 ns with every net routed, no
-  router DRC violation and positive setup and hold slack at both corners, and their
-  routed netlists are proved equal to their RTL (`make eq-unit`). The feature memory, the scatter, the encoding cache and
-  the command processor are in the list of `make pnr` but have not been laid out yet,
-  and the edge processor, the weight buffer, the GEMM unit, the routed block, the
-  engine and the whole top are only synthesized. `pnr/README.rst` lists each block.
+- Layout (`make pnr`) covers six blocks at full size. The host interface, the engine
+  sequencer, the memory engine, the feature memory, the scatter and the command
+  processor are laid out at 2.5 ns with every net routed, no router DRC violation and
+  positive setup and hold slack at both corners. The routed netlists of the first four
+  are proved equal to their RTL (`make eq-unit`). The scatter's proof found no relation
+  between its registers from any power-up, and none in 47 minutes with the reset
+  held. The command processor's proof ran out of its budgets of 30 minutes
+  from any power-up and 50 minutes with the reset held. They are not proved. The
+  encoding cache and the edge processor do not route clean. Their layouts end with 1,416
+  and 4,090 router violations, nearly all on M4 at the pin edges of the register-file
+  macro `fakeregfile_128x64`, and extraction refuses them, so they have no sign-off
+  slack and no proof. A wider macro halo in the cache's second run did not clear them,
+  and the edge processor was run once. `pnr/README.rst` (section Results) gives the
+  places and the likely cause in the macro's LEF, which no run has tested. `make pnr`
+  and `make eq` stop at the encoding cache. The weight buffer has not been laid out, and
+  it, the GEMM unit, the routed block, the engine and the whole top are only
+  synthesized. `pnr/README.rst` lists each block.
 - The reduced top (two engines of two MPUs) is synthesized (2.80 M cells) but not laid
   out, which is far past one layout run. `pnr/README.rst` gives the plan. Its
   synthesized netlist, with ideal clocks and no buffers, leaves reset from unknown values
@@ -364,9 +379,10 @@ reason.
   same sum, because both read the same rows under one epoch and a stale fill never
   installs. The cache testbench places the closed fill in the set's highest way, which
   every later hit reads, and each of 8 hits gets the table's sum (design review BR-2).
-- The synthesis, layout and equivalence figures of the engine sequencer were taken
-  before the sequencer gained `wave_end` and was split into `pgn_seq_load`,
-  `pgn_seq_context` and `pgn_seq_drain`, and have not been taken again. The edge
+- The synthesis figure of the engine sequencer in the table above was taken before the
+  sequencer gained `wave_end` and was split into `pgn_seq_load`, `pgn_seq_context` and
+  `pgn_seq_drain`, and `make synth-unit` has not been run on it again. Its layout and
+  proof were taken again on the split sequencer. The edge
   processor was synthesized again after its slot fetch learned to drop the lookups of a
   graph whose fill failed (see the item on the engine). The node encoder (`pgn_edge_node_enc`) has
   598 lines of logic and is not split.
