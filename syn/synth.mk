@@ -24,6 +24,7 @@ SYN_SOURCES_pgn_routed := rtl/engine/pgn_func_table_pkg.sv rtl/engine/pgn_func_u
   rtl/engine/routed.f
 SYN_SOURCES_pgn_mpu := rtl/engine/pgn_func_table_pkg.sv rtl/engine/pgn_func_unit.sv \
   rtl/engine/routed.f
+SYN_SOURCES_pgn_gather := $(SYN_SOURCES_pgn_mpu)
 SYN_SOURCES_pgn_gemm_tree := rtl/engine/gemm.f
 SYN_SOURCES_pgn_scatter := rtl/engine/routed/pgn_routed_pkg.sv \
   rtl/engine/routed/pgn_scatter_loader.sv rtl/engine/routed/pgn_scatter.sv
