@@ -22,6 +22,7 @@ done
 platform=${SYN_PLATFORM:?set SYN_PLATFORM to the ASAP7 platform folder}
 vt=${SYN_VT:-RVT}
 wall=${EQ_WALL_S:-1800}
+threads=${EQ_THREADS:-}
 
 fail() {
   echo "equivalence: FAIL $top: $*"
@@ -91,6 +92,9 @@ write_job() {
     echo "clock: ['clk']"
     echo "hints: ['in/stages']"
     echo "budget_wall_s: $wall"
+    if [[ -n $threads ]]; then
+      echo "threads: $threads"
+    fi
     echo "report_json: eq_$1.json"
   } > "$out/job_$1.yaml"
 }

@@ -123,7 +123,8 @@ PNR_FLOW_VARS = OPENROAD_EXE=$(shell command -v $(PNR_TOOL))
 #   $(call EQ_RUN,top,netlist,stages folder,output folder,file lists and sources)
 EQ_TOOL := eqcheck
 EQ_WALL_S ?= 1800
-EQ_RUN = SYN_PLATFORM='$(SYN_PLATFORM)' SYN_VT='$(SYN_VT)' EQ_WALL_S=$(EQ_WALL_S) \
+EQ_THREADS ?=
+EQ_RUN = SYN_PLATFORM='$(SYN_PLATFORM)' SYN_VT='$(SYN_VT)' EQ_WALL_S=$(EQ_WALL_S) EQ_THREADS=$(EQ_THREADS) \
   tools/eq.sh $(1) $(2) $(3) $(4) $(5)
 
 # Gate-level run of a netlist from X, with the cell models' timing checks off
