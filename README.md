@@ -149,7 +149,7 @@ queue, the watchdog, the layer barrier's lead, the memory engine's write bursts 
 completions, the write-back's slot bound, the command processor's status records and
 the encoding cache's generations and MSHR waiters are proved formally at small sizes,
 and the feature memory's ports and the memory engine's read path to a bounded depth
-(`make formal`). Three
+(`make formal`). Six
 blocks are laid out at 2.5 ns.
 
 Measured results:
@@ -191,7 +191,11 @@ Measured results:
 | Host interface layout at 2.5 ns, slow and fast corners | setup +898 and +1,277 ps, hold +35 and +28 ps, every net routed, 0 router DRC violations | no negative slack, every net routed, no violation | `make pnr-unit U=pgn_host_if` |
 | Engine sequencer layout, same checks | setup +531 and +1,265 ps, hold +22 and +16 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_engine_seq` |
 | Memory engine layout, same checks | setup +331 and +1,241 ps, hold +47 and +19 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_mem_engine` |
-| Routed netlists of these three blocks against their RTL | proved equal, each | proved equal | `make eq-unit U=MODULE` |
+| GEMM reduction tree layout, same checks | setup +535 and +1,325 ps, hold +33 and +22 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_gemm_tree` |
+| Gather unit layout, same checks | setup +365 and +1,333 ps, hold +49 and +10 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_gather` |
+| MPU layout, same checks | setup +110 and +933 ps, hold +4 and +8 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_mpu` |
+| Routed netlists of the host interface, engine sequencer, memory engine, reduction tree and gather unit against their RTL | proved equal, each | proved equal | `make eq-unit U=MODULE` |
+| MPU routed netlist against its RTL | no answer, 1,929 compare points undecided after 1,800 s | proved equal | `make eq-unit U=pgn_mpu` |
 | Host interface routed netlist, reset from unknown values | every control and register output known after reset | every control output known | `make gate-reset` |
 
 ## Known issues
@@ -235,13 +239,22 @@ reason.
   from the edge processor's loader to the engine's memory read port) and the second
   during synthesis. The paths behind the top's ideal-clock figure have still not been
   read (see `syn/README.rst`, section Top paths).
-- Layout (`make pnr`) covers three blocks so far. The host interface, the engine
-  sequencer and the memory engine are laid out at 2.5 ns with every net routed, no
-  router DRC violation and positive setup and hold slack at both corners, and their
-  routed netlists are proved equal to their RTL (`make eq-unit`). The feature memory, the scatter, the encoding cache and
+- Layout (`make pnr`) covers six blocks so far. The host interface, the engine
+  sequencer, the memory engine and the engine's repeated blocks (one GEMM reduction
+  tree, one gather unit and one MPU) are laid out at 2.5 ns with every net routed, no
+  router DRC violation and positive setup and hold slack at both corners. Their
+  routed netlists are proved equal to their RTL (`make eq-unit`), except the MPU's. The feature memory, the scatter, the encoding cache and
   the command processor are in the list of `make pnr` but have not been laid out yet,
   and the edge processor, the weight buffer, the GEMM unit, the routed block, the
   engine and the whole top are only synthesized. `pnr/README.rst` lists each block.
+- The MPU's routed netlist is not proved equal to its RTL, so `make eq` fails at
+  `pgn_mpu`. The equivalence checker (`make eq-unit U=pgn_mpu`) ran out of time
+  without finding a difference, with 1,929 compare points undecided after 1,800 s.
+- The MPU meets hold by 4 ps only after 87,005 hold buffers, about a quarter of its
+  placed cells. The port delays are given against the ideal clock, while the MPU's own
+  clock tree is 225 to 495 ps deep, so the ports that feed registers needed up to
+  443 ps of added delay. Its finish report also lists one maximum-slew violation
+  on a hold buffer (372 ps against 320 ps), which `pnr/check.py` does not read.
 - No reduced top is synthesized or laid out, and no top-level test has run on a
   netlist. `pgn_top` now builds at two engines of two MPUs by its parameters, which
   by the unit runs would hold about 2.8 M cells, far past one layout run.
@@ -249,7 +262,8 @@ reason.
   interface's routed netlist only (`make gate-reset`), where it passes.
 - At the shipped size an MPU item carries two more bits than before (its local node
   number at the width that two MPUs need), which are always zero there. Synthesis is
-  expected to remove them, but no synthesis run has been made since, so the cell and
+  expected to remove them. Since the change only the MPU alone has been synthesized, in
+  its layout run (203,583 cells, `make pnr-unit U=pgn_mpu`), so the other cell and
   timing figures above are from the design before the change.
 - `MPUS` takes 2, 4 or 8, not every count from 2 to 8, because the scatter picks a
   node's MPU from the low bits of the node's number. The top stops elaboration with a
