@@ -248,8 +248,9 @@ reason.
   and the edge processor, the weight buffer, the GEMM unit, the routed block, the
   engine and the whole top are only synthesized. `pnr/README.rst` lists each block.
 - The MPU's routed netlist is not proved equal to its RTL, so `make eq` fails at
-  `pgn_mpu`. The equivalence checker (`make eq-unit U=pgn_mpu`) ran out of time
-  without finding a difference, with 1,929 compare points undecided after 1,800 s.
+  `pgn_mpu`. Two runs of the equivalence checker (`make eq-unit U=pgn_mpu`) ran out of
+  time without finding a difference. The better left 1,929 compare points undecided
+  after 1,800 s, and the second, with two threads and 1,980 s, left 1,975.
 - The MPU meets hold by 4 ps only after 87,005 hold buffers, about a quarter of its
   placed cells. The port delays are given against the ideal clock, while the MPU's own
   clock tree is 225 to 495 ps deep, so the ports that feed registers needed up to
