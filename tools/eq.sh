@@ -25,6 +25,7 @@ wall=${EQ_WALL_S:-1800}
 # NAME=VALUE of a reset that the job holds first, or empty for any power-up
 reset=${EQ_RESET:-}
 reset_cycles=${EQ_RESET_CYCLES:-2}
+threads=${EQ_THREADS:-}
 
 fail() {
   echo "equivalence: FAIL $top: $*"
@@ -101,6 +102,9 @@ write_job() {
     if [[ -n $reset ]]; then
       echo "reset: {${reset%%=*}: ${reset#*=}}"
       echo "reset_cycles: $reset_cycles"
+    fi
+    if [[ -n $threads ]]; then
+      echo "threads: $threads"
     fi
     echo "report_json: eq_$1.json"
   } > "$out/job_$1.yaml"

@@ -164,7 +164,7 @@ expires. The stream and arbitration cells, the feature memory
 queue and ports, the watchdog, the layer barrier's lead, the memory engine's read path
 and its write bursts and completions, the write-back's slot bound, the command
 processor's status records from the dispatch and the encoding cache's generations and
-MSHR waiters are proved formally at small sizes (`make formal`). Six
+MSHR waiters are proved formally at small sizes (`make formal`). Nine
 blocks are laid out at 2.5 ns.
 
 Measured results:
@@ -215,7 +215,10 @@ Measured results:
 | Command processor layout, same checks | setup +463 and +1,106 ps, hold +49 and +11 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_cmd_proc` |
 | Encoding cache layout, same checks | 1,416 router violations after two runs, no sign-off slack | no violation | `make pnr-unit U=pgn_enc_cache` |
 | Edge processor layout, same checks | 4,090 router violations after one run, no sign-off slack | no violation | `make pnr-unit U=pgn_edge_proc` |
-| Routed netlists of the six laid-out blocks against their RTL | proved equal, each but the scatter and the command processor, whose proofs gave no answer | proved equal | `make eq-unit U=MODULE` |
+| GEMM reduction tree layout, same checks | setup +535 and +1,325 ps, hold +33 and +22 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_gemm_tree` |
+| Gather unit layout, same checks | setup +365 and +1,333 ps, hold +49 and +10 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_gather` |
+| MPU layout, same checks | setup +110 and +933 ps, hold +4 and +8 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_mpu` |
+| Routed netlists of the laid-out blocks against their RTL | proved equal for the host interface, engine sequencer, memory engine, feature memory, reduction tree and gather unit; no answer for the scatter, the command processor and the MPU (1,929 compare points undecided after 1,800 s) | proved equal | `make eq-unit U=MODULE` |
 | Host interface routed netlist, reset from unknown values | every control and register output known after reset | every control output known | `make gate-reset` |
 | Reduced top's synthesized netlist, reset from unknown values | every AXI4 and AXI4-Lite valid, ready and response output and `irq` known in each of 64 cycles after reset | every control output known | `make gate-reset-small` |
 | Reduced top's synthesized netlist, `gcn_single` against the model | both jobs bit-identical to the model in 15,398 cycles, the same counters as at RTL, 9 min 50 s and 6.8 GB | bit-identical to the model | `make gate-run-small` |
@@ -293,10 +296,11 @@ reason.
   full, and none was changed. At two engines each broadcast drives a quarter of the
   engines that it drives at the shipped size, so these slacks do not bound the whole
   top's (see `syn/README.rst`, section Top paths).
-- Layout (`make pnr`) covers six blocks at full size. The host interface, the engine
-  sequencer, the memory engine, the feature memory, the scatter and the command
-  processor are laid out at 2.5 ns with every net routed, no router DRC violation and
-  positive setup and hold slack at both corners. The routed netlists of the first four
+- Layout (`make pnr`) covers nine blocks at full size. The host interface, the engine
+  sequencer, the memory engine, the feature memory, the scatter, the command
+  processor and the engine's repeated blocks (one GEMM reduction tree, one gather unit
+  and one MPU) are laid out at 2.5 ns with every net routed, no router DRC violation and
+  positive setup and hold slack at both corners. The routed netlists of the first four, the tree and the gather
   are proved equal to their RTL (`make eq-unit`). The scatter's proof found no relation
   between its registers from any power-up, and none in 47 minutes with the reset
   held. The command processor's proof ran out of its budgets of 30 minutes
@@ -310,6 +314,15 @@ reason.
   and `make eq` stop at the encoding cache. The weight buffer has not been laid out, and
   it, the GEMM unit, the routed block, the engine and the whole top are only
   synthesized. `pnr/README.rst` lists each block.
+- The MPU's routed netlist is not proved equal to its RTL, so `make eq` fails at
+  `pgn_mpu`. Two runs of the equivalence checker (`make eq-unit U=pgn_mpu`) ran out of
+  time without finding a difference. The better left 1,929 compare points undecided
+  after 1,800 s, and the second, with two threads and 1,980 s, left 1,975.
+- The MPU meets hold by 4 ps only after 87,005 hold buffers, about a quarter of its
+  placed cells. The port delays are given against the ideal clock, while the MPU's own
+  clock tree is 225 to 495 ps deep, so the ports that feed registers needed up to
+  443 ps of added delay. Its finish report also lists one maximum-slew violation
+  on a hold buffer (372 ps against 320 ps), which `pnr/check.py` does not read.
 - The reduced top (two engines of two MPUs) is synthesized (2.80 M cells) but not laid
   out, which is far past one layout run. `pnr/README.rst` gives the plan. Its
   synthesized netlist, with ideal clocks and no buffers, leaves reset from unknown values
