@@ -2771,11 +2771,11 @@ with, for example,
 
    make -k -j3 SIM_START=x BUILD=build/x $(addprefix run/sim/,gcn_single gcn_window)
 
-and from a seed with ``SIM_START=11`` and a build folder of its own. Runs of one case
-must not overlap, because every run of a case writes its case files into the same work
-folder (``build/top/sim/<case>`` or ``build/top/vl/<case>``). The Verilator runs from
-other seeds use the model of ``make test`` with ``VL_START`` on the command line of
-``run/vl/<case>``.
+and from a seed with ``SIM_START=11`` and a build folder of its own. Every run of a case
+writes its case files into the same work folder (``build/top/sim/<case>`` or
+``build/top/vl<size>/<case>``) unless you give it ``+workdir``, so two runs of one case
+may only overlap with work folders of their own. The Verilator runs from other seeds use
+the model of ``make test`` with ``VL_START`` on the command line of ``run/vl/<case>``.
 
 The first runs from X found two faults, both fixed:
 
@@ -2807,8 +2807,336 @@ The first runs from X found two faults, both fixed:
        ``SIM_START=x``
      - pass
 
-The sweep of the current design ran in two parts, both on a machine shared with other
-work. The first ran three runs at a time, while the load average stood at 40 to 78 on 8
+The latest sweep ran the cases at the sizes at which ``make test`` is to run them, on
+the design of this revision. In Verilator, every case of ``TOP_TESTS`` outside
+``SHIPPED_SIZE_CASES`` (``dv/model/gen_case.py``) ran at two engines of two MPUs, and
+the cases of ``SHIPPED_SIZE_CASES`` other than the two GIN batches at the shipped size,
+each from start-state seeds 11 and 23. In the simulator, the four cases that the earlier
+sweep left without a current result ran from X at the shipped size. Each start state
+had a build folder and work folders of its own, and every Verilator run of one size used
+one model through a link ``vl/tb_top_2x2`` or ``vl/tb_top`` in that build folder:
+
+.. code-block:: sh
+
+   make BUILD=build/s11 VL_START=11 TOP_ENGINES=2 TOP_MPUS=2 \
+     'TB_ARGS_gcn_single=+case=gcn_single +workdir=build/s11/top/gcn_single' \
+     run/vl/gcn_single
+   make SIM_START=x BUILD=build/x TB_TIMEOUT=3600 TB_TIMEOUT_wdog_write_response=3600 \
+     run/sim/wdog_write_response
+
+The reduced model was built with the options of ``make test``, line and user coverage
+included (``make BUILD=build vl-build/small_gcn_single``, two compile jobs, 35 min of
+wall time). The shipped model was built without coverage to run faster
+(``make BUILD=build vl-build/gcn_single VL_BUILD_JOBS=3 VL_COVERAGE=``, 53 min). Other
+work loaded the machine two to five times over throughout (a load average of 15 to 37 on
+8 cores), so a Verilator run took 1.2 to 7.5 times its CPU time, as Verilator reports both. Three runs went at
+a time, the reduced cases shortest first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Start state
+     - Outcome
+   * - X, simulator, shipped size
+     - ``wdog_write_response``, ``fault_wdog_writeback``, ``fault_wdog_compute_pair``
+       and ``wave_end_fetch`` pass (340, 1,620, 236 and 163 s of wall time, 2.4, 3.6,
+       2.3 and 2.2 GB at their peak). Each printed the function unit's 192 warnings at
+       time zero and no other warning or assertion. ``wave_end_fetch`` logs its graph's
+       fill error as ``FILL_SLVERR`` (0x24) at cycle 7,890, so its earlier failure
+       from X does not recur on this design.
+   * - seeds 11 and 23, Verilator, two engines of two MPUs
+     - All 66 cases pass from both seeds (132 runs of 17 to 307 s of wall time each). No
+       run was made at this size from the default start state (seed 1).
+   * - seeds 11 and 23, Verilator, shipped size
+     - ``wdog_compute_mid_chunk`` and ``wdog_flush_contention`` pass from both seeds (589
+       to 693 CPU seconds and 824 to 1,252 s of wall time each). ``wdog_in_place``,
+       ``wdog_late_fill_same_slot``, ``mshr_held_fill`` and ``lead_mid_job`` were not
+       run from either seed, for lack of time on the shared machine.
+
+No run of this sweep failed, and every case printed the same testbench lines from seeds
+11 and 23 (counter line, completion and error-log cycles, burst counts and the result of
+every job). The cycles of ``gcn_single``, ``gat_large_logits``, ``gcn_window`` and
+``fault_malformed`` also equal those of the seed-1 runs of the reduced top given above.
+The four runs from X were not compared with a two-state run of this revision. The
+table gives the cycles of the reduced cases in the order in which they ran.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Case (two engines of two MPUs)
+     - Cycles
+     - Seed 11
+     - Seed 23
+   * - ``irq_coal_mask``
+     - 11,713
+     - passes
+     - passes
+   * - ``fault_weight_before_dispatch``
+     - 15,075
+     - passes
+     - passes
+   * - ``irq_coal_count``
+     - 14,483
+     - passes
+     - passes
+   * - ``gcn_single``
+     - 16,334
+     - passes
+     - passes
+   * - ``irq_coal_timer``
+     - 15,820
+     - passes
+     - passes
+   * - ``irq_coal_both``
+     - 18,790
+     - passes
+     - passes
+   * - ``gcn_desc_bus``
+     - 29,061
+     - passes
+     - passes
+   * - ``gcn_edge_saturate``
+     - 24,185
+     - passes
+     - passes
+   * - ``mpu_operands``
+     - 22,748
+     - passes
+     - passes
+   * - ``gcn_tables``
+     - 34,020
+     - passes
+     - passes
+   * - ``fault_weight_after_dispatch``
+     - 25,664
+     - passes
+     - passes
+   * - ``pna_star_layer``
+     - 29,909
+     - passes
+     - passes
+   * - ``gcn_order``
+     - 41,954
+     - passes
+     - passes
+   * - ``mpu_ops``
+     - 36,007
+     - passes
+     - passes
+   * - ``gcn_widths``
+     - 28,776
+     - passes
+     - passes
+   * - ``fault_bus_load``
+     - 40,638
+     - passes
+     - passes
+   * - ``gcn_empty``
+     - 35,561
+     - passes
+     - passes
+   * - ``irq_coal_service``
+     - 37,328
+     - passes
+     - passes
+   * - ``fault_job_checks``
+     - 37,978
+     - passes
+     - passes
+   * - ``gat_large_logits``
+     - 78,901
+     - passes
+     - passes
+   * - ``gin_empty_pair``
+     - 39,287
+     - passes
+     - passes
+   * - ``fault_bus_job``
+     - 44,558
+     - passes
+     - passes
+   * - ``gcn_window``
+     - 58,603
+     - passes
+     - passes
+   * - ``gcn_job_errors``
+     - 43,987
+     - passes
+     - passes
+   * - ``gcn_wave_queue``
+     - 57,478
+     - passes
+     - passes
+   * - ``lead_zero``
+     - 51,784
+     - passes
+     - passes
+   * - ``pna_empty``
+     - 75,743
+     - passes
+     - passes
+   * - ``fault_graph_checks``
+     - 57,264
+     - passes
+     - passes
+   * - ``pna_hub``
+     - 53,847
+     - passes
+     - passes
+   * - ``gcn_graph_errors``
+     - 60,624
+     - passes
+     - passes
+   * - ``gin_early_start``
+     - 46,775
+     - passes
+     - passes
+   * - ``fault_bus_fill``
+     - 67,369
+     - passes
+     - passes
+   * - ``pna_molecules``
+     - 90,835
+     - passes
+     - passes
+   * - ``gcn_watchdog``
+     - 75,987
+     - passes
+     - passes
+   * - ``fault_wdog_load``
+     - 81,297
+     - passes
+     - passes
+   * - ``wdog_late_fill``
+     - 68,406
+     - passes
+     - passes
+   * - ``wdog_lost_fill``
+     - 79,368
+     - passes
+     - passes
+   * - ``gcn_star``
+     - 67,461
+     - passes
+     - passes
+   * - ``gat_molecules``
+     - 222,738
+     - passes
+     - passes
+   * - ``gin_fused_bn``
+     - 106,871
+     - passes
+     - passes
+   * - ``fault_bus_weight``
+     - 50,110
+     - passes
+     - passes
+   * - ``program_random``
+     - 68,719
+     - passes
+     - passes
+   * - ``top_regs``
+     - none printed
+     - passes
+     - passes
+   * - ``gcn_full``
+     - 79,023
+     - passes
+     - passes
+   * - ``fault_bus_desc``
+     - 86,924
+     - passes
+     - passes
+   * - ``gin_tables``
+     - 117,979
+     - passes
+     - passes
+   * - ``fault_bus_write``
+     - 88,686
+     - passes
+     - passes
+   * - ``gin_pairs``
+     - 107,286
+     - passes
+     - passes
+   * - ``mixed_models``
+     - 146,729
+     - passes
+     - passes
+   * - ``wdog_write_response``
+     - 112,290
+     - passes
+     - passes
+   * - ``fault_wdog_compute``
+     - 95,354
+     - passes
+     - passes
+   * - ``gcn_cache_groups``
+     - 105,658
+     - passes
+     - passes
+   * - ``fault_wdog_writeback``
+     - 93,158
+     - passes
+     - passes
+   * - ``wave_end_fetch``
+     - 29,384
+     - passes
+     - passes
+   * - ``lead_slot_wait``
+     - 139,383
+     - passes
+     - passes
+   * - ``gcn_random1``
+     - 165,391
+     - passes
+     - passes
+   * - ``lead_faults``
+     - 132,962
+     - passes
+     - passes
+   * - ``gin_vn_mean``
+     - 185,404
+     - passes
+     - passes
+   * - ``gcn_random2``
+     - 190,780
+     - passes
+     - passes
+   * - ``gin_vn_sum``
+     - 218,617
+     - passes
+     - passes
+   * - ``fault_wdog_compute_pair``
+     - 151,474
+     - passes
+     - passes
+   * - ``gat_hub``
+     - 445,726
+     - passes
+     - passes
+   * - ``lead_identical_gat``
+     - 578,811
+     - passes
+     - passes
+   * - ``gcn_malformed``
+     - 261,076
+     - passes
+     - passes
+   * - ``lead_identical_gin``
+     - 335,403
+     - passes
+     - passes
+   * - ``fault_malformed``
+     - 356,614
+     - passes
+     - passes
+
+An earlier sweep, on the design of that time and at the shipped size throughout, ran in
+two parts, both on a machine shared with other work. The first ran three runs at a
+time, while the load average stood at 40 to 78 on 8
 cores and memory was short. The second ran the cases not yet passed from X two at a
 time, shortest first by their times in the last whole run, while the load average stood
 at 10 to 41, so many cases took several times as long as there (``gcn_full`` 1,267 s
@@ -2818,7 +3146,7 @@ SIM_START=x BUILD=build/x TB_TIMEOUT=3600 run/sim/gcn_full``). A run from X held
 4.0 GB of memory at its peak (the peak resident size of the simulator's process,
 measured with GNU time). The make runs of ``program_random`` and ``gin_early_start``
 were stopped to raise the limit while their simulations went on, so their verdicts were
-read from their logs (``RESULT: PASS`` and exit status 0). The sweep is not complete. A
+read from their logs (``RESULT: PASS`` and exit status 0). That sweep was not complete. A
 run that the kernel or the simulator stopped for lack of memory, that passed its
 wall-clock limit, or that was still running when the sweep ended has no result and is
 listed as not run.
@@ -2881,8 +3209,8 @@ listed as not run.
    * - seed 7, Verilator
      - ``gcn_single_start`` passes in the last ``.ci/run``.
 
-No run of the sweep failed on a check but ``wave_end_fetch`` from X, which failed for
-its known reason on the design before the fill-error change, and no case gave
+No run of the earlier sweep failed on a check but ``wave_end_fetch`` from X, which
+failed for its known reason on the design before the fill-error change, and no case gave
 different counter lines from two start states in one simulator. The counter lines of
 ``gcn_single`` agree from X and from seeds 11 and 23 in the simulator. In Verilator every
 case that ran from seed 11 or 23 printed the same log as from its default start state,
