@@ -2858,8 +2858,10 @@ No run of this sweep failed, and every case printed the same testbench lines fro
 11 and 23 (counter line, completion and error-log cycles, burst counts and the result of
 every job). The cycles of ``gcn_single``, ``gat_large_logits``, ``gcn_window`` and
 ``fault_malformed`` also equal those of the seed-1 runs of the reduced top given above.
-The four runs from X were not compared with a two-state run of this revision. The
-table gives the cycles of the reduced cases in the order in which they ran.
+The four cases run from X printed the same testbench lines as from the simulator's
+default two-state start (seed 1, ``make BUILD=build/sim1 run/sim/<case>``, 93 to 108 s
+of wall time each). The table gives the cycles of the reduced cases in the
+order in which they ran.
 
 .. list-table::
    :header-rows: 1

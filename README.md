@@ -427,9 +427,9 @@ reason.
   `mshr_held_fill` and `lead_mid_job`) have not run in Verilator from seed 11 or 23, for
   lack of time on the shared machine, and from those seeds the simulator ran only
   `gcn_single`, `gcn_tables`, `irq_coal_count` and (seed 11) `fault_wdog_compute`.
-  Every case that ran from both seeds printed the same lines from each, and the runs
-  from X of the current design were not compared with a two-state run. Earlier runs
-  from X found two faults, both fixed.
+  Every case that ran from both seeds printed the same lines from each, and the four
+  runs from X of the current design the same lines as from a two-state start. Earlier
+  runs from X found two faults, both fixed.
   The function unit's three `unique case` statements still warn once at time zero,
   before the first clock, on selects that are data registers loaded only with an input
   (its checker asserts the select known whenever an input is taken). See "Initial
