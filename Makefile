@@ -262,7 +262,7 @@ FORMAL_TASKS += writeback
 # Command processor's status records, from the record unit and from the dispatch
 FORMAL_TASKS += cmd_record cmd_dispatch
 # Encoding cache's generations and MSHR waiters
-FORMAL_TASKS += enc_cache
+FORMAL_TASKS += enc_cache enc_cache_answer
 FORMAL_TIMEOUT ?= 900
 formal:
 	@echo "formal: $(FORMAL_TASKS)"

@@ -14,6 +14,7 @@ writeback other_engine
 cmd_record other_engine
 cmd_dispatch other_engine
 enc_cache other_engine
+enc_cache_answer other_engine
 watchdog_bounds other_engine
 watchdog_count other_engine
 barrier
@@ -30,6 +31,7 @@ watchdog_bounds: depth 8
 watchdog_count: depth 12
 writeback: depth 6
 enc_cache: depth 5
+enc_cache_answer: depth 16
 
 [engines]
 ~other_engine: abc pdr
@@ -38,6 +40,7 @@ watchdog_bounds: smtbmc
 watchdog_count: smtbmc
 writeback: smtbmc
 enc_cache: smtbmc
+enc_cache_answer: smtbmc
 cmd_record: smtbmc
 cmd_dispatch: smtbmc
 mem_write_done: smtbmc
@@ -90,6 +93,10 @@ enc_cache: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv NUM_ENGINES=2 CAC
 enc_cache: ! python3 resize_pkg.py pgn_enc_cache_pkg.sv pgn_enc_cache_pkg_proof.sv HIT_QUEUE_DEPTH=2 REFUSE_DEPTH=2
 enc_cache: read_slang -f enc_cache.f --top fv_enc_cache
 enc_cache: prep -top fv_enc_cache
+enc_cache_answer: ! python3 resize_pkg.py pgn_pkg.sv pgn_pkg_proof.sv NUM_ENGINES=2 CACHE_MSHRS=2 CACHE_SETS=2 CACHE_WAYS=2 CODE_W=2 EPOCH_W=2 CACHE_TAG_W=1 WAVE_W=1
+enc_cache_answer: ! python3 resize_pkg.py pgn_enc_cache_pkg.sv pgn_enc_cache_pkg_proof.sv HIT_QUEUE_DEPTH=2 REFUSE_DEPTH=2
+enc_cache_answer: read_slang -f enc_cache.f --top fv_enc_cache -G ANSWER=1
+enc_cache_answer: prep -top fv_enc_cache
 
 [files]
 files.f

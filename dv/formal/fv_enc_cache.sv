@@ -4,7 +4,13 @@ module fv_enc_cache
   import pgn_pkg::*;
   import pgn_enc_cache_pkg::*;
 #(
-    parameter int unsigned PORTS = NUM_ENGINES
+    parameter int unsigned PORTS        = NUM_ENGINES,
+    // Bounded-response environment and the answer bound it gives
+    parameter bit          ANSWER       = 1'b0,
+    parameter int unsigned FILL_BEATS   = 2,
+    parameter int unsigned FILL_LIMIT   = 4,
+    parameter int unsigned STALL_LIMIT  = 0,
+    parameter int unsigned ANSWER_BOUND = 11
 ) (
     input logic                                             clk,
     input logic                                             rst_n,
@@ -460,6 +466,127 @@ module fv_enc_cache
     assert property (@(posedge clk) !started || !rst_n ||
                      !(merge_valid && (merge_mshr == MSHR_W'(mshr))) ||
                      (mshr_key[mshr].epoch != current_epoch) || current[mshr]);
+  end
+
+  // Every waiter answered within a bound, once the environment answers within its own
+  if (ANSWER) begin : g_answer
+    localparam int unsigned AgeWidth = $clog2(ANSWER_BOUND + 2);
+    localparam int unsigned FillWidth = $clog2(FILL_LIMIT + 1);
+    localparam int unsigned StallWidth = $clog2(STALL_LIMIT + 2);
+
+    // Limit fills to a few beats
+    m_fill_beats :
+    assume property (@(posedge clk) !alloc_valid || (alloc_plan.beats <= FILL_BEATS));
+
+    // Memory: a fill's read ends, with data or an error, within FILL_LIMIT cycles
+    logic [CACHE_MSHRS-1:0][FillWidth-1:0] fill_age;
+
+    for (genvar mshr = 0; mshr < CACHE_MSHRS; mshr++) begin : g_fill
+      always_ff @(posedge clk) begin
+        if (!rst_n || (alloc_valid && (alloc_mshr == MSHR_W'(mshr)))) begin
+          fill_age[mshr] <= '0;
+        end else if ((u_mshr.phase_q[mshr] == MSHR_FILL) && (fill_age[mshr] != FILL_LIMIT)) begin
+          fill_age[mshr] <= fill_age[mshr] + 1'b1;
+        end
+      end
+
+      m_fill_ends :
+      assume property (@(posedge clk) !started || !rst_n ||
+                       (u_mshr.phase_q[mshr] != MSHR_FILL) || (fill_age[mshr] != FILL_LIMIT) ||
+                       (fill_done_valid && (fill_done_mshr == MSHR_W'(mshr))));
+    end
+
+    // Sequencer, hit queue and error answers: none waits more than STALL_LIMIT cycles
+    // while it has work
+    logic [CACHE_MSHRS-1:0] waiting_any;
+    logic [PORTS+3:0] stall_work;
+    logic [PORTS+3:0] stall_serve;
+    logic [PORTS+3:0][StallWidth-1:0] stall;
+
+    assign stall_work[0]  = (hit_count != '0);
+    assign stall_serve[0] = hit_take;
+    assign stall_work[1]  = (install_ready != '0) && !installing;
+    assign stall_serve[1] = install_start;
+    assign stall_work[2]  = installing;
+    assign stall_serve[2] = install_end;
+    assign stall_work[3]  = ((deliver_ready & waiting_any) != '0);
+    assign stall_serve[3] = deliver_take;
+
+    for (genvar mshr = 0; mshr < CACHE_MSHRS; mshr++) begin : g_waiting
+      assign waiting_any[mshr] = (mshr_waiting[mshr] != '0);
+    end
+
+    for (genvar port = 0; port < PORTS; port++) begin : g_error_work
+      assign stall_work[4+port]  = error_valid[port];
+      assign stall_serve[4+port] = error_take[port];
+    end
+
+    for (genvar index = 0; index < PORTS + 4; index++) begin : g_stall
+      always_ff @(posedge clk) begin
+        if (!rst_n || !stall_work[index] || stall_serve[index]) begin
+          stall[index] <= '0;
+        end else begin
+          stall[index] <= stall[index] + 1'b1;
+        end
+      end
+
+      m_stall :
+      assume property (@(posedge clk) !started || !rst_n || !stall_work[index] ||
+                       stall_serve[index] || (stall[index] < STALL_LIMIT));
+    end
+
+    // Lemmas: the hit queue holds no more than its depth, hits queued before an
+    // allocation are still in it, and the counters stay within their limits
+    l_hit_count :
+    assert property (@(posedge clk) !started || !rst_n || (hit_count <= HIT_QUEUE_DEPTH));
+
+    for (genvar mshr = 0; mshr < CACHE_MSHRS; mshr++) begin : g_barrier
+      l_barrier :
+      assert property (@(posedge clk) !started || !rst_n || !mshr_busy[mshr] ||
+                       (u_mshr.barrier_q[mshr] <= hit_count));
+
+      l_fill_age :
+      assert property (@(posedge clk) !started || !rst_n || (fill_age[mshr] <= FILL_LIMIT));
+    end
+
+    for (genvar index = 0; index < PORTS + 4; index++) begin : g_stall_limit
+      l_stall :
+      assert property (@(posedge clk) !started || !rst_n || (stall[index] <= STALL_LIMIT));
+    end
+
+    // Cycles each waiter has been pending, from the cycle after it joined
+    logic [CACHE_MSHRS-1:0][PORTS-1:0][AgeWidth-1:0] age;
+
+    for (genvar mshr = 0; mshr < CACHE_MSHRS; mshr++) begin : g_age
+      for (genvar port = 0; port < PORTS; port++) begin : g_port
+        always_ff @(posedge clk) begin
+          if (!rst_n || joined[mshr][port]) begin
+            age[mshr][port] <= '0;
+          end else if (pending[mshr][port] && (age[mshr][port] != ANSWER_BOUND + 1)) begin
+            age[mshr][port] <= age[mshr][port] + 1'b1;
+          end
+        end
+
+        // Lemma: a waiter of a fill that still reads joined no earlier than its allocation
+        l_age_fill :
+        assert property (@(posedge clk) !started || !rst_n || !pending[mshr][port] ||
+                         (u_mshr.phase_q[mshr] != MSHR_FILL) ||
+                         (age[mshr][port] <= fill_age[mshr]));
+
+        // A waiter is answered or dropped within ANSWER_BOUND cycles
+        a_answered :
+        assert property (@(posedge clk) !started || !rst_n || !pending[mshr][port] ||
+                         (age[mshr][port] < ANSWER_BOUND));
+
+        // Reach a late delivery and an error answer, to show the environment allows them
+        c_late_delivery :
+        cover property (@(posedge clk) started && rst_n && delivered[mshr][port] &&
+                        (age[mshr][port] == ANSWER_BOUND - 1));
+
+        c_error_answer :
+        cover property (@(posedge clk) started && rst_n && errored[mshr][port]);
+      end
+    end
   end
 
 endmodule
