@@ -578,13 +578,16 @@ module fv_enc_cache
         assert property (@(posedge clk) !started || !rst_n || !pending[mshr][port] ||
                          (age[mshr][port] < ANSWER_BOUND));
 
-        // Reach a late delivery and an error answer, to show the environment allows them
-        c_late_delivery :
-        cover property (@(posedge clk) started && rst_n && delivered[mshr][port] &&
-                        (age[mshr][port] == ANSWER_BOUND - 1));
-
+        // Reach an error answer and, on the last port, which is delivered last, a
+        // delivery at the bound, to show the environment allows them
         c_error_answer :
         cover property (@(posedge clk) started && rst_n && errored[mshr][port]);
+
+        if (port == PORTS - 1) begin : g_last
+          c_late_delivery :
+          cover property (@(posedge clk) started && rst_n && delivered[mshr][port] &&
+                          (age[mshr][port] == ANSWER_BOUND - 1));
+        end
       end
     end
   end
