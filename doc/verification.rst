@@ -2101,6 +2101,21 @@ a new request).
        at a time, answers only to waiting ports), and the expired waves and the epoch
        of each start are left free.
      - k-induction, depth 5
+   * - ``enc_cache_answer``
+     - The same units and sizes, with fills of up to 2 beats
+     - The properties of ``enc_cache``, and every waiter that an MSHR takes is answered
+       or dropped no later than 11 cycles after the cycle it joined, counted by one
+       counter per MSHR and port. A waiter is dropped only in a cycle in which its port marks the
+       wave of its tag as expired or ended (interface specification, section
+       Watchdog). Together with ``a_held`` and the answered-at-most-once properties,
+       every waiter is therefore answered exactly once, by its data or an error, or
+       dropped. The inputs keep to a bounded-response environment: the memory ends
+       every fill, with data or an error, no later than 5 cycles after its allocation,
+       and the sequencer, the hit queue and the error answers act in the cycle their
+       work appears (an install starts when a fill is ready and no install
+       runs, ends in the next cycle, and every offered delivery, error answer and
+       queued hit is taken).
+     - k-induction, depth 16
 
 The harnesses take their rules from the documents: the feature memory's order of
 accesses to one word from the architecture description (section Feature memory and graph
@@ -2108,12 +2123,13 @@ vector store), the watchdog's phase bounds and expiry cycle from the interface
 specification (section Watchdog), the output slot from the interface specification
 (section Output slot), and the status record's place and the completion entry's order
 after the records' responses from the interface specification (sections Job descriptor
-and Ordering). The last ``make formal JOBS=2`` proved all 18 tasks in 262 s on a machine
-shared with other jobs (a load of 25 to 33 on 8 cores). The longest tasks were
-``mem_write`` (124 s), ``mem_read`` (88 s), ``cmd_dispatch`` (85 s), ``fbuf`` (83 s),
-``mem_write_done`` (31 s), ``cmd_record`` (15 s), ``fifo_ram`` (14 s), ``barrier`` (14
-s) and ``watchdog_count`` (10 s), and the others took 4 s or less each. With 8 jobs the
-wall time is about that of the longest task, and no run of ``make formal`` on an idle
+and Ordering). The last ``make formal JOBS=2`` proved all 19 tasks in 228 s on a machine
+shared with other jobs (a load of 17 to 21 on 8 cores). The longest tasks were
+``mem_write`` (90 s), ``mem_read`` (82 s), ``fbuf`` (70 s), ``cmd_dispatch`` (67 s),
+``enc_cache_answer`` (34 s), ``mem_write_done`` (29 s), ``cmd_record`` (11 s),
+``fifo_ram`` (10 s), ``barrier`` (10 s) and ``watchdog_count`` (7 s), and the others
+took 4 s or less each. With 8 jobs the wall time is about that of the longest task,
+and no run of ``make formal`` on an idle
 machine was made. On a machine shared with other jobs, PDR did not finish on the feature
 memory (2 ports with 4 words in 2 banks, and with 2 words in one bank, also with 16-bit
 words) or on the memory engine's read path (3 clients with 4 IDs, and 2 clients with 2
@@ -2121,8 +2137,12 @@ IDs, also with its lemmas) within 2 to 15 minutes, and on the dispatch harness i
 reached frame 18 in 2 minutes without closing, so those proofs add lemmas and close by
 k-induction. At a window of 2 graphs and jobs of up to 3, a bounded run of the dispatch
 harness took 253 s to 18 cycles on the shared machine. The dispatch harness carries two
-cover statements, which ``make formal`` does not run. A cover run of the harness at the
-proof's size reached a graph taken back and written with every unit idle at cycle 9 and
+cover statements, and the cache harness carries more for ``enc_cache_answer``, which
+``make formal`` does not run. A cover run of the answer harness to 20 cycles reached an
+error answer on every MSHR and port by cycle 8, and on both MSHRs a delivery to the
+last port 11 cycles after the cycle it joined. The bounded-response environment
+therefore allows both kinds of answer, and the bound of 11 cycles cannot be lowered.
+A cover run of the dispatch harness at the proof's size reached a graph taken back and written with every unit idle at cycle 9 and
 a dispatched graph written with every unit idle at cycle 18, and one at a window of 2
 graphs, before the lemmas were added, reached the status write of a dispatched graph at
 cycle 15. A bounded run of the watchdog with its multipliers in reached only 21 cycles
@@ -2237,6 +2257,13 @@ Each proof fails when a one-line fault is planted in a copy of its cell or unit:
    * - ``enc_cache``
      - A stale fill whose epoch is current again still matches lookups
      - ``l_fill_copy`` in the induction step, ``a_merge_current``, cycle 5
+   * - ``enc_cache_answer``
+     - A delivering MSHR is never offered to the sequencer, so its waiters wait for
+       good
+     - ``a_answered`` in the induction step, ``a_answered``, cycle 16
+   * - ``enc_cache_answer``
+     - An error answer leaves its waiter waiting, so the waiter is answered again
+     - ``a_held`` and ``a_errored_once`` in the base case, cycle 8
 
 The cells of the earlier proofs failed in the same way (a read pointer that stays, a
 priority that does not move, a credit returned twice, a skid register that drops its
@@ -2246,6 +2273,10 @@ A task closed by k-induction fails its base case or its induction step on every 
 copy above, which ``make formal`` counts as a failure. Its cycle in the table comes from
 a bounded run of the same harness on the copy with the lemmas removed, so that the
 failing property is the task's own and not a lemma.
+The two deliberate test bugs of ``enc_cache_answer`` were run with their lemmas kept,
+because no lemma failed on them. The first passes the task's base case of 16 cycles and
+fails its induction step, and a bounded run of 24 cycles on the copy gives its cycle. The
+second fails the task's own base case.
 
 The bound checkers ``pgn_feature_buf_queue_checker``, ``pgn_feature_buf_order_checker``,
 ``pgn_watchdog_bound_checker`` and ``pgn_mem_read_route_checker`` carry the units'
@@ -2308,10 +2339,19 @@ waiting in the fetch behind a running one is not covered. A job takes a program 
 only when no graph of the slot awaits its record, which the proof assumes in place of
 the command processor's slot counts (``pgn_cmd_slots``). The write-back proof leaves
 stops and flushes free and checks where writes go, not what they carry. The cache proof covers the lookup and MSHR units.
-The data that a delivery returns, the fill's sums and the response ports are not proved,
-and that every waiter is answered in the end depends on the fill's read returning and is
-not proved either. A hit is proved to return a way of the current generation, and a
-merge of a lookup of the current epoch to join a fill of the current generation (see
+The data that a delivery returns, the fill's sums and the response ports are not proved.
+That every waiter is answered is proved only within the bounded-response environment of
+``enc_cache_answer``. A fill whose read never returns is outside it, and there a waiter
+leaves only when its wave expires, which the watchdog proofs bound. A sequencer, hit
+queue or error port that stalls is outside it too. With one stall cycle allowed at each,
+a bounded run found a waiter still waiting 15 cycles after the cycle it joined. A bound
+of 24 held in a bounded run of 26 cycles, but the induction step at depth 26 failed on
+the lemma ``l_hit_count``, so no bound is proved for that environment. The answer bound
+is not in the cache's bound checker. At full size the waiters of a fill held for good
+are dropped only when their waves expire, after a watchdog bound that the job sets, so
+a fixed bound would fire on legal top-level behaviour (``mshr_held_fill`` and
+``wdog_late_fill`` hold such fills), and those cases were not run with it. A hit is
+proved to return a way of the current generation, and a merge of a lookup of the current epoch to join a fill of the current generation (see
 Epoch wrap and two installs of one key). A lookup of an older epoch may still merge into
 a stale fill of its own epoch, which is what it asked for. The units' older checkers
 were not compared with this list property by property.

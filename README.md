@@ -191,7 +191,7 @@ Measured results:
 | Line and branch coverage, every unit testbench and top-level case of the last whole `make test`, every case at the shipped size in Verilator | 98.6% of lines and 98.5% of branches of the measured files, every design file with procedural code measured | 90% of the RTL | `make coverage` after `make test` |
 | Line and branch coverage, the unit testbenches and the 64 reduced-top runs of `make test`, without its nine shipped-model runs | 98.5% of lines and 98.4% of branches, 18 of 200 cover-point bins missed (the 15 of the whole run, and the `LOG`, `RECIP` and `SQRT` ops in message sequences) | 90% of the RTL | `make coverage` after those runs of `make test` |
 | Cover points of the test plan | 183 of 200 bins hit and 2 excluded with their reasons by the last `make test`, and the other 15 hit by `program_cover` alone (two engines of two MPUs, seed 1) | every bin hit | `make coverage` after `make test`, and `make TOP_ENGINES=2 TOP_MPUS=2 run/vl/program_cover` with `dv/scripts/cover_points.py` on its coverage file |
-| Formal proofs at small sizes | 18 of 18 tasks proved without a bound (the stream cells, the feature memory queue, the feature memory's ports with read data in acceptance order, answers in order and within 19 cycles, the watchdog, the layer barrier's lead and progress rules at 2 engines, 2-layer jobs and every lead from 0 to 15, the memory engine's read path with routing, beat places, no loss or duplication and ID reuse, its write bursts, ID limit and completions matched to their writes exactly once, the write-back's slot bound, one status record per taken record with the completion after its response, one status record per dispatched graph from the dispatch with models of the graph front end and the engines, and the encoding cache's current-generation hits, waiters answered at most once and closed fills matching no lookup), MISS on the cache's waiters answered exactly once, which depends on the fill's read returning | every property proved | `make formal` |
+| Formal proofs at small sizes | 19 of 19 tasks proved without a bound (the stream cells, the feature memory queue, the feature memory's ports with read data in acceptance order, answers in order and within 19 cycles, the watchdog, the layer barrier's lead and progress rules at 2 engines, 2-layer jobs and every lead from 0 to 15, the memory engine's read path with routing, beat places, no loss or duplication and ID reuse, its write bursts, ID limit and completions matched to their writes exactly once, the write-back's slot bound, one status record per taken record with the completion after its response, one status record per dispatched graph from the dispatch with models of the graph front end and the engines, and the encoding cache's current-generation hits, waiters answered at most once, closed fills matching no lookup, and every waiter answered exactly once or dropped by its wave's expiry or end no later than 11 cycles after it joined, with fills of up to 2 beats, a memory that ends each fill within 5 cycles and a sequencer that never stalls) | every property proved | `make formal` |
 | Routed block at 2.5 ns, MPUs and gathers built once | 2.02 M cells, 385 k registers, -380 ps (-34 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
 | Feature memory at 2.5 ns | +93 ps (+72 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
 | Scatter at 2.5 ns | +80 ps (+65 ps layout estimate) | met | `make synth-unit U=pgn_scatter` |
@@ -574,8 +574,11 @@ reason.
   only when none of its graphs awaits a record, and a window of 4 graphs, so the
   ranking of a full window of 16 is not proved. The encoding
   cache's proof holds the lookup and MSHR units with the fill, sequencer and response
-  units replaced by inputs, so the data a delivery returns is not proved, and a
-  waiter's answer in the end depends on its fill's read returning.
+  units replaced by inputs, so the data a delivery returns is not proved. Every waiter
+  is proved answered exactly once or dropped only with a memory that ends each fill
+  within 5 cycles and a sequencer, hit queue and error ports that never stall. A waiter
+  of a fill that never returns leaves only when its wave expires, and the answer bound is not in the cache's bound checker (see the verification document,
+  section Formal proofs).
 - PNA runs two layers at width 64, not four at width 80 as before: a general update
   transformation over the node's features and its twelve scaled aggregates takes
   thirteen accumulating K-pieces a layer, and four such layers do not fit the
