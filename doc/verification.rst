@@ -2275,7 +2275,8 @@ a bounded run of the same harness on the copy with the lemmas removed, so that t
 failing property is the task's own and not a lemma.
 The two deliberate test bugs of ``enc_cache_answer`` were run with their lemmas kept,
 because no lemma failed on them. The first passes the task's base case of 16 cycles and
-fails its induction step, and a bounded run of 24 cycles on the copy gives its cycle. The
+fails its induction step, and a bounded run of 24 cycles on the copy gives its cycle.
+The same copy passes ``enc_cache``, whose properties bound answers only from above. The
 second fails the task's own base case.
 
 The bound checkers ``pgn_feature_buf_queue_checker``, ``pgn_feature_buf_order_checker``,
