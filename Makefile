@@ -178,6 +178,14 @@ endef
 $(foreach t,$(TOP_SMALL_CASES),$(eval $(call small_case,$(t))))
 $(addprefix run/vl/,$(TOP_SMALL_VL_TESTS)): vl-build/$(TOP_SMALL_BUILD)
 
+# In make test the reduced runs also wait for the shipped model, so that make starts the
+# shipped runs, the longest of make test, as soon as that model is built. Make visits
+# its goals in order, and a reduced run that started in the moment between the two builds
+# kept every slot busy until all reduced runs had started.
+ifeq ($(TEST_SHIPPED_FIRST),1)
+$(addprefix run/vl/,$(TOP_SMALL_VL_TESTS)): vl-build/$(TOP_BUILD)
+endif
+
 # A build's limit includes the wait for a shared build, and is kept apart
 # from the run's own limit. The top's model with coverage took 51 minutes with four
 # compile jobs on a machine loaded about 35 times over.
@@ -186,7 +194,7 @@ TB_BUILD_TIMEOUT ?= 5400
 test: tools-check
 	@echo "test: $(words $(TESTS)) testbenches, $(words $(RUNS)) runs, $(JOBS) jobs, seed $(SEED)"
 	@rm -f $(RUNS:%=$(BUILD)/%/result) $(BUILD)/vl/*/coverage.dat
-	@$(MAKE) -k -j$(JOBS) $(RUNS:%=run/%) || true
+	@$(MAKE) -k -j$(JOBS) TEST_SHIPPED_FIRST=1 $(RUNS:%=run/%) || true
 	@dv/scripts/summarize.sh $(BUILD) $(KNOWN_FAILING) $(RUNS)
 
 test-top-vl: tools-check
