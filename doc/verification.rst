@@ -412,6 +412,13 @@ from the reduced model's runs and the unit testbenches alone. The lines that onl
 shipped-size cases reach count as missed (see `Coverage`_). The README gives the time
 of the last ``.ci/run``.
 
+The last ``.ci/run`` ran ``make test`` whole in this shape, with the shipped model
+without coverage, and took 36 minutes of its 2,765 s. The two models of the top were
+built in 20 minutes, because for their first 18 minutes two layout jobs of the lowest
+priority took as large a share of the cores as the run. The shipped model's runs then
+started at once and ``lead_mid_job`` ended last (968 s). The reduced top's runs and the
+unit testbenches had ended before it.
+
 The idle phases of the cases (interrupt timers, watchdog expiries) are set by the case
 generator and were left as they are, so every case checks what it checked before.
 

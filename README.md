@@ -178,7 +178,7 @@ Measured results:
 | Encoding-cache hit rate on the specified workload, unit testbench | 97.7% (seed 1 in the simulator, 96.9% in Verilator) | 95% | `make test-unit T=enc_cache` |
 | Routed stage on a 40-node molecular graph | 86.0 cycles per chunk | at most 115 (the review's cost bound for this graph) | `make test-unit T=routed` |
 | Malformed run, 300 graphs with 30 malformed (15 kinds, twice each), seed 1 | 270 of 270 valid graphs bit-identical to the clean run, 30 of 30 malformed graphs with the right code | every valid graph identical, every malformed graph with its code | `make run/sim/fault_malformed` |
-| Reduced top, two engines of two MPUs, in Verilator, seed 1 | 64 of 64 cases that `make test` runs there bit-identical to the model, among them `fault_malformed` with 270 of 270 valid graphs bit-identical to its clean run and 30 of 30 malformed graphs with the right code | every case bit-identical to the model | `make run/vl/small_<case>` for each, the runs that `make test` makes |
+| Reduced top, two engines of two MPUs, in Verilator, seed 1 | 65 of 65 cases that `make test` runs there bit-identical to the model (last `.ci/run`), among them `fault_malformed` with 270 of 270 valid graphs bit-identical to its clean run and 30 of 30 malformed graphs with the right code | every case bit-identical to the model | `make run/vl/small_<case>` for each, the runs that `make test` makes |
 | One clean job (`gcn_window`, 24 graphs) at the shipped size in the simulator and at two engines of two MPUs in Verilator | 61,328 written bytes (outputs, status records, completion entry) identical | identical | `make run/py/size_compare` |
 | Verilator speed of the reduced top on a GCN case | 2,050 cycles per CPU second on `gcn_window` (201 for the shipped top) | (no target) | `make run/vl/size_small_gcn_window` |
 | GEMM MAC utilization, five-layer GIN, 1,024 graphs, in-place program, at the reset barrier lead of 2 | 69.3% | at least 65% | `make perf-gin` (this run in the last `make test`, which then held the batch) |
@@ -188,9 +188,9 @@ Measured results:
 | GEMM MAC utilization, first 128 graphs of the same batch, in-place program, at lead 1 and at the reset lead of 2 | 68.5% at lead 1, 71.1% at lead 2 | (no target on this subset) | `make perf-gin-128 LEAD=1`, `make perf-gin-128 LEAD=2` |
 | Barrier idle time, first 128 graphs, same program and leads | 12.3% at lead 1, 9.0% at lead 2 | (no target on this subset) | the same |
 | Encoding-cache hit rate at the top, first 128 graphs, same program and leads | 97.7% at both | (no target on this subset) | the same |
-| Line and branch coverage, every unit testbench and top-level case of the last whole `make test`, every case at the shipped size in Verilator | 98.6% of lines and 98.5% of branches of the measured files, every design file with procedural code measured | 90% of the RTL | `make coverage` after `make test` |
-| Line and branch coverage, the unit testbenches and the 64 reduced-top runs of `make test`, without its nine shipped-model runs | 98.5% of lines and 98.4% of branches, 18 of 200 cover-point bins missed (the 15 of the whole run, and the `LOG`, `RECIP` and `SQRT` ops in message sequences) | 90% of the RTL | `make coverage` after those runs of `make test` |
-| Cover points of the test plan | 183 of 200 bins hit and 2 excluded with their reasons by the last `make test`, and the other 15 hit by `program_cover` alone (two engines of two MPUs, seed 1) | every bin hit | `make coverage` after `make test`, and `make TOP_ENGINES=2 TOP_MPUS=2 run/vl/program_cover` with `dv/scripts/cover_points.py` on its coverage file |
+| Line and branch coverage, the unit testbenches and the 65 reduced-top runs of the last `make test` in Verilator (the shipped model carries no coverage) | 98.5% of lines and 98.4% of branches of the measured files, every design file with procedural code measured | 90% of the RTL | `make coverage` after `make test` |
+| Cover points of the test plan, same runs | 198 of 200 bins hit, 2 excluded with their reasons, 0 missed | every bin hit | `make coverage` after `make test` |
+| Time of `.ci/run` on 8 cores, clean clone, empty HOME | 2,765 s (46 minutes), `make test` 36 minutes | about 30 minutes (aim) | `.ci/run` |
 | Formal proofs at small sizes | 19 of 19 tasks proved without a bound (the stream cells, the feature memory queue, the feature memory's ports with read data in acceptance order, answers in order and within 19 cycles, the watchdog, the layer barrier's lead and progress rules at 2 engines, 2-layer jobs and every lead from 0 to 15, the memory engine's read path with routing, beat places, no loss or duplication and ID reuse, its write bursts, ID limit and completions matched to their writes exactly once, the write-back's slot bound, one status record per taken record with the completion after its response, one status record per dispatched graph from the dispatch with models of the graph front end and the engines, and the encoding cache's current-generation hits, waiters answered at most once, closed fills matching no lookup, and every waiter answered exactly once or dropped by its wave's expiry or end no later than 11 cycles after it joined, with fills of up to 2 beats, a memory that ends each fill within 5 cycles and a sequencer that never stalls) | every property proved | `make formal` |
 | Routed block at 2.5 ns, MPUs and gathers built once | 2.02 M cells, 385 k registers, -380 ps (-34 ps layout estimate) | 1.5 M cells, 400 k registers, met | `make synth-unit U=pgn_routed SYN_UNIT_KEEP="pgn_mpu pgn_gather"` |
 | Feature memory at 2.5 ns | +93 ps (+72 ps layout estimate) | met | `make synth-unit U=pgn_feature_buf` |
@@ -228,15 +228,18 @@ Measured results:
 Each line is a failing test, a missed target or a feature not yet built, with its
 reason.
 
-- The last `.ci/run`, on a clean clone with an empty HOME on 8 cores of an otherwise
-  idle machine and on the design as it stands here but for documents, passed in
-  5,777 s (about 96 minutes), about 91 minutes of it for lint, elaboration, `make test`
-  and `make coverage`. `make test` gave 122
-  passed, 0 failed and 0 known failing, with every top-level case in Verilator.
-  `make coverage` gave 98.6% of lines and 98.5% of branches, and 15 of 200 cover-point
-  bins missed, which `program_cover` now hits (see the cover points below). `make formal`
-  proved its 17 tasks and `make mutants` killed 28 of the 30 rows with 2 waived and
-  none surviving.
+- The last `.ci/run`, on a clean clone with an empty HOME on 8 cores, at the design as it
+  stands here but for documents, passed in 2,765 s (46 minutes): lint and elaboration 4
+  minutes, `make test` 36 minutes, `make coverage` 1, `make formal` 3 and `make mutants` 5.
+  The machine also ran two layout jobs at the lowest priority, which for the first 18
+  minutes of `make test`, while the two models of the top were built, took a share of
+  the cores equal to the run's, so the builds took 20 minutes (about 12 on the idle
+  machine before). `make test` gave 120 passed, 0 failed and 0 known failing: every unit
+  testbench in both simulators, 65 top-level cases on the reduced top and 9 on the
+  shipped model in Verilator, and the Python checks. `make coverage` gave 98.5% of lines
+  and 98.4% of branches and every one of the 200 cover-point bins hit or excluded (0
+  missed, 2 excluded). `make formal` proved its 19 tasks and `make mutants` killed 28 of
+  the 30 rows with 2 waived and none surviving.
 - The in-place pass, the accumulating GEMM pass and its old-value reads and the hold of
   an early GEMM's upstream count until its pass's route stage starts were built after
   the review of the revision for closure and have not been reviewed themselves. The
@@ -419,22 +422,18 @@ reason.
   layout must place. `pgn_ram_1r1w` addresses a tile with the tile's own address
   width, so a shape with fewer words than its macro would read beyond the address
   port; the gather pads its stores to 32 words to avoid it.
-- `.ci/run` misses its aim of about 30 minutes (5,777 s in the run of the item above,
-  which ran every top-level case on the shipped model). `make test` now runs 64
-  top-level cases on the reduced top, where they took 2,602 CPU seconds against 26,828
-  at the shipped size, and nine on the shipped model. The shipped model's build and its
-  longest case (`lead_mid_job`, 1,321 s with coverage) then set the time of
-  `make test`, which a schedule of the measured run times on 8 cores puts at about 38
-  minutes, or about 29 without coverage on the shipped model (verification document,
-  section "Time of make test"). `.ci/run` adds about 10 minutes for lint, elaboration,
-  coverage, formal proofs and mutants. `make test` has not run whole in this shape on
-  an idle machine. The shipped model with coverage runs about 224 cycles per CPU second,
-  36% slower than without coverage (measured side by side on `gcn_window`), and most of
-  a shipped-size run goes to the eight engines' logic (verification document, "Verilator
-  speed"). Calling the slot library at the rising edge only gave no measurable gain on
-  the MPU testbench, and the assertion control checks do not come from `$assertoff`.
-  Turning line coverage off for the engine's files made the engine testbench 22% faster,
-  but it has not been built into the top.
+- `.ci/run` misses its aim of about 30 minutes: 2,765 s (46 minutes) in the run of the
+  item above, against 5,777 s before, when every top-level case ran on the shipped
+  model with coverage. `make test` (36 minutes) is set by the shipped model's build
+  and its longest case, `lead_mid_job` (968 s in that run), which starts once the model
+  is built. The reduced top's 65 cases took 2,602 CPU seconds in an earlier
+  measurement against 26,828 at the shipped size. A shorter `make test` needs the
+  shipped-size cases shortened (their watchdog expiries and the barrier comparisons
+  of `lead_mid_job` are set by the case generator) or moved to the reduced top, which
+  their checks of timing do not allow today. Most of a shipped-size run goes to the
+  eight engines' logic (verification document, "Verilator speed"). Turning line
+  coverage off for the engine's files made the engine testbench 22% faster, and the
+  shipped model now carries no coverage at all.
 - `wdog_compute_mid_chunk`, `wdog_flush_contention` and `wdog_in_place` place their
   expiries inside a pass by holding an edge row of each star until a probe that the
   testbench binds into every engine has seen the star count its compute bound less a
@@ -534,28 +533,27 @@ reason.
   before the first clock, on selects that are data registers loaded only with an input
   (its checker asserts the select known whenever an input is taken). See "Initial
   state" in the verification document for every run.
-- Line and branch coverage has not been measured over a whole `make test` since the top's
-  model gained coverage. The unit testbenches' coverage files of the last `.ci/run`,
-  merged with eight passing top-level runs in Verilator (verification document,
-  section Coverage), reach 98.0% of lines and 97.8% of branches, and every design file
-  with procedural code is measured. Four files hold
+- Line and branch coverage comes from the unit testbenches and the reduced top's runs of
+  `make test`. The shipped model is built without coverage, so the lines that only the
+  shipped-size cases reach count as missed: the last `.ci/run` gave 98.5% of lines and
+  98.4% of branches, against 98.6% and 98.5% when every case ran on the shipped model
+  with coverage, and the engine sequencer lost 8 lines and 12 branches (verification
+  document, section Coverage). Every design file with procedural code is measured. Four files hold
   only continuous assignments and instances, which Verilator does not count
   (`pgn_mem_engine`, `pgn_mpu_slots` and the two macro wrappers), and the report lists
   them apart. The ALU slots are counted by the MPU and routed testbenches only, because
   the counters of the top's slot library did not start from zero. The common cells
-  (66.9%) and the host interface (80.8%) are covered least. Failing runs write no
+  (66.9% of lines) are covered least. Failing runs write no
   coverage file, so the known failing top-level cases add nothing. Checkers, packages,
   interfaces and the macro models are left out, each with its reason.
 - The test plan's cover points (`dv/cover`, listed in the verification document's
   section Cover points) are reported by `make coverage`, bin by bin, and it fails on a
-  bin never hit. The last whole `make test` left 15 of 200 bins never hit: `MIN`,
-  `NOP` and `SHL` in a message sequence, the min and standard deviation aggregators
-  with each scalar value, and max with s2 and s3. The specification allows
-  all of them, so none is excluded. `program_cover` hits all 15 in its own run in
-  Verilator at two engines of two MPUs (`make TOP_ENGINES=2 TOP_MPUS=2
-  run/vl/program_cover`), so the check is no longer listed in `dv/known_failing.txt`.
-  No whole `make test` with that case has run yet, so a `make coverage` whose cover
-  points all pass has not been seen.
+  bin never hit. The last `.ci/run` hit every bin but the two excluded with their
+  reasons. `MIN`, `NOP`, `SHL`, `SQRT`, `LOG` and `RECIP` in a message sequence, the
+  min and standard deviation aggregators with each scalar value, and max with s2 and s3
+  come from `program_cover` alone, so a change to that case's program can leave them
+  missed. The cover points of the shipped-size cases are not counted, because the
+  shipped model carries no coverage.
 - The formal proofs (`make formal`) miss their goal. The stream cells (the FIFO in all
   three forms, the skid buffer, the arbiter, the credit counter), the feature memory
   queue and the watchdog are proved without a bound, the watchdog's bound arithmetic
