@@ -2380,11 +2380,12 @@ procedural code that no run measured makes both figures a MISS. A run that fails
 at ``$stop`` and writes no coverage file, so the top-level cases listed in
 ``dv/known_failing.txt`` add nothing to the figures or the cover points.
 
-Both top models of ``make test`` carry coverage. The reduced top's runs alone do not
-reach everything that the shipped size reached. ``make coverage`` over the unit
-testbenches and the 64 reduced-top runs, without the nine runs on the shipped model,
-gave the figures below. The last whole run, with every case on the shipped model, gave
-98.6% and 98.5% with 15 bins missed.
+Only the reduced top's model of ``make test`` carries coverage. Its runs do not reach
+everything that the shipped size reached. ``make coverage`` over the unit testbenches
+and the 64 reduced-top runs, before ``program_cover`` drew its table ops, gave the
+figures below, beside the whole run before it with every case on the shipped model.
+The last ``.ci/run``, with ``program_cover`` as it is now, gave the same line and branch
+figures (98.5% and 98.4%) and no bin missed.
 
 .. list-table::
    :header-rows: 1
