@@ -22,7 +22,14 @@ PNR_UTILIZATION_pgn_mem_engine ?= 25
 PNR_MACRO_HALO ?= 2 2
 PNR_MACRO_HALO_pgn_enc_cache ?= 6 6
 
-.PHONY: pnr pnr-unit pnr-check eq eq-unit
+# Copy of the platform that the flow reads, made in the build folder
+# The copy draws the M4 obstruction of fakeregfile_128x64 over the whole macro (see
+# pnr/platform.py). Set PNR_PLATFORM_COPY=0 to run on the platform as installed.
+PNR_PLATFORM_COPY ?= 1
+PNR_PLATFORM_DIR ?= $(PNR_DIR)/platform/asap7
+PNR_PLATFORM = $(if $(filter 1,$(PNR_PLATFORM_COPY)),PLATFORM_DIR=$(abspath $(PNR_PLATFORM_DIR)))
+
+.PHONY: pnr pnr-unit pnr-check pnr-platform eq eq-unit
 
 pnr:
 	@for unit in $(PNR_UNITS); do \
@@ -31,7 +38,7 @@ pnr:
 	@echo "pnr: PASS $(PNR_UNITS)"
 
 # Synthesize the unit with its stages, lay it out from scratch and check the reports
-pnr-unit:
+pnr-unit: $(if $(filter 1,$(PNR_PLATFORM_COPY)),pnr-platform)
 	@test -n "$(U)" || { echo "pnr-unit: set U=MODULE"; exit 1; }
 	@test -d "$(FLOW_HOME)" || { echo "pnr-unit: no open flow at FLOW_HOME"; exit 1; }
 	@rm -rf $(PNR_DIR)/$(U)
@@ -41,12 +48,20 @@ pnr-unit:
 	@MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
 	  WORK_HOME=$(abspath $(PNR_DIR)/$(U)) DESIGN_NAME=$(U) \
 	  PNR_NETLIST=$(abspath $(PNR_DIR)/$(U)/syn/$(U)/$(U).v) PNR_SDC=$(abspath $(PNR_SDC)) \
-	  PNR_HOME=$(PNR_HOME) NUM_CORES=$(PNR_CORES) \
+	  PNR_HOME=$(PNR_HOME) NUM_CORES=$(PNR_CORES) $(PNR_PLATFORM) \
 	  CORE_UTILIZATION=$(or $(PNR_UTILIZATION_$(U)),$(PNR_UTILIZATION)) \
 	  MACRO_PLACE_HALO="$(or $(PNR_MACRO_HALO_$(U)),$(PNR_MACRO_HALO))" $(PNR_FLOW_VARS) \
 	  > $(PNR_DIR)/$(U)/flow.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/$(U)/flow.log; echo "pnr: FAIL $(U) (flow stopped)"; exit 1; }
 	@$(MAKE) pnr-check U=$(U)
+
+# Make the platform copy again when its script changes
+pnr-platform: $(PNR_PLATFORM_DIR)/.copied
+
+$(PNR_PLATFORM_DIR)/.copied: pnr/platform.py
+	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "pnr-platform: no platform under FLOW_HOME"; exit 1; }
+	@python3 pnr/platform.py $(FLOW_HOME)/platforms/asap7 $(PNR_PLATFORM_DIR)
+	@touch $@
 
 # Read the reports of a finished layout
 pnr-check:
