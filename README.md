@@ -213,12 +213,12 @@ Measured results:
 | Feature memory layout, same checks | setup +580 and +1,179 ps, hold +33 and +14 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_feature_buf` |
 | Scatter layout, same checks | setup +420 and +1,091 ps, hold +63 and +25 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_scatter` |
 | Command processor layout, same checks | setup +463 and +1,106 ps, hold +49 and +11 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_cmd_proc` |
-| Encoding cache layout, same checks | 1,416 router violations after two runs, no sign-off slack | no violation | `make pnr-unit U=pgn_enc_cache` |
-| Edge processor layout, same checks | 4,090 router violations after one run, no sign-off slack | no violation | `make pnr-unit U=pgn_edge_proc` |
+| Encoding cache layout, same checks | setup +498 and +1,052 ps, hold +40 and +6.5 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_enc_cache` |
+| Edge processor layout, same checks | setup +347 and +1,189 ps, hold +24 and +15 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_edge_proc` |
 | GEMM reduction tree layout, same checks | setup +535 and +1,325 ps, hold +33 and +22 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_gemm_tree` |
 | Gather unit layout, same checks | setup +365 and +1,333 ps, hold +49 and +10 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_gather` |
 | MPU layout, same checks | setup +110 and +933 ps, hold +4 and +8 ps, every net routed, 0 violations | the same | `make pnr-unit U=pgn_mpu` |
-| Routed netlists of the laid-out blocks against their RTL | proved equal for the host interface, engine sequencer, memory engine, feature memory, reduction tree and gather unit; no answer for the scatter, the command processor and the MPU (1,929 compare points undecided after 1,800 s) | proved equal | `make eq-unit U=MODULE` |
+| Routed netlists of the laid-out blocks against their RTL | proved equal for the host interface, engine sequencer, memory engine, feature memory, edge processor, reduction tree and gather unit; no answer for the scatter, the encoding cache, the command processor and the MPU (1,929 compare points undecided after 1,800 s) | proved equal | `make eq-unit U=MODULE` |
 | Host interface routed netlist, reset from unknown values | every control and register output known after reset | every control output known | `make gate-reset` |
 | Reduced top's synthesized netlist, reset from unknown values | every AXI4 and AXI4-Lite valid, ready and response output and `irq` known in each of 64 cycles after reset | every control output known | `make gate-reset-small` |
 | Reduced top's synthesized netlist, `gcn_single` against the model | both jobs bit-identical to the model in 15,398 cycles, the same counters as at RTL, 9 min 50 s and 6.8 GB | bit-identical to the model | `make gate-run-small` |
@@ -296,24 +296,28 @@ reason.
   full, and none was changed. At two engines each broadcast drives a quarter of the
   engines that it drives at the shipped size, so these slacks do not bound the whole
   top's (see `syn/README.rst`, section Top paths).
-- Layout (`make pnr`) covers nine blocks at full size. The host interface, the engine
-  sequencer, the memory engine, the feature memory, the scatter, the command
-  processor and the engine's repeated blocks (one GEMM reduction tree, one gather unit
-  and one MPU) are laid out at 2.5 ns with every net routed, no router DRC violation and
-  positive setup and hold slack at both corners. The routed netlists of the first four, the tree and the gather
-  are proved equal to their RTL (`make eq-unit`). The scatter's proof found no relation
+- Layout (`make pnr`) covers eleven blocks at full size. The host interface, the engine
+  sequencer, the memory engine, the feature memory, the scatter, the encoding cache, the
+  command processor, the edge processor and the engine's repeated blocks (one GEMM
+  reduction tree, one gather unit and one MPU) are laid out at 2.5 ns with every net
+  routed, no router DRC violation and positive setup and hold slack at both corners. The
+  routed netlists of the first four, the edge processor, the tree and the gather are
+  proved equal to their RTL (`make eq-unit`). The scatter's proof found no relation
   between its registers from any power-up, and none in 47 minutes with the reset
   held. The command processor's proof ran out of its budgets of 30 minutes
-  from any power-up and 50 minutes with the reset held. They are not proved. The
-  encoding cache and the edge processor do not route clean. Their layouts end with 1,416
-  and 4,090 router violations, nearly all on M4 at the pin edges of the register-file
-  macro `fakeregfile_128x64`, and extraction refuses them, so they have no sign-off
-  slack and no proof. A wider macro halo in the cache's second run did not clear them,
-  and the edge processor was run once. `pnr/README.rst` (section Results) gives the
-  places and the likely cause in the macro's LEF, which no run has tested. `make pnr`
-  and `make eq` stop at the encoding cache. The weight buffer has not been laid out, and
-  it, the GEMM unit, the routed block, the engine and the whole top are only
-  synthesized. `pnr/README.rst` lists each block.
+  from any power-up and 50 minutes with the reset held. The encoding cache's found no
+  relation between its registers from any power-up in 18 minutes, and ran out of 25
+  minutes with the reset held. They are not proved.
+  The cache and the edge processor route clean only on a copy of the platform in which
+  the M4 obstruction of the register file `fakeregfile_128x64` covers the whole macro.
+  On the installed platform they ended with 1,416 and 4,090 router violations at that
+  macro's pin edges (`pnr/README.rst`, sections Settings and Results). The other blocks'
+  layouts were run on the installed platform and not again on the copy. The weight
+  buffer's first layout was stopped in detailed routing with 106 router violations
+  (46 at best) when its time ran out, so it, the GEMM unit, the
+  routed block, the engine and the whole top are only synthesized. `make pnr` and
+  `make eq` have not been run whole, and `make eq` stops at the scatter. `pnr/README.rst`
+  lists each block.
 - The MPU's routed netlist is not proved equal to its RTL, so `make eq` fails at
   `pgn_mpu`. Two runs of the equivalence checker (`make eq-unit U=pgn_mpu`) ran out of
   time without finding a difference. The better left 1,929 compare points undecided
