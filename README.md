@@ -164,7 +164,7 @@ expires. The stream and arbitration cells, the feature memory
 queue and ports, the watchdog, the layer barrier's lead, the memory engine's read path
 and its write bursts and completions, the write-back's slot bound, the command
 processor's status records from the dispatch and the encoding cache's generations and
-MSHR waiters are proved formally at small sizes (`make formal`). Nine
+MSHR waiters are proved formally at small sizes (`make formal`). Eleven
 blocks are laid out at 2.5 ns.
 
 Measured results:
