@@ -3185,14 +3185,20 @@ a time, the reduced cases shortest first.
    * - seeds 11 and 23, Verilator, two engines of two MPUs
      - All 66 cases pass from both seeds (132 runs of 17 to 307 s of wall time each). No
        run was made at this size from the default start state (seed 1).
+       ``program_cover``, added later, passes from both seeds on the current design,
+       with the same lines as its seed-1 run in the last ``.ci/run``, and from X in the
+       simulator at the shipped size.
    * - seeds 11 and 23, Verilator, shipped size
      - ``wdog_compute_mid_chunk`` and ``wdog_flush_contention`` pass from both seeds (589
        to 693 CPU seconds and 824 to 1,252 s of wall time each). ``wdog_in_place``,
-       ``wdog_late_fill_same_slot``, ``mshr_held_fill`` and ``lead_mid_job`` were not
-       run from either seed, for lack of time on the shared machine.
+       ``wdog_late_fill_same_slot``, ``mshr_held_fill`` and ``lead_mid_job`` then passed
+       from both seeds too (444 to 1,002 CPU seconds each, on the same model).
 
-No run of this sweep failed, and every case printed the same testbench lines from seeds
-11 and 23 (counter line, completion and error-log cycles, burst counts and the result of
+These runs, but for ``program_cover``, used models built before the encoding cache
+closed a stale fill whose epoch comes round again and before the edge processor killed
+an ended fetch's lookup wave in the cycle of ``wave_end`` (design review BR-1 and
+BR-3), and were not made again after those changes. No run of this sweep failed, and
+every case printed the same testbench lines from seeds 11 and 23 (counter line, completion and error-log cycles, burst counts and the result of
 every job). The cycles of ``gcn_single``, ``gat_large_logits``, ``gcn_window`` and
 ``fault_malformed`` also equal those of the seed-1 runs of the reduced top given above.
 The four cases run from X printed the same testbench lines as from the simulator's

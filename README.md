@@ -384,10 +384,11 @@ reason.
   `lead_identical_gin`, `lead_identical_gat`, `lead_mid_job`, `lead_faults`) and
   `mshr_held_fill` passed in the simulator in the last `.ci/run`, and each passed in
   Verilator at seed 1 from the default start state (`make run/vl/<case>`). `make test`
-  now runs all of them in Verilator, and `make test-top-sim` in the simulator. From
+  runs `lead_mid_job` and `mshr_held_fill` on the shipped model and the others on the
+  reduced top, and `make test-top-sim` runs all of them in the simulator. From
   start-state seeds 11 and 23 in Verilator, the five `lead_*` cases outside
   `SHIPPED_SIZE_CASES` passed at two engines of two MPUs, and `lead_mid_job` and
-  `mshr_held_fill` were not run. The reset lead
+  `mshr_held_fill` at the shipped size. The reset lead
   of 2 is the smallest that meets the barrier-idle and utilization targets on the GIN
   batch, because lead 1 left 16.3% barrier idle in a run made before the lead was built
   (on the lock-step barrier that lead 1 keeps). Leads 3 and above were not measured on
@@ -520,19 +521,15 @@ reason.
   property of that documented hold (`a_early_emit_waits_route`), not by a functional
   failure, so the hazard itself has no test. Two rows (M04 and M10) are waived as
   equivalent by reasoning, not by an equivalence proof.
-- The initial-state sweep is not complete. Every top-level case has passed from X in
-  the simulator at the shipped size, 68 of them on an earlier design and
-  `wdog_write_response`, `fault_wdog_writeback`, `fault_wdog_compute_pair` and
-  `wave_end_fetch` on the current one. In Verilator, the 66 cases outside
-  `SHIPPED_SIZE_CASES` passed at two engines of two MPUs from start-state seeds 11 and
-  23, and `wdog_compute_mid_chunk` and `wdog_flush_contention` at the shipped size. Four
-  cases of `SHIPPED_SIZE_CASES` (`wdog_in_place`, `wdog_late_fill_same_slot`,
-  `mshr_held_fill` and `lead_mid_job`) have not run in Verilator from seed 11 or 23, for
-  lack of time on the shared machine, and from those seeds the simulator ran only
-  `gcn_single`, `gcn_tables`, `irq_coal_count` and (seed 11) `fault_wdog_compute`.
-  Every case that ran from both seeds printed the same lines from each, and the four
-  runs from X of the current design the same lines as from a two-state start. Earlier
-  runs from X found two faults, both fixed.
+- Every top-level case has passed from X in the simulator at the shipped size, 68 of them
+  on an earlier design and `wdog_write_response`, `fault_wdog_writeback`,
+  `fault_wdog_compute_pair`, `wave_end_fetch` and `program_cover` on a later one. In
+  Verilator every case passed from start-state seeds 11 and 23 with the same lines from
+  both, the cases outside `SHIPPED_SIZE_CASES` at two engines of two MPUs and the six
+  others (the GIN batches aside) at the shipped size. All but `program_cover` ran on
+  models built before the cache's epoch fix and the edge processor's early kill
+  (design review BR-1 and BR-3) and were not run again after them. Earlier runs from X
+  found two faults, both fixed.
   The function unit's three `unique case` statements still warn once at time zero,
   before the first clock, on selects that are data registers loaded only with an input
   (its checker asserts the select known whenever an input is taken). See "Initial
