@@ -123,6 +123,15 @@ module pgn_cmd_proc
     end
   end
 
+  // Send the failed flags to the engines from a register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job.slot_failed <= '0;
+    end else begin
+      job.slot_failed <= weight_failed;
+    end
+  end
+
   assign rd.req_valid = read_select_graph ? graph_read_valid : fetch_read_valid;
   assign rd.req_addr = read_select_graph ? graph_read_addr : fetch_read_addr;
   assign rd.req_beats = read_select_graph ? graph_read_beats : fetch_read_beats;

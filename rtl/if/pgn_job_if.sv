@@ -1,4 +1,4 @@
-// Job broadcast of programs, tables and epoch
+// Job broadcast of programs, tables, epoch and failed slots
 
 interface pgn_job_if;
   import pgn_pkg::*;
@@ -10,6 +10,7 @@ interface pgn_job_if;
   logic [PROGRAM_SLOTS-1:0][EPOCH_W-1:0] slot_epoch;
   logic [      EPOCH_W-1:0]              epoch;
   logic                                  epoch_start;
+  logic [PROGRAM_SLOTS-1:0]              slot_failed;
 
   modport command(
       output load_valid,
@@ -18,7 +19,8 @@ interface pgn_job_if;
       output load_data,
       output slot_epoch,
       output epoch,
-      output epoch_start
+      output epoch_start,
+      output slot_failed
   );
 
   modport listener(
@@ -28,7 +30,8 @@ interface pgn_job_if;
       input load_data,
       input slot_epoch,
       input epoch,
-      input epoch_start
+      input epoch_start,
+      input slot_failed
   );
 
   modport monitor(
@@ -38,6 +41,7 @@ interface pgn_job_if;
       input load_data,
       input slot_epoch,
       input epoch,
-      input epoch_start
+      input epoch_start,
+      input slot_failed
   );
 endinterface
