@@ -101,6 +101,7 @@ and beside them ``mixed_models`` (a GCN, a GAT and a PNA job on the same graphs)
 the shipped size also sees every kind of job and a memory error (``TOP_SHIPPED_CHOSEN``
 in ``dv/top/top.mk``). The shipped-size cases themselves run GCN and GIN jobs.
 
+.. list-table::
    :header-rows: 1
    :widths: 24 56 20
 
@@ -133,6 +134,7 @@ Verilator reports for each run, start-up included, and the shipped size's are th
 times of the same cases in the last whole run, which ran every case on the shipped model
 with coverage on an otherwise idle machine.
 
+.. list-table::
    :header-rows: 1
    :widths: 40 20 20 20
 
@@ -225,6 +227,7 @@ model that ``make test`` builds splits the run's time as the table shows. The ru
 215 CPU seconds for 43,238 cycles (201 cycles per CPU second) on a machine that other
 work loaded about six times over.
 
+.. list-table::
    :header-rows: 1
    :widths: 70 30
 
@@ -270,6 +273,7 @@ command that ``make run/vl/gcn_single`` runs with four jobs, the kernel's share
 included. Its wall time (545 s, 1,067 s and 3,377 s) grew mostly with the load of the
 machine, which rose from about 10 to about 35 over the three builds.
 
+.. list-table::
    :header-rows: 1
    :widths: 40 20 20 20
 
@@ -304,6 +308,7 @@ about 1.7 times that of the same run in the last ``.ci/run`` (141.7 s without
 coverage). Both models were built by ``make vl-build/gcn_single VL_BUILD_JOBS=4``, and
 the memory is the one that Verilator reports as allocated.
 
+.. list-table::
    :header-rows: 1
    :widths: 28 24 24 24
 
@@ -422,6 +427,7 @@ unit testbenches had ended before it.
 The idle phases of the cases (interrupt timers, watchdog expiries) are set by the case
 generator and were left as they are, so every case checks what it checked before.
 
+.. list-table::
    :header-rows: 1
    :widths: 30 20 20 30
 
@@ -520,6 +526,7 @@ On the model with coverage, at seed 1 and with the command of ``run/vl/<case>``,
 cases ran in Verilator, two at a time on a machine loaded 20 to 30 times over. Only
 ``mpu_ops`` had run there since the slots were grouped.
 
+.. list-table::
    :header-rows: 1
    :widths: 30 20 20 30
 
@@ -633,6 +640,7 @@ GCN program
 The GCN program has six passes in three layer images, two GCN layers and a readout,
 so that all four pass kinds run.
 
+.. list-table::
    :header-rows: 1
    :widths: 12 22 66
 
@@ -673,6 +681,7 @@ layer reads node features *h* from one region, its home, and leaves its output i
 other, so the two regions swap roles from layer to layer (region 0 is the home of layer
 0). A layer runs these passes.
 
+.. list-table::
    :header-rows: 1
    :widths: 20 20 60
 
@@ -729,6 +738,7 @@ The GAT program runs five layers of four heads of 16 features, which is a hidden
 of 64. Each head is one chunk, so the scalar values of chunk *h* belong to head *h*. A
 layer takes five passes.
 
+.. list-table::
    :header-rows: 1
    :widths: 12 22 66
 
@@ -775,6 +785,7 @@ K-pieces of 64 inputs, one region each. Each piece is a GEMM pass that accumulat
 one running-sum region, so the sum is rounded once per piece, in the order of the table
 below. A layer takes fifteen passes, 30 in all, one below the limit of 31.
 
+.. list-table::
    :header-rows: 1
    :widths: 12 22 66
 
@@ -918,6 +929,7 @@ only in the bit-exact tests, where the overflow flag is compared.
 Testbench
 ---------
 
+.. list-table::
    :header-rows: 1
    :widths: 24 76
 
@@ -1048,6 +1060,7 @@ position ahead of the slowest active engine. In the last run (seed 1, in the
 simulator) the largest distance at a grant was 1, 2, 3, 4 and 6 positions at these
 leads.
 
+.. list-table::
    :header-rows: 1
    :widths: 18 62 20
 
@@ -1502,6 +1515,7 @@ The table gives the results of the last ``.ci/run``, at seed 1 in the simulator,
 ``make test`` still ran the top-level cases there. Only ``lead_zero`` also ran in
 Verilator. ``make test`` now runs all of them in Verilator only.
 
+.. list-table::
    :header-rows: 1
    :widths: 20 14 66
 
@@ -1551,6 +1565,7 @@ The tests below cover the checks, bus errors and watchdog expiries beyond the
 ``gcn_*`` error tests above. They run the GCN program (``fault_wdog_compute`` runs a
 two-layer program of its own).
 
+.. list-table::
    :header-rows: 1
    :widths: 18 62 20
 
@@ -1840,7 +1855,7 @@ and ``make run/sim/gin_tables``), both before and after the edge processor chang
 the next section. They were not run in Verilator.
 
 Reading of the slot fetch's end, wave_end and the flush drop
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Four mechanisms built after the review of the revision for closure were read against
 the interface specification: the edge processor's end of an ended wave's slot fetch and
@@ -1942,6 +1957,7 @@ properties in the form that holds at any number of engines (a waiting engine wit
 lead whose image is resident is granted in the cycle after one in which no engine made
 a new request).
 
+.. list-table::
    :header-rows: 1
    :widths: 18 30 40 12
 
@@ -2175,6 +2191,7 @@ window of 16 is not proved.
 
 Each proof fails when a one-line fault is planted in a copy of its cell or unit:
 
+.. list-table::
    :header-rows: 1
    :widths: 22 52 26
 
@@ -2447,6 +2464,7 @@ passing top-level runs (``gcn_window``, ``mpu_ops``, ``fault_wdog_load``,
 does) give the figures below, which ``dv/scripts/coverage_report.py`` printed. A whole ``make test`` with the top's coverage
 has not run, so ``make coverage`` has not yet counted every top-level case.
 
+.. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
@@ -2495,6 +2513,7 @@ The simulator runs the same covergroups but writes no coverage file. With
 TB_ARGS_gcn_single="+case=gcn_single +cover_report"``) a run prints the share of bins
 hit for each point at its end, once for every bound instance.
 
+.. list-table::
    :header-rows: 1
    :widths: 22 42 36
 
@@ -2595,6 +2614,7 @@ in Verilator of the section Coverage, the unit testbenches' files give all 18
 covergroups measured and 53 of their 200 bins missed, because most cases meant for
 those bins were not run. The table below shows those earlier runs.
 
+.. list-table::
    :header-rows: 1
    :widths: 22 44 34
 
@@ -2664,6 +2684,7 @@ measured in one run.
 
 The runs also count these cases themselves, outside the covergroups.
 
+.. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
@@ -2767,6 +2788,7 @@ The tables below were taken earlier on the separate pieces of work, with
 seed 1 in the simulator on a machine shared with synthesis and other builds, so their
 times are long by a factor of two to eight.
 
+.. list-table::
    :header-rows: 1
    :widths: 24 14 62
 
@@ -3006,6 +3028,7 @@ The fault tests below ran on a machine loaded about eight times over and short o
 memory, so their times are long by a large factor. Two runs killed for lack of memory
 were repeated.
 
+.. list-table::
    :header-rows: 1
    :widths: 24 14 62
 
@@ -3117,6 +3140,7 @@ the model of ``make test`` with ``VL_START`` on the command line of ``run/vl/<ca
 
 The first runs from X found two faults, both fixed:
 
+.. list-table::
    :header-rows: 1
    :widths: 30 70
 
@@ -3496,6 +3520,7 @@ run that the kernel or the simulator stopped for lack of memory, that passed its
 wall-clock limit, or that was still running when the sweep ended has no result and is
 listed as not run.
 
+.. list-table::
    :header-rows: 1
    :widths: 25 75
 
@@ -3591,6 +3616,7 @@ top-level cases are given from the Verilator runs of the last ``.ci/run``
 (``make test`` on an otherwise idle machine, with the same RTL and testbench), and were
 not run again.
 
+.. list-table::
    :header-rows: 1
    :widths: 32 12 14 14 14 14
 
