@@ -30,6 +30,11 @@ the memory image and the expected results of its case into ``build/top/vl/<case>
 ``build/top/sim/<case>``. The generator is seeded by the test's seed (``+seed``, 1
 unless the Makefile says otherwise), so a run can be repeated exactly. Every run prints
 its progress and ends with ``RESULT: PASS`` or ``RESULT: FAIL (<n> errors)``.
+``make test`` ends with the line ``test: N passed, M failed`` and fails when a run
+fails that ``dv/known_failing.txt`` does not list with its reason. ``make lint`` runs
+Verilator with ``-Wall`` and slang on the shipped file lists, and ``make elab`` runs the
+chip-rule lint of synthesis on the whole top. Both check the shipped size and two
+engines of two MPUs.
 
 All top-level cases at the shipped size share one Verilator build of ``tb_top`` in
 ``build/vl/tb_top``, and all cases on the reduced top share one in
@@ -92,6 +97,10 @@ performance targets) are listed in ``SHIPPED_SIZE_CASES`` in ``dv/model/gen_case
 At another size the generator refuses them with a message that names the size they
 need, and the run fails. The list was drawn from what the cases check. Every other case
 passed on two engines of two MPUs in Verilator at seed 1, so none was added to it.
+
+``MPUS`` takes 2, 4 or 8, not every count from 2 to 8, because the scatter picks a
+node's MPU from the low bits of the node's number. The top stops elaboration with a
+message for any other count.
 
 ``make test`` runs every case that the list leaves out on the reduced top, as
 ``small_<case>`` (``TOP_SMALL_VL_TESTS``), with the case's own arguments but the
@@ -180,6 +189,8 @@ The cycles are those of ``PERF_CYCLES`` and the CPU seconds those that Verilator
 for the run, start-up included. The same ``gcn_window`` job took 41,204 cycles at the
 shipped size (``make run/sim/size_shipped_gcn_window``), and ``size_compare`` found the
 61,328 bytes that both runs wrote (977 write beats each, in 959 words) identical.
+The reduced top ran the same job at 2,050 cycles per CPU second
+(``make run/vl/size_small_gcn_window``).
 
 In the simulator, ``make run/sim/gcn_single TOP_ENGINES=2 TOP_MPUS=2`` passed at seed 1
 (15,398 cycles in 35 s of wall time). After the change to the testbench, ``gcn_single``,
@@ -414,8 +425,7 @@ speed`_). Both figures are computed from the run times above, not measured, beca
 puts ``LOG``, ``RECIP`` and ``SQRT`` into a message sequence, which only two shipped-size
 cases did before, so the shipped model is built without coverage and coverage comes
 from the reduced model's runs and the unit testbenches alone. The lines that only the
-shipped-size cases reach count as missed (see `Coverage`_). The README gives the time
-of the last ``.ci/run``.
+shipped-size cases reach count as missed (see `Coverage`_).
 
 The last ``.ci/run`` ran ``make test`` whole in this shape, with the shipped model
 without coverage, and took 36 minutes of its 2,765 s. The two models of the top were
@@ -423,6 +433,28 @@ built in 20 minutes, because for their first 18 minutes two layout jobs of the l
 priority took as large a share of the cores as the run. The shipped model's runs then
 started at once and ``lead_mid_job`` ended last (968 s). The reduced top's runs and the
 unit testbenches had ended before it.
+
+That ``.ci/run``, on a clean clone with an empty HOME on 8 cores, passed in 2,765 s
+(46 minutes) at the design as it stands but for documents, against an aim of about 30
+minutes and against 5,777 s before, when every top-level case ran on the shipped model
+with coverage. Lint and elaboration took 4 minutes, ``make test`` 36, ``make coverage``
+1, ``make formal`` 3 and ``make mutants`` 5. ``make test`` gave 120 passed, 0 failed and
+0 known failing: every unit testbench in both simulators, 65 top-level cases on the
+reduced top and 9 on the shipped model in Verilator, and the Python checks. The builds
+of the two models took 20 minutes against about 12 on the idle machine before, because
+two layout jobs of the lowest priority took a share of the cores equal to the run's for
+the first 18 minutes. ``make coverage`` gave the figures of `Coverage`_, ``make formal``
+proved its 19 tasks, and ``make mutants`` killed 28 of its 30 rows with 2 waived and
+none surviving (see `Mutants`_).
+
+On a machine shared with other work, three runs at a time, the 64 reduced-top runs
+(``make run/vl/small_<case>``) took 30 minutes of wall time and 2,699 CPU seconds, and
+the unit testbenches and the Python checks 41 minutes and 3,610 CPU seconds.
+
+A shorter ``make test`` needs the shipped-size cases shortened or moved to the reduced
+top. Their watchdog expiries and the barrier comparisons of ``lead_mid_job`` are set by
+the case generator, and their checks of timing do not allow the reduced top today. Most
+of a shipped-size run goes to the eight engines' logic (see `Verilator speed`_).
 
 The idle phases of the cases (interrupt timers, watchdog expiries) are set by the case
 generator and were left as they are, so every case checks what it checked before.
@@ -571,11 +603,12 @@ cases ran in Verilator, two at a time on a machine loaded 20 to 30 times over. O
      - 160 s
      - passes
 
-Both failures come from release gaps that were measured in the simulator (see the
-README's known issues). A run that fails stops before Verilator reports its CPU time.
-The other cases that did not run in Verilator before (``make test`` ran 28 short ones
-there) have not been run in it. These runs took 127 to 165 cycles per CPU second,
-against 132 for ``gcn_window`` beside the model without coverage.
+Both failures came from release gaps that were measured in the simulator (see `Aimed
+watchdog cases`_), and both cases have passed in Verilator since. A run that fails stops
+before Verilator reports its CPU time. The other cases that had not run in Verilator
+before (``make test`` ran 28 short ones there) were not run in it then. These runs took
+127 to 165 cycles per CPU second, against 132 for ``gcn_window`` beside the model
+without coverage.
 
 The float64 check and the model check are Python tests. ``make run/py/gcn_float`` and
 ``make run/py/model_check`` run them, and ``make test`` runs them too.
@@ -1080,10 +1113,8 @@ leads.
        a new job, and a full completion ring. ``BARRIER_LEAD`` must hold a written 0 as
        1, drop the bits above [3:0], honour its byte strobes, and return to its reset
        value after the reset in traffic.
-     - passed before the ``BARRIER_LEAD`` checks were added. It fails on this design,
-       which has no such register, and is listed in ``dv/known_failing.txt``. A run at
-       seed 1 gave 24 errors, all on 0x094, up to the error-log checks at about cycle
-       17,300, where it reached its limit of 900 s on the loaded machine
+     - passes (``run/vl``, two engines of two MPUs, in the last ``.ci/run``). Before
+       the design had ``BARRIER_LEAD``, a run at seed 1 gave 24 errors, all on 0x094
    * - ``gcn_single``
      - One graph with a graph-level and a node-level output.
      - passes (``run/sim``)
@@ -1381,7 +1412,7 @@ leads.
        edges, and molecules of 1 to 40 nodes), so the slowest engine must be granted at
        every layer. The register is read again while the job runs and after it. Every
        graph must be bit-exact.
-     - fails on this design, see below
+     - passes, see `Barrier lead, slot fetch and held fill cases`_
    * - ``lead_slot_wait``
      - Three node-level GCN jobs submitted at once. The first has layer images of 512
        and 300 tiles and 12 molecules, and the second images of 300 and 100 tiles and
@@ -1399,11 +1430,11 @@ leads.
        completed. Every graph must be bit-exact in each run and equal, word for word,
        to its first run. The counters are read after each job, so that the run prints
        the barrier idle time at each lead.
-     - fails on this design, see below
+     - passes, see `Barrier lead, slot fetch and held fill cases`_
    * - ``lead_identical_gat``
      - The same for GAT on molecules of 1 to 64 nodes and a random graph of 40 nodes
        and 300 edges.
-     - fails on this design, see below
+     - passes, see `Barrier lead, slot fetch and held fill cases`_
    * - ``lead_mid_job``
      - The same GIN job four times, each with a new generation so that each starts
        with a cold cache, on two molecules of 64 nodes and 26 of one to three nodes.
@@ -1413,7 +1444,7 @@ leads.
        therefore run at 1 and the second and third at 15. ``BARRIER_IDLE`` over each
        of the first and fourth jobs must exceed twice its count over each of the
        second and third, see below.
-     - fails on this design, see below
+     - passes, see `Barrier lead, slot fetch and held fill cases`_
    * - ``lead_faults``
      - At lead 15, a two-node graph that declares every slot runs the two-layer
        program of ``fault_wdog_compute``, and the first read of its layer 1 edge row
@@ -1426,7 +1457,7 @@ leads.
        bit, the malformed ones ``COL_RANGE`` and ``ROWPTR_END``, at most one other graph
        (a partner of the held graph) may expire, and every other graph must be
        bit-exact.
-     - fails on this design, see below
+     - passes, see `Barrier lead, slot fetch and held fill cases`_
    * - ``wave_end_fetch``
      - A graph of two nodes and two edges runs the program of ``fault_wdog_compute``.
        Its first edge takes slot 0 with an edge row whose first read never returns,
@@ -1451,7 +1482,7 @@ leads.
        after the first ``WATCHDOG`` record, which follows the first expiry, must not
        carry it, and at least eight graphs must start that late. Every graph without
        ``WATCHDOG`` must be bit-exact.
-     - did not finish, listed in ``dv/known_failing.txt``, see below
+     - passes, see `Barrier lead, slot fetch and held fill cases`_
    * - ``gcn_float``
      - The float64 check above.
      - passes
@@ -1511,9 +1542,14 @@ that started earlier may have merged into the held fill and may expire. The case
 the rule of the interface specification (section Watchdog) that an MSHR closes to new
 lookups as soon as one wave that waits on it has expired.
 
-The table gives the results of the last ``.ci/run``, at seed 1 in the simulator, whose
-``make test`` still ran the top-level cases there. Only ``lead_zero`` also ran in
-Verilator. ``make test`` now runs all of them in Verilator only.
+The table gives the results of an earlier ``.ci/run``, at seed 1 in the simulator, whose
+``make test`` still ran the top-level cases there. Each case also passed in Verilator at
+seed 1 from the default start state (``make run/vl/<case>``). ``make test`` now runs
+``lead_mid_job`` and ``mshr_held_fill`` on the shipped model and the others on the
+reduced top, in Verilator only, and ``make test-top-sim`` runs all of them in the
+simulator. From start-state seeds 11 and 23 in Verilator, the five ``lead_*`` cases
+outside ``SHIPPED_SIZE_CASES`` passed at two engines of two MPUs, and ``lead_mid_job``
+and ``mshr_held_fill`` at the shipped size (see `Initial state`_).
 
 .. list-table::
    :header-rows: 1
@@ -1830,15 +1866,15 @@ held MSHR must go idle, and every port must then hit the new table's entry with 
 On the previous design the phase failed in both simulators (seed 1). Port 1 merged into
 the held fill, waited on it, and got the old table's words.
 
-The README's known issues listed a second case, a fill closed by an expired wave that
-still has another waiter and the new fill of the same key, which both install in two
-ways of one set. Both read the same rows under one epoch, and a stale fill never
-installs, so both ways hold the same sum. The testbench's two-ways phase shows it. In a
-new epoch three other keys fill ways 0 to 2 of the key's set, ports 0 and 1 wait on the
-key's held fill, which takes way 3, and port 0's wave is killed. Port 2 then misses and
-its fill installs in way 0. After the release the closed fill installs in way 3, which a
-hit reads first, and all 8 lookups that follow must hit way 3 with the table's sum. They
-did, in both simulators, so the second install wastes a way and returns no wrong data.
+A second case is a fill closed by an expired wave that still has another waiter and the
+new fill of the same key, which both install in two ways of one set. Both read the same
+rows under one epoch, and a stale fill never installs, so both ways hold the same sum.
+The testbench's two-ways phase shows it. In a new epoch three other keys fill ways 0 to
+2 of the key's set, ports 0 and 1 wait on the key's held fill, which takes way 3, and
+port 0's wave is killed. Port 2 then misses and its fill installs in way 0. After the
+release the closed fill installs in way 3, which a hit reads first, and all 8 lookups
+that follow must hit way 3 with the table's sum. They did, in both simulators, so the
+second install wastes a way and returns no wrong data.
 
 The cache's proof checker and the formal harness close a stale fill in their model when
 its epoch is current, and assert that a lookup of the current epoch merges only into a
@@ -1909,6 +1945,10 @@ the cache, so the fill keeps taking lookups of other engines, whose waves then e
 No engine port carries the job's failure to a loading wave, so no unit testbench can
 show it, and no top-level case meets a layer-image error with a table read that never
 returns.
+The load watchdog of such a wave is at least 829,440 cycles at the reset memory term.
+Meanwhile the fill takes lookups of other engines (of a next job with the same tables),
+whose waves then wait on it and expire, although the interface specification (section
+Watchdog) has the engine stop waiting on an ended wave's lookups and the fill close.
 
 Performance run
 ~~~~~~~~~~~~~~~
@@ -1927,6 +1967,49 @@ engine, which sorts each cycle of a layer into MAC issue, weight-tile wait, full
 queue, feature read wait, GEMM setup, GEMM drain, routed pass, update-only pass, pass
 switch and barrier, and prints the counts at the end. It also counts useful against
 issued MACs and the cycles outside layers.
+
+Both targets run at the reset value of ``BARRIER_LEAD`` unless you give ``LEAD=N``,
+which writes the lead before the job (``make perf-gin-128 LEAD=1``). ``PERF_EVERY=N``
+prints the running barrier idle and utilization every N cycles, and ``BUILD=DIR`` keeps
+a run and its case files in a build folder of its own, so that runs at several leads can
+go side by side. ``gin_batch`` takes about 45 minutes in the simulator (2,736 s in the
+last whole run). A Verilator run would need hours, so the batch has no Verilator run and
+is not part of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Run
+     - GEMM MAC utilization
+     - Barrier idle
+     - Encoding-cache hits
+   * - ``gin_batch`` at the reset lead of 2, in-place program (``make perf-gin``, the
+       run in the last ``make test`` that still held the batch)
+     - 69.3%
+     - 11.4%
+     - 98.0%
+   * - ``gin_batch`` at lead 1, run before the lead was built, on the lock-step
+       barrier that lead 1 keeps
+     - 65.4%
+     - 16.3%
+     - 98.0%
+   * - The same with a batch-norm pass of its own
+     - 62.2%
+     - 11.9%
+     - 98.0%
+   * - ``gin_batch_128`` at lead 1 (``make perf-gin-128 LEAD=1``)
+     - 68.5%
+     - 12.3%
+     - 97.7%
+   * - ``gin_batch_128`` at lead 2 (``make perf-gin-128 LEAD=2``)
+     - 71.1%
+     - 9.0%
+     - 97.7%
+
+The targets are at least 65% utilization, under 15% barrier idle and at least 95% hits
+on the whole batch. The reset lead of 2 is the smallest that meets them, because lead 1
+left 16.3% barrier idle. Leads 3 and above were not measured on the whole batch.
 
 Formal proofs
 -------------
@@ -2381,6 +2464,23 @@ Epoch wrap and two installs of one key). A lookup of an older epoch may still me
 a stale fill of its own epoch, which is what it asked for. The units' older checkers
 were not compared with this list property by property.
 
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/table.tsv``, a deliberate one-line
+fault, to a copy of the tree and runs the unit testbench that the row names against it
+(``dv/mutants/README.rst``). The table holds 30 rows. Rows M01, M25 and M26 left it when
+their lines were gone, and a later draw added M31 to M33. The last ``.ci/run`` killed 28
+rows, with 2 waived and none surviving.
+
+M04 and M10 are waived as equivalent by reasoning from the code, not by an equivalence
+proof. M33 lets an early GEMM's upstream count reach the last chunk before its pass's
+route stage starts. It survived the engine sequencer testbench and ``gin_early_start``,
+because in every case run the route stage starts sooner than the GEMM's pipeline emits a
+row. The compute sequencer checker's property of that hold
+(``a_early_emit_waits_route``) kills it, not a functional failure, so the hazard itself
+has no test.
+
 Coverage
 --------
 
@@ -2439,6 +2539,8 @@ with other work. ``program_cover`` now hits the three bins on the reduced model,
 shipped model is built without coverage, which takes about 9 minutes off ``make test``
 by the schedule in `Time of make test`_. Those eight lines and twelve branches, and
 whatever else only the shipped-size cases reach, count as missed in ``make coverage``.
+Give ``TOP_SHIPPED_VL_COVERAGE='$(VL_COVERAGE)'`` to build the shipped model with
+coverage and count them too.
 
 The top's model counts no lines in the ALU slots' library (``dv/top/tb_top.vlt``). In
 the first top-level run with coverage the library's counters did not start from zero:
@@ -2678,9 +2780,14 @@ file, and so do its runs at seeds 2 to 4. Its run in the simulator at the shippe
 (``make run/sim/program_cover`` with ``+cover_report``, seed 1, 13,999 cycles) passes,
 and each of the three engines that ran a wave reports 9 of the 32 op and sequence
 pairs and 10 of the 20 aggregator and scaler pairs, which are the pairs that its
-program holds. No whole ``make test`` with ``program_cover`` has run yet, so that every
-bin is now hit follows from the last one and this case's own run, and has not been
-measured in one run.
+program holds.
+
+The last ``.ci/run``, with ``program_cover`` in ``make test``, hit every bin but the two
+excluded above. ``MIN``, ``NOP``, ``SHL``, ``SQRT``, ``LOG`` and ``RECIP`` in a message
+sequence, the min and standard deviation aggregators with each scalar value, and max
+with s2 and s3 come from ``program_cover`` alone, so a change to that case's program can
+leave them missed. The shipped model carries no coverage, so the cover points of the
+shipped-size cases are not counted.
 
 The runs also count these cases themselves, outside the covergroups.
 
@@ -4069,3 +4176,149 @@ counter line as in the last whole run (``make test``, start-state seed 1, on the
 RTL and testbench) or, for ``gcn_random1`` and ``mixed_models``, as in a run of this
 part from seed 1, and printed the same testbench lines with the same cycles
 (completions, error-log records and burst counts).
+
+
+Known issues in detail
+----------------------
+
+Lane-uniform table ops
+~~~~~~~~~~~~~~~~~~~~~~
+
+An MPU item whose sequence has a table op holds one of the 4 side-queue credits from its
+entry to its exit. A message sequence with one table op on a lane-uniform operand (GAT's
+exp per edge) therefore runs at 0.070 items a cycle on a star graph, not at one item a
+cycle. This was measured with a routed-testbench case on a star, with four ALU ops and a
+16-lane exponential per message.
+
+A function stage of 16 function units, which every item of such a pass went through,
+reached 1.000 items a cycle in the same case. It added 48,156 cells and 10,603 registers
+to each MPU (250,563 cells against 202,407, ``make synth-unit U=pgn_mpu``), which is
+about 3.1 M cells over the top's 64 MPUs or 14% of the whole top. It missed 2.5 ns by
+16 ps in the layout estimate and raised the simulator's memory for a top-level run from
+about 2.4 to 3.3 GB. The stage was taken out again for that cost, and its rate case went
+with it.
+
+Routed stage cost
+~~~~~~~~~~~~~~~~~
+
+The routed stage takes 86.0 cycles per chunk on the 40-node molecule
+(``make test-unit T=routed``, see the microarchitecture guide, section Route stage
+cost). This meets the review's cost bound of 115 cycles, but not the early estimate of
+about 1.5 *N* plus a small overhead, about 80 cycles for this graph.
+
+Slot-fetch fill errors
+~~~~~~~~~~~~~~~~~~~~~~
+
+A graph whose slot-fetch lookup fails is faulted two cycles after the failed answer
+reaches the edge processor's cache port, and the sequencer records the fault in that
+cycle, whether or not other lookups of the fetch are outstanding. The edge processor
+then drops the graph's other lookups for the rest of its wave and kills the fetch's
+lookup wave before the fetch reports done, so a late answer reaches no later fetch.
+
+The edge processor testbench (``make test-unit T=edge_proc``, seed 1) ends a fetch by
+its wave with one lookup held. It ends a fetch with one lookup of graph 0 failed and
+another held while graph 1 gets its slots in full, and it checks graph 0's error while a
+lookup of graph 1 is held. It passes in both simulators, and the second of these cases
+failed on the previous design. ``wave_end_fetch`` logs its graph with ``FILL_SLVERR`` 40
+cycles after the memory model releases the failed row in the simulator, and 42 cycles
+after it in Verilator (seed 1).
+
+A failed lookup of a node encoding still faults its graph only when the load ends. A
+load that also waits on a lookup that never returns therefore expires with
+``WATCHDOG``, as the interface specification (section Memory errors) states. No
+top-level case fails one graph's slot-fetch lookup while its partner still fetches.
+
+Aimed watchdog cases
+~~~~~~~~~~~~~~~~~~~~
+
+``wdog_compute_mid_chunk``, ``wdog_flush_contention`` and ``wdog_in_place`` place their
+expiries inside a pass. Each holds an edge row of a star until the watchdog probe has
+seen the star count its compute bound less a lead. No port can stall a wave inside a
+chunk, and the compute bound keeps a pass that is not stalled far from expiring. The
+release follows the star's own count, so it does not depend on the memory's random
+stream. Each released star must stop inside its pass, before the length that a
+reference copy of the star ran that pass to, and must carry its pass and layer in the
+detail word.
+
+The probe follows the compute sequencer's state encodings and the node count of its
+pass context, which are internal to the RTL. A change to either leaves the aims
+unreleased, and the cases then fail. The probe's count leaves out only the barrier's
+cycles, which is exact for a star alone on its engine. At every expiry seen, the wave
+left its pass when the probe's count stood 4 cycles past the bound. The stars are told
+apart by node count, which the generator keeps unique among the waves of a case, and the
+probe can read it only after a wave's first pass. ``wdog_in_place`` therefore runs a
+projecting layer before its GIN layer. No port shows whether the GEMM unit or the routed
+block held part of a chunk at the flush. In ``wdog_flush_contention`` no port shows
+either whether a GEMM, walker or loader read was queued at the flush, and the drop of
+such reads is shown only by the feature memory testbench and its checker.
+
+The in-place pass of ``wdog_in_place`` lasts only 72 to 84 cycles for its stars, so each
+lead is taken from the star's reference in the same run (the routed pass, half the
+in-place pass and a fixed 61 cycles, measured at seed 1 in the simulator). A change of
+the cycles between a release and the routed pass moves every expiry by the same amount,
+and the case then fails and must be aimed again. The stars stall for about 200,000
+cycles, so the case runs about 218,000 cycles, and at seed 3 on a loaded machine the
+simulator took 1,470 s of the case's limit of 1,800 s. ``wdog_compute_mid_chunk`` and
+``wdog_flush_contention`` passed at seeds 1 to 3 in the simulator and at seed 1 in
+Verilator, ``wdog_in_place`` at seeds 1 to 7 in the simulator and at seed 1 in
+Verilator, and ``wdog_late_fill_same_slot`` was run in the simulator only, at seeds 1
+to 3 (see `Results`_).
+
+``wdog_late_fill_same_slot`` cannot choose the engine or the wave context of a wave,
+because the specification does not say which one takes it. The case makes every engine
+load a new wave when the late fill returns, and its second half relies on wave contexts
+being reused lowest first, which no port shows.
+
+The tests compare the pass and layer of a ``WATCHDOG`` detail word for expiries in load
+and write-back, where both fields are zero, and for the released stars of the three
+aimed cases. The model does not know which pass a wave in compute had reached, so the
+other compute expiries are checked by their phase bit only.
+
+Responses that never return
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A cache fill that never returns keeps its MSHR for good once it is orphaned, so the
+cache runs on with one MSHR fewer for each such fill, while its way is freed. A fill that
+is closed to lookups because one waiter's wave expired keeps its MSHR in the same way.
+The specification would also allow the MSHR to be freed, since it fixes only the AXI ID,
+but the read's memory tag names the MSHR, so a late beat would reach the MSHR's next fill
+(microarchitecture guide, section Fault containment).
+
+A response that never returns to command-processor traffic (descriptors, programs,
+tables, layer images, status records and completion entries) stops the job for good, as
+the specification states. Only engine traffic is under a watchdog.
+
+A layer-image error can never meet a graph that is already writing back, because every
+graph needs every image of its job. The rule that such graphs finish normally is
+therefore not exercised at the top level.
+
+Descriptor and layer-image errors in the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level model expects ``DESC_BUS`` for a graph whose descriptor read fails. The
+specification lets such a graph carry ``WEIGHT_BUS`` instead when its job's image fails
+before the graph is recorded. No case makes both errors meet.
+
+Gather sum store
+~~~~~~~~~~~~~~~~
+
+Each gather keeps its sums in 30 register-file macros (240 per engine), which layout
+must place. ``pgn_ram_1r1w`` addresses a tile with the tile's own address width, so a
+shape with fewer words than its macro would read beyond the address port. The gather
+pads its stores to 32 words to avoid it.
+
+Host interface counters
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The performance counters of the host interface were rewritten as two 32-bit halves with
+a registered carry (synthesis guide, section Results). They have not been proved equal
+to the former design, because two attempts of the equivalence checker ran out of time.
+They rest on the host interface testbench (see `Tests`_) and the top-level register and
+interrupt cases.
+
+Independence of the unit testbenches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit testbench was written together with its unit, so a misreading of the
+specification that the two share is not caught there. Only the top-level model and
+tests were written from the specification alone, without the RTL.
