@@ -9,9 +9,11 @@ its revision for closure the cases marked CR, and a review of its revision for
 release the cases marked RL. A reading of the RTL against the interface specification,
 of the encoding cache's epochs and of mechanisms built after those reviews (the edge
 processor's end and drop of slot-fetch lookups, the sequencer's ``wave_end`` and the
-feature memory's drop of a flushed unit's requests), gave the cases marked BR. Each row
-gives the failing case, its severity, the fix, and the test or run that covers it. A cover marked *planned* has not been run
-yet, and the known issues in the README list it.
+feature memory's drop of a flushed unit's requests), gave the cases marked BR. The
+review of the revision for 1.0 gave the cases marked R1, which are listed in a section
+of their own. Each row gives the failing case, its severity, the fix, and the test or
+run that covers it. A cover marked *planned* has not been run yet, and the known issues
+in the README list it.
 
 .. list-table::
    :header-rows: 1
@@ -47,8 +49,7 @@ yet, and the known issues in the README list it.
      - high
      - The degree is clamped to at least 1 where it divides, and aggregators give zero
        on an empty neighbourhood.
-     - top-level ``gcn_empty`` (GCN) and ``pna_empty`` (PNA, which fails, see the
-       README)
+     - top-level ``gcn_empty`` (GCN) and ``pna_empty`` (PNA)
    * - DR-4
      - PNA at width 80 on 64 nodes needed three live matrices in two banks.
      - high
@@ -225,7 +226,7 @@ yet, and the known issues in the README list it.
        messages to one node, both parities in flight), routed testbench (every
        aggregator on 48 to 64 nodes, full sequences with table ops), ``make synth-unit
        U=pgn_routed`` with the MPUs and gathers built once (the cell budget and the
-       clock are still missed, see the README)
+       clock are still missed, see the synthesis guide, section Results)
    * - RR-1
      - On a star graph with a 16-lane table op in the message sequence, items entered
        one a cycle and the side queue in front of the function unit overflowed.
@@ -385,8 +386,9 @@ yet, and the known issues in the README list it.
        key both install in one set. Checked whether a later lookup can read the older
        copy with data of another generation or fill.
      - none found
-     - No fix. Both fills read the same rows under one epoch and a stale fill never
-       installs, so both ways hold the same sum, and one way is wasted until evicted.
+     - No fix at the time. Both fills read the same rows under one epoch and a stale
+       fill never installs, so both ways hold the same sum, and one way is wasted until
+       evicted. Raised again as R1-2.
      - encoding cache testbench, two-ways phase (the closed fill installs in the
        set's highest way, and all 8 later lookups hit it with the table's sum)
    * - BR-3
@@ -448,6 +450,84 @@ yet, and the known issues in the README list it.
        stays live, so the fill keeps taking lookups of other engines, whose waves then
        expire.
      - low (needs a layer-image error and a table read that never returns)
-     - None yet. The engine would need the job's failure for its loading waves.
-     - none. No engine port carries the failure to a loading wave, so no unit
-       testbench can show it, and no top-level case meets both errors.
+     - Fixed. The command processor sends each program slot's failed flag to the
+       engines, and an engine ends every queued or loading wave of a failed slot as it
+       ends a wave whose graphs are all recorded. The edge processor drops the wave's
+       slot fetch and load, and the wave's lookups are killed in the cache.
+     - *planned*: top-level ``fault_weight_loading`` and an engine sequencer testbench
+       case
+
+Review of the revision for 1.0
+------------------------------
+
+The revision for 1.0 ends the queued and loading waves of a failed job and computes
+lane-uniform table ops in a function stage of the MPU ring. Its review gave the cases
+below. The review also worked through a dispatch that meets the failed flag (the flag
+is a level, so the wave is still ended), the credits of looping items (the ring drains,
+so nothing deadlocks) and the clear of the flag when a slot is reused (the program load
+comes before any dispatch), and found no fault in them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - R1-1
+     - An engine faults a graph of a loading wave, for example on a bad column, and its
+       record is on its way when the job's layer image fails. The command processor's
+       sweep writes ``WEIGHT_BUS`` for the graph, and the engine's own record then
+       arrives, so the graph gets two records.
+     - high
+     - Exactly one record per graph, either the engine's code or ``WEIGHT_BUS``.
+       Engines report each graph of an ended wave once, and the record unit's sweep
+       covers only graphs that were never dispatched.
+     - *planned*: top-level ``fault_weight_record_meet``, a command processor
+       testbench case, ``make formal/cmd_dispatch``
+   * - R1-2
+     - A fill that was closed by a killed wave and the new fill of the same key both
+       install, so the key is held in two ways of one set. A hit encoder that ORs the
+       matching way numbers would read a third way. The lookup takes the highest
+       matching way, so BR-2 found no wrong data, but a way is wasted and the result
+       rests on that encoding.
+     - high
+     - A closed fill answers its own waiters and installs nothing. The cache checker
+       asserts that no key is held in two ways.
+     - *planned*: encoding cache testbench, two-ways phase (``phase_two_ways``), which
+       now expects one way, and top-level ``fault_weight_loading``
+   * - R1-3
+     - One function unit shared by the new function stage and the side queue loses a
+       lane or starves the side queue, because the stage cannot stall.
+     - high
+     - The stage has its own pipelined one-lane function unit and its own copy of the
+       tables.
+     - *planned*: a routed or MPU testbench pass with a lane-uniform message op and a
+       16-lane update op, bit-exact
+   * - R1-4
+     - An item that skips the function stage and one that went through it reach the
+       loop-back in the same cycle, and one of them is lost.
+     - high
+     - Every item of a pass that uses the stage goes through it, and the stage is
+       switched in or out only between passes, when the MPU is empty.
+     - *planned*: the MPU checker's assertion of one item per place at every merge,
+       and the mixed pass of R1-3
+   * - R1-5
+     - One item a cycle cannot be reached on a whole star graph, because each chunk
+       also costs the scatter's destination-piece loads.
+     - medium
+     - The rate is measured on a continuous stream into one MPU while its input queue
+       holds items. The GAT routed-stage cycles per chunk on the 40-node molecule are
+       reported beside those of a pass without table ops.
+     - *planned*: the MPU testbench's rate case and the routed testbench's report
+
+Mechanisms not reviewed
+-----------------------
+
+The in-place pass, the accumulating GEMM pass with its old-value reads, and the hold of
+an early GEMM's upstream count until its pass's route stage starts were built after the
+review of the revision for closure, and no review has worked through them. The early
+GEMM start, the written-chunk counts and the four edge-piece registers were worked
+through in that review, which found no failing case in them.
