@@ -434,18 +434,17 @@ priority took as large a share of the cores as the run. The shipped model's runs
 started at once and ``lead_mid_job`` ended last (968 s). The reduced top's runs and the
 unit testbenches had ended before it.
 
-That ``.ci/run``, on a clean clone with an empty HOME on 8 cores, passed in 2,765 s
-(46 minutes) at the design as it stands but for documents, against an aim of about 30
-minutes and against 5,777 s before, when every top-level case ran on the shipped model
-with coverage. Lint and elaboration took 4 minutes, ``make test`` 36, ``make coverage``
-1, ``make formal`` 3 and ``make mutants`` 5. ``make test`` gave 120 passed, 0 failed and
-0 known failing: every unit testbench in both simulators, 65 top-level cases on the
-reduced top and 9 on the shipped model in Verilator, and the Python checks. The builds
-of the two models took 20 minutes against about 12 on the idle machine before, because
-two layout jobs of the lowest priority took a share of the cores equal to the run's for
-the first 18 minutes. ``make coverage`` gave the figures of `Coverage`_, ``make formal``
-proved its 19 tasks, and ``make mutants`` killed 28 of its 30 rows with 2 waived and
-none surviving (see `Mutants`_).
+That ``.ci/run``, on a clean clone with an empty HOME on 8 cores, passed in 2,765 s (46
+minutes), against an aim of about 30 minutes and against 5,777 s before, when every
+top-level case ran on the shipped model with coverage. Lint and elaboration took 4
+minutes, ``make test`` 36, ``make coverage`` 1, ``make formal`` 3 and ``make mutants``
+5. ``make test`` gave 120 passed, 0 failed and 0 known failing: every unit testbench in
+both simulators, 65 top-level cases on the reduced top and 9 on the shipped model in
+Verilator, and the Python checks. The builds of the two models took 20 minutes against
+about 12 on the idle machine before, because two layout jobs of the lowest priority took
+a share of the cores equal to the run's for the first 18 minutes. ``make coverage`` gave
+the figures of `Coverage`_, ``make formal`` proved its 19 tasks, and ``make mutants``
+killed 28 of its 30 rows with 2 waived and none surviving (see `Mutants`_).
 
 On a machine shared with other work, three runs at a time, the 64 reduced-top runs
 (``make run/vl/small_<case>``) took 30 minutes of wall time and 2,699 CPU seconds, and
@@ -3112,7 +3111,8 @@ times are long by a factor of two to eight.
        At the reset lead of 2, and at lead 1 on the current design, not run to its end:
        both runs (``make perf-gin LEAD=2 PERF_EVERY=50000`` and ``LEAD=1``) had reached
        fewer than 50,000 cycles after 30 minutes on a machine loaded about six times
-       over, and were stopped.
+       over, and were stopped. The batch was later run to its end at the reset lead
+       inside ``make test``, while that target still held it (see `Performance run`_).
        The reference model generates this case in about 9 s of CPU on its own
        (``PGN_MODEL_WORKERS=1 python3 -B dv/model/gen_case.py gin_batch --seed 1``) and
        in about 18 s of wall time with its worker processes, on a loaded machine.
