@@ -112,7 +112,7 @@ The tools that run each step, and their versions, are listed in `tools/README.rs
 | First 128 graphs of the same batch, at lead 1 and at lead 2 | 68.5% and 71.1% utilization, 12.3% and 9.0% barrier idle, 97.7% hits at both | (no target on this subset) | `make perf-gin-128 LEAD=1`, `make perf-gin-128 LEAD=2` |
 | Line and branch coverage, unit testbenches and the 65 reduced-top runs of the last `make test` | 98.5% of lines and 98.4% of branches, every design file with procedural code measured | 90% of the RTL | `make coverage` after `make test` |
 | Cover points of the test plan, same runs | 198 of 200 bins hit, 2 excluded with their reasons, 0 missed | every bin hit | `make coverage` after `make test` |
-| Formal proofs at small sizes | 19 of 19 tasks proved without a bound | every property proved | `make formal` |
+| Formal proofs at small sizes | 19 of 19 tasks proved without a bound (each task with its sizes and environment in the verification guide, section Formal proofs) | every property proved | `make formal` |
 | Deliberate test bugs | 28 of 30 killed, 2 waived, none surviving | every row killed, at most two waived | `make mutants` |
 | Time of `.ci/run` on 8 cores, clean clone, empty HOME | 2,765 s (46 minutes), `make test` 36 minutes | about 30 minutes (aim) | `.ci/run` |
 | Host interface routed netlist, reset from unknown values | every control and register output known after reset | every control output known | `make gate-reset` |
