@@ -1,18 +1,4 @@
 // Layer barrier
-//
-// An engine's position in its job is the pair (wave round, layer). A wave that starts joins
-// the job's open round, the latest round any engine of the job has started, or opens the next
-// round when the engine's own last wave already belongs to the open round. Positions are
-// ordered by round, then layer, and a round follows the last layer of the round before it.
-// Each engine keeps its position as one number, the base of its round (round x layers) plus
-// its layer, so that the distance between two engines is a single subtraction.
-//
-// A request is granted when its image is resident and it is at most the job's lead ahead of
-// every active engine of the same job (one waiting or holding a grant). The active engine
-// with the lowest position is never blocked, and a granted engine never waits on the barrier
-// again before its layer_done, so the lowest engine always advances or leaves and no engine
-// that waits can hold back the engine it waits for. An engine between layers counts as
-// inactive, so a wave that ends early never keeps the others waiting.
 
 module pgn_cmd_barrier
   import pgn_pkg::*;
@@ -99,7 +85,9 @@ module pgn_cmd_barrier
     assign request_slot = req_prog_slot[engine];
     assign capture[engine] = (state[engine] == ENGINE_IDLE) && req_valid[engine];
 
-    // A new wave joins the open round, or opens the next one
+    // A new wave joins the job's open round, the latest that any engine of the job has
+    // started. It opens the next round when this engine's own last wave is already in the
+    // open round.
     always_comb begin
       if (req_layer[engine] != '0) begin
         capture_base[engine] = (slot[engine] == request_slot) ? base[engine] :
@@ -115,6 +103,8 @@ module pgn_cmd_barrier
 
     assign waiting[engine] = (state[engine] == ENGINE_WAIT);
     assign holding[engine] = (state[engine] == ENGINE_HOLD);
+
+    // An engine between layers is inactive, so a wave that ends early never holds the others
     assign active[engine] = waiting[engine] || holding[engine];
     assign image_ready[engine] = resident[slot[engine]][layer[engine]] || failed[slot[engine]];
 
@@ -124,7 +114,9 @@ module pgn_cmd_barrier
     assign round_next[engine] = (base[engine] == next_base[slot[engine]]);
   end
 
-  // Compare every pair of engines of the same job
+  // Compare every pair of engines of the same job. The lowest active engine is never
+  // blocked, and a granted engine does not ask again before its layer_done, so the lowest
+  // engine always advances and no waiting engine holds back the one it waits for.
   always_comb begin
     for (int unsigned engine = 0; engine < ENGINES; engine++) begin
       blocked[engine] = 1'b0;
@@ -150,7 +142,9 @@ module pgn_cmd_barrier
     end
   end
 
-  // The comparison is a cycle old, so a grant waits out a cycle after any new request
+  // Grant a request whose image is resident and that is at most the lead ahead of every
+  // active engine of its job. The comparison is a cycle old, so a grant waits out a cycle
+  // after any new request.
   always_comb begin
     for (int unsigned engine = 0; engine < ENGINES; engine++) begin
       grant_now[engine] = waiting[engine] && !blocked_q[engine] && ready_q[engine] && !captured_q;
@@ -197,6 +191,8 @@ module pgn_cmd_barrier
               slot[engine]     <= req_prog_slot[engine];
               layer[engine]    <= req_layer[engine];
               base[engine]     <= capture_base[engine];
+              // Keep the position as one number, the round's base (round x layers) plus
+              // the layer, so that two engines compare with one subtraction
               position[engine] <= capture_base[engine] + POSITION_W'(req_layer[engine]);
             end
           end
