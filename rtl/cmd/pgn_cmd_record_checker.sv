@@ -3,7 +3,9 @@
 module pgn_cmd_record_checker
   import pgn_pkg::*;
   import pgn_cmd_pkg::*;
-(
+#(
+    parameter int unsigned ENGINES = NUM_ENGINES
+) (
     input logic                          clk,
     input logic                          rst_n,
     input logic                          write_valid,
@@ -22,7 +24,18 @@ module pgn_cmd_record_checker
     input logic [       CTX_W-1:0]       stage_ctx,
     input logic                          job_push,
     input logic                          context_available,
-    input logic                          cq_push
+    input logic                          cq_push,
+
+    // Record counts and failed jobs
+    input job_entry_t                                 job_entry,
+    input logic        [        CTX_W-1:0]            context_tail,
+    input logic                                       write_completion,
+    input logic        [        CTX_W-1:0]            write_ctx,
+    input logic        [             31:0]            write_graph,
+    input logic        [      ENGINES-1:0]            done_valid,
+    input graph_done_t [      ENGINES-1:0]            done,
+    input logic        [PROGRAM_SLOTS-1:0][CTX_W-1:0] slot_context,
+    input logic        [ JOB_CONTEXTS-1:0]            context_weight_failed
 );
 
   a_write_held :
@@ -58,9 +71,71 @@ module pgn_cmd_record_checker
   a_push_pulse :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) cq_push |=> !cq_push);
 
+  // An engine reports WEIGHT_BUS only for a job whose image failed
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
+    a_weight_bus_failed :
+    assert property (@(posedge clk) disable iff ($sampled(
+        !rst_n
+    )) done_valid[engine] && done[engine].code ==
+        ERR_WEIGHT_BUS |-> context_weight_failed[slot_context[done[engine].prog_slot]]);
+  end
+
+  // Status records written for each job context, and the graphs they name
+  int unsigned graph_count[JOB_CONTEXTS];
+  int unsigned written    [JOB_CONTEXTS];
+  bit          recorded   [JOB_CONTEXTS] [int unsigned];
+  logic        write_take;
+  logic        record_new;
+  logic        count_met;
+
+  assign write_take = write_valid && write_ready;
+
+  always_comb begin
+    record_new = (write_graph < graph_count[write_ctx]) && !recorded[write_ctx].exists(write_graph);
+    count_met = (written[write_ctx] == graph_count[write_ctx]);
+  end
+
+  // Step the counts with blocking assignments, because a context can complete and be
+  // pushed again in one cycle
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int ctx = 0; ctx < JOB_CONTEXTS; ctx++) begin
+        graph_count[ctx] = 0;
+        written[ctx]     = 0;
+        recorded[ctx].delete();
+      end
+    end else begin
+      if (write_take && !write_completion) begin
+        recorded[write_ctx][write_graph] = 1'b1;
+        written[write_ctx]++;
+      end
+      if (job_push) begin
+        graph_count[context_tail] = job_entry.accepted ? job_entry.graph_count : 0;
+        written[context_tail] = 0;
+        recorded[context_tail].delete();
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // At most one record for each graph of a job, and the completion entry only once the
+  // job has one for every graph
+  a_record_once :
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) write_take && !write_completion |-> record_new);
+
+  a_completion_count :
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) write_take && write_completion |-> count_met);
+
 endmodule
 
-bind pgn_cmd_record pgn_cmd_record_checker u_checker (
+bind pgn_cmd_record pgn_cmd_record_checker #(
+    .ENGINES(ENGINES)
+) u_checker (
     .clk(clk),
     .rst_n(rst_n),
     .write_valid(write_valid),
@@ -79,5 +154,14 @@ bind pgn_cmd_record pgn_cmd_record_checker u_checker (
     .stage_ctx(stage_record.ctx),
     .job_push(job_push),
     .context_available(context_available),
-    .cq_push(cq_push)
+    .cq_push(cq_push),
+    .job_entry(job_entry),
+    .context_tail(context_tail),
+    .write_completion(tag_table[write_tag[WRITE_TAG_W-1:0]].completion),
+    .write_ctx(tag_table[write_tag[WRITE_TAG_W-1:0]].ctx),
+    .write_graph(tag_table[write_tag[WRITE_TAG_W-1:0]].graph_index),
+    .done_valid(done_valid),
+    .done(done),
+    .slot_context(slot_context),
+    .context_weight_failed(context_weight_failed)
 );
