@@ -33,6 +33,7 @@ module fv_cmd_dispatch
     input logic [  ENGINES-1:0] engine_ready,
     input logic [  ENGINES-1:0] engine_go,
     input logic [  ENGINES-1:0] engine_failed,
+    input logic [  ENGINES-1:0] engine_weight,
     input logic                 write_ready,
     input logic                 data_ready,
     input logic                 write_done,
@@ -307,6 +308,23 @@ module fv_cmd_dispatch
     end
   end
 
+  // Failed flags of the program slots, set by an image failure and cleared by the next job
+  // of the slot. An engine may report WEIGHT_BUS for a slot whose flag is set.
+  logic [PROGRAM_SLOTS-1:0] slot_failed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_failed <= '0;
+    end else begin
+      if (weight_fail) begin
+        slot_failed[weight_fail_slot] <= 1'b1;
+      end
+      if (job_push && job_accepted) begin
+        slot_failed[job_slot] <= 1'b0;
+      end
+    end
+  end
+
   // Engines take a wave when idle and finish its graphs in order, after any delay
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
     assign wave_ready[engine] = engine_ready[engine] && !engine_busy[engine];
@@ -318,6 +336,9 @@ module fv_cmd_dispatch
       done[engine].graph_index = 32'(engine_valid[engine][0] ? engine_index[engine][0] :
                                                                engine_index[engine][1]);
       done[engine].code = engine_failed[engine] ? ERR_NODE_COUNT : ERR_NONE;
+      if (engine_weight[engine] && slot_failed[engine_slot[engine]]) begin
+        done[engine].code = ERR_WEIGHT_BUS;
+      end
     end
 
     always_ff @(posedge clk) begin

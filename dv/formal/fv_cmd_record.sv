@@ -32,6 +32,7 @@ module fv_cmd_record
     input logic [  ENGINES-1:0]             done_slot_in,
     input logic [  ENGINES-1:0][IndexW-1:0] done_index,
     input logic [  ENGINES-1:0]             done_failed,
+    input logic [  ENGINES-1:0]             done_weight,
     input logic                             write_ready,
     input logic                             data_ready,
     input logic                             write_done,
@@ -49,29 +50,46 @@ module fv_cmd_record
   // write lies below it
   localparam int unsigned MarkBit = BaseW + 1;
 
-  logic                          context_available;
-  logic        [      CTX_W-1:0] context_next;
-  logic                          busy;
-  job_entry_t                    job_entry;
-  record_t                       front_record;
-  graph_done_t [    ENGINES-1:0] done;
-  logic                          front_ready;
-  logic        [    ENGINES-1:0] done_ready;
-  logic                          done_taken;
-  logic                          done_slot;
-  logic                          write_valid;
-  logic        [BEAT_ADDR_W-1:0] write_addr;
-  logic        [  MEM_TAG_W-1:0] write_tag;
-  logic                          data_valid;
-  logic        [     WORD_W-1:0] data;
-  logic        [     STRB_W-1:0] data_strb;
-  logic                          cq_push;
-  logic                          job_event;
-  logic                          graph_event;
-  logic                          errlog_valid;
-  errlog_t                       errlog;
+  logic                            context_available;
+  logic        [        CTX_W-1:0] context_next;
+  logic                            busy;
+  job_entry_t                      job_entry;
+  record_t                         front_record;
+  graph_done_t [      ENGINES-1:0] done;
+  logic                            front_ready;
+  logic        [      ENGINES-1:0] done_ready;
+  logic                            done_taken;
+  logic                            done_slot;
+  logic                            write_valid;
+  logic        [  BEAT_ADDR_W-1:0] write_addr;
+  logic        [    MEM_TAG_W-1:0] write_tag;
+  logic                            data_valid;
+  logic        [       WORD_W-1:0] data;
+  logic        [       STRB_W-1:0] data_strb;
+  logic                            cq_push;
+  logic                            job_event;
+  logic                            graph_event;
+  logic                            errlog_valid;
+  errlog_t                         errlog;
   // Starts low in a proof, and the first reset sets it
-  logic                          started = 1'b0;
+  logic                            started = 1'b0;
+
+  // Failed flags of the program slots, set by an image failure and cleared by the next job
+  // of the slot. An engine may report WEIGHT_BUS for a slot whose flag is set.
+  logic        [PROGRAM_SLOTS-1:0] slot_failed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_failed <= '0;
+    end else begin
+      if (weight_fail) begin
+        slot_failed[weight_fail_slot] <= 1'b1;
+      end
+      if (job_push && job_accepted) begin
+        slot_failed[job_slot] <= 1'b0;
+      end
+    end
+  end
 
   // Widen the inputs with zeros, so the solver sees the unused upper bits as constants
   always_comb begin
@@ -90,6 +108,9 @@ module fv_cmd_record
       done[engine].prog_slot   = done_slot_in[engine];
       done[engine].graph_index = 32'(done_index[engine]);
       done[engine].code        = done_failed[engine] ? ERR_NODE_COUNT : ERR_NONE;
+      if (done_weight[engine] && slot_failed[done_slot_in[engine]]) begin
+        done[engine].code = ERR_WEIGHT_BUS;
+      end
     end
   end
 
