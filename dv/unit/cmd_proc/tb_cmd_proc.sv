@@ -11,6 +11,7 @@ module tb_cmd_proc;
   localparam int Ring1Size = 4;
   localparam int CqSize = 4;
   localparam logic [31:0] NoGraph = '1;
+  localparam int ClockPeriod = 10;
 
   // Job faults
   localparam int FaultNone = 0;
@@ -61,6 +62,8 @@ module tb_cmd_proc;
     int          desc_latency;
     int          image_latency;
     bit          status_write_error;
+    int          load_cycles;
+    int          timed_offset;
   } job_options_t;
 
   logic clk = 1'b0;
@@ -182,6 +185,15 @@ module tb_cmd_proc;
   logic [Engines-1:0][LAYER_W-1:0] engine_request_layer;
   logic [Engines-1:0] engine_layer_done;
 
+  // Look a cycle ahead at the end of a failed image load, from the weight buffer's last
+  // beat, so that an engine model can time a fault a cycle before the failure
+  logic image_fail_ahead;
+  logic [BEAT_ADDR_W-1:0] image_fail_addr;
+  assign image_fail_ahead = u_weight_buf.write_valid &&
+      (u_weight_buf.written_beats + 1'b1 == u_weight_buf.load_beats) &&
+      (u_weight_buf.worst_resp == RESP_SLVERR || u_weight_buf.worst_resp == RESP_DECERR);
+  assign image_fail_addr = u_weight_buf.load_addr;
+
   for (genvar engine = 0; engine < Engines; engine++) begin : g_engine
     assign engine_idle[engine] = dispatch[engine].idle;
     assign engine_waiting[engine] = dispatch[engine].barrier_idle;
@@ -201,7 +213,9 @@ module tb_cmd_proc;
         .dispatch(dispatch[engine]),
         .barrier(barrier[engine]),
         .job(job),
-        .wtile(wtile[engine])
+        .wtile(wtile[engine]),
+        .image_fail_ahead(image_fail_ahead),
+        .image_fail_addr(image_fail_addr)
     );
   end
 
@@ -333,6 +347,8 @@ module tb_cmd_proc;
     options.desc_latency = 0;
     options.image_latency = 0;
     options.status_write_error = 1'b0;
+    options.load_cycles = 0;
+    options.timed_offset = NO_TIMED_FAULT;
     return options;
   endfunction
 
@@ -408,6 +424,15 @@ module tb_cmd_proc;
     plan.poison_passes = 1'b0;
     plan.poison_table = 1'b0;
     plan.abandoned = 1'b0;
+    plan.fail_beat = 0;
+    plan.fail_time = -1;
+    plan.load_cycles = 0;
+    plan.timed_offset = NO_TIMED_FAULT;
+    plan.timed_graph = -1;
+    plan.timed_time = -1;
+    plan.strict_codes = 1'b0;
+    plan.weight_bus_engines = 0;
+    plan.timed_engine = -1;
     return plan;
   endfunction
 
@@ -429,6 +454,8 @@ module tb_cmd_proc;
     graph.record_code = ERR_NONE;
     graph.record_overflow = 1'b0;
     graph.ended = 1'b0;
+    graph.done_code = ERR_NONE;
+    graph.done_detail = '0;
     return graph;
   endfunction
 
@@ -457,6 +484,9 @@ module tb_cmd_proc;
     plan.graph_count = (options.job_fault == FaultEmpty) ? 0 : options.graph_count;
     plan.output_stride = 32'(options.stride_beats * BEAT_BYTES);
     plan.weight_fail_layer = options.weight_fail_layer;
+    plan.load_cycles = options.load_cycles;
+    plan.timed_offset = options.timed_offset;
+    plan.strict_codes = (options.timed_offset != NO_TIMED_FAULT);
     plan.first_graph = graphs.size();
     width_limit = 32 * options.wpn;
 
@@ -549,6 +579,7 @@ module tb_cmd_proc;
           image_owner[first+beat_t'(beat)] = job_index;
         end
         if (layer == options.weight_fail_layer) begin
+          plan.fail_beat = first;
           add_region(first + beat_t'(16 * tiles / 2), first + beat_t'(16 * tiles / 2), RESP_SLVERR,
                      1'b0, 0);
         end
@@ -1144,6 +1175,14 @@ module tb_cmd_proc;
       fail($sformatf("graph %0d reported by engine %0d out of turn", graph_id, entry.engine));
     end
     graphs[graph_id].reported = 1'b1;
+    graphs[graph_id].done_code = entry.done.code;
+    graphs[graph_id].done_detail = entry.done.detail;
+    if (entry.done.code == ERR_WEIGHT_BUS) begin
+      jobs[graphs[graph_id].job].weight_bus_engines |= 1 << entry.engine;
+    end
+    if (graph_id == jobs[graphs[graph_id].job].timed_graph) begin
+      jobs[graphs[graph_id].job].timed_engine = entry.engine;
+    end
   endfunction
 
   // Expected code of a graph of a job that ran to the end
@@ -1209,6 +1248,22 @@ module tb_cmd_proc;
       fail($sformatf(
            "job %0d graph %0d: code 0x%0h, expected 0x%0h", job_index, index, record.code, expected
            ));
+    end
+    if (jobs[job_index].strict_codes) begin
+      if (graph_id == jobs[job_index].timed_graph) begin
+        if (record.code != graphs[graph_id].engine_code) begin
+          fail($sformatf(
+               "job %0d graph %0d: code 0x%0h, its engine's fault 0x%0h",
+               job_index,
+               index,
+               record.code,
+               graphs[graph_id].engine_code
+               ));
+        end
+      end else if (record.code != ERR_WEIGHT_BUS) begin
+        fail($sformatf(
+             "job %0d graph %0d: code 0x%0h, expected WEIGHT_BUS", job_index, index, record.code));
+      end
     end
     if (!graphs[graph_id].read) begin
       cover_unread_records++;
@@ -1367,6 +1422,7 @@ module tb_cmd_proc;
   // Snapshot of a job when one of its images fails to load
   function automatic void weight_failure(int job_index);
     jobs[job_index].failure_seen = 1'b1;
+    jobs[job_index].fail_time = $time;
     jobs[job_index].failed_early = (jobs[job_index].records_written == 0) &&
         !jobs[job_index].any_dispatched;
     for (int index = 0; index < jobs[job_index].graph_count; index++) begin
@@ -1710,6 +1766,80 @@ module tb_cmd_proc;
 
   int first_batch[$];
   int batch[$];
+  int timed_jobs[$];
+
+  // The timed fault went out at its offset from the failure, and other engines ended
+  // their loading waves of the job
+  function automatic void check_timed_fault(int job_index);
+    int offset;
+    int others;
+    int swept;
+    if (jobs[job_index].timed_graph < 0) begin
+      fail($sformatf("job %0d: no wave of the job took the timed fault", job_index));
+      return;
+    end
+    if (jobs[job_index].timed_time < 0 || jobs[job_index].fail_time < 0) begin
+      fail($sformatf("job %0d: timed fault or image failure not seen", job_index));
+      return;
+    end
+    offset = int'((jobs[job_index].timed_time - jobs[job_index].fail_time) / ClockPeriod);
+    others = $countones(jobs[job_index].weight_bus_engines & ~(1 << jobs[job_index].timed_engine));
+    swept  = 0;
+    for (int index = 0; index < jobs[job_index].graph_count; index++) begin
+      if (!graphs[jobs[job_index].first_graph+index].dispatched) swept++;
+    end
+    $display("  job %0d: fault of graph %0d sent by engine %0d at %0d cycles from the failure,",
+             job_index, graphs[jobs[job_index].timed_graph].index, jobs[job_index].timed_engine,
+             offset);
+    $display("    WEIGHT_BUS from %0d other engines, %0d of %0d graphs never dispatched", others,
+             swept, jobs[job_index].graph_count);
+    if (offset != jobs[job_index].timed_offset) begin
+      fail($sformatf(
+           "job %0d: timed fault sent at %0d cycles from the failure, planned %0d",
+           job_index,
+           offset,
+           jobs[job_index].timed_offset
+           ));
+    end
+    if (others < 2) begin
+      fail($sformatf(
+           "job %0d: %0d other engines ended loading waves, expected at least 2", job_index, others
+           ));
+    end
+  endfunction
+
+  // The detail of a WEIGHT_BUS entry names the failed image, and an engine's fault keeps
+  // the detail its engine sent
+  function automatic void check_errlog_detail(errlog_t entry);
+    foreach (jobs[job_index]) begin
+      int graph_id;
+      if (jobs[job_index].job_id != entry.job_id || jobs[job_index].abandoned) continue;
+      if (entry.code == ERR_WEIGHT_BUS) begin
+        if (entry.detail != 32'(jobs[job_index].fail_beat)) begin
+          fail($sformatf(
+               "job %0d graph 0x%0h: WEIGHT_BUS detail 0x%0h, image at 0x%0h",
+               job_index,
+               entry.graph_index,
+               entry.detail,
+               32'(jobs[job_index].fail_beat)
+               ));
+        end
+      end else if (entry.graph_index != NoGraph && entry.source != SRC_COMMAND &&
+                   int'(entry.graph_index) < jobs[job_index].graph_count) begin
+        graph_id = jobs[job_index].first_graph + int'(entry.graph_index);
+        if (graphs[graph_id].reported && graphs[graph_id].done_code == entry.code &&
+            entry.detail != graphs[graph_id].done_detail) begin
+          fail($sformatf(
+               "job %0d graph %0d: detail 0x%0h, its engine sent 0x%0h",
+               job_index,
+               entry.graph_index,
+               entry.detail,
+               graphs[graph_id].done_detail
+               ));
+        end
+      end
+    end
+  endfunction
 
   initial begin
     job_options_t options;
@@ -1820,6 +1950,28 @@ module tb_cmd_proc;
     batch.push_back(make_job(options));
     foreach (batch[position]) post_job(batch[position]);
     wait_jobs(4 + 16 + 15 + 3, 150000);
+
+    // An engine's own fault sent a cycle before, in and a cycle after the cycle that its
+    // job's image fails, while the other engines hold loading waves of the job
+    $display("phase 3b: an engine fault at the image failure");
+    timed_jobs.delete();
+    for (int offset = -1; offset <= 1; offset++) begin
+      int done_before;
+      done_before = cq_pushes;
+      options = default_options(0, 40);
+      options.layers = 2;
+      options.tiles = 4;
+      options.stride_beats = 64;
+      options.weight_fail_layer = 0;
+      options.image_latency = 1500;
+      options.load_cycles = 30000;
+      options.timed_offset = offset;
+      options.generation = 32'd11;
+      timed_jobs.push_back(make_job(options));
+      post_job(timed_jobs[timed_jobs.size()-1]);
+      wait_jobs(done_before + 1, 40000);
+    end
+    foreach (timed_jobs[position]) check_timed_fault(timed_jobs[position]);
 
     // Reset under traffic, then a doorbell that is there in the first cycle after reset
     $display("phase 4: reset under traffic");
@@ -2001,6 +2153,7 @@ module tb_cmd_proc;
       if (observed_errlog[position].code == ERR_DESC_BUS) begin
         check_desc_detail(observed_errlog[position]);
       end
+      check_errlog_detail(observed_errlog[position]);
     end
     foreach (expected_errlog[key]) begin
       // A reset may drop the log entries of a job it abandoned
@@ -2056,6 +2209,11 @@ module tb_cmd_proc;
     if (cover_unread_records == 0) fail("no record for a graph whose descriptor was never read");
     if (cover_status_write_errors == 0) fail("no status record write failed");
     if (cover_barrier_waits == 0) fail("no engine waited at the barrier");
+    $display("  waves ended by a failed slot: %0d queued, %0d loading", queued_waves_ended,
+             loading_waves_ended);
+    if (queued_waves_ended == 0 || loading_waves_ended == 0) begin
+      fail("no queued or no loading wave ended by a failed slot");
+    end
     foreach (LeadsTested[index]) begin
       int lead;
       lead = LeadsTested[index];

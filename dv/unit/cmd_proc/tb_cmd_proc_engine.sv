@@ -11,7 +11,11 @@ module tb_cmd_proc_engine
           pgn_dispatch_if.engine dispatch,
           pgn_barrier_if.engine  barrier,
           pgn_job_if.listener    job,
-          pgn_wtile_if.engine    wtile
+          pgn_wtile_if.engine    wtile,
+
+    // A failed image load ends in the next cycle
+    input logic                   image_fail_ahead,
+    input logic [BEAT_ADDR_W-1:0] image_fail_addr
 );
 
   localparam int Capacity = 2;
@@ -26,6 +30,10 @@ module tb_cmd_proc_engine
   int              resets = 0;
   int              wave_resets;
   longint          tiles_checked = 0;
+  bit              sent              [int];
+  int              timed_id = -1;
+  int              timed_step = -1;
+  graph_done_t     timed_report;
 
   initial begin
     seed = 1 + INDEX * 7777;
@@ -76,6 +84,7 @@ module tb_cmd_proc_engine
       dispatch.done       <= '0;
       done_queue.delete();
       done_ids.delete();
+      timed_id = -1;
     end else begin
       if (dispatch.done_valid && dispatch.done_ready) begin
         done_log_t entry;
@@ -86,8 +95,30 @@ module tb_cmd_proc_engine
         void'(done_queue.pop_front());
         void'(done_ids.pop_front());
       end
+
+      // Count the cycles from the last beat of the timed graph's failed image load
+      if (timed_id >= 0 && timed_step >= 0) begin
+        timed_step++;
+      end else if (timed_id >= 0 && image_fail_ahead &&
+                   beat_t'(image_fail_addr) == jobs[graphs[timed_id].job].fail_beat) begin
+        timed_step = 0;
+      end
+
       if (dispatch.done_valid && !dispatch.done_ready) begin
         dispatch.done_valid <= 1'b1;
+        if (timed_id >= 0 && timed_step == jobs[graphs[timed_id].job].timed_offset + 1) begin
+          $error("engine %0d: timed fault of graph %0d blocked by a waiting report", INDEX,
+                 timed_id);
+          check_errors++;
+        end
+      end else if (timed_id >= 0 && timed_step == jobs[graphs[timed_id].job].timed_offset + 1) begin
+        // Send the timed fault in its own cycle, ahead of any queued report
+        dispatch.done_valid <= 1'b1;
+        dispatch.done       <= timed_report;
+        done_queue.push_front(timed_report);
+        done_ids.push_front(timed_id);
+        jobs[graphs[timed_id].job].timed_time = $time;
+        timed_id = -1;
       end else if (done_queue.size() != 0 && (random_next(seed) % 100 < 70)) begin
         dispatch.done_valid <= 1'b1;
         dispatch.done       <= done_queue[0];
@@ -100,6 +131,38 @@ module tb_cmd_proc_engine
   assign dispatch.idle = (waves.size() == 0) && (done_queue.size() == 0);
   assign dispatch.mac_count = '0;
   assign dispatch.barrier_idle = barrier.waiting;
+
+  // Report every graph of a wave not yet reported with WEIGHT_BUS, as the engine ends it
+  function automatic void end_wave(wave_t wave);
+    graph_done_t report;
+    int          graph_id;
+    for (int g = 0; g < GRAPHS_PER_WAVE; g++) begin
+      if (!wave.graph_valid[g]) continue;
+      graph_id = graph_by_rowptr[beat_t'(wave.graphs[g].rowptr_addr)];
+      if (sent.exists(graph_id)) continue;
+      report = '0;
+      report.prog_slot = wave.prog_slot;
+      report.graph_index = wave.graphs[g].graph_index;
+      report.code = ERR_WEIGHT_BUS;
+      done_queue.push_back(report);
+      done_ids.push_back(graph_id);
+      sent[graph_id] = 1'b1;
+    end
+  endfunction
+
+  // End the queued waves of a failed slot, all but the one being run
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int position = waves.size() - 1; position >= 1; position--) begin
+        if (job.slot_failed[waves[position].prog_slot]) begin
+          end_wave(waves[position]);
+          waves.delete(position);
+          wave_header.delete(position);
+          queued_waves_ended++;
+        end
+      end
+    end
+  end
 
   // Read a tile through the weight buffer and compare it with the image in memory
   task automatic check_tile(int job_index, int layer, int tile_in_image, logic [TILE_W-1:0] ring);
@@ -139,6 +202,7 @@ module tb_cmd_proc_engine
     int                                    job_index;
     logic            [         TILE_W-1:0] tile;
     int                                    tiles;
+    int                                    load_cycles;
     graph_done_t                           report;
 
     wave = waves[0];
@@ -154,9 +218,35 @@ module tb_cmd_proc_engine
       end
     end
 
-    // Load, with faults found in the graph's arrays
-    repeat (5 + random_next(seed) % 60) @(posedge clk);
-    if (resets != wave_resets) return;
+    // Give the job's timed fault to the first graph of its first wave
+    if (jobs[job_index].timed_offset != NO_TIMED_FAULT && jobs[job_index].timed_graph < 0) begin
+      jobs[job_index].timed_graph = graph_ids[0];
+      graphs[graph_ids[0]].engine_code = ERR_COL_RANGE;
+      timed_report = '0;
+      timed_report.prog_slot = wave.prog_slot;
+      timed_report.graph_index = wave.graphs[0].graph_index;
+      timed_report.code = ERR_COL_RANGE;
+      timed_report.detail = 32'h00C0_0000 | wave.graphs[0].graph_index;
+      timed_id = graph_ids[0];
+      timed_step = -1;
+      sent[graph_ids[0]] = 1'b1;
+      live[0] = 1'b0;
+    end
+
+    // Load, with faults found in the graph's arrays. A failed slot ends the load at once.
+    load_cycles = 5 + random_next(seed) % 60;
+    if (jobs[job_index].load_cycles != 0) load_cycles = jobs[job_index].load_cycles;
+    for (int step = 0; step < load_cycles; step++) begin
+      @(posedge clk);
+      if (resets != wave_resets) return;
+      if (job.slot_failed[wave.prog_slot]) begin
+        end_wave(wave);
+        loading_waves_ended++;
+        void'(waves.pop_front());
+        void'(wave_header.pop_front());
+        return;
+      end
+    end
     for (int g = 0; g < GRAPHS_PER_WAVE; g++) begin
       if (live[g] && graphs[graph_ids[g]].fault_at_load) begin
         report = '0;
@@ -166,6 +256,7 @@ module tb_cmd_proc_engine
         report.detail = 32'(g);
         done_queue.push_back(report);
         done_ids.push_back(graph_ids[g]);
+        sent[graph_ids[g]] = 1'b1;
         live[g] = 1'b0;
       end
     end
@@ -183,6 +274,18 @@ module tb_cmd_proc_engine
         barrier.waiting   <= 1'b0;
         if (resets != wave_resets) return;
         layers_run++;
+
+        // A layer whose image failed ends the wave after its layer_done
+        if (barrier.grant_fault) begin
+          @(posedge clk);
+          barrier.layer_done <= 1'b1;
+          @(posedge clk);
+          barrier.layer_done <= 1'b0;
+          end_wave(wave);
+          void'(waves.pop_front());
+          void'(wave_header.pop_front());
+          return;
+        end
 
         // The slot's program must be the one the wave was given
         if (header[wave.prog_slot] != wave_program) begin
@@ -223,6 +326,7 @@ module tb_cmd_proc_engine
           graphs[graph_ids[g]].ended = 1'b1;
           done_queue.push_back(report);
           done_ids.push_back(graph_ids[g]);
+          sent[graph_ids[g]] = 1'b1;
         end
       end
     end
@@ -240,7 +344,12 @@ module tb_cmd_proc_engine
     wtile.req_tile        = '0;
     forever begin
       @(posedge clk);
-      if (rst_n && waves.size() != 0) begin
+      if (rst_n && waves.size() != 0 && job.slot_failed[waves[0].prog_slot]) begin
+        end_wave(waves[0]);
+        queued_waves_ended++;
+        void'(waves.pop_front());
+        void'(wave_header.pop_front());
+      end else if (rst_n && waves.size() != 0) begin
         run_wave();
         barrier.req_valid  <= 1'b0;
         barrier.waiting    <= 1'b0;

@@ -120,6 +120,9 @@ package tb_cmd_proc_pkg;
   // --------------------------------------------------------------------------
   // Job and graph plans
 
+  // Offset of a job without a timed fault, outside the -1 to 1 cycles tested
+  localparam int NO_TIMED_FAULT = 99;
+
   typedef struct {
     int              ring;
     logic [31:0]     job_id;
@@ -162,6 +165,16 @@ package tb_cmd_proc_pkg;
     bit              poison_passes;
     bit              poison_table;
     bit              abandoned;
+    // Image failure and an engine fault timed against it
+    beat_t           fail_beat;
+    longint          fail_time;
+    int              load_cycles;
+    int              timed_offset;
+    int              timed_graph;
+    longint          timed_time;
+    bit              strict_codes;
+    int              weight_bus_engines;
+    int              timed_engine;
   } job_plan_t;
 
   typedef struct {
@@ -181,11 +194,17 @@ package tb_cmd_proc_pkg;
     err_code_e   record_code;
     bit          record_overflow;
     bit          ended;
+    err_code_e   done_code;
+    logic [31:0] done_detail;
   } graph_plan_t;
 
   job_plan_t jobs[$];
   graph_plan_t graphs[$];
   int graph_by_rowptr[beat_t];
+
+  // Waves that the engine models ended because their slot failed
+  int queued_waves_ended = 0;
+  int loading_waves_ended = 0;
 
   // Window checks fail here, with the reason
   int check_errors = 0;
