@@ -1045,8 +1045,28 @@ the interface specification and checks each grant against the lead of the grant'
 After its other phases it runs two five-layer jobs of 40 graphs at each of the leads 1,
 2, 3, 4 and 15, and fails unless every lead above 1 granted some request more than one
 position ahead of the slowest active engine. In the last run (seed 1, in the
-simulator) the largest distance at a grant was 1, 2, 3, 4 and 6 positions at these
+simulator) the largest distance at a grant was 1, 2, 3, 3 and 5 positions at these
 leads.
+
+The testbench's engine models end the waves of a failed program slot. A wave that is
+queued or still loading ends once the slot's bit of ``slot_failed`` is set, and a wave
+that is granted a failed layer at the barrier ends after its ``layer_done``. Either way,
+each of its graphs that has not reported is reported with ``WEIGHT_BUS``, detail 0. In
+one phase, three jobs of 40 graphs keep their waves loading until the first layer image
+fails. In each job the first graph to run sends a fault of its own (``COL_RANGE``) one
+cycle before, in, or one cycle after the cycle in which the command processor sets the
+slot's failed flag. To send it a cycle early, the model watches the last beat of the
+failed load in the weight buffer, which the testbench instantiates. The testbench fails
+unless the fault went out at its planned offset, at least two other engines reported
+``WEIGHT_BUS`` for the job's waves, the faulted graph's record carries its own code,
+every other graph of the job carries ``WEIGHT_BUS``, and the run ended some queued and
+some loading waves this way. In every job, the error-log detail of a ``WEIGHT_BUS``
+entry must be the failed image's first address, and an engine's own fault must keep the
+detail that its engine sent. In the last run of ``make test-unit T=cmd_proc`` (seed 1,
+both simulators) the three faults went out at -1, 0 and 1 cycles, with ``WEIGHT_BUS``
+from the 7 other engines in each job, and 10, 9 and 9 graphs of the jobs were never
+dispatched and were recorded by the front end. The models ended 32 queued and 24 loading
+waves.
 
    :header-rows: 1
    :widths: 18 62 20
@@ -2073,7 +2093,9 @@ a new request).
        once, at its job's status base plus the index divided by 4, and exactly once
        when nothing is offered, staged or in flight. Its job's completion entry is
        pushed only after that write's response. Records come only for live jobs
-       that still expect one, and write responses only for writes in flight.
+       that still expect one, and write responses only for writes in flight. An
+       engine's record may carry ``WEIGHT_BUS`` while its program slot's failed flag
+       is set (set by an image failure, cleared when the slot's next job is pushed).
      - k-induction, depth 6
    * - ``cmd_dispatch``
      - ``pgn_cmd_window`` with its ``pgn_cmd_pair`` and ``pgn_cmd_record``, 2 engines,
@@ -2083,14 +2105,15 @@ a new request).
        to the window, or as a record of their own when a descriptor fails. On a job
        failure it holds the window, takes the window's graphs back as records and
        records the graphs not yet offered. Engine models take one wave each and return
-       each of its graphs once, after any delay. The fetch pushes a job only into a free
-       context while the front end is idle, and a job takes a program slot only when no
-       graph of the slot awaits its record. The marked graph (one index of one job,
-       chosen by the solver) is dispatched at most once and is then never taken back or
-       recorded by the front end. Its status record is written once, at its job's
-       status base plus its index divided by 4, only after its dispatch or its record
-       by the front end, and exactly once when the front end, the window, the engines
-       and the record unit are idle.
+       each of its graphs once, after any delay, with ``WEIGHT_BUS`` allowed while the
+       slot's failed flag is set, as in ``cmd_record``. The fetch pushes a job only into
+       a free context while the front end is idle, and a job takes a program slot only
+       when no graph of the slot awaits its record. The marked graph (one index of one
+       job, chosen by the solver) is dispatched at most once and is then never taken
+       back or recorded by the front end. Its status record is written once, at its
+       job's status base plus its index divided by 4, only after its dispatch or its
+       record by the front end, and exactly once when the front end, the window, the
+       engines and the record unit are idle.
      - k-induction, depth 8
    * - ``enc_cache``
      - ``pgn_enc_cache_lookup`` and ``pgn_enc_cache_mshr``, 2 ports, 2 MSHRs, 2 sets of
@@ -2316,10 +2339,14 @@ pushed only once every record of its job is written and answered. The dispatch c
 proof's rule: a graph is dispatched once and is never also recorded by the front end, an
 engine's record is for a dispatched graph of its job, no graph's record is taken twice,
 and a job's completion entry is pushed only after every graph that the job dispatched
-has its record taken. The cache checker runs the cache harness's model of waiters,
-closed fills and current ways beside the whole cache, with the real fill, sequencer and
-response units. The testbenches of the memory engine, the sequencer, the command
-processor and the encoding cache pass with them in both simulators (``make test-unit``).
+has its record taken. The record unit's own checker (``pgn_cmd_record_checker``) also
+checks that no status write names a graph of its job twice or an index past the job's
+graph count, that a completion entry is written only once its job has a status write
+for every graph, and that an engine offers ``WEIGHT_BUS`` only for a job whose image
+failed. The cache checker runs the cache harness's model of waiters, closed fills and
+current ways beside the whole cache, with the real fill, sequencer and response units.
+The testbenches of the memory engine, the sequencer, the command processor and the
+encoding cache pass with them in both simulators (``make test-unit``).
 Seven top-level cases passed in the simulator with the four checkers bound
 (``gcn_single``, ``fault_bus_write``, ``fault_wdog_writeback``, ``mshr_held_fill``,
 ``gcn_job_errors``, ``fault_bus_fill`` and ``wdog_late_fill``). The engine testbench,
@@ -2335,7 +2362,17 @@ processor's testbench passes with the dispatch checker in both simulators (``mak
 test-unit T=cmd_proc``), and no top-level case has run with it. With the first planted
 fault of ``cmd_dispatch`` in a copy of the tree, the testbench fails in the simulator on
 its own record checks and on the dispatch checker's ``a_record_once`` and
-``a_dispatch_once``. That copy was not run in Verilator.
+``a_dispatch_once``. That copy was not run in Verilator. Five more planted faults, each
+in a copy of the tree and run in the simulator only, fail the command processor's
+testbench. A front-end sweep that starts one index early fails on ``a_record_once``, and
+a completion allowed with one record still to come fails on ``a_completion_count`` (and
+on ``a_write_expected`` and ``a_completion_last``). An engine model that reports
+``WEIGHT_BUS`` for a queued wave at the failed load's last beat fails on
+``a_weight_bus_failed``. A record unit that turns an engine's own fault into
+``WEIGHT_BUS`` fails the code check on the faults sent in and after the failure's cycle,
+but not on the one sent a cycle before, which passed the record stage before the job's
+failed flag reached it. A record unit that keeps the engine's detail of a ``WEIGHT_BUS``
+record fails the error-log detail check.
 
 These are not proved. In the write path's proofs, the subordinate model takes a burst's
 data only after its address, so data taken ahead of its address is not covered. The
