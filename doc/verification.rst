@@ -2343,8 +2343,12 @@ has its record taken. The record unit's own checker (``pgn_cmd_record_checker``)
 checks that no status write names a graph of its job twice or an index past the job's
 graph count, that a completion entry is written only once its job has a status write
 for every graph, and that an engine offers ``WEIGHT_BUS`` only for a job whose image
-failed. The cache checker runs the cache harness's model of waiters, closed fills and
-current ways beside the whole cache, with the real fill, sequencer and response units.
+failed. With these properties bound, ``small_fault_bus_weight``,
+``small_fault_weight_before_dispatch``, ``small_fault_weight_after_dispatch`` and
+``small_gcn_job_errors`` passed in the simulator (``make run/sim/small_<case>``, seed
+1). No other top-level case and no Verilator run of the top has run with them. The
+cache checker runs the cache harness's model of waiters, closed fills and current ways
+beside the whole cache, with the real fill, sequencer and response units.
 The testbenches of the memory engine, the sequencer, the command processor and the
 encoding cache pass with them in both simulators (``make test-unit``).
 Seven top-level cases passed in the simulator with the four checkers bound
