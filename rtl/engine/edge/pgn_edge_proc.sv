@@ -75,6 +75,8 @@ module pgn_edge_proc
   logic                                                 drop_kill;
   logic                                                 drop_kill_ack;
   logic          [   CACHE_WAVE_W-1:0]                  fetch_kill_wave;
+  logic                                                 load_ended;
+  logic                                                 load_end_kill;
   logic                                                 load_kill_due;
   logic          [   CACHE_WAVE_W-1:0]                  load_kill_wave;
   logic          [   CACHE_WAVE_W-1:0]                  kill_wave;
@@ -252,10 +254,9 @@ module pgn_edge_proc
   assign slot_response = response_valid && response_tag[TAG_SLOT_FETCH] && !fetch_dead &&
       (response_wave == fetch_lookup_wave);
 
-  // Load sequence
-  assign cancel = flush && (flush_wave == wave_id_q) &&
-      ((state == LOAD_BEGIN) || (state == LOAD_RUN) || (state == LOAD_CLEAR) ||
-       (state == LOAD_SCALAR));
+  // Load sequence, cancelled when its wave expires or ends
+  assign load_ended = wave_end[wave_id_q] && load_live;
+  assign cancel = (flush && (flush_wave == wave_id_q) && load_live) || load_ended;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -576,7 +577,8 @@ module pgn_edge_proc
   assign cache.req_word_count = grant[1] ? slot_req_count : node_req_count;
   assign cache.req_tag = grant[1] ? slot_req_tag : node_req_tag;
   assign cache.req_wave = grant[1] ? fetch_lookup_wave : load_lookup_wave;
-  assign cache.kill_valid = flush || load_kill_due || fetch_kill_due || drop_kill || fetch_end_kill;
+  assign cache.kill_valid = flush || load_kill_due || fetch_kill_due || load_end_kill || drop_kill ||
+      fetch_end_kill;
   assign cache.kill_wave = kill_wave;
   assign node_req_ready = grant[0] && cache.req_ready;
   assign slot_req_ready = grant[1] && cache.req_ready;
@@ -593,6 +595,9 @@ module pgn_edge_proc
   // meanwhile.
   assign fetch_end_kill = fetch_ended && !fetch_dead;
 
+  // Kill the lookup wave of a load whose wave ends in the same way
+  assign load_end_kill = load_ended && !flush;
+
   always_comb begin
     if (flush) begin
       kill_wave = {life[flush_wave], flush_wave};
@@ -600,12 +605,14 @@ module pgn_edge_proc
       kill_wave = load_kill_wave;
     end else if (fetch_kill_due) begin
       kill_wave = fetch_kill_wave;
+    end else if (load_end_kill) begin
+      kill_wave = load_lookup_wave;
     end else begin
       kill_wave = fetch_lookup_wave;
     end
   end
 
-  assign drop_kill_ack = drop_kill && !flush && !load_kill_due && !fetch_kill_due;
+  assign drop_kill_ack = drop_kill && !flush && !load_kill_due && !fetch_kill_due && !load_end_kill;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -162,6 +162,27 @@ module pgn_edge_proc_checker
       !rst_n
   )) fetch_running && !fetch_dead && wave_end[fetch_wave] |-> kill_valid);
 
+  // The load of a wave that ends is cancelled at once, its lookup wave is killed, and
+  // once the load path is idle nothing of it reaches the feature memory or the tables
+  a_ended_load_stops :
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) load_live && wave_end[load_wave] |-> kill_valid ##1 !load_live);
+
+  logic load_dropped;
+  always_ff @(posedge clk) begin
+    if (!rst_n || load_start) begin
+      load_dropped <= 1'b0;
+    end else if (load_live && wave_end[load_wave]) begin
+      load_dropped <= 1'b1;
+    end
+  end
+
+  a_ended_load_quiet :
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) load_dropped && !load_busy |-> !enc_req_valid && !scalar_init_valid && !load_done);
+
   // An aborted slot fetch has its lookup wave killed in the cache once it has ended
   logic                    kill_expected;
   logic [CACHE_WAVE_W-1:0] kill_expected_wave;

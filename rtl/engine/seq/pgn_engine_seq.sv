@@ -85,6 +85,12 @@ module pgn_engine_seq
   logic [Waves-1:0][Graphs-1:0] live;
   logic [Waves-1:0] dead;
   logic [Waves-1:0] dead_seen;
+  logic [PROGRAM_SLOTS-1:0] slot_failed;
+  logic [Waves-1:0] end_now;
+  logic [Waves-1:0] ended;
+  logic [Waves-1:0] done_held;
+  logic [Waves-1:0][Graphs-1:0] end_reported;
+  logic [Waves-1:0][Graphs-1:0] done_request;
   err_code_e code[Waves][Graphs];
   logic [31:0] detail[Waves][Graphs];
   logic [31:0] graph_index[Waves][Graphs];
@@ -237,7 +243,7 @@ module pgn_engine_seq
       .start_compute(start_compute),
       .start_drain(start_drain),
       .run(watchdog_run),
-      .disarm(retire_now),
+      .disarm(retire_now | end_now | ended),
       .expire(expire)
   );
 
@@ -330,6 +336,7 @@ module pgn_engine_seq
       .alloc_first(alloc_first),
       .allocating(allocating),
       .expired(expired),
+      .dead(dead),
       .load_start(load_start),
       .load_wave(load_wave),
       .load_buf(load_buf),
@@ -516,6 +523,7 @@ module pgn_engine_seq
       .wb_code(wb_code),
       .wb_offset(wb_offset),
       .expire(expire),
+      .slot_failed(slot_failed),
       .done_pick(done_pick),
       .out_graph(out_graph),
       .kept_region(kept_region),
@@ -543,7 +551,10 @@ module pgn_engine_seq
       .retire_now(retire_now),
       .start_compute(start_compute),
       .start_drain(start_drain),
-      .watchdog_run(watchdog_run)
+      .watchdog_run(watchdog_run),
+      .end_now(end_now),
+      .ended(ended),
+      .end_reported(end_reported)
   );
 
   // Shared buffer ownership
@@ -567,6 +578,15 @@ module pgn_engine_seq
     end
   end
 
+  // Register the failed slots, which come from the command processor
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_failed <= '0;
+    end else begin
+      slot_failed <= job.slot_failed;
+    end
+  end
+
   // Drop an expiring wave's late read data in the edge processor
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -584,7 +604,7 @@ module pgn_engine_seq
   end
 
   // Tell the edge processor of every wave whose last live graph was reported, by expiry
-  // or otherwise, so that it ends the wave's slot fetch
+  // or otherwise, so that it ends the wave's slot fetch and load
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dead_seen <= '1;
@@ -598,14 +618,22 @@ module pgn_engine_seq
   // --------------------------------------------------------------------------
   // Graph completions, one a cycle
 
-  assign overflow_seen = overflow | overflow_now;
+  assign overflow_seen = (overflow | overflow_now) & ~end_reported;
+
+  // Hold the completions of an ended wave until it has given back its regions and tables.
+  // The last completion of a job frees its program slot, and the release reads the
+  // slot's program header.
+  for (genvar c = 0; c < Waves; c++) begin : g_done_held
+    assign done_held[c] = ended[c] && (state[c] != CTX_RETIRE);
+    assign done_request[c] = done_held[c] ? '0 : done_pending[c];
+  end
 
   pgn_seq_done #(
       .WAVES(Waves)
   ) u_done (
       .clk(clk),
       .rst_n(rst_n),
-      .pending(done_pending),
+      .pending(done_request),
       .pick(done_pick),
       .prog_slot(prog_slot),
       .graph_index(graph_index),

@@ -5,7 +5,8 @@ module pgn_engine_seq_checker
 #(
     parameter int unsigned WAVES = 4,
     parameter int unsigned UNITS = 16,
-    parameter int unsigned UNIT_WIDTH = 4
+    parameter int unsigned UNIT_WIDTH = 4,
+    localparam int unsigned ContextWidth = $clog2(WAVES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,7 +32,16 @@ module pgn_engine_seq_checker
     input logic [WAVES-1:0][GRAPHS_PER_WAVE-1:0] live,
     input logic queue_push,
     input logic [GRAPHS_PER_WAVE-1:0] load_live,
-    input err_code_e load_code[GRAPHS_PER_WAVE]
+    input err_code_e load_code[GRAPHS_PER_WAVE],
+    input logic [PROGRAM_SLOTS-1:0] slot_failed,
+    input logic [WAVES-1:0] prog_slot,
+    input logic [WAVES-1:0][GRAPHS_PER_WAVE-1:0] context_valid,
+    input logic [WAVES-1:0] taken,
+    input logic [WAVES-1:0][GRAPHS_PER_WAVE-1:0] done_pick,
+    input logic [WAVES-1:0] retire_now,
+    input logic [WAVES-1:0] ended,
+    input logic load_end,
+    input logic [ContextWidth-1:0] load_context
 );
 
   // Context states as the sequencer numbers them
@@ -96,6 +106,43 @@ module pgn_engine_seq_checker
       if (!rst_n || state[c] != Load) load_age <= 0;
       else if (load_age < 8) load_age <= load_age + 1;
     end
+
+    // A wave of a failed job that has not reached compute ends within two cycles of the flag
+    int unsigned failed_age;
+    always_ff @(posedge clk) begin
+      if (!rst_n || !slot_failed[prog_slot[c]] || (live[c] == '0) ||
+          !((state[c] == Load) || (state[c] == Queued))) begin
+        failed_age <= 0;
+      end else if (failed_age < 8) begin
+        failed_age <= failed_age + 1;
+      end
+    end
+
+    a_failed_wave_ends :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) failed_age <= 2);
+
+    // An ended wave takes no load result
+    a_ended_no_load :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+        ended[c] && load_end |-> load_context != ContextWidth'(c));
+
+    // Exactly one completion leaves for each graph of a wave
+    logic [GRAPHS_PER_WAVE-1:0] sent;
+    always_ff @(posedge clk) begin
+      if (!rst_n || taken[c]) begin
+        sent <= '0;
+      end else begin
+        sent <= sent | done_pick[c];
+      end
+    end
+
+    a_done_once :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+        (done_pick[c] & (sent | ~context_valid[c])) == '0);
+
+    a_done_every_graph :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+        retire_now[c] |-> sent == context_valid[c]);
 
     a_counting_armed :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n))
@@ -167,5 +214,14 @@ bind pgn_engine_seq pgn_engine_seq_checker #(
     .live(live),
     .queue_push(compute_queue_push),
     .load_live(live[load_context]),
-    .load_code(load_code)
+    .load_code(load_code),
+    .slot_failed(job.slot_failed),
+    .prog_slot(prog_slot),
+    .context_valid(graph_valid),
+    .taken(taken),
+    .done_pick(done_pick),
+    .retire_now(retire_now),
+    .ended(ended),
+    .load_end(load_end),
+    .load_context(load_context)
 );

@@ -565,7 +565,8 @@ module pgn_seq_compute
             end
           end
           SLOT_READY: begin
-            if (owned_by_finish) begin
+            // A wave ended while queued never uses its fetched layers
+            if (owned_by_finish || dead[slot_owner[s]]) begin
               slot_state[s] <= SLOT_FREE;
             end else if ((state == COMPUTE_LAYER) && use_slot_found && !dead[current] &&
                          (use_slot == 1'(s))) begin

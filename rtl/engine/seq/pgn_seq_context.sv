@@ -55,6 +55,7 @@ module pgn_seq_context
     input logic [Waves-1:0][GRAPHS_PER_WAVE-1:0][OffsetWidth-1:0] wb_offset,
     // Watchdog and completions
     input logic [Waves-1:0] expire,
+    input logic [PROGRAM_SLOTS-1:0] slot_failed,
     input logic [Waves-1:0][GRAPHS_PER_WAVE-1:0] done_pick,
     // Program headers
     input logic [PROGRAM_SLOTS-1:0] out_graph,
@@ -85,7 +86,11 @@ module pgn_seq_context
     output logic [Waves-1:0] retire_now,
     output logic [Waves-1:0] start_compute,
     output logic [Waves-1:0] start_drain,
-    output logic [Waves-1:0] watchdog_run
+    output logic [Waves-1:0] watchdog_run,
+    // Waves ended because their job failed
+    output logic [Waves-1:0] end_now,
+    output logic [Waves-1:0] ended,
+    output logic [Waves-1:0][GRAPHS_PER_WAVE-1:0] end_reported
 );
 
   localparam int unsigned Graphs = GRAPHS_PER_WAVE;
@@ -94,6 +99,13 @@ module pgn_seq_context
   logic      [Waves-1:0][Graphs-1:0] wb_wait;
   err_code_e                         report_code  [Waves][Graphs];
   logic      [     31:0]             report_detail[Waves][Graphs];
+
+  // End a wave of a failed job that has not reached compute. An expiry in the same cycle
+  // goes first.
+  for (genvar c = 0; c < Waves; c++) begin : g_end
+    assign end_now[c] = slot_failed[prog_slot[c]] && (live[c] != '0) && !expire[c] &&
+        ((state[c] == CTX_LOAD) || (state[c] == CTX_QUEUED));
+  end
 
   // Reports and flags of each graph
   always_comb begin
@@ -127,6 +139,9 @@ module pgn_seq_context
         end else if (slot_fetch_error[g] && (fetch_owner == ContextWidth'(c))) begin
           report_now[c][g]  = 1'b1;
           report_code[c][g] = slot_fetch_code[g];
+        end else if (end_now[c]) begin
+          report_now[c][g]  = 1'b1;
+          report_code[c][g] = ERR_WEIGHT_BUS;
         end else if (wb_complete[c][g]) begin
           report_now[c][g]    = 1'b1;
           report_code[c][g]   = wb_code[c][g];
@@ -165,6 +180,7 @@ module pgn_seq_context
           wb_wait[c][g]      <= 1'b0;
           code[c][g]         <= ERR_NONE;
           detail[c][g]       <= '0;
+          end_reported[c][g] <= 1'b0;
         end else if (taken[c]) begin
           reported[c][g]     <= 1'b0;
           done_pending[c][g] <= 1'b0;
@@ -172,12 +188,14 @@ module pgn_seq_context
           wb_wait[c][g]      <= 1'b0;
           code[c][g]         <= ERR_NONE;
           detail[c][g]       <= '0;
+          end_reported[c][g] <= 1'b0;
         end else begin
           if (report_now[c][g] && live[c][g]) begin
             reported[c][g]     <= 1'b1;
             done_pending[c][g] <= 1'b1;
             code[c][g]         <= report_code[c][g];
             detail[c][g]       <= report_detail[c][g];
+            end_reported[c][g] <= (report_code[c][g] == ERR_WEIGHT_BUS) && end_now[c];
           end else if (done_pick[c][g]) begin
             done_pending[c][g] <= 1'b0;
           end
@@ -222,12 +240,16 @@ module pgn_seq_context
       if (!rst_n) begin
         state[c]       <= CTX_FREE;
         expired[c]     <= 1'b0;
+        ended[c]       <= 1'b0;
         graph_valid[c] <= '0;
         region_held[c] <= '0;
         gvec_held[c]   <= 1'b0;
       end else begin
         if (expire[c]) begin
           expired[c] <= 1'b1;
+        end
+        if (end_now[c]) begin
+          ended[c] <= 1'b1;
         end
         if (compute_alloc && here) begin
           region_held[c][region_index] <= 1'b1;
@@ -240,6 +262,7 @@ module pgn_seq_context
             if (taken[c]) begin
               state[c]       <= CTX_LOAD;
               expired[c]     <= 1'b0;
+              ended[c]       <= 1'b0;
               graph_valid[c] <= wave.graph_valid;
               region_held[c] <= MAX_REGIONS'(1);
               gvec_held[c]   <= 1'b0;

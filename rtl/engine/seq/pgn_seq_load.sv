@@ -25,6 +25,7 @@ module pgn_seq_load
     input logic [UnitWidth-1:0] alloc_first[8],
     input logic allocating,
     input logic [Waves-1:0] expired,
+    input logic [Waves-1:0] dead,
     // Edge processor
     output logic load_start,
     output wave_t load_wave,
@@ -107,6 +108,10 @@ module pgn_seq_load
             flush_wait <= '0;
           end else if (load_done) begin
             load_state <= LOAD_IDLE;
+          end else if (dead[load_context]) begin
+            // The wave was ended, and the edge processor drops its load at wave_end
+            load_state <= LOAD_FLUSH;
+            flush_wait <= '0;
           end
         end
         LOAD_FLUSH: begin
