@@ -44,6 +44,10 @@ module tb_edge_cache_model
   int unsigned     hold_edge = 0;
   int unsigned     held = 0;
 
+  // The next hold_node node lookups that are not refused are never answered
+  int unsigned     hold_node = 0;
+  int unsigned     held_node = 0;
+
   // Setting release_held answers held lookup number release_number (counted from 1)
   // release_delay cycles later, and released_cycle gives the cycle of its last word
   bit              release_held = 1'b0;
@@ -115,6 +119,11 @@ module tb_edge_cache_model
           response.words[word][32*lane+:32] = sum;
         end
         response.overflow[word] = 0;
+      end
+      if (hold_node != 0) begin
+        response.ready_at = '1;
+        hold_node--;
+        held_node++;
       end
     end else begin
       edge_lookups++;

@@ -15,7 +15,8 @@ module tb_edge_proc;
     MODE_RESET,
     MODE_MEASURE,
     MODE_ENDED_BUFFER,
-    MODE_ENDED_CONTEXT
+    MODE_ENDED_CONTEXT,
+    MODE_WAVE_END
   } mode_e;
 
   // Kinds of malformed graph
@@ -185,6 +186,8 @@ module tb_edge_proc;
   longint unsigned edge_lookup_cycle[1<<CACHE_WAVE_W];
   longint unsigned kill_cycle[1<<CACHE_WAVE_W];
   logic [CACHE_WAVE_W-1:0] last_edge_wave;
+  longint unsigned node_lookup_cycle[1<<CACHE_WAVE_W];
+  logic [CACHE_WAVE_W-1:0] last_node_wave;
 
   // First kill of each lookup wave after the cycle kill_mark
   longint unsigned kill_mark = 0;
@@ -195,6 +198,10 @@ module tb_edge_proc;
     if (rst_n && cache.req_valid && cache.req_ready && cache.req_kind == KIND_EDGE) begin
       edge_lookup_cycle[cache.req_wave] = tb_cycle;
       last_edge_wave = cache.req_wave;
+    end
+    if (rst_n && cache.req_valid && cache.req_ready && cache.req_kind == KIND_NODE) begin
+      node_lookup_cycle[cache.req_wave] = tb_cycle;
+      last_node_wave = cache.req_wave;
     end
     if (rst_n && cache.kill_valid) begin
       kill_cycle[cache.kill_wave] = tb_cycle;
@@ -999,6 +1006,7 @@ module tb_edge_proc;
     int unsigned wave_id;
     int unsigned other;
     int unsigned done_before;
+    int unsigned held_before;
     bit finished;
     tb_cfg_t cfg;
     cfg = slot_cfg[prog];
@@ -1024,6 +1032,8 @@ module tb_edge_proc;
         valid[0] ? graphs[0].edges : 0, valid[1] ? graphs[1].edges : 0,
         valid[0] ? graphs[0].slots : 0, valid[1] ? graphs[1].slots : 0, buffer);
     done_before = done_pulses;
+    held_before = u_cache.held_node;
+    if (mode == MODE_WAVE_END) u_cache.hold_node = 1;
     if (mode == MODE_ENDED_BUFFER || mode == MODE_ENDED_CONTEXT) begin
       start_ended_fetch(mode == MODE_ENDED_BUFFER ? buffer : other,
                         mode == MODE_ENDED_BUFFER ? (wave_id + 1) % 4 : wave_id);
@@ -1062,6 +1072,56 @@ module tb_edge_proc;
               "tb_edge_proc: flushed after %0d cycles, idle %0d cycles later, %0d bursts in flight",
               delay, waited, u_mem.outstanding());
         end
+      end
+      MODE_WAVE_END: begin
+        logic [CACHE_WAVE_W-1:0] lookup_wave;
+        int unsigned waited;
+        waited = 0;
+        while (u_cache.held_node == held_before && !load_done && waited < LoadTimeout) begin
+          @(negedge clk);
+          waited++;
+        end
+        u_cache.hold_node = 0;
+        if (u_cache.held_node == held_before) begin
+          report_error("wave end load: no node lookup was held");
+          wait_load(cycles, finished);
+        end else begin
+          repeat (100) @(negedge clk);
+          if (!load_busy || done_pulses != done_before) begin
+            report_error("wave end load: the load ended though a node lookup is still open");
+          end
+
+          // End the wave. The load must stop at once and its lookup wave be killed.
+          lookup_wave = last_node_wave;
+          kill_mark = tb_cycle;
+          wave_end = '0;
+          wave_end[wave_id] = 1'b1;
+          @(negedge clk);
+          wave_end = '0;
+          waited   = 1;
+          while (load_busy && waited < LoadTimeout) begin
+            @(negedge clk);
+            waited++;
+          end
+          if (load_busy) report_error("wave end load: the load stayed busy");
+          if (done_pulses != done_before) report_error("wave end load: the load reported done");
+          repeat (4) @(negedge clk);
+          $display("tb_edge_proc: load of wave %0d dropped, idle %0d cycles after its end", wave_id,
+                   waited);
+          $display("tb_edge_proc: lookup wave %0d first killed %0d cycles after wave_end was driven",
+                   lookup_wave, first_kill_cycle[lookup_wave] - kill_mark);
+          if (first_kill_cycle[lookup_wave] != kill_mark + 1) begin
+            report_error($sformatf(
+                         "wave end load: lookup wave %0d was not killed in the cycle its wave ended",
+                         lookup_wave));
+          end
+          if (kill_cycle[lookup_wave] <= node_lookup_cycle[lookup_wave]) begin
+            report_error($sformatf(
+                         "wave end load: lookup wave %0d was not killed after its last lookup",
+                         lookup_wave));
+          end
+        end
+        exp_known[buffer] = 0;
       end
       MODE_RESET: begin
         reset_and_restart(wave, buffer, base, wpn);
@@ -1275,6 +1335,30 @@ module tb_edge_proc;
     // The next wave fetches its own slots
     check_slot_fetch(table_buffer, $urandom_range(1), layer);
     $display("tb_edge_proc: the next slot fetch ran in full");
+  endtask
+
+  // A load whose wave ends while one of its node lookups never returns is dropped at once,
+  // and the next load runs in full
+  task automatic check_wave_end_load();
+    tb_graph graphs[2];
+    tb_result results[2];
+    int unsigned cycles;
+    tb_cfg_t cfg;
+    cfg = slot_cfg[0];
+    $display("tb_edge_proc: load whose wave ends while a node lookup never returns");
+    if (cfg.node_attr_count == 0) begin
+      report_error("wave end load: program slot 0 has no node attributes");
+      return;
+    end
+    set_knobs(1'b0, 0);
+    u_cache.refuse_percent = 0;
+    graphs[0] = make_graph(cfg, 20, 60, 4);
+    graphs[1] = make_graph(cfg, 20, 60, 4);
+    run_wave("load ended by its wave", graphs, 2'b11, 0, 0, MODE_WAVE_END, results, cycles);
+    graphs[0] = make_graph(cfg, 20, 60, 4);
+    graphs[1] = make_graph(cfg, 20, 60, 4);
+    run_wave("load after an ended load", graphs, 2'b11, 0, 0, MODE_NORMAL, results, cycles);
+    set_knobs(1'b0, 0);
   endtask
 
   // A slot fetch in which one lookup of graph 0 fails while another of graph 0 is never
@@ -1897,6 +1981,7 @@ module tb_edge_proc;
     job.slot_epoch = '0;
     job.epoch = '0;
     job.epoch_start = 1'b0;
+    job.slot_failed = '0;
     route.row_req_valid = 1'b0;
     route.row_req_buf = 1'b0;
     route.row_req_node = '0;
@@ -1915,6 +2000,7 @@ module tb_edge_proc;
     check_wave_end_fetch();
     check_fill_error_held();
     check_fill_error_partner_held();
+    check_wave_end_load();
 
     repeat (20) @(negedge clk);
     errors += u_mem.errors + u_cache.errors;

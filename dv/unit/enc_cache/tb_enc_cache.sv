@@ -70,6 +70,7 @@ module tb_enc_cache;
   assign job_if.epoch = job_epoch;
   assign job_if.epoch_start = epoch_start;
   assign job_if.slot_epoch = job_slot_epoch;
+  assign job_if.slot_failed = '0;
 
   // Port drive and monitor, flattened
   logic          [        Ports-1:0] drv_valid = '0;

@@ -116,6 +116,7 @@ module tb_engine;
     job.slot_epoch = '0;
     job.epoch = '0;
     job.epoch_start = 0;
+    job.slot_failed = '0;
     dispatch.wave_valid = 0;
     dispatch.wave = '0;
     dispatch.done_ready = 0;

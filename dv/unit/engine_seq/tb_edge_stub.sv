@@ -19,6 +19,7 @@ module tb_edge_stub
     output logic              [GRAPHS_PER_WAVE-1:0] load_overflow,
     input  logic                                    flush,
     input  logic              [         WAVE_W-1:0] flush_wave,
+    input  logic              [    (1<<WAVE_W)-1:0] wave_end,
     input  logic                                    slot_fetch_start,
     input  logic                                    slot_fetch_buf,
     input  logic                                    slot_fetch_table_buf,
@@ -34,6 +35,7 @@ module tb_edge_stub
   int unsigned loads = 0;
   int unsigned fetches = 0;
   int unsigned flushes = 0;
+  int unsigned dropped = 0;
   bit fetch_running = 0;
   bit load_running = 0;
   logic [WAVE_W-1:0] running_wave;
@@ -76,12 +78,16 @@ module tb_edge_stub
       logic [FEAT_ADDR_W-1:0] base;
       int unsigned wpn;
       bit hang;
+      bit hang_to_end;
+      bit ended;
       wave = load_wave;
       buffer = load_buf;
       base = load_base;
       wpn = load_wpn;
       running_wave = load_wave_id;
       hang = 0;
+      hang_to_end = 0;
+      ended = 0;
       if (load_busy) begin
         $display("ERROR %0t: load started while the last one runs", $time);
         tb_engine_seq.errors++;
@@ -93,10 +99,29 @@ module tb_edge_stub
       for (int g = 0; g < GRAPHS_PER_WAVE; g++) begin
         table_graph[buffer][g] = wave.graph_valid[g] ? int'(wave.graphs[g].graph_index) : -1;
         if (wave.graph_valid[g] && wave.graphs[g].graph_index == HangLoadGraph) hang = 1;
+        if (wave.graph_valid[g] && wave.graphs[g].graph_index == FailHangGraph) hang_to_end = 1;
       end
-      repeat ($urandom_range(200, 20)) @(posedge clk);
+      // Drop the load at its wave's end, as the edge processor does
+      if (hang_to_end) begin
+        $display("tb_engine_seq: holding the load of graph %0d until its wave ends", FailHangGraph);
+        do @(posedge clk); while (!wave_end[running_wave]);
+        ended = 1;
+      end else begin
+        repeat ($urandom_range(200, 20)) begin
+          @(posedge clk);
+          if (wave_end[running_wave]) ended = 1;
+        end
+      end
       #1;
-      if (hang) begin
+      if (ended) begin
+        dropped++;
+        $display("tb_engine_seq: load of wave %0d dropped at its end, cycle %0d", running_wave,
+                 tb_engine_seq.cycle);
+        repeat (3) @(posedge clk);
+        #1;
+        load_busy = 0;
+        load_running = 0;
+      end else if (hang) begin
         // Never finish, until the wave is flushed
         while (!(flush && flush_wave == running_wave)) @(posedge clk);
         flushes++;

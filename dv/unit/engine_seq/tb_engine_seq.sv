@@ -7,6 +7,7 @@ module tb_engine_seq;
   localparam int unsigned Waves = 1 << WAVE_W;
   localparam int unsigned OffsetWidth = $clog2(MAX_NODES * MAX_WPN);
   localparam int unsigned CycleLimit = 400000;
+  localparam int unsigned AllGraphs = GraphCount + FailGraphCount;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -220,6 +221,7 @@ module tb_engine_seq;
       .load_overflow(load_overflow),
       .flush(flush),
       .flush_wave(flush_wave),
+      .wave_end(wave_end),
       .slot_fetch_start(slot_fetch_start),
       .slot_fetch_buf(slot_fetch_buf),
       .slot_fetch_table_buf(slot_fetch_table_buf),
@@ -266,6 +268,10 @@ module tb_engine_seq;
       else early_under_route++;
     end
   end
+
+  // Barrier hold of the failed-job case
+  bit holding_barrier = 0;
+  bit release_barrier = 0;
 
   // Each wave ends once, after every graph of it was reported
   int unsigned wave_ends = 0;
@@ -323,8 +329,9 @@ module tb_engine_seq;
     logic [BEAT_ADDR_W-1:0] failed_addr;
   } graph_t;
 
-  graph_t graphs[GraphCount];
+  graph_t graphs[AllGraphs];
   wave_t waves[$];
+  wave_t fail_waves[$];
 
   function automatic int unsigned out_words(input int unsigned prog);
     return prog == 0 ? (WidthA + 31) / 32 : (WidthB + 31) / 32;
@@ -364,7 +371,7 @@ module tb_engine_seq;
   task automatic plan_graphs();
     int unsigned graph;
     graph = 0;
-    for (int unsigned g = 0; g < GraphCount; g++) begin
+    for (int unsigned g = 0; g < AllGraphs; g++) begin
       graphs[g].nodes = $urandom_range(MaxGraphNodes, 1);
       graphs[g].edges = $urandom_range(MaxGraphEdges, 0);
       graphs[g].prog = (g < FirstGraphB) ? 0 : 1;
@@ -433,8 +440,49 @@ module tb_engine_seq;
       end
       graphs[g].expected_overflow = plan_load_overflow(g) || pass_overflow(g);
     end
-    $display("tb_engine_seq: %0d graphs in %0d waves", GraphCount, waves.size());
+
+    // Waves of failed jobs
+    for (int unsigned g = GraphCount; g < AllGraphs; g++) begin
+      graphs[g].nodes = $urandom_range(30, 1);
+      graphs[g].prog = (g == OtherSlotGraph || g >= QueuedEndGraph) ? 0 : 1;
+      graphs[g].check_overflow = 1;
+      graphs[g].expected_overflow = 0;
+      graphs[g].expected = ERR_WEIGHT_BUS;
+    end
+    graphs[OtherSlotGraph].expected = ERR_NONE;
+    graphs[HeldComputeGraph].expected = ERR_NONE;
+    graphs[OwnFaultGraph].expected = ERR_COL_RANGE;
+    graphs[OwnFaultGraph].check_overflow = 0;
+    fail_waves.push_back(make_wave(FailHangGraph, 1));
+    fail_waves.push_back(make_wave(FailLateGraph, 2));
+    fail_waves.push_back(make_wave(OtherSlotGraph, 1));
+    fail_waves.push_back(make_wave(HeldComputeGraph, 1));
+    fail_waves.push_back(make_wave(QueuedEndGraph, 2));
+    $display("tb_engine_seq: %0d graphs in %0d waves, then %0d graphs of failed jobs in %0d waves",
+             GraphCount, waves.size(), FailGraphCount, fail_waves.size());
   endtask
+
+  function automatic wave_t make_wave(input int unsigned first, input int unsigned count);
+    wave_t wave;
+    wave = '0;
+    wave.prog_slot = graphs[first].prog[0];
+    for (int unsigned g = 0; g < count; g++) begin
+      int unsigned index;
+      index = first + g;
+      wave.graph_valid[g] = 1'b1;
+      wave.graphs[g].graph_index = index;
+      wave.graphs[g].num_nodes = NODE_COUNT_W'(graphs[index].nodes);
+      wave.graphs[g].num_edges = EDGE_COUNT_W'(graphs[index].edges);
+      wave.graphs[g].num_slots = SLOT_COUNT_W'(4);
+      wave.graphs[g].node_base = (g == 0) ? '0 : NODE_W'(graphs[first].nodes);
+      wave.graphs[g].slot_base = (g == 0) ? '0 : SLOT_W'(4);
+      wave.graphs[g].rowptr_addr = BEAT_ADDR_W'(index * 1000);
+      wave.graphs[g].out_addr = out_addr(index);
+      graphs[index].paired = count == 2;
+      graphs[index].partner = (count == 2) ? first + 1 - g : index;
+    end
+    return wave;
+  endfunction
 
   // --------------------------------------------------------------------------
   // Command processor model
@@ -458,6 +506,7 @@ module tb_engine_seq;
     job.slot_epoch = '0;
     job.epoch = '0;
     job.epoch_start = 0;
+    job.slot_failed = '0;
     dispatch.wave_valid = 0;
     dispatch.wave = '0;
     dispatch.done_ready = 0;
@@ -473,14 +522,130 @@ module tb_engine_seq;
     foreach (waves[w]) begin
       repeat ($urandom_range(20)) @(posedge clk);
       #1;
-      dispatch.wave_valid = 1;
-      dispatch.wave = waves[w];
-      do @(posedge clk); while (!dispatch.wave_ready);
-      #1;
-      dispatch.wave_valid = 0;
-      dispatch.wave = '0;
+      dispatch_wave(waves[w]);
     end
     $display("tb_engine_seq: every wave dispatched at cycle %0d", cycle);
+  endtask
+
+  task automatic dispatch_wave(input wave_t wave);
+    dispatch.wave_valid = 1;
+    dispatch.wave = wave;
+    do @(posedge clk); while (!dispatch.wave_ready);
+    #1;
+    dispatch.wave_valid = 0;
+    dispatch.wave = '0;
+  endtask
+
+  // Context of a graph's wave, or -1
+  function automatic int context_of(input int unsigned graph);
+    for (int unsigned c = 0; c < Waves; c++) begin
+      if (dut.state[c] != 0 && dut.graph_valid[c][0] && dut.graph_index[c][0] == graph) begin
+        return c;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Wait for a wave end of a context, at most a few cycles from now
+  task automatic expect_wave_end(input int wave_context, input int unsigned limit,
+                                 input string what);
+    int unsigned start;
+    start = cycle;
+    while (cycle - start <= limit && !(wave_context >= 0 && wave_end[wave_context])) begin
+      @(posedge clk);
+      #1;
+    end
+    if (wave_context < 0 || !wave_end[wave_context]) begin
+      $display("ERROR %0t: no wave end for %s within %0d cycles", $time, what, limit);
+      errors++;
+    end else begin
+      $display("tb_engine_seq: %s ended %0d cycles after the flag or dispatch", what,
+               cycle - start);
+    end
+  endtask
+
+  task automatic wait_done(input int unsigned graph);
+    int unsigned start;
+    start = cycle;
+    while (!graphs[graph].done && cycle - start < 50000) @(posedge clk);
+    if (!graphs[graph].done) begin
+      $display("ERROR %0t: graph %0d not done", $time, graph);
+      errors++;
+    end
+  endtask
+
+  // Failed jobs end their waves that have not reached compute
+  task automatic run_failed_slots();
+    int ended_context;
+    int queued_context;
+    int held_context;
+
+    // A slot 1 load that never finishes, ended by the flag
+    @(posedge clk);
+    #1;
+    dispatch_wave(fail_waves[0]);
+    while (!u_edge.load_running) @(posedge clk);
+    repeat (10) @(posedge clk);
+    ended_context = context_of(FailHangGraph);
+    #1;
+    job.slot_failed[1] = 1'b1;
+    $display("tb_engine_seq: slot 1 fails at cycle %0d with graph %0d loading in context %0d",
+             cycle, FailHangGraph, ended_context);
+    expect_wave_end(ended_context, 4, "the loading wave");
+    wait_done(FailHangGraph);
+
+    // A slot 1 pair dispatched under the flag, then a slot 0 wave that runs
+    #1;
+    dispatch_wave(fail_waves[1]);
+    expect_wave_end(context_of(FailLateGraph), 6, "the wave dispatched under the flag");
+    #1;
+    dispatch_wave(fail_waves[2]);
+    wait_done(FailLateGraph);
+    wait_done(FailLateGraph + 1);
+    wait_done(OtherSlotGraph);
+    #1;
+    job.slot_failed[1] = 1'b0;
+
+    // A queued slot 0 pair with one faulted graph behind a slot 1 wave at the barrier
+    repeat (10) @(posedge clk);
+    #1;
+    dispatch_wave(fail_waves[3]);
+    while (!holding_barrier) @(posedge clk);
+    #1;
+    dispatch_wave(fail_waves[4]);
+    queued_context = context_of(QueuedEndGraph);
+    while (queued_context < 0 || dut.state[queued_context] != 2) begin
+      @(posedge clk);
+      queued_context = context_of(QueuedEndGraph);
+    end
+    held_context = context_of(HeldComputeGraph);
+    #1;
+    job.slot_failed = '1;
+    $display("tb_engine_seq: both slots fail at cycle %0d, context %0d queued, %0d at the barrier",
+             cycle, queued_context, held_context);
+    expect_wave_end(queued_context, 4, "the queued wave");
+    repeat (200) @(posedge clk);
+    if (held_context < 0 || dut.state[held_context] != 3 || dut.reported[held_context] != '0) begin
+      $display("ERROR %0t: the computing wave of graph %0d was ended", $time, HeldComputeGraph);
+      errors++;
+    end
+    if (graphs[QueuedEndGraph].done) begin
+      $display("ERROR %0t: graph %0d completed before its wave left the compute queue", $time,
+               QueuedEndGraph);
+      errors++;
+    end
+    #1;
+    release_barrier = 1;
+    wait_done(HeldComputeGraph);
+    wait_done(QueuedEndGraph);
+    wait_done(OwnFaultGraph);
+    #1;
+    job.slot_failed = '0;
+    $display("tb_engine_seq: %0d loads dropped at their wave's end", u_edge.dropped);
+    if (u_edge.dropped != 2) begin
+      $display("ERROR: %0d loads dropped, expected 2", u_edge.dropped);
+      errors++;
+    end
   endtask
 
   // Graph completions
@@ -490,7 +655,7 @@ module tb_engine_seq;
       int unsigned g;
       g = dispatch.done.graph_index;
       dones++;
-      if (g >= GraphCount) begin
+      if (g >= AllGraphs) begin
         $display("ERROR %0t: done for unknown graph %0d", $time, g);
         errors++;
       end else if (graphs[g].done) begin
@@ -546,6 +711,13 @@ module tb_engine_seq;
       if (granted) begin
         $display("ERROR %0t: barrier request before the last layer was done", $time);
         errors++;
+      end
+      if (graph == HeldComputeGraph) begin
+        $display("tb_engine_seq: holding graph %0d at the barrier", graph);
+        holding_barrier = 1;
+        while (!release_barrier) @(posedge clk);
+        holding_barrier = 0;
+        delay = 1;
       end
       withdrawn = 0;
       repeat (delay) begin
@@ -666,7 +838,7 @@ module tb_engine_seq;
       item.wave = wr.req_wave;
       offset = longint'(wr.req_addr) - longint'(OutBase);
       item.graph = int'(offset / StrideBeats);
-      if (offset < 0 || item.graph >= GraphCount) begin
+      if (offset < 0 || item.graph >= AllGraphs) begin
         $display("ERROR %0t: write to %h outside every output slot", $time, wr.req_addr);
         errors++;
         item.graph = -1;
@@ -678,7 +850,7 @@ module tb_engine_seq;
                    item.beats, wr.req_addr, graph);
           errors++;
         end
-        if (graphs[graph].expected inside {ERR_COL_RANGE, ERR_FILL_SLVERR} ||
+        if (graphs[graph].expected inside {ERR_COL_RANGE, ERR_FILL_SLVERR, ERR_WEIGHT_BUS} ||
             graphs[graph].done) begin
           $display("ERROR %0t: write for graph %0d after its fault or done", $time, graph);
           errors++;
@@ -767,7 +939,7 @@ module tb_engine_seq;
     int unsigned compared;
     int unsigned by_code  [string];
     compared = 0;
-    for (int unsigned g = 0; g < GraphCount; g++) begin
+    for (int unsigned g = 0; g < AllGraphs; g++) begin
       if (graphs[g].done) by_code[graphs[g].code.name()]++;
       if (!graphs[g].done) begin
         $display("ERROR: graph %0d never completed", g);
@@ -782,6 +954,10 @@ module tb_engine_seq;
       if (graphs[g].check_overflow && graphs[g].overflow != graphs[g].expected_overflow) begin
         $display("ERROR: graph %0d overflow %0b, expected %0b", g, graphs[g].overflow,
                  graphs[g].expected_overflow);
+        errors++;
+      end
+      if (graphs[g].code == ERR_WEIGHT_BUS && graphs[g].detail != 0) begin
+        $display("ERROR: graph %0d weight fault detail %h", g, graphs[g].detail);
         errors++;
       end
       if (graphs[g].code == ERR_COL_RANGE && graphs[g].detail != g) begin
@@ -852,6 +1028,7 @@ module tb_engine_seq;
         end
       end
     join
+    run_failed_slots();
     repeat (2000) @(posedge clk);
     $display(
         "tb_engine_seq: %0d graphs done at cycle %0d, %0d grants, %0d layers done, %0d GEMM and %0d route passes, %0d tiles, %0d loads, %0d fetches",
@@ -882,9 +1059,10 @@ module tb_engine_seq;
         errors++;
       end
     end
-    $display("tb_engine_seq: %0d wave ends for %0d waves", wave_ends, waves.size());
-    if (wave_ends != waves.size()) begin
-      $display("ERROR: %0d wave ends for %0d waves", wave_ends, waves.size());
+    $display("tb_engine_seq: %0d wave ends for %0d waves", wave_ends,
+             waves.size() + fail_waves.size());
+    if (wave_ends != waves.size() + fail_waves.size()) begin
+      $display("ERROR: %0d wave ends for %0d waves", wave_ends, waves.size() + fail_waves.size());
       errors++;
     end
     if (grants != layer_dones) begin

@@ -16,6 +16,19 @@ package tb_seq_plan;
   localparam int unsigned AloneFaultGraph = 40;
   localparam int unsigned LongBarrierCycles = 30000;
 
+  // Waves of failed jobs, run after the others. A slot 1 wave whose load never finishes
+  // is ended by the failed flag, then a slot 1 pair is dispatched under the flag and a
+  // slot 0 wave runs beside it. Last, a slot 0 pair with one graph already faulted at
+  // load waits in the compute queue behind a slot 1 wave held at the barrier, and both
+  // flags rise.
+  localparam int unsigned FailGraphCount = 7;
+  localparam int unsigned FailHangGraph = GraphCount;
+  localparam int unsigned FailLateGraph = GraphCount + 1;
+  localparam int unsigned OtherSlotGraph = GraphCount + 3;
+  localparam int unsigned HeldComputeGraph = GraphCount + 4;
+  localparam int unsigned QueuedEndGraph = GraphCount + 5;
+  localparam int unsigned OwnFaultGraph = GraphCount + 6;
+
   // Program A (slot 0) and B (slot 1)
   localparam int unsigned WpnA = 2;
   localparam int unsigned RegionsA = 3;
@@ -47,7 +60,7 @@ package tb_seq_plan;
   int table_graph[2][GRAPHS_PER_WAVE];
 
   function automatic bit load_fault(input int unsigned graph);
-    return (graph % 9 == 4) && graph != HangLoadGraph;
+    return ((graph % 9 == 4) && graph != HangLoadGraph) || graph == OwnFaultGraph;
   endfunction
 
   function automatic bit fill_fault(input int unsigned graph);
@@ -55,7 +68,7 @@ package tb_seq_plan;
   endfunction
 
   function automatic bit write_fault(input int unsigned graph);
-    return (graph % 11 == 7);
+    return (graph % 11 == 7) && graph < GraphCount;
   endfunction
 
   function automatic bit pass_overflow(input int unsigned graph);
