@@ -125,7 +125,10 @@ reset stage. The GEMM unit and the routed block share the engine's weight port t
 
 The sequencer drives the edge processor and the write-back unit over flat ports
 (``load_*``, ``flush``, ``wave_end``, ``slot_fetch_*`` and ``wb_*``), and the rest are
-interfaces.
+interfaces. Both take the job broadcast ``job``, whose ``slot_failed`` vector has one bit
+per program slot that the command processor sets when the slot's job has a failed layer
+image and clears when the next job enters the slot. The sequencer ends the waves of a
+failed slot that have not reached compute (see Engine sequencer).
 
 ===================  ===================  ==================================================
 Instance             Interface            Carries
@@ -364,7 +367,7 @@ sequencer contains the following modules.
 - ``pgn_seq_done`` sends one graph completion a cycle on ``dispatch``.
 - ``pgn_seq_load`` picks the next free context after the last one taken, raises
   ``wave_ready``, and runs the load of the accepted wave on the edge processor until it
-  is done or, after an expiry, flushed.
+  is done or, after an expiry or an end, flushed.
 - ``pgn_seq_context`` holds the registers of every context (state, graph masks, reports,
   codes, the wave's description and its regions) and forms each cycle's reports and
   overflow flags of every graph. The context states are defined in ``pgn_seq_pkg``.
@@ -373,6 +376,19 @@ sequencer contains the following modules.
 
 ``pgn_engine_seq`` itself connects these modules, allocates the shared buffers, frees
 regions and buffers as waves end, and drives ``flush`` and ``wave_end``.
+
+The sequencer registers ``job.slot_failed``. A context in ``CTX_LOAD`` or
+``CTX_QUEUED`` whose program slot's bit is set has its live graphs reported with
+``WEIGHT_BUS``, detail 0 and overflow flag 0, unless the wave expires in the same cycle.
+The wave then has no live graph, so ``wave_end`` follows and the edge processor drops
+its load and slot fetch. Its watchdog is disarmed, a load in progress is flushed as
+after an expiry, and a queued wave finishes as soon as the compute path takes it. A
+slot-store buffer fetched for it is freed at once. The completions of such a wave are
+held until the context reaches ``CTX_RETIRE``, because the last completion of a job
+frees its program slot while the regions are freed by that slot's ``region_wpn``. A
+graph that was reported before keeps its code and sends one completion only. A wave in
+compute is not ended by the bit and learns of the failure at its next barrier grant
+(``grant_fault``).
 
 Two routing-table buffers (taken at dispatch, freed at the end of compute) and two
 graph-vector buffers (taken when compute starts, kept through the drain only for a
@@ -1054,7 +1070,9 @@ wait for lookups. The sequencer drops that fetch's result when it completes. It 
 sets bit *c* of ``wave_end`` for one cycle when the last live graph of context *c* has
 been reported, by an expiry or otherwise, two cycles after the report. The edge
 processor keeps the lookup wave, the table buffer and the context of a fetch from its
-start, and aborts the fetch as an expiry does when ``wave_end`` names its context. The
+start, and aborts the fetch as an expiry does when ``wave_end`` names its context. A
+load in progress of that context is cancelled as after an expiry, and its lookup wave is
+killed in that cycle and again once the load path is idle. The
 aborted fetch reports done as soon as no lookup of it waits at the cache port, and its
 lookup wave is then killed in the cache, so a lookup that never returns holds neither
 the slot fetch nor the next wave. A load that takes the fetch's table buffer or context

@@ -1293,6 +1293,13 @@ Memory errors
      - Logged with source 0 and ``WRITE_SLVERR`` or ``WRITE_DECERR``. The record or
        entry counts as written.
 
+When a layer image fails, each engine ends at once every wave of the job that it has
+taken but not yet started to compute, including a wave taken after the failure. The
+wave's load and slot fetch stop, its cache lookups are dropped, and each of its graphs
+without a record gets ``WEIGHT_BUS`` with ``flags`` 0. A graph that had already faulted
+on its own keeps its code. A wave that is computing learns of the failure when the
+barrier grants its next layer.
+
 A failed lookup of the edge rows that a layer reads (the layer's slot vectors) faults
 the graph as soon as the failed answer reaches its engine. It does not wait for the
 other lookups of that layer, even one that is never answered. The graph then makes no
@@ -1369,9 +1376,11 @@ An expiry acts only on that wave's traffic, so the waves being loaded and writte
 on the same engine run on. The wave's work is flushed from the engine, its late read
 data and cache deliveries are dropped, it leaves the layer barrier, and the engine takes
 its next wave. A wave also ends when every one of its graphs has its status record
-before the wave has finished its program, for example after fill or weight errors. Its
-engine then stops waiting on the wave's outstanding cache lookups in the same way, so
-the next wave on the engine runs within its own bound.
+before the wave has finished its program, for example after fill or weight errors, and
+when its job's layer image fails before it computes (see `Memory errors`_). Its engine
+then stops waiting on the wave's outstanding cache lookups in the same way, so the next
+wave on the engine runs within its own bound. An ended wave's watchdog stops, so it
+never gets a ``WATCHDOG`` record.
 
 A read, write or cache fill whose response never returns keeps its AXI ID, and the
 block runs on with one ID fewer. As soon as one wave that waits on a cache fill has
