@@ -1893,7 +1893,65 @@ engine's load path until its load watchdog expires, and its lookup wave stays li
 the cache, so the fill keeps taking lookups of other engines, whose waves then expire.
 No engine port carries the job's failure to a loading wave, so no unit testbench can
 show it, and no top-level case meets a layer-image error with a table read that never
-returns.
+returns. It is fixed since (see Failed jobs end their loading waves).
+
+Failed jobs end their loading waves
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The command processor now broadcasts a failed bit per program slot on ``job``
+(``slot_failed``), and the sequencer ends every wave of a failed slot that is loading or
+queued for compute (microarchitecture guide, section Engine sequencer). Each of its live
+graphs gets a ``WEIGHT_BUS`` completion with detail 0 and overflow 0, ``wave_end``
+follows, and the edge processor cancels the wave's load as after an expiry and kills its
+lookup wave in the same cycle.
+
+The engine sequencer testbench runs a last phase after its 48 graphs. A slot 1 wave
+whose load the edge processor stand-in holds until ``wave_end`` is ended by raising
+``slot_failed[1]``, a slot 1 pair is dispatched under the raised bit, and a slot 0 wave
+then runs to completion beside them. Last, a slot 0 pair with one graph faulted at load
+(``COL_RANGE``) waits in the compute queue behind a slot 1 wave held at the barrier, and
+both bits rise. Each ended wave must pulse ``wave_end`` within 4 cycles of the bit or 6
+cycles of its dispatch, every graph must get exactly one completion, the ended graphs
+``WEIGHT_BUS`` with detail 0 and overflow 0 (one of them had a load overflow) and no
+output write, the faulted graph its own code, and the wave at the barrier must not be
+ended. The queued pair's completion must not leave before its wave has left the compute
+queue. The edge processor testbench ends with a load whose first node lookup the cache
+model never answers. After 100 more cycles the testbench sets the load's bit of
+``wave_end``. The load must go idle without ``load_done``, its lookup wave must be
+killed in the cycle of the end and again after its last lookup, and the next load into the
+same buffer must give every table in full.
+
+The sequencer checker asserts that a wave of a failed slot has no live graph more than 2
+cycles after the bit (``a_failed_wave_ends``), that an ended wave takes no load result
+(``a_ended_no_load``), and that each graph of a context sends exactly one completion
+(``a_done_once``, ``a_done_every_graph``). The edge processor checker asserts that an
+ended load is cancelled in the next cycle with a kill in the cycle of the end
+(``a_ended_load_stops``) and that nothing of it reaches the feature memory or the scalar
+table once the load path is idle (``a_ended_load_quiet``).
+
+With the change, ``make test-unit`` passed at seed 1 for ``engine_seq`` and
+``edge_proc`` in both simulators. In both, the loading wave ended 3 cycles after the
+bit, the wave dispatched under it 2 cycles after its dispatch and the queued wave 3
+cycles after the bit. In the edge processor testbench the ended load was idle 8 cycles
+after its end in the simulator and 5 in Verilator, and its lookup wave was killed in the
+cycle of the end. On a copy of the
+previous design with the new testbenches, ``engine_seq`` failed in the simulator with 14
+errors, among them graph 48 recorded with ``WATCHDOG`` in its load and no wave end for
+any of the three waves, and ``edge_proc`` failed with "the load stayed busy" (seed 1).
+The engine and encoding cache testbenches passed in both simulators at seed 1 with the
+failed bits held at 0.
+
+On the reduced top in Verilator at seed 1, ``small_gcn_single``,
+``small_fault_weight_before_dispatch``, ``small_fault_weight_after_dispatch``,
+``small_fault_malformed``, ``small_wdog_lost_fill`` and ``small_fault_wdog_load`` passed.
+``small_fault_bus_weight`` failed at cycle 24,845 on the cache's
+``a_delivered_once`` (MSHR 5, port 0), and passed at seeds 2 and 3. In the simulator at
+the reduced size, ``fault_weight_after_dispatch`` passed at seed 1 and
+``fault_bus_weight`` at seeds 1 to 4. The failing assertion is read as a fault of the
+cache that the new kills expose. When every waiter of an MSHR is dropped after its
+read has ended, the MSHR still installs and enters its deliver phase with no waiter,
+and a delivery granted in that cycle goes to port 0 with a stale waiter. The engine
+drops that delivery by its wave tag. This reading was not confirmed with a trace.
 
 Performance run
 ~~~~~~~~~~~~~~~
