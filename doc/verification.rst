@@ -1934,7 +1934,8 @@ With the change, ``make test-unit`` passed at seed 1 for ``engine_seq`` and
 bit, the wave dispatched under it 2 cycles after its dispatch and the queued wave 3
 cycles after the bit. In the edge processor testbench the ended load was idle 8 cycles
 after its end in the simulator and 5 in Verilator, and its lookup wave was killed in the
-cycle of the end. On a copy of the
+cycle of the end. The two testbenches also passed in the simulator at seeds 2 and 3.
+On a copy of the
 previous design with the new testbenches, ``engine_seq`` failed in the simulator with 14
 errors, among them graph 48 recorded with ``WATCHDOG`` in its load and no wave end for
 any of the three waves, and ``edge_proc`` failed with "the load stayed busy" (seed 1).
