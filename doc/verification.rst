@@ -1946,13 +1946,19 @@ On the reduced top in Verilator at seed 1, ``small_gcn_single``,
 ``small_fault_weight_before_dispatch``, ``small_fault_weight_after_dispatch``,
 ``small_fault_malformed``, ``small_wdog_lost_fill`` and ``small_fault_wdog_load`` passed.
 ``small_fault_bus_weight`` failed at cycle 24,845 on the cache's
-``a_delivered_once`` (MSHR 5, port 0), and passed at seeds 2 and 3. In the simulator at
-the reduced size, ``fault_weight_after_dispatch`` passed at seed 1 and
-``fault_bus_weight`` at seeds 1 to 4. The failing assertion is read as a fault of the
-cache that the new kills expose. When every waiter of an MSHR is dropped after its
-read has ended, the MSHR still installs and enters its deliver phase with no waiter,
-and a delivery granted in that cycle goes to port 0 with a stale waiter. The engine
-drops that delivery by its wave tag. This reading was not confirmed with a trace.
+``a_delivered_once`` (MSHR 5, port 0), and passed at seeds 2 and 3. The same case on the
+previous design passed at seed 1 in Verilator. In the simulator at the reduced size,
+``fault_weight_after_dispatch`` passed at seed 1. ``fault_bus_weight`` ended with
+``RESULT: PASS`` at seeds 1 to 4, but the logs of seeds 1 and 2 also hold the
+``a_delivered_once`` failure, which the simulator prints without failing the run.
+
+The failure is a fault of the cache that the new kills expose. A trace of MSHR 5 at
+seed 1 in the simulator, on a copy with a monitor bound into the cache, shows it: the
+MSHR's only waiter (port 0) is dropped by a kill as the MSHR leaves its complete phase,
+the MSHR still installs, enters its deliver phase with no waiter, and a delivery is
+granted in that cycle to port 0 with the dropped waiter's tag. The engine drops that
+delivery by its wave tag, so no result changed. The cache should deliver only while a
+waiter waits.
 
 Performance run
 ~~~~~~~~~~~~~~~
