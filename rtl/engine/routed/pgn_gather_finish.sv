@@ -32,6 +32,7 @@ module pgn_gather_finish
   localparam int unsigned MeanWidth = 18;
   localparam int unsigned MsqWidth = 40;
   localparam int unsigned WideWidth = 4 * DATA_W + 4;
+  localparam int unsigned Products = 5;
 
   typedef struct packed {
     logic [LocalWidth:0]               entry;
@@ -63,7 +64,7 @@ module pgn_gather_finish
   logic signed [     2*DATA_W:0]               square_1;
   logic        [      SUM_W-1:0]               picked_total;
   logic        [    SUMSQ_W-1:0]               picked_squared;
-  logic        [     DATA_W-1:0]               picked_inv;
+  logic        [   Products-1:0][  DATA_W-1:0] picked_inv;
   logic signed [     2*DATA_W:0]               square_2;
 
   logic signed [     2*DATA_W:0]               sum_upper;
@@ -85,6 +86,12 @@ module pgn_gather_finish
   logic        [       DATA_W:0]               kept_mean;
   logic        [       DATA_W:0]               lane_result;
 
+  // Rounding masks of the deviation shift
+  logic        [            5:0]               shift_clamped;
+  logic        [        RAW_W:0]               shift_half;
+  logic        [        RAW_W:0]               shift_below;
+  logic        [        RAW_W:0]               shift_above;
+
   logic        [    CHUNK_W-1:0]               collected;
   logic                                        collected_overflow;
 
@@ -96,6 +103,40 @@ module pgn_gather_finish
     shifted   = value >>> InvShift;
     increment = value[InvShift-1] && ((|value[InvShift-2:0]) || shifted[0]);
     return shifted + WideWidth'(increment);
+  endfunction
+
+  // Round half to even and saturate as round_sat does, with the masks of the shift given
+  function automatic logic [DATA_W:0] round_sat_masked(
+      input logic signed [RAW_W-1:0] value, input logic [5:0] clamped, input logic [RAW_W:0] half,
+      input logic [RAW_W:0] below, input logic [RAW_W:0] above);
+    logic signed [RAW_W:0] extended;
+    logic [DATA_W-1:0] window;
+    logic sign;
+    logic upper_uniform;
+    logic round_bit;
+    logic sticky;
+    logic increment;
+    logic low_full;
+    logic [DATA_W-1:0] low;
+    extended = (RAW_W + 1)'(value);
+    sign = extended[RAW_W];
+
+    // Low bits of the result and the rounding increment
+    window = DATA_W'(extended >>> clamped);
+    upper_uniform = ~|((extended ^{(RAW_W + 1) {sign}}) & above);
+    round_bit = |(extended & half);
+    sticky = |(extended & below);
+    increment = round_bit && (sticky || window[0]);
+    low_full = &window[DATA_W-2:0];
+    low = window + DATA_W'(increment);
+
+    // Saturate
+    if (!sign && (!upper_uniform || window[DATA_W-1] || (low_full && increment))) begin
+      return {1'b1, 16'h7fff};
+    end else if (sign && (!upper_uniform || (!window[DATA_W-1] && !(low_full && increment)))) begin
+      return {1'b1, 16'h8000};
+    end
+    return {1'b0, low};
   endfunction
 
   // The MPU keeps at most DEPTH requests outstanding, so the queue never refuses one
@@ -148,24 +189,34 @@ module pgn_gather_finish
 
   // Stage 1: pick the lane, so that the multiplies start at registers
   always_ff @(posedge clk) begin
-    picked_total <= head.sums[lane];
+    picked_total   <= head.sums[lane];
     picked_squared <= head.squares[lane];
-    picked_inv <= head.inv;
+  end
+
+  // Give each product its own copy of the inverse degree and keep synthesis from merging
+  // them. One register driving all five products leaves too little of the cycle for them.
+  for (genvar product = 0; product < Products; product++) begin : g_inv
+    (* keep *)
+    logic [DATA_W-1:0] inv_copy;
+
+    always_ff @(posedge clk) begin
+      inv_copy <= head.inv;
+    end
+
+    assign picked_inv[product] = inv_copy;
   end
 
   // Stage 2: partial products with the inverse degree
   always_ff @(posedge clk) begin
     logic signed [  SUM_W-1:0] total;
     logic        [SUMSQ_W-1:0] squared;
-    logic signed [ DATA_W-1:0] inv;
-    total = picked_total;
+    total   = picked_total;
     squared = picked_squared;
-    inv = picked_inv;
-    product_low <= $signed({1'b0, total[DATA_W-1:0]}) * inv;
-    product_high <= $signed(total[SUM_W-1:DATA_W]) * inv;
-    square_0 <= $signed({1'b0, squared[DATA_W-1:0]}) * inv;
-    square_1 <= $signed({1'b0, squared[2*DATA_W-1:DATA_W]}) * inv;
-    square_2 <= $signed({1'b0, squared[3*DATA_W-1:2*DATA_W]}) * inv;
+    product_low <= $signed({1'b0, total[DATA_W-1:0]}) * $signed(picked_inv[0]);
+    product_high <= $signed(total[SUM_W-1:DATA_W]) * $signed(picked_inv[1]);
+    square_0 <= $signed({1'b0, squared[DATA_W-1:0]}) * $signed(picked_inv[2]);
+    square_1 <= $signed({1'b0, squared[2*DATA_W-1:DATA_W]}) * $signed(picked_inv[3]);
+    square_2 <= $signed({1'b0, squared[3*DATA_W-1:2*DATA_W]}) * $signed(picked_inv[4]);
   end
 
   // Stage 3: first carry-propagating adds
@@ -202,9 +253,21 @@ module pgn_gather_finish
     kept_mean <= mean_result;
   end
 
+  // Form the masks of the shift ahead of the rounding. The shift changes only between
+  // passes while the gather is empty, so the masks are settled long before stage 7.
+  always_ff @(posedge clk) begin
+    logic [5:0] clamped;
+    clamped = (agg_shift > 6'(RAW_W)) ? 6'(RAW_W + 1) : agg_shift;
+    shift_clamped <= clamped;
+    shift_half <= (clamped == 0) ? '0 : (RAW_W + 1)'(1) << (clamped - 1'b1);
+    shift_below <= (clamped == 0) ? '0 : ((RAW_W + 1)'(1) << (clamped - 1'b1)) - 1'b1;
+    shift_above <= {(RAW_W + 1) {1'b1}} << (clamped + 7'(DATA_W));
+  end
+
   // Stage 7: variance to the square root input format
   always_ff @(posedge clk) begin
-    lane_result <= deviation ? round_sat(variance, agg_shift) : kept_mean;
+    lane_result <= deviation ?
+        round_sat_masked(variance, shift_clamped, shift_half, shift_below, shift_above) : kept_mean;
   end
 
   // Collect the lanes and answer after the last
