@@ -24,6 +24,7 @@ module pgn_gather
   localparam int unsigned LowWidth = 24;
   localparam int unsigned HighWidth = SUMSQ_W - LowWidth;
   localparam int unsigned SerialDepth = 2;
+  localparam int unsigned UpperWidth = SUM_W - DATA_W;
 
   // Stores are given at least the full depth of the narrowest register file macro,
   // because the RAM wrapper indexes a tile with as many address bits as the tile has
@@ -58,7 +59,8 @@ module pgn_gather
   logic   [NUM_LANES-1:0][               SUM_W-1:0] sum_read;
   logic   [NUM_LANES-1:0][               SUM_W-1:0] sum_held;
   logic   [NUM_LANES-1:0][               SUM_W-1:0] sum_next;
-  logic                                             sum_bypass;
+  logic   [NUM_LANES-1:0]                           sum_lane_first;
+  logic   [NUM_LANES-1:0]                           sum_lane_bypass;
   logic   [NUM_LANES-1:0][               SUM_W-1:0] sum_last;
 
   // Low square stage, which reads the high store
@@ -188,6 +190,62 @@ module pgn_gather
       .wdata(high_next)
   );
 
+  // Add a message to a sum. The upper half and its neighbours are formed beside the lower
+  // add and picked by its carry, because a carry that ripples through all 32 bits misses
+  // the clock. The neighbours are written as logic, not as adds, so that synthesis cannot
+  // share one adder among them and put the carry back in front of it.
+  function automatic logic [SUM_W-1:0] add_message(input logic [SUM_W-1:0] held,
+                                                   input logic [DATA_W-1:0] message);
+    logic [      DATA_W:0] low;
+    logic [UpperWidth-1:0] upper;
+    logic [UpperWidth-1:0] upper_up;
+    logic [UpperWidth-1:0] upper_down;
+    logic                  ones_below;
+    logic                  zeros_below;
+    low = {1'b0, held[DATA_W-1:0]} + {1'b0, message};
+    upper = held[SUM_W-1:DATA_W];
+
+    // Increment and decrement of the upper half
+    ones_below = 1'b1;
+    zeros_below = 1'b1;
+    for (int index = 0; index < UpperWidth; index++) begin
+      upper_up[index]   = upper[index] ^ ones_below;
+      upper_down[index] = upper[index] ^ zeros_below;
+      ones_below        = ones_below && upper[index];
+      zeros_below       = zeros_below && !upper[index];
+    end
+
+    case ({
+      message[DATA_W-1], low[DATA_W]
+    })
+      2'b01:   return {upper_up, low[DATA_W-1:0]};
+      2'b10:   return {upper_down, low[DATA_W-1:0]};
+      default: return {upper, low[DATA_W-1:0]};
+    endcase
+  endfunction
+
+  // Compare a message with a sum by halves. The upper halves decide unless they are
+  // equal, and then the lower halves decide as unsigned numbers.
+  function automatic logic message_below(input logic [SUM_W-1:0] held,
+                                         input logic [DATA_W-1:0] message);
+    logic [UpperWidth-1:0] upper;
+    logic [UpperWidth-1:0] extension;
+    upper = held[SUM_W-1:DATA_W];
+    extension = {UpperWidth{message[DATA_W-1]}};
+    if (upper != extension) return $signed(extension) < $signed(upper);
+    return message < held[DATA_W-1:0];
+  endfunction
+
+  function automatic logic message_above(input logic [SUM_W-1:0] held,
+                                         input logic [DATA_W-1:0] message);
+    logic [UpperWidth-1:0] upper;
+    logic [UpperWidth-1:0] extension;
+    upper = held[SUM_W-1:DATA_W];
+    extension = {UpperWidth{message[DATA_W-1]}};
+    if (upper != extension) return $signed(extension) > $signed(upper);
+    return message > held[DATA_W-1:0];
+  endfunction
+
   function automatic logic [NUM_LANES-1:0][LowWidth-1:0] low_next_word(
       input logic [NUM_LANES-1:0][LowWidth:0] value);
     logic [NUM_LANES-1:0][LowWidth-1:0] word;
@@ -208,7 +266,6 @@ module pgn_gather
     if (in_valid) begin
       sum_finish <= in_finish;
       sum_first  <= in_first;
-      sum_bypass <= sum_valid && !sum_finish && (sum_entry == in_entry);
       sum_entry  <= in_entry;
       sum_data   <= in_data;
       sum_inv    <= in_inv;
@@ -221,27 +278,47 @@ module pgn_gather
 
   // Sum, minimum or maximum. A message to the entry written in the cycle before takes
   // that value, because the store returns old data on a read of the word being written.
-  // Each bypass select is decided a stage early, so that it comes from a register.
+  // Each lane decides its own bypass select a stage early, and synthesis is kept from
+  // merging the copies, because one register driving the multiplexers of all lanes leaves
+  // too little of the cycle for the add.
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_sum_select
+    (* keep *)
+    logic lane_first;
+    (* keep *)
+    logic lane_bypass;
+
+    always_ff @(posedge clk) begin
+      if (in_valid) begin
+        lane_first  <= in_first;
+        lane_bypass <= sum_valid && !sum_finish && (sum_entry == in_entry);
+      end
+    end
+
+    assign sum_lane_first[lane]  = lane_first;
+    assign sum_lane_bypass[lane] = lane_bypass;
+  end
+
+  // Merge each message into its entry
   always_comb begin
     logic signed [DATA_W-1:0] message;
     logic signed [ SUM_W-1:0] held;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (sum_first) begin
+      if (sum_lane_first[lane]) begin
         sum_held[lane] = '0;
-      end else if (sum_bypass) begin
+      end else if (sum_lane_bypass[lane]) begin
         sum_held[lane] = sum_last[lane];
       end else begin
         sum_held[lane] = sum_read[lane];
       end
       message = sum_data[DATA_W*lane+:DATA_W];
       held = sum_held[lane];
-      if (sum_first) begin
+      if (sum_lane_first[lane]) begin
         sum_next[lane] = SUM_W'(message);
       end else begin
         case (local_aggregator)
-          AGG_MIN: sum_next[lane] = (SUM_W'(message) < held) ? SUM_W'(message) : held;
-          AGG_MAX: sum_next[lane] = (SUM_W'(message) > held) ? SUM_W'(message) : held;
-          default: sum_next[lane] = held + SUM_W'(message);
+          AGG_MIN: sum_next[lane] = message_below(held, message) ? SUM_W'(message) : held;
+          AGG_MAX: sum_next[lane] = message_above(held, message) ? SUM_W'(message) : held;
+          default: sum_next[lane] = add_message(held, message);
         endcase
       end
     end
