@@ -111,6 +111,9 @@ module pgn_scatter
   logic         [    CHUNK_IDX_W:0]                                              walk_chunk;
   logic         [    MAX_SLOTS-1:0]                                              slot_mask;
   logic         [       SLOT_W-1:0]                                              slot;
+  logic         [    MAX_SLOTS-1:0]                                              slot_below;
+  logic         [    MAX_SLOTS-1:0]                                              slot_rest;
+  logic         [    MAX_NODES-1:0]                                              slot_sources;
   logic         [       SLOT_W-1:0]                                              walk_slot;
   logic         [    MAX_NODES-1:0]                                              source_mask;
   logic         [    MAX_NODES-1:0]                                              source_rest;
@@ -188,6 +191,22 @@ module pgn_scatter
       if (mask[bit_index]) index = SLOT_W'(bit_index);
     end
     return index;
+  endfunction
+
+  // Bits of a mask with a set bit below them, by a prefix OR of logarithmic depth. The
+  // mask without its lowest set bit is the mask and these bits, so no bit number is decoded.
+  function automatic logic [MAX_NODES-1:0] nodes_below(input logic [MAX_NODES-1:0] mask);
+    logic [MAX_NODES-1:0] below;
+    below = mask << 1;
+    for (int span = 1; span < MAX_NODES; span *= 2) below |= below << span;
+    return below;
+  endfunction
+
+  function automatic logic [MAX_SLOTS-1:0] slots_below(input logic [MAX_SLOTS-1:0] mask);
+    logic [MAX_SLOTS-1:0] below;
+    below = mask << 1;
+    for (int span = 1; span < MAX_SLOTS; span *= 2) below |= below << span;
+    return below;
   endfunction
 
   function automatic logic [FEAT_ADDR_W-1:0] node_word(
@@ -325,9 +344,19 @@ module pgn_scatter
   end
 
   // Take the next source, reading its code row and scalar word as it is taken
+  assign source_rest = source_mask & nodes_below(source_mask);
+
+  // Select the sources of the lowest slot with its one-hot bit, not its number
+  assign slot_below  = slots_below(slot_mask);
+  assign slot_rest   = slot_mask & slot_below;
+
   always_comb begin
-    source_rest = source_mask;
-    source_rest[source] = 1'b0;
+    slot_sources = '0;
+    for (int index = 0; index < MAX_SLOTS; index++) begin
+      if (slot_mask[index] && !slot_below[index]) begin
+        slot_sources |= route.slot_sources[cfg.table_buf][index];
+      end
+    end
   end
 
   assign walk_take = (walk_state == WALK_SOURCES) && (source_mask != '0) && room &&
@@ -370,15 +399,15 @@ module pgn_scatter
           if (slot_mask == '0) begin
             walk_state <= WALK_MARKER;
           end else if (slot_start) begin
-            walk_state      <= WALK_SOURCES;
-            slot_mask[slot] <= 1'b0;
-            source_mask     <= route.slot_sources[cfg.table_buf][slot] & cfg.node_live;
+            walk_state  <= WALK_SOURCES;
+            slot_mask   <= slot_rest;
+            source_mask <= slot_sources & cfg.node_live;
           end
         end
         WALK_SOURCES: begin
           if (slot_start) begin
-            slot_mask[slot] <= 1'b0;
-            source_mask     <= route.slot_sources[cfg.table_buf][slot] & cfg.node_live;
+            slot_mask   <= slot_rest;
+            source_mask <= slot_sources & cfg.node_live;
           end else if ((source_mask == '0) || last_take) begin
             walk_state  <= (slot_mask == '0) ? WALK_MARKER : WALK_SLOT;
             source_mask <= '0;

@@ -89,6 +89,7 @@ module pgn_scatter_loader
   load_state_e                       state;
   logic        [      CHUNK_IDX_W:0] chunk;
   logic        [      MAX_NODES-1:0] nodes;
+  logic        [      MAX_NODES-1:0] nodes_rest;
   logic        [GRAPHS_PER_WAVE-1:0] graphs;
   logic                              pool;
   logic        [         NODE_W-1:0] next_node;
@@ -138,6 +139,15 @@ module pgn_scatter_loader
     return position;
   endfunction
 
+  // Bits of a mask with a set bit below them, by a prefix OR of logarithmic depth. The
+  // mask without its lowest set bit is the mask and these bits, so no bit number is decoded.
+  function automatic logic [MAX_NODES-1:0] nodes_below(input logic [MAX_NODES-1:0] mask);
+    logic [MAX_NODES-1:0] below;
+    below = mask << 1;
+    for (int span = 1; span < MAX_NODES; span *= 2) below |= below << span;
+    return below;
+  endfunction
+
   function automatic logic [CHUNK_W-1:0] half_of(input logic [WORD_W-1:0] word, input logic half);
     return half ? word[WORD_W-1:CHUNK_W] : word[CHUNK_W-1:0];
   endfunction
@@ -147,6 +157,7 @@ module pgn_scatter_loader
   assign load_start = (state == LOAD_WAIT) && (chunk != cfg.num_chunks) &&
       (upstream_chunks > chunk) && !set_busy[load_parity] && consts_ready;
   assign next_node = lowest_node(nodes);
+  assign nodes_rest = nodes & nodes_below(nodes);
   assign next_graph = graphs[1] && !graphs[0];
 
   // Take the next graph vector or node into the request register. A node's scalar word is
@@ -223,13 +234,13 @@ module pgn_scatter_loader
           end
         end
         LOAD_NODES: begin
-          if (take && (nodes == (MAX_NODES'(1) << next_node))) begin
+          if (take && (nodes_rest == '0)) begin
             state <= LOAD_END;
             nodes <= '0;
           end else if (nodes == '0) begin
             state <= LOAD_END;
           end else if (take) begin
-            nodes[next_node] <= 1'b0;
+            nodes <= nodes_rest;
           end
         end
         LOAD_END: begin
