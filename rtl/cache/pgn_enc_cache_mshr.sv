@@ -76,6 +76,7 @@ module pgn_enc_cache_mshr
   logic        [ CACHE_MSHRS-1:0]                   closed_q;
   logic        [ CACHE_MSHRS-1:0]                   expiring;
   logic        [ CACHE_MSHRS-1:0]                   reused;
+  logic        [ CACHE_MSHRS-1:0]                   installable;
   axi_resp_e   [ CACHE_MSHRS-1:0]                   worst_q;
   logic        [ CACHE_MSHRS-1:0][      ROWS_W-1:0] requested_q;
   logic        [ CACHE_MSHRS-1:0][FILL_BEATS_W-1:0] received_q;
@@ -296,8 +297,11 @@ module pgn_enc_cache_mshr
     end
   end
 
-  // Install of a current fill makes its entry valid
-  assign set_valid = install_end && !stale_q[install_end_mshr] && !epoch_start;
+  // Install of a current, open fill makes its entry valid. A fill closed by the end of
+  // its install, in the last cycle too, writes its words only to answer its own waiters,
+  // because a lookup of its key may already have taken a new fill in another way.
+  assign installable = ~stale_q & ~mshr_closed;
+  assign set_valid = install_end && installable[install_end_mshr] && !epoch_start;
   assign set_valid_entry = entry_q[install_end_mshr];
 
   // Error beats, from the lowest failed MSHR that waits on the port
