@@ -460,6 +460,12 @@ module fv_enc_cache
     assert property (@(posedge clk) !started || !rst_n || !u_lookup.mshr_match[mshr] ||
                      !closed[mshr]);
 
+    // A fill closed by the end of its install, in the last cycle too, makes no entry valid
+    a_closed_no_install :
+    assert property (@(posedge clk) !started || !rst_n ||
+                     !(set_valid && (install_end_mshr == MSHR_W'(mshr))) ||
+                     (!closed[mshr] && (dropped[mshr] == '0)));
+
     // A lookup of the current epoch merges only into a fill of the current generation,
     // whatever epochs started since the fill was allocated
     a_merge_current :

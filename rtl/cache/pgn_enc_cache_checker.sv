@@ -41,6 +41,10 @@ module pgn_enc_cache_checker
     input logic           [    CACHE_MSHRS-1:0][       PORTS-1:0] mshr_waiting,
     input logic                                                   beat_valid,
     input logic           [         MSHR_W-1:0]                   beat_mshr,
+    input logic                                                   install_end,
+    input logic           [         MSHR_W-1:0]                   install_end_mshr,
+    input logic                                                   set_valid,
+    input logic           [        ENTRY_W-1:0]                   set_valid_entry,
     // Entries
     input logic           [        ENTRIES-1:0]                   entry_valid,
     input cache_key_t     [        ENTRIES-1:0]                   entry_tag,
@@ -228,6 +232,22 @@ module pgn_enc_cache_checker
     end
   end
 
+  // No key, epoch included, is held in two valid ways of one set
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned set = 0; set < CACHE_SETS; set++) begin
+        for (int unsigned first = 0; first < CACHE_WAYS; first++) begin
+          for (int unsigned second = first + 1; second < CACHE_WAYS; second++) begin
+            a_key_one_way :
+            assert (!entry_valid[set*CACHE_WAYS+first] || !entry_valid[set*CACHE_WAYS+second] ||
+                    (entry_tag[set*CACHE_WAYS+first] != entry_tag[set*CACHE_WAYS+second]))
+            else $error("ways %0d and %0d of set %0d hold the same key", first, second, set);
+          end
+        end
+      end
+    end
+  end
+
   // The lookup reserves hit queue room before it grants a request
   a_hit_queue_room :
   assert property (@(posedge clk) disable iff ($sampled(
@@ -292,6 +312,16 @@ module pgn_enc_cache_checker
 
   a_killed_no_merge :
   assert property (@(posedge clk) disable iff (!rst_n) merge_valid |-> !waiter_killed[merge_mshr]);
+
+  // Nor does it make its entry valid, since a new fill of its key may already hold another
+  // way. Only the install's end sets a valid bit, in the fill's own way.
+  a_killed_no_install :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_end && waiter_killed[install_end_mshr] |-> !set_valid);
+
+  c_killed_install :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      install_end && waiter_killed[install_end_mshr]);
 
   c_closed_with_waiters :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -498,6 +528,10 @@ bind pgn_enc_cache pgn_enc_cache_checker #(
     .mshr_waiting(mshr_waiting),
     .beat_valid(beat_valid),
     .beat_mshr(beat_mshr),
+    .install_end(install_end),
+    .install_end_mshr(install_end_mshr),
+    .set_valid(set_valid),
+    .set_valid_entry(set_valid_entry),
     .entry_valid(u_lookup.valid_q),
     .entry_tag(u_lookup.tags_q),
     .current_epoch(current_epoch),

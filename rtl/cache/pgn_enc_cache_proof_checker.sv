@@ -34,6 +34,7 @@ module pgn_enc_cache_proof_checker
     input logic       [     MSHR_W-1:0]                   fill_done_mshr,
     input logic                                           install_end,
     input logic       [     MSHR_W-1:0]                   install_end_mshr,
+    input logic                                           set_valid,
     input logic                                           deliver_take,
     input logic       [     MSHR_W-1:0]                   deliver_take_mshr,
     input logic       [      PORTS-1:0]                   error_take,
@@ -171,6 +172,12 @@ module pgn_enc_cache_proof_checker
         !rst_n
     )) mshr_match[mshr] |-> !closed[mshr]);
 
+    // A fill closed by the end of its install, in the last cycle too, makes no entry valid
+    a_closed_no_install :
+    assert property (@(posedge clk) disable iff ($sampled(
+        !rst_n
+    )) set_valid && (install_end_mshr == MSHR_W'(mshr)) |-> !closed[mshr] && (dropped[mshr] == '0));
+
     // A lookup of the current epoch merges only into a fill of the current generation,
     // whatever epochs started since the fill was allocated
     a_merge_current :
@@ -213,6 +220,7 @@ bind pgn_enc_cache pgn_enc_cache_proof_checker #(
     .fill_done_mshr(fill_done_mshr),
     .install_end(install_end),
     .install_end_mshr(install_end_mshr),
+    .set_valid(set_valid),
     .deliver_take(deliver_take),
     .deliver_take_mshr(deliver_take_mshr),
     .error_take(error_take),
