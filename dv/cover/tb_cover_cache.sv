@@ -151,7 +151,7 @@ bind pgn_enc_cache tb_cover_cache u_cover (
     .merge_event(merge_event),
     .refuse_valid(refuse_valid),
     .mshr_busy(mshr_busy),
-    .mshr_orphan(mshr_orphan),
+    .mshr_orphan(u_mshr.orphan_q),
     .mshr_stale(u_mshr.stale_q),
     .mshr_entry(mshr_entry),
     .entry_valid(u_lookup.valid_q),
