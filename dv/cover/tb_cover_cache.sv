@@ -14,6 +14,7 @@ module tb_cover_cache
     input logic [CACHE_MSHRS-1:0]              mshr_busy,
     input logic [CACHE_MSHRS-1:0]              mshr_orphan,
     input logic [CACHE_MSHRS-1:0]              mshr_stale,
+    input logic [CACHE_MSHRS-1:0]              mshr_closed,
     input logic [CACHE_MSHRS-1:0][ENTRY_W-1:0] mshr_entry,
     input logic [    ENTRIES-1:0]              entry_valid,
     input logic                                epoch_start,
@@ -32,6 +33,7 @@ module tb_cover_cache
 
   typedef enum int {
     FILL_INSTALLED,
+    FILL_CLOSED,
     FILL_STALE,
     FILL_ORPHANED
   } fill_e;
@@ -53,7 +55,10 @@ module tb_cover_cache
 
   covergroup cg_cache_fill with function sample (fill_e outcome);
     cp_outcome: coverpoint outcome {
-      bins installed = {FILL_INSTALLED}; bins stale = {FILL_STALE}; bins orphaned = {FILL_ORPHANED};
+      bins installed = {FILL_INSTALLED};
+      bins closed = {FILL_CLOSED};
+      bins stale = {FILL_STALE};
+      bins orphaned = {FILL_ORPHANED};
     }
   endgroup
 
@@ -103,7 +108,10 @@ module tb_cover_cache
       if (refuse_valid && mshr_busy == '1) lookup_cover.sample(LOOKUP_REFUSED);
 
       // Sample fills as their reads end
-      if (install_end && !mshr_stale[install_end_mshr]) fill_cover.sample(FILL_INSTALLED);
+      if (install_end && !mshr_stale[install_end_mshr] && !mshr_closed[install_end_mshr])
+        fill_cover.sample(FILL_INSTALLED);
+      if (install_end && !mshr_stale[install_end_mshr] && mshr_closed[install_end_mshr])
+        fill_cover.sample(FILL_CLOSED);
       if (install_end && mshr_stale[install_end_mshr]) fill_cover.sample(FILL_STALE);
       if (fill_done_valid && mshr_orphan[fill_done_mshr]) fill_cover.sample(FILL_ORPHANED);
 
@@ -153,6 +161,7 @@ bind pgn_enc_cache tb_cover_cache u_cover (
     .mshr_busy(mshr_busy),
     .mshr_orphan(u_mshr.orphan_q),
     .mshr_stale(u_mshr.stale_q),
+    .mshr_closed(mshr_closed),
     .mshr_entry(mshr_entry),
     .entry_valid(u_lookup.valid_q),
     .epoch_start(epoch_start),

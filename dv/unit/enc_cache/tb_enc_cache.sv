@@ -70,6 +70,7 @@ module tb_enc_cache;
   assign job_if.epoch = job_epoch;
   assign job_if.epoch_start = epoch_start;
   assign job_if.slot_epoch = job_slot_epoch;
+  assign job_if.slot_failed = '0;
 
   // Port drive and monitor, flattened
   logic          [        Ports-1:0] drv_valid = '0;
@@ -452,7 +453,7 @@ module tb_enc_cache;
   end
 
   // Hazards the phases must reach, counted from inside the design
-  localparam int unsigned Covers = 11;
+  localparam int unsigned Covers = 13;
   localparam string CoverName[Covers] = '{
       "sum forwarded from the write stage",
       "sum forwarded from an earlier write",
@@ -464,7 +465,9 @@ module tb_enc_cache;
       "refusal with every MSHR busy",
       "refusal with every way of the set filling",
       "hit queue full",
-      "way taken with hits of its key queued"
+      "way taken with hits of its key queued",
+      "install of a fill closed by a killed wave",
+      "wave killed in an install's last cycle"
   };
   int unsigned cover_count[Covers];
 
@@ -489,6 +492,9 @@ module tb_enc_cache;
       hit_now[8] = dut.refuse_valid && dut.mshr_busy != '1 && dut.u_lookup.mshr_match == '0;
       hit_now[9] = dut.u_seq.hit_count == pgn_enc_cache_pkg::HIT_QUEUE_DEPTH;
       hit_now[10] = dut.alloc_valid && dut.u_checker.queued_hits[dut.alloc_entry] != 0;
+      hit_now[11] = dut.install_end && dut.u_checker.waiter_killed[dut.install_end_mshr];
+      hit_now[12] = dut.install_end && dut.u_mshr.expiring[dut.install_end_mshr] &&
+          !dut.u_mshr.closed_q[dut.install_end_mshr];
       for (int unsigned index = 0; index < Covers; index++) begin
         cover_count[index] += int'(hit_now[index]);
       end
@@ -1715,10 +1721,43 @@ module tb_enc_cache;
     end
   end
 
+  // Ways of a set that hold a key as valid, and the last of them
+  function automatic int unsigned key_ways(input logic [3:0] set, input lookup_t lookup,
+                                           output int unsigned entry);
+    int unsigned ways;
+    ways  = 0;
+    entry = 0;
+    for (int unsigned way = 0; way < CACHE_WAYS; way++) begin
+      pgn_enc_cache_pkg::cache_key_t tag;
+      tag = dut.u_lookup.tags_q[{set, 2'(way)}];
+      if (dut.u_lookup.valid_q[{set, 2'(way)}] && tag.kind == lookup.kind && tag.group == '0 &&
+          tag.codes == lookup.codes && tag.epoch == lookup.epoch) begin
+        ways++;
+        entry = {set, 2'(way)};
+      end
+    end
+    return ways;
+  endfunction
+
+  // Kill one wave of one port by its tag for a cycle
+  task automatic kill_wave(input int unsigned port, input logic [CACHE_WAVE_W-1:0] wave);
+    drv_kill_wave[port] <= wave;
+    drv_kill <= Ports'(1) << port;
+    @(posedge clk);
+    drv_kill <= '0;
+  endtask
+
+  // Forget the lookups of a port whose wave was killed, as their answers never come
+  function automatic void forget_port(input int unsigned port);
+    for (int unsigned tag = 0; tag < Tags; tag++) begin
+      if (pending[port][tag].active) release_tag(port, tag);
+    end
+  endfunction
+
   // A fill closed by an expired wave while another waiter stays, and the new fill of the
-  // same key, both install in one set. The closed fill takes the set's highest way, which
-  // a hit reads first, so that every later lookup of the key reads the older of the two
-  // and must get the table's sum.
+  // same key. The closed fill takes the set's highest way, which a hit would read first.
+  // It answers its own waiter and installs nothing, so the key is held in the new fill's
+  // way only.
   task automatic phase_two_ways();
     table_cfg_t        cfg;
     lookup_t           lookup;
@@ -1727,12 +1766,14 @@ module tb_enc_cache;
     logic        [3:0] set;
     int                held;
     int unsigned       older_entry;
+    int unsigned       newer_entry;
+    int unsigned       entry;
     int unsigned       found;
     int unsigned       ways;
     bit                settled;
     bit                hit;
 
-    $display("tb_enc_cache: a closed fill and the new fill of its key install in two ways");
+    $display("tb_enc_cache: a closed fill answers its waiter and installs nothing");
     cfg = one_row_config(400);
     load_table(0, cfg);
     start_epoch(0);
@@ -1785,14 +1826,9 @@ module tb_enc_cache;
     end
 
     // Expire the wave of port 0, which closes the fill
-    drv_kill_wave[0] <= 3'd3;
-    drv_kill <= Ports'(1);
-    @(posedge clk);
-    drv_kill <= '0;
+    kill_wave(0, 3'd3);
     repeat (2) @(posedge clk);
-    for (int unsigned tag = 0; tag < Tags; tag++) begin
-      if (pending[0][tag].active) release_tag(0, tag);
-    end
+    forget_port(0);
 
     // Port 2 misses, and its own fill installs while the closed one is held
     lookup_wave[2] = 3'd5;
@@ -1801,8 +1837,11 @@ module tb_enc_cache;
     if (!settled) begin
       error("two ways: the new fill was not answered while the closed one was held");
     end
+    if (key_ways(set, lookup, newer_entry) != 1) begin
+      error("two ways: the new fill did not install the key in one way");
+    end
 
-    // Release the closed fill, which answers port 1 and installs too
+    // Release the closed fill, which answers port 1 and installs nothing
     u_memory.hold_release = 1'b1;
     drain("two ways");
     report("two ways");
@@ -1810,23 +1849,21 @@ module tb_enc_cache;
       error($sformatf(
             "two ways: %0d answered and %0d failed, expected 2 and 0", count_ok, count_failed));
     end
-    ways = 0;
-    for (int unsigned way = 0; way < CACHE_WAYS; way++) begin
-      pgn_enc_cache_pkg::cache_key_t tag;
-      tag = dut.u_lookup.tags_q[{set, 2'(way)}];
-      if (dut.u_lookup.valid_q[{set, 2'(way)}] && tag.kind == KIND_NODE && tag.group == '0 &&
-          tag.codes == codes && tag.epoch == lookup.epoch) begin
-        $display("tb_enc_cache: way %0d of set %0d holds the key", way, set);
-        ways++;
-      end
+    if (dut.mshr_busy[held]) begin
+      error($sformatf("two ways: MSHR %0d is still busy after its read returned", held));
     end
-    if (ways != 2) begin
-      error($sformatf("two ways: %0d ways hold the key, so the case did not reach its aim", ways));
+    if (dut.u_lookup.valid_q[older_entry]) begin
+      error("two ways: the closed fill made its way valid");
+    end
+    ways = key_ways(set, lookup, entry);
+    $display("tb_enc_cache: %0d way of set %0d holds the key, entry %0d", ways, set, entry);
+    if (ways != 1 || entry != newer_entry) begin
+      error($sformatf("two ways: %0d ways hold the key, expected the new fill's alone", ways));
     end
 
-    // Every port hits the key in the older fill's way, with the table's sum
+    // Every port hits the key in the new fill's way, with the table's sum
     clear_counts();
-    watched_entry = older_entry;
+    watched_entry = newer_entry;
     entry_hits = 0;
     watching_entry = 1'b1;
     for (int unsigned port = 0; port < Ports; port++) begin
@@ -1839,9 +1876,255 @@ module tb_enc_cache;
     watching_entry = 1'b0;
     drain("two ways");
     report("two ways, hits");
-    $display("tb_enc_cache: %0d of %0d hits read the older fill's way", entry_hits, Ports);
+    $display("tb_enc_cache: %0d of %0d hits read the new fill's way", entry_hits, Ports);
     if (entry_hits != Ports) begin
-      error("two ways: the hits did not all read the older fill's way");
+      error("two ways: the hits did not all read the new fill's way");
+    end
+  endtask
+
+  // Jobs A and B share a table generation. A's wave on port 0 and B's wave on port 1 wait
+  // on one fill when A's job fails and its engine kills the wave by its tag. B's next wave
+  // on the same port looks up the key again and must take a new fill, not be refused as a
+  // second waiter of the closed one, and the closed fill answers B's first wave and
+  // installs nothing.
+  task automatic phase_killed_wave();
+    table_cfg_t        cfg;
+    lookup_t           lookup;
+    codes_t            codes;
+    logic        [3:0] set;
+    int                held;
+    int unsigned       older_entry;
+    int unsigned       entry;
+    int unsigned       ways;
+    bit                settled;
+    bit                hit;
+
+    $display("tb_enc_cache: a wave killed by its tag while another wave waits on its fill");
+    cfg = one_row_config(400);
+    load_table(0, cfg);
+    start_epoch(0);
+    clear_counts();
+    min_latency = 20;
+    max_latency = 200;
+    ready_percent = 90;
+    gap_percent = 10;
+
+    // A's wave and B's wave wait on a fill whose row is held
+    codes = '0;
+    codes[0] = 16'd21;
+    set = key_set(KIND_NODE, 3'd0, codes);
+    lookup = make_lookup(0, KIND_NODE, 0, codes);
+    lookup.offset = 0;
+    lookup.count = entry_words(cfg, KIND_NODE);
+    hold_row(cfg, codes);
+    lookup_wave[0] = 3'd2;
+    lookup_wave[1] = 3'd6;
+    queue[0].push_back(lookup);
+    queue[1].push_back(lookup);
+    repeat (400) @(posedge clk);
+    held = held_mshr(Ports'(3));
+    if (held < 0) begin
+      error("killed wave: no MSHR holds the fill of ports 0 and 1");
+      return;
+    end
+    older_entry = dut.mshr_entry[held];
+    $display("tb_enc_cache: MSHR %0d fills entry %0d for the waves of ports 0 and 1", held,
+             older_entry);
+
+    // Kill A's wave by its tag, which drops its waiter and closes the fill
+    kill_wave(0, 3'd2);
+    repeat (2) @(posedge clk);
+    if (!dut.mshr_closed[held] || dut.mshr_waiting[held] != Ports'(2)) begin
+      error($sformatf(
+            "killed wave: MSHR %0d is %0s with waiters %b, expected closed with port 1",
+            held,
+            dut.mshr_closed[held] ? "closed" : "open",
+            dut.mshr_waiting[held]
+            ));
+    end
+    forget_port(0);
+
+    // B's next wave looks up the key from the same port while the closed fill is held
+    watched_mshr = held;
+    watched_merges = 0;
+    watching = 1'b1;
+    lookup_wave[1] = 3'd7;
+    queue[1].push_back(lookup);
+    settle(1, 20000, settled);
+    watching = 1'b0;
+    if (!settled) begin
+      error("killed wave: B's next wave was not answered while the closed fill was held");
+    end
+    if (watched_merges != 0 || count_refused != 0 || count_ok != 1) begin
+      error($sformatf(
+            "killed wave: %0d merges into MSHR %0d, %0d refused and %0d answered",
+            watched_merges,
+            held,
+            count_refused,
+            count_ok
+            ));
+    end
+    if (key_ways(set, lookup, entry) != 1 || entry == older_entry) begin
+      error("killed wave: B's new fill did not install the key in a way of its own");
+    end
+
+    // Release the closed fill, which answers B's first wave and installs nothing
+    u_memory.hold_release = 1'b1;
+    drain("killed wave");
+    report("killed wave");
+    if (count_ok != 2 || count_failed != 0) begin
+      error($sformatf(
+            "killed wave: %0d answered and %0d failed, expected 2 and 0", count_ok, count_failed));
+    end
+    if (dut.mshr_busy[held] || dut.u_lookup.valid_q[older_entry]) begin
+      error("killed wave: the closed fill is still busy or made its way valid");
+    end
+    ways = key_ways(set, lookup, entry);
+    if (ways != 1) begin
+      error($sformatf("killed wave: %0d ways hold the key, expected 1", ways));
+    end
+
+    // Every port hits the key, with the table's sum
+    clear_counts();
+    for (int unsigned port = 0; port < Ports; port++) begin
+      lookup_wave[port] = 3'd3;
+      single_lookup(port, lookup, hit);
+      if (!hit) begin
+        error($sformatf("killed wave: port %0d missed the key", port));
+      end
+    end
+    drain("killed wave");
+    report("killed wave, hits");
+  endtask
+
+  // Install and closure of one MSHR, recorded while watching_install is set
+  bit          watching_install = 1'b0;
+  int unsigned install_mshr = 0;
+  bit          install_made_valid = 1'b0;
+  bit          install_closed = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && watching_install && dut.mshr_busy[install_mshr]) begin
+      if (dut.set_valid && dut.install_end_mshr == install_mshr) install_made_valid = 1'b1;
+      if (dut.mshr_closed[install_mshr]) install_closed = 1'b1;
+    end
+  end
+
+  // A waiter's wave is killed at each cycle of its fill's install and just after it,
+  // while ports 2 and 3 look up the key around the kill. Whether the fill closes before
+  // its install ends or after, the key ends up in exactly one way.
+  localparam int unsigned KillDelays = 12;
+
+  task automatic phase_install_kill();
+    table_cfg_t        cfg;
+    lookup_t           lookup;
+    codes_t            codes;
+    logic        [3:0] set;
+    int                held;
+    int unsigned       entry;
+    int unsigned       ways;
+    int unsigned       waited;
+    int unsigned       closed_first;
+    int unsigned       installed_first;
+    bit                hit;
+
+    $display("tb_enc_cache: a wave killed at each cycle of its fill's install");
+    cfg = one_row_config(400);
+    load_table(0, cfg);
+    start_epoch(0);
+    min_latency = 20;
+    max_latency = 200;
+    ready_percent = 90;
+    gap_percent = 10;
+    closed_first = 0;
+    installed_first = 0;
+
+    for (int unsigned delay = 0; delay < KillDelays; delay++) begin
+      clear_counts();
+
+      // Ports 0 and 1 wait on a held fill of a new key
+      codes = '0;
+      codes[0] = 16'(40 + delay);
+      set = key_set(KIND_NODE, 3'd0, codes);
+      lookup = make_lookup(0, KIND_NODE, 0, codes);
+      lookup.offset = 0;
+      lookup.count = entry_words(cfg, KIND_NODE);
+      hold_row(cfg, codes);
+      lookup_wave[0] = 3'(delay % 8);
+      lookup_wave[1] = 3'((delay + 4) % 8);
+      lookup_wave[2] = 3'((delay + 1) % 8);
+      lookup_wave[3] = 3'((delay + 2) % 8);
+      queue[0].push_back(lookup);
+      queue[1].push_back(lookup);
+      repeat (400) @(posedge clk);
+      held = held_mshr(Ports'(3));
+      if (held < 0) begin
+        error($sformatf("install kill %0d: no MSHR holds the fill of ports 0 and 1", delay));
+        u_memory.hold_release = 1'b1;
+        drain("install kill");
+        continue;
+      end
+
+      // Release the row and wait for the first cycle of the install
+      install_mshr = held;
+      install_made_valid = 1'b0;
+      install_closed = 1'b0;
+      watching_install = 1'b1;
+      u_memory.hold_release = 1'b1;
+      waited = 0;
+      while (!(dut.install_start && dut.install_start_mshr == held) && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 2000) begin
+        error($sformatf("install kill %0d: the fill never started its install", delay));
+      end
+
+      // Port 3 looks up a cycle ahead of the kill and port 2 with it
+      repeat (delay) @(posedge clk);
+      queue[3].push_back(lookup);
+      @(posedge clk);
+      queue[2].push_back(lookup);
+      kill_wave(0, lookup_wave[0]);
+
+      // Port 0's answer, if it had begun, ends soon after the MSHR is free
+      waited = 0;
+      while (dut.mshr_busy[held] && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      watching_install = 1'b0;
+      repeat (40) @(posedge clk);
+      forget_port(0);
+      drain("install kill");
+      if (install_made_valid) begin
+        installed_first++;
+      end else if (install_closed) begin
+        closed_first++;
+      end else begin
+        error($sformatf(
+              "install kill %0d: MSHR %0d was never closed and installed nothing", delay, held));
+      end
+
+      // Every port then finds the key in one way
+      for (int unsigned port = 0; port < Ports; port++) begin
+        lookup_wave[port] = 3'((delay + 5) % 8);
+        single_lookup(port, lookup, hit);
+      end
+      drain("install kill");
+      ways = key_ways(set, lookup, entry);
+      $display("tb_enc_cache: kill %0d cycles into the install: fill %0s, %0d way holds the key",
+               delay, install_made_valid ? "installed" : "closed", ways);
+      if (ways != 1) begin
+        error($sformatf("install kill %0d: %0d ways hold the key, expected 1", delay, ways));
+      end
+    end
+
+    // The sweep must straddle the install's end
+    $display("tb_enc_cache: %0d fills closed before their install ended, %0d installed first",
+             closed_first, installed_first);
+    if (closed_first == 0 || installed_first == 0) begin
+      error("install kill: the kills did not fall on both sides of the install's end");
     end
   endtask
 
@@ -1873,6 +2156,8 @@ module tb_enc_cache;
     phase_hit_rate(graphs);
     phase_epoch_wrap();
     phase_two_ways();
+    phase_killed_wave();
+    phase_install_kill();
 
     // Each leaves an MSHR held for good, so they run last
     phase_orphan();
