@@ -1146,12 +1146,18 @@ context only until the wave expires in its write-back.
 **Closed and orphaned fills.** An MSHR is closed in the cycle that one of its waiters
 is dropped because the engine killed its wave, and stays closed until it is allocated
 again. A closed MSHR takes no merge and matches no lookup, so a later lookup of the same
-key takes a new MSHR (or is refused until one is free) and reads the table again. It
-keeps its other waiters, and installs and answers them if its read returns. Without
-this, a fill that never returns would take merges from the waves of other engines before
-its first waiters expired, would never be orphaned, and every later wave that needs its
-key would expire. A closed fill and the new fill of the same key can both install, in
-different ways of the set, which is harmless because their data is the same.
+key takes a new MSHR (or is refused until one is free) and reads the table again.
+Without this, a fill that never returns would take merges from the waves of other
+engines before its first waiters expired, would never be orphaned, and every later wave
+that needs its key would expire. A closed MSHR keeps its other waiters and answers them
+if its read returns, but its entry is never made valid.
+
+A closed fill still writes its words into its own way, because deliveries read the data
+RAM, and the way stays locked until the last waiter is answered and invalid after that.
+The entry is not made valid even when the fill closes in the last cycle of its install,
+since a lookup in that cycle already sees the fill closed and can allocate a new fill of
+the key. The new fill installs the key, so a key is held in one way of its set at most.
+A stale fill is handled the same way (see Cache epochs).
 
 An MSHR in its fill phase whose waiters have all been dropped is marked orphaned, which
 also closes it. It is freed without an install when its read completes. An orphan never

@@ -1815,15 +1815,45 @@ held MSHR must go idle, and every port must then hit the new table's entry with 
 On the previous design the phase failed in both simulators (seed 1). Port 1 merged into
 the held fill, waited on it, and got the old table's words.
 
-The README's known issues listed a second case, a fill closed by an expired wave that
-still has another waiter and the new fill of the same key, which both install in two
-ways of one set. Both read the same rows under one epoch, and a stale fill never
-installs, so both ways hold the same sum. The testbench's two-ways phase shows it. In a
-new epoch three other keys fill ways 0 to 2 of the key's set, ports 0 and 1 wait on the
-key's held fill, which takes way 3, and port 0's wave is killed. Port 2 then misses and
-its fill installs in way 0. After the release the closed fill installs in way 3, which a
-hit reads first, and all 8 lookups that follow must hit way 3 with the table's sum. They
-did, in both simulators, so the second install wastes a way and returns no wrong data.
+A fill closed by an expired or ended wave that still had another waiter used to install
+beside the new fill of the same key, so the key was held in two ways of one set. Both
+ways held the same sum, but a hit encoder that ORs the numbers of the matching ways
+would read a third way. A closed fill now answers its own waiters and makes no entry
+valid, even when it closes in the last cycle of its install (design review R1-2). The
+cache checker asserts that no key, epoch included, is valid in two ways of one set
+(``a_key_one_way``) and that a fill whose waiter's wave was killed makes no entry valid
+(``a_killed_no_install``). The proof checker and the formal harness assert the second
+from their own model of closed fills (``a_closed_no_install``).
+
+Three phases of the cache testbench show it. The two-ways phase fills ways 0 to 2 of the
+key's set with three other keys in a new epoch, lets ports 0 and 1 wait on the key's held
+fill, which takes way 3, and kills port 0's wave. Port 2 then misses and its fill
+installs in another way. After the release the closed fill must answer port 1 and leave
+way 3 invalid, exactly one way must hold the key, and all 8 lookups that follow must hit
+the new fill's way with the table's sum. The killed-wave phase follows the failed job of
+the review. The waves of two jobs that share a table generation wait on one held fill
+from ports 0 and 1, and port 0's wave is killed by its tag. Two cycles later the fill
+must be closed with port 1 alone waiting. Port 1's next wave must then take a new fill
+while the old one is held, with no merge and no refusal, and after the release the
+closed fill must answer port 1's first lookup and install nothing. The install-kill phase
+releases such a fill and kills port 0's wave 0 to 11 cycles after the install starts,
+while ports 2 and 3 look up the key one cycle before the kill and in its cycle. In both
+simulators the kills at 0 to 4 cycles closed the fill before its install ended and those
+at 5 to 11 cycles came after it, the kill at 4 cycles fell in the install's last cycle
+(a testbench cover point), and every round ended with the key in one way.
+
+``make test-unit T=enc_cache`` passed in both simulators at seeds 1 and 2, with hit
+rates of 97.7% in the simulator and 96.9% in Verilator at seed 1 and 97.2% in both at
+seed 2. ``make formal/enc_cache`` and ``make formal/enc_cache_answer`` proved their
+tasks. On a copy of the tree with the previous install rule, the testbench failed in the
+simulator at seed 1 in the two-ways phase, on ``a_killed_no_install``,
+``a_closed_no_install`` and ``a_key_one_way`` and on its own checks of way 3 and of the
+number of ways. On a second copy, which let a fill install unless it had closed before
+the last cycle of its install, the earlier phases passed and the same three assertions
+failed in the install-kill phase at the kill 4 cycles into the install. ``make
+formal/enc_cache`` failed on ``a_closed_no_install`` on both copies, and a bounded run of
+14 cycles on each, with the lemmas kept, failed that property at cycle 6. The copies
+were not run in Verilator.
 
 The cache's proof checker and the formal harness close a stale fill in their model when
 its epoch is current, and assert that a lookup of the current epoch merges only into a
@@ -2102,8 +2132,9 @@ a new request).
        by its data or an error, with its own tag. A fill whose waiter was dropped, or
        which lost every waiter while reading, takes no merge and matches no lookup
        until it is allocated again, and neither does a stale fill whose epoch is
-       current again. A lookup of the current epoch merges only into a fill of the
-       current generation. Inputs stand in for the fill, sequencer and response units
+       current again. Such a fill makes no entry valid, even when it closes in the
+       cycle its install ends. A lookup of the current epoch merges only into a fill of
+       the current generation. Inputs stand in for the fill, sequencer and response units
        and keep to their rules (beats only for a fill that expects them, one install
        at a time, answers only to waiting ports), and the expired waves and the epoch
        of each start are left free.
@@ -2359,8 +2390,10 @@ is not in the cache's bound checker. At full size the waiters of a fill held for
 are dropped only when their waves expire, after a watchdog bound that the job sets, so
 a fixed bound would fire on legal top-level behaviour (``mshr_held_fill`` and
 ``wdog_late_fill`` hold such fills), and those cases were not run with it. A hit is
-proved to return a way of the current generation, and a merge of a lookup of the current epoch to join a fill of the current generation (see
-Epoch wrap and two installs of one key). A lookup of an older epoch may still merge into
+proved to return a way of the current generation, a merge of a lookup of the current
+epoch to join a fill of the current generation, and a closed fill to make no entry
+valid (see Epoch wrap and two installs of one key). That no key is valid in two ways of
+a set is checked in simulation only. A lookup of an older epoch may still merge into
 a stale fill of its own epoch, which is what it asked for. The units' older checkers
 were not compared with this list property by property.
 
@@ -2537,8 +2570,10 @@ hit for each point at its end, once for every bound instance.
        is busy.
      - The encoding cache's testbench, every GCN test
    * - ``cg_cache_fill``, each fill as it ends
-     - Installed, stale (the epoch changed while it was in flight, so it is installed
-       without becoming valid) and orphaned (every waiter expired).
+     - Installed, closed (a waiter's wave was killed before the install ended, so it
+       answers its other waiters without becoming valid), stale (the epoch changed while
+       it was in flight, so it is installed without becoming valid) and orphaned (every
+       waiter expired).
      - The encoding cache's testbench, ``wdog_late_fill``
    * - ``cg_cache_epoch``, each start of an epoch
      - Cold cache, warm cache (tables rewritten while entries are valid), and fills in
@@ -2605,8 +2640,8 @@ those bins were not run. The table below shows those earlier runs.
      - every bin (``enc_cache``)
      - ``cg_cache_lookup`` every bin (``top_regs``)
    * - ``cg_cache_fill``
-     - installed and stale, orphaned never (``enc_cache``, whose lost fill never
-       returns)
+     - installed, closed and stale, orphaned never (``enc_cache``, whose lost fill
+       never returns)
      - not hit yet, ``wdog_late_fill`` should hit it
    * - ``cg_pairing``
      - every bin (``cmd_proc``)
@@ -2645,6 +2680,15 @@ those bins were not run. The table below shows those earlier runs.
 
 The bin for a row maximum above the EXP range counts every max aggregate, not only a
 GAT logit, so the MPU testbench hits it with its random messages.
+
+The bind of the cache's cover points connected their orphan flags to a name that the
+cache does not declare. In the cache testbench in Verilator at seed 1, before the
+closed-fill change, both bins of ``cg_cache_orphan`` and the orphaned bin of
+``cg_cache_fill`` therefore counted nothing, although the testbench orphans two MSHRs.
+The flags now come from the MSHRs, and the same run hits both bins of
+``cg_cache_orphan`` and the installed (5,821), closed (7) and stale (666) bins of
+``cg_cache_fill``, and not the orphaned one. The runs that the table above and the
+whole ``make test`` count were made with the unconnected flags.
 
 The last whole ``make test``, with every top-level case in Verilator at the shipped
 size, left 15 of the 200 bins never hit. They are ``MIN``, ``NOP`` and ``SHL`` in a
