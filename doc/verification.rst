@@ -1852,8 +1852,9 @@ number of ways. On a second copy, which let a fill install unless it had closed 
 the last cycle of its install, the earlier phases passed and the same three assertions
 failed in the install-kill phase at the kill 4 cycles into the install. ``make
 formal/enc_cache`` failed on ``a_closed_no_install`` on both copies, and a bounded run of
-14 cycles on each, with the lemmas kept, failed that property at cycle 6. The copies
-were not run in Verilator.
+14 cycles on each, with the lemmas kept, failed that property at cycle 6. In Verilator
+the first copy failed at seed 1 on ``a_killed_no_install`` in the two-ways phase, where
+the run stops at its first failed assertion. The second copy was not run in Verilator.
 
 The cache's proof checker and the formal harness close a stale fill in their model when
 its epoch is current, and assert that a lookup of the current epoch merges only into a
