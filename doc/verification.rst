@@ -1855,6 +1855,11 @@ formal/enc_cache`` failed on ``a_closed_no_install`` on both copies, and a bound
 14 cycles on each, with the lemmas kept, failed that property at cycle 6. In Verilator
 the first copy failed at seed 1 on ``a_killed_no_install`` in the two-ways phase, where
 the run stops at its first failed assertion. The second copy was not run in Verilator.
+At two engines of two MPUs the top-level cases ``wdog_late_fill``, ``wdog_lost_fill``,
+``gcn_cache_groups`` and ``gin_tables`` passed in Verilator at seed 1 on the changed
+cache (``make run/vl/small_<case>``). ``mshr_held_fill``, which holds a closed fill at
+the top and runs at the shipped size only, and the simulator's top-level runs were not
+made on it.
 
 The cache's proof checker and the formal harness close a stale fill in their model when
 its epoch is current, and assert that a lookup of the current epoch merges only into a
