@@ -2063,8 +2063,13 @@ seed 1 in the simulator, on a copy with a monitor bound into the cache, shows it
 MSHR's only waiter (port 0) is dropped by a kill as the MSHR leaves its complete phase,
 the MSHR still installs, enters its deliver phase with no waiter, and a delivery is
 granted in that cycle to port 0 with the dropped waiter's tag. The engine drops that
-delivery by its wave tag, so no result changed. The cache should deliver only while a
-waiter waits.
+delivery by its wave tag, so no result changed. The cache now asks for a delivery only
+while a waiter waits, so a fill whose last waiter is dropped during its install goes
+idle without one. With that change ``fault_bus_weight`` passed at seed 1 at the reduced
+size in both simulators (``make run/vl/small_fault_bus_weight`` and
+``make run/sim/fault_bus_weight TOP_ENGINES=2 TOP_MPUS=2``), with no assertion failure
+in either log, ``make test-unit T=enc_cache`` passed in both simulators, and
+``make formal/enc_cache`` and ``make formal/enc_cache_answer`` proved their tasks.
 
 Performance run
 ~~~~~~~~~~~~~~~

@@ -278,7 +278,9 @@ module pgn_enc_cache_mshr
     assign mshr_mergeable[mshr] = !mshr_closed[mshr] && ((phase_q[mshr] == MSHR_FILL) ||
         (phase_q[mshr] == MSHR_COMPLETE) || (phase_q[mshr] == MSHR_INSTALL));
     assign install_ready[mshr] = (phase_q[mshr] == MSHR_COMPLETE) && (barrier_q[mshr] == '0);
-    assign deliver_ready[mshr] = (phase_q[mshr] == MSHR_DELIVER);
+    // A fill whose last waiter was dropped during its install delivers nothing, because
+    // the first-port pick would otherwise answer port 0 with a stale tag
+    assign deliver_ready[mshr] = (phase_q[mshr] == MSHR_DELIVER) && (waiting_q[mshr] != '0);
     assign issue_want[mshr] = (phase_q[mshr] == MSHR_FILL) && (requested_q[mshr] < plan_q[mshr].rows);
   end
 
