@@ -1073,7 +1073,8 @@ class Block:
 
             # List a neighbour's optional DESC_BUS after its own outcome
             outcomes = graph_expect.outcomes
-            if len(outcomes) > 1 and outcomes[0].code == lay.ERR_DESC_BUS:
+            if (index not in desc_faults and len(outcomes) > 1
+                    and outcomes[0].code == lay.ERR_DESC_BUS):
                 outcomes.append(outcomes.pop(0))
             expect.graphs.append(graph_expect)
         return expect
@@ -1092,14 +1093,20 @@ class Block:
             expect.log.append(LogExpect(graph=index, code=code, sources=sources, detail=detail,
                                         required=required))
 
+        # A failed layer image records the graph unless its own record came first. The
+        # graph's own fault can still reach the error log.
         def weight_alternative():
             if weight_fault:
+                for entry in expect.log:
+                    if entry.graph == index and not entry.extra:
+                        entry.required = False
                 outcomes.append(Outcome(code=lay.ERR_WEIGHT_BUS))
                 expect.log.append(LogExpect(graph=index, code=lay.ERR_WEIGHT_BUS,
                                             sources=ALL_SOURCES, required=False))
 
         if index in desc_faults:
             fault(lay.ERR_DESC_BUS)
+            weight_alternative()
             return graph_expect
         burst_neighbour = any(abs(index - bad) < 16 and
                               (desc_addr >> 12) == ((job["graph_desc_addr"] + 64 * bad) >> 12)

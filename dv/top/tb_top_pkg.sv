@@ -1100,6 +1100,11 @@ package tb_top_pkg;
     return 0;
   endfunction
 
+  function automatic bit has_outcome(input GraphExp graph, input int code);
+    foreach (graph.outcomes[i]) if (graph.outcomes[i].code == code) return 1;
+    return 0;
+  endfunction
+
   // DESC_BUS on exactly the graphs whose descriptor was in a failed burst
   function automatic void check_desc_bus(input GraphExp graph);
     bit failed;
@@ -1114,6 +1119,8 @@ package tb_top_pkg;
             graph.desc_addr
             ));
     end
+    // The job's layer-image failure can record the graph first
+    if (graph.code == ERR_WEIGHT_BUS && has_outcome(graph, ERR_WEIGHT_BUS)) return;
     if (graph.code != ERR_DESC_BUS && failed) begin
       error($sformatf(
             "%s: code %02h, but its descriptor at %h was in a failed read burst",
@@ -1124,11 +1131,6 @@ package tb_top_pkg;
             graph.desc_addr
             ));
     end
-  endfunction
-
-  function automatic bit has_outcome(input GraphExp graph, input int code);
-    foreach (graph.outcomes[i]) if (graph.outcomes[i].code == code) return 1;
-    return 0;
   endfunction
 
   // Count each job's graphs by what they did
