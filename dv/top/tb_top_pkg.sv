@@ -246,7 +246,8 @@ package tb_top_pkg;
 
   // Graph events that a triggered hold's release must follow or precede: the graph
   // recorded before the release (kind 0), or loading at the release, its arrays read
-  // (watch) and its record not yet written (kind 1)
+  // (watch) and its record not yet written (kind 1). A sweep (kind 2) only reports which
+  // came first, and its meets must take both orders.
   class Meet;
     addr_t hold_low;
     int kind;
@@ -377,6 +378,12 @@ package tb_top_pkg;
 
   // Status records and completion entries written, for the progress watchdog
   longint unsigned progress = 0;
+
+  // Cycle of the last completion entry, which must come by end_limit when it is set,
+  // and the watchdog bound that the case reports beside it
+  longint unsigned last_completion = 0;
+  longint unsigned end_limit = 0;
+  longint unsigned end_bound = 0;
 
   // Graph pairs whose outputs must be equal word for word, by job and graph index
   class SamePair;
@@ -634,6 +641,10 @@ package tb_top_pkg;
         early_graphs.push_back(step);
       end else if (kind == "latemin") begin
         void'($fscanf(fd, "%d", late_minimum));
+      end else if (kind == "limit") begin
+        void'($fscanf(fd, "%d %d", end_limit, end_bound));
+        $display("%s: last completion entry due by cycle %0d, watchdog bound %0d", tb_name,
+                 end_limit, end_bound);
       end else if (kind == "above") begin
         CounterAbove above = new;
         void'($fscanf(fd, "%d %d %d %d %d %d", above.counter, above.from_a, above.to_a,
@@ -805,6 +816,7 @@ package tb_top_pkg;
     JobExp job;
 
     progress++;
+    last_completion = cycle;
     completion_log.push_back(word_t'(bytes));
     completion_ok.push_back(1'b0);
     burst.completion_index.push_back(completion_log.size() - 1);
@@ -1215,6 +1227,9 @@ package tb_top_pkg;
 
   // Each triggered release between the graph events that the case places it
   function automatic void check_meets();
+    int unsigned record_first = 0;
+    int unsigned release_first = 0;
+    int unsigned swept = 0;
     foreach (meets[i]) begin
       Meet meet = meets[i];
       GraphExp graph = jobs[meet.job].graphs[meet.graph];
@@ -1227,7 +1242,21 @@ package tb_top_pkg;
         error($sformatf("the hold of %0h was never released", meet.hold_low));
         continue;
       end
-      if (meet.kind == 0) begin
+      if (meet.kind == 2) begin
+        swept++;
+        if (graph.recorded_at == 0) continue;
+        if (graph.recorded_at < release_at) begin
+          record_first++;
+          $display("%s: %s code %02h recorded at cycle %0d, %0d cycles before the release of %0h at %0d",
+                   tb_name, graph_name(graph), graph.code, graph.recorded_at,
+                   release_at - graph.recorded_at, meet.hold_low, release_at);
+        end else begin
+          release_first++;
+          $display("%s: %s code %02h recorded at cycle %0d, %0d cycles after the release of %0h at %0d",
+                   tb_name, graph_name(graph), graph.code, graph.recorded_at,
+                   graph.recorded_at - release_at, meet.hold_low, release_at);
+        end
+      end else if (meet.kind == 0) begin
         if (graph.recorded_at == 0 || graph.recorded_at >= release_at) begin
           error($sformatf("%s: status record at cycle %0d, not before the release of %0h at %0d",
                           graph_name(graph), graph.recorded_at, meet.hold_low, release_at));
@@ -1247,6 +1276,27 @@ package tb_top_pkg;
                    graph.recorded_at - release_at);
         end
       end
+    end
+
+    // Require both orders in a sweep
+    if (swept > 0) begin
+      $display("%s: sweep of %0d meets, %0d recorded before their release and %0d after it",
+               tb_name, swept, record_first, release_first);
+      if (record_first == 0 || release_first == 0) begin
+        error($sformatf("the sweep took only one order: %0d records before their release, %0d after",
+                        record_first, release_first));
+      end
+    end
+  endfunction
+
+  // Last completion entry against the case's limit
+  function automatic void check_end();
+    if (end_limit == 0) return;
+    $display("%s: last completion entry at cycle %0d, limit %0d, watchdog bound %0d",
+             tb_name, last_completion, end_limit, end_bound);
+    if (last_completion == 0 || last_completion > end_limit) begin
+      error($sformatf("last completion entry at cycle %0d, after the limit of %0d",
+                      last_completion, end_limit));
     end
   endfunction
 
@@ -1311,6 +1361,7 @@ package tb_top_pkg;
     check_late();
     check_aims();
     check_meets();
+    check_end();
     check_same();
     check_log();
   endfunction
