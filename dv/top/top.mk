@@ -63,6 +63,13 @@ TOP_CASES += \
   fault_wdog_compute_pair \
   fault_wdog_writeback
 
+# Layer-image failures that meet a loading wave, an engine's fault record or a failed
+# descriptor read
+TOP_CASES += \
+  fault_weight_loading \
+  fault_weight_record_meet \
+  fault_weight_desc_meet
+
 # Accumulating and in-place passes, the early starts of the in-place GIN program, and the
 # message ops and aggregator and scalar pairs that no model program uses
 TOP_CASES += \
