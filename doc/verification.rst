@@ -1045,8 +1045,28 @@ the interface specification and checks each grant against the lead of the grant'
 After its other phases it runs two five-layer jobs of 40 graphs at each of the leads 1,
 2, 3, 4 and 15, and fails unless every lead above 1 granted some request more than one
 position ahead of the slowest active engine. In the last run (seed 1, in the
-simulator) the largest distance at a grant was 1, 2, 3, 4 and 6 positions at these
+simulator) the largest distance at a grant was 1, 2, 3, 3 and 5 positions at these
 leads.
+
+The testbench's engine models end the waves of a failed program slot. A wave that is
+queued or still loading ends once the slot's bit of ``slot_failed`` is set, and a wave
+that is granted a failed layer at the barrier ends after its ``layer_done``. Either way,
+each of its graphs that has not reported is reported with ``WEIGHT_BUS``, detail 0. In
+one phase, three jobs of 40 graphs keep their waves loading until the first layer image
+fails. In each job the first graph to run sends a fault of its own (``COL_RANGE``) one
+cycle before, in, or one cycle after the cycle in which the command processor sets the
+slot's failed flag. To send it a cycle early, the model watches the last beat of the
+failed load in the weight buffer, which the testbench instantiates. The testbench fails
+unless the fault went out at its planned offset, at least two other engines reported
+``WEIGHT_BUS`` for the job's waves, the faulted graph's record carries its own code,
+every other graph of the job carries ``WEIGHT_BUS``, and the run ended some queued and
+some loading waves this way. In every job, the error-log detail of a ``WEIGHT_BUS``
+entry must be the failed image's first address, and an engine's own fault must keep the
+detail that its engine sent. In the last run of ``make test-unit T=cmd_proc`` (seed 1,
+both simulators) the three faults went out at -1, 0 and 1 cycles, with ``WEIGHT_BUS``
+from the 7 other engines in each job, and 10, 9 and 9 graphs of the jobs were never
+dispatched and were recorded by the front end. The models ended 32 queued and 24 loading
+waves.
 
    :header-rows: 1
    :widths: 18 62 20
@@ -1815,15 +1835,45 @@ held MSHR must go idle, and every port must then hit the new table's entry with 
 On the previous design the phase failed in both simulators (seed 1). Port 1 merged into
 the held fill, waited on it, and got the old table's words.
 
-The README's known issues listed a second case, a fill closed by an expired wave that
-still has another waiter and the new fill of the same key, which both install in two
-ways of one set. Both read the same rows under one epoch, and a stale fill never
-installs, so both ways hold the same sum. The testbench's two-ways phase shows it. In a
-new epoch three other keys fill ways 0 to 2 of the key's set, ports 0 and 1 wait on the
-key's held fill, which takes way 3, and port 0's wave is killed. Port 2 then misses and
-its fill installs in way 0. After the release the closed fill installs in way 3, which a
-hit reads first, and all 8 lookups that follow must hit way 3 with the table's sum. They
-did, in both simulators, so the second install wastes a way and returns no wrong data.
+A fill closed by an expired or ended wave that still had another waiter used to install
+beside the new fill of the same key, so the key was held in two ways of one set. Both
+ways held the same sum, but a hit encoder that ORs the numbers of the matching ways
+would read a third way. A closed fill now answers its own waiters and makes no entry
+valid, even when it closes in the last cycle of its install (design review R1-2). The
+cache checker asserts that no key, epoch included, is valid in two ways of one set
+(``a_key_one_way``) and that a fill whose waiter's wave was killed makes no entry valid
+(``a_killed_no_install``). The proof checker and the formal harness assert the second
+from their own model of closed fills (``a_closed_no_install``).
+
+Three phases of the cache testbench show it. The two-ways phase fills ways 0 to 2 of the
+key's set with three other keys in a new epoch, lets ports 0 and 1 wait on the key's held
+fill, which takes way 3, and kills port 0's wave. Port 2 then misses and its fill
+installs in another way. After the release the closed fill must answer port 1 and leave
+way 3 invalid, exactly one way must hold the key, and all 8 lookups that follow must hit
+the new fill's way with the table's sum. The killed-wave phase follows the failed job of
+the review. The waves of two jobs that share a table generation wait on one held fill
+from ports 0 and 1, and port 0's wave is killed by its tag. Two cycles later the fill
+must be closed with port 1 alone waiting. Port 1's next wave must then take a new fill
+while the old one is held, with no merge and no refusal, and after the release the
+closed fill must answer port 1's first lookup and install nothing. The install-kill phase
+releases such a fill and kills port 0's wave 0 to 11 cycles after the install starts,
+while ports 2 and 3 look up the key one cycle before the kill and in its cycle. In both
+simulators the kills at 0 to 4 cycles closed the fill before its install ended and those
+at 5 to 11 cycles came after it, the kill at 4 cycles fell in the install's last cycle
+(a testbench cover point), and every round ended with the key in one way.
+
+``make test-unit T=enc_cache`` passed in both simulators at seeds 1 and 2, with hit
+rates of 97.7% in the simulator and 96.9% in Verilator at seed 1 and 97.2% in both at
+seed 2. ``make formal/enc_cache`` and ``make formal/enc_cache_answer`` proved their
+tasks. On a copy of the tree with the previous install rule, the testbench failed in the
+simulator at seed 1 in the two-ways phase, on ``a_killed_no_install``,
+``a_closed_no_install`` and ``a_key_one_way`` and on its own checks of way 3 and of the
+number of ways. On a second copy, which let a fill install unless it had closed before
+the last cycle of its install, the earlier phases passed and the same three assertions
+failed in the install-kill phase at the kill 4 cycles into the install. ``make
+formal/enc_cache`` failed on ``a_closed_no_install`` on both copies, and a bounded run of
+14 cycles on each, with the lemmas kept, failed that property at cycle 6. The copies
+were not run in Verilator.
 
 The cache's proof checker and the formal harness close a stale fill in their model when
 its epoch is current, and assert that a lookup of the current epoch merges only into a
@@ -2073,7 +2123,9 @@ a new request).
        once, at its job's status base plus the index divided by 4, and exactly once
        when nothing is offered, staged or in flight. Its job's completion entry is
        pushed only after that write's response. Records come only for live jobs
-       that still expect one, and write responses only for writes in flight.
+       that still expect one, and write responses only for writes in flight. An
+       engine's record may carry ``WEIGHT_BUS`` while its program slot's failed flag
+       is set (set by an image failure, cleared when the slot's next job is pushed).
      - k-induction, depth 6
    * - ``cmd_dispatch``
      - ``pgn_cmd_window`` with its ``pgn_cmd_pair`` and ``pgn_cmd_record``, 2 engines,
@@ -2083,14 +2135,15 @@ a new request).
        to the window, or as a record of their own when a descriptor fails. On a job
        failure it holds the window, takes the window's graphs back as records and
        records the graphs not yet offered. Engine models take one wave each and return
-       each of its graphs once, after any delay. The fetch pushes a job only into a free
-       context while the front end is idle, and a job takes a program slot only when no
-       graph of the slot awaits its record. The marked graph (one index of one job,
-       chosen by the solver) is dispatched at most once and is then never taken back or
-       recorded by the front end. Its status record is written once, at its job's
-       status base plus its index divided by 4, only after its dispatch or its record
-       by the front end, and exactly once when the front end, the window, the engines
-       and the record unit are idle.
+       each of its graphs once, after any delay, with ``WEIGHT_BUS`` allowed while the
+       slot's failed flag is set, as in ``cmd_record``. The fetch pushes a job only into
+       a free context while the front end is idle, and a job takes a program slot only
+       when no graph of the slot awaits its record. The marked graph (one index of one
+       job, chosen by the solver) is dispatched at most once and is then never taken
+       back or recorded by the front end. Its status record is written once, at its
+       job's status base plus its index divided by 4, only after its dispatch or its
+       record by the front end, and exactly once when the front end, the window, the
+       engines and the record unit are idle.
      - k-induction, depth 8
    * - ``enc_cache``
      - ``pgn_enc_cache_lookup`` and ``pgn_enc_cache_mshr``, 2 ports, 2 MSHRs, 2 sets of
@@ -2102,8 +2155,9 @@ a new request).
        by its data or an error, with its own tag. A fill whose waiter was dropped, or
        which lost every waiter while reading, takes no merge and matches no lookup
        until it is allocated again, and neither does a stale fill whose epoch is
-       current again. A lookup of the current epoch merges only into a fill of the
-       current generation. Inputs stand in for the fill, sequencer and response units
+       current again. Such a fill makes no entry valid, even when it closes in the
+       cycle its install ends. A lookup of the current epoch merges only into a fill of
+       the current generation. Inputs stand in for the fill, sequencer and response units
        and keep to their rules (beats only for a fill that expects them, one install
        at a time, answers only to waiting ports), and the expired waves and the epoch
        of each start are left free.
@@ -2316,10 +2370,14 @@ pushed only once every record of its job is written and answered. The dispatch c
 proof's rule: a graph is dispatched once and is never also recorded by the front end, an
 engine's record is for a dispatched graph of its job, no graph's record is taken twice,
 and a job's completion entry is pushed only after every graph that the job dispatched
-has its record taken. The cache checker runs the cache harness's model of waiters,
-closed fills and current ways beside the whole cache, with the real fill, sequencer and
-response units. The testbenches of the memory engine, the sequencer, the command
-processor and the encoding cache pass with them in both simulators (``make test-unit``).
+has its record taken. The record unit's own checker (``pgn_cmd_record_checker``) also
+checks that no status write names a graph of its job twice or an index past the job's
+graph count, that a completion entry is written only once its job has a status write
+for every graph, and that an engine offers ``WEIGHT_BUS`` only for a job whose image
+failed. The cache checker runs the cache harness's model of waiters, closed fills and
+current ways beside the whole cache, with the real fill, sequencer and response units.
+The testbenches of the memory engine, the sequencer, the command processor and the
+encoding cache pass with them in both simulators (``make test-unit``).
 Seven top-level cases passed in the simulator with the four checkers bound
 (``gcn_single``, ``fault_bus_write``, ``fault_wdog_writeback``, ``mshr_held_fill``,
 ``gcn_job_errors``, ``fault_bus_fill`` and ``wdog_late_fill``). The engine testbench,
@@ -2335,7 +2393,17 @@ processor's testbench passes with the dispatch checker in both simulators (``mak
 test-unit T=cmd_proc``), and no top-level case has run with it. With the first planted
 fault of ``cmd_dispatch`` in a copy of the tree, the testbench fails in the simulator on
 its own record checks and on the dispatch checker's ``a_record_once`` and
-``a_dispatch_once``. That copy was not run in Verilator.
+``a_dispatch_once``. That copy was not run in Verilator. Five more planted faults, each
+in a copy of the tree and run in the simulator only, fail the command processor's
+testbench. A front-end sweep that starts one index early fails on ``a_record_once``, and
+a completion allowed with one record still to come fails on ``a_completion_count`` (and
+on ``a_write_expected`` and ``a_completion_last``). An engine model that reports
+``WEIGHT_BUS`` for a queued wave at the failed load's last beat fails on
+``a_weight_bus_failed``. A record unit that turns an engine's own fault into
+``WEIGHT_BUS`` fails the code check on the faults sent in and after the failure's cycle,
+but not on the one sent a cycle before, which passed the record stage before the job's
+failed flag reached it. A record unit that keeps the engine's detail of a ``WEIGHT_BUS``
+record fails the error-log detail check.
 
 These are not proved. In the write path's proofs, the subordinate model takes a burst's
 data only after its address, so data taken ahead of its address is not covered. The
@@ -2359,8 +2427,10 @@ is not in the cache's bound checker. At full size the waiters of a fill held for
 are dropped only when their waves expire, after a watchdog bound that the job sets, so
 a fixed bound would fire on legal top-level behaviour (``mshr_held_fill`` and
 ``wdog_late_fill`` hold such fills), and those cases were not run with it. A hit is
-proved to return a way of the current generation, and a merge of a lookup of the current epoch to join a fill of the current generation (see
-Epoch wrap and two installs of one key). A lookup of an older epoch may still merge into
+proved to return a way of the current generation, a merge of a lookup of the current
+epoch to join a fill of the current generation, and a closed fill to make no entry
+valid (see Epoch wrap and two installs of one key). That no key is valid in two ways of
+a set is checked in simulation only. A lookup of an older epoch may still merge into
 a stale fill of its own epoch, which is what it asked for. The units' older checkers
 were not compared with this list property by property.
 
@@ -2537,8 +2607,10 @@ hit for each point at its end, once for every bound instance.
        is busy.
      - The encoding cache's testbench, every GCN test
    * - ``cg_cache_fill``, each fill as it ends
-     - Installed, stale (the epoch changed while it was in flight, so it is installed
-       without becoming valid) and orphaned (every waiter expired).
+     - Installed, closed (a waiter's wave was killed before the install ended, so it
+       answers its other waiters without becoming valid), stale (the epoch changed while
+       it was in flight, so it is installed without becoming valid) and orphaned (every
+       waiter expired).
      - The encoding cache's testbench, ``wdog_late_fill``
    * - ``cg_cache_epoch``, each start of an epoch
      - Cold cache, warm cache (tables rewritten while entries are valid), and fills in
@@ -2605,8 +2677,8 @@ those bins were not run. The table below shows those earlier runs.
      - every bin (``enc_cache``)
      - ``cg_cache_lookup`` every bin (``top_regs``)
    * - ``cg_cache_fill``
-     - installed and stale, orphaned never (``enc_cache``, whose lost fill never
-       returns)
+     - installed, closed and stale, orphaned never (``enc_cache``, whose lost fill
+       never returns)
      - not hit yet, ``wdog_late_fill`` should hit it
    * - ``cg_pairing``
      - every bin (``cmd_proc``)
@@ -2645,6 +2717,15 @@ those bins were not run. The table below shows those earlier runs.
 
 The bin for a row maximum above the EXP range counts every max aggregate, not only a
 GAT logit, so the MPU testbench hits it with its random messages.
+
+The bind of the cache's cover points connected their orphan flags to a name that the
+cache does not declare. In the cache testbench in Verilator at seed 1, before the
+closed-fill change, both bins of ``cg_cache_orphan`` and the orphaned bin of
+``cg_cache_fill`` therefore counted nothing, although the testbench orphans two MSHRs.
+The flags now come from the MSHRs, and the same run hits both bins of
+``cg_cache_orphan`` and the installed (5,821), closed (7) and stale (666) bins of
+``cg_cache_fill``, and not the orphaned one. The runs that the table above and the
+whole ``make test`` count were made with the unconnected flags.
 
 The last whole ``make test``, with every top-level case in Verilator at the shipped
 size, left 15 of the 200 bins never hit. They are ``MIN``, ``NOP`` and ``SHL`` in a
