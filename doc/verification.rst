@@ -595,9 +595,11 @@ its accuracy table (for example 176 low, 15 high and 65,345 exact results for EX
 
 Where the specification leaves an outcome open, the model either lists every outcome it
 allows or raises ``Ambiguous``, and the generator never builds such a case. The graphs
-of a layer-image error may finish normally or carry ``WEIGHT_BUS`` without output. The
-neighbours of a failed descriptor read may carry ``DESC_BUS``, and the partner of a
-graph that hits its watchdog may carry ``WATCHDOG``. The cases below are avoided.
+of a layer-image error may finish normally or carry ``WEIGHT_BUS`` without output. A
+graph of such a job that faults on its own, or whose descriptor read fails, may carry
+``WEIGHT_BUS`` instead of its own code. The neighbours of a failed descriptor read may
+carry ``DESC_BUS``, and the partner of a graph that hits its watchdog may carry
+``WATCHDOG``. The cases below are avoided.
 
 * Several job-level violations at once, whose order the model does not rank.
 * A column index that is both out of range and out of order.
@@ -990,11 +992,13 @@ The scoreboard checks these.
 * ``CQ_PROD`` never shows an entry whose write is unanswered.
 * ``irq`` is high whenever ``IRQ_STATUS`` and ``IRQ_MASK`` share a bit.
 * A graph carries ``DESC_BUS`` exactly when its descriptor lay in a read burst that
-  returned SLVERR or DECERR on any beat.
+  returned SLVERR or DECERR on any beat. Such a graph may carry ``WEIGHT_BUS`` instead
+  when its job's layer image fails.
 * Every error-log record is explained by a status record, a job-level code or a
   written-record error, with its source and, where the specification fixes it, its
   detail word. Records missing from the log are allowed only up to
-  ``ERRLOG_OVERFLOW``.
+  ``ERRLOG_OVERFLOW``. A graph of a job whose image fails may also log its own fault
+  when its status record carries ``WEIGHT_BUS``.
 * Graphs that a case names as a pair (a graph of a clean run and the same graph in a
   malformed run) have equal outputs in memory, word for word.
 * A detail word that the case gives with a mask in its upper half is compared under
@@ -1016,7 +1020,12 @@ The scoreboard checks these.
   ran that pass to. The testbench prints both margins.
 * A triggered release that the case places after a graph's status record (``meet``,
   kind 0) must come after it, and one that it places in a graph's load (kind 1) must
-  come after the first read of the graph's arrays and before its status record.
+  come after the first read of the graph's arrays and before its status record. A
+  sweep of releases (kind 2) prints for each graph whether its record came before or
+  after the release, and at least one graph of the sweep must fall on each side.
+* The last completion entry must be written by the cycle that the case gives
+  (``limit``). The testbench prints that cycle beside the watchdog bound that the case
+  computed.
 * After the last job, ``STATUS`` is idle, ``TAIL`` equals ``HEAD``, ``CQ_PROD`` equals
   ``CQ_CONS``, the error log is empty and ``GENERATION`` is the last job's.
 
@@ -1571,6 +1580,7 @@ The tests below cover the checks, bus errors and watchdog expiries beyond the
 ``gcn_*`` error tests above. They run the GCN program (``fault_wdog_compute`` runs a
 two-layer program of its own).
 
+.. list-table::
    :header-rows: 1
    :widths: 18 62 20
 
@@ -1660,6 +1670,56 @@ two-layer program of its own).
        ``WEIGHT_BUS`` record.
      - passes in both simulators (``run/sim``: 25,448 cycles, ``BARRIER_IDLE`` 57,164,
        the failed job complete at 18,550)
+   * - ``fault_weight_loading``
+     - Job A's first image burst fails 300 cycles after the read of a node-table row
+       that only A's first graph uses in A. That read is never answered, so the graph's
+       wave is still loading and waits on the lookup when the image error returns.
+       Job B, submitted 4,000 cycles after that read with the same tables and
+       generation, has 16 graphs whose node 0 looks up the same row. Every graph of A
+       must get one ``WEIGHT_BUS`` record, every graph of B must be bit-exact, and the
+       last completion entry must come by cycle 100,000. The load watchdog bound of
+       the held wave is at least 890,880 cycles at the reset memory term (its graph
+       alone), and the testbench prints it beside the end.
+     - fails in both simulators: the encoding cache's checker ``a_delivered_once``
+       (``pgn_enc_cache_proof_checker``) fires when the engine ends the held wave, at
+       cycle 2,328 in the simulator (35 cycles after the image error) and at 2,054 in
+       Verilator, which stops there. In the simulator the scoreboard passes, with the
+       last completion entry at cycle 42,774 and B bit-exact. On the design
+       before the engine ended loading waves of a failed job, no job completed by cycle
+       100,000. A copy of the case with the limit raised to 3,000,000 cycles showed the
+       held wave expiring in its load at cycle 1,517,109 (``WATCHDOG`` for A's graphs 0
+       and 6) and two graphs of B whose waves merged into its fill expiring at 1,932,262
+   * - ``fault_weight_record_meet``
+     - 25 jobs of four graphs whose first graph, the same in each, has a row pointer
+       that runs backward, and whose first image burst fails 0 to 1,200 cycles (in
+       steps of 50) after that graph's row-pointer read, with memory latency of 20 to
+       40 cycles. The malformed graph may carry ``ROWPTR_ORDER`` or ``WEIGHT_BUS``, the
+       others ``WEIGHT_BUS``, each graph exactly one record, all answered before the
+       completion entry. At least one malformed graph must be recorded before the
+       image error returns and one after it. A clean job follows.
+     - fails in both simulators: the encoding cache's checkers fire (in the simulator
+       ``a_delivered_once`` at cycles 1,542, 2,774 and 3,449 and ``a_response_requested``
+       at 3,455, in Verilator ``a_delivered_once`` at 1,648). In the simulator the
+       scoreboard passes. The 7 malformed graphs recorded before the image error
+       carried ``ROWPTR_ORDER`` and the 18 recorded after it ``WEIGHT_BUS``. On the
+       design before the engine ended loading waves of a failed job every malformed
+       graph kept ``ROWPTR_ORDER``, even when recorded 1,435 cycles after the image
+       error
+   * - ``fault_weight_desc_meet``
+     - 17 jobs, alternately of 6 graphs with descriptor 2 failing and of 24 with
+       descriptor 20 failing (SLVERR or DECERR). The failing descriptor burst returns
+       300 cycles after its read, and the first image burst fails from 200 cycles
+       before it to 200 after it (in steps of 25). A graph of the failed burst may
+       carry ``DESC_BUS`` or ``WEIGHT_BUS``, every other graph ``WEIGHT_BUS``, each
+       exactly one record, and at least one failed-burst graph must be recorded on
+       each side of the image error. A clean job follows.
+     - fails at seed 1 in both simulators (``a_delivered_once`` at cycles 4,062 and 7,122
+       in the simulator and 2,624 in Verilator) and passes at seed 2 in the simulator.
+       The failed-burst graph carried ``WEIGHT_BUS`` when the image error was released
+       at the same cycle as the descriptor error or earlier, and ``DESC_BUS`` when it
+       was released 25 cycles later or more. The case passed in both simulators on the
+       design before the engine ended loading waves, where the failed-burst graph
+       carried ``DESC_BUS`` from the same cycle on
    * - ``fault_bus_job``
      - ``JOB_BUS`` on ring 0 (DECERR) and ring 1 (SLVERR), with job ID 0 and the ring
        entry consumed, DECERR on status records 4 to 7 of a job, and SLVERR on the last
