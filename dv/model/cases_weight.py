@@ -62,7 +62,7 @@ def fault_weight_loading(seed):
     rng = gcn_setup.rng_for(seed, 401)
     setup = gcn_setup.place(built, rng, gcn.GcnConfig(graph_output=False))
 
-    # Node 0 of the held graph and of every graph of B takes the held row
+    # Look up the held row from node 0 of the held graph and of every graph of B
     code = gcn.NODE_VOCABS[0] - 1
     held = gcn_setup.molecule(rng, 3, name="held")
     first = [held] + [gcn_setup.molecule(rng, int(rng.integers(5, 20)), name=f"a {i}")
@@ -95,7 +95,7 @@ def fault_weight_loading(seed):
         assert [outcome.code for outcome in graph.outcomes] == [lay.ERR_NONE]
     built.wait(2)
 
-    # The held wave's bound is at least that of the held graph alone
+    # Report the bound of the held graph alone, below that of the held wave
     bound = load_bound(held.nodes, held.edges, lay.WDOG_MEM_TERM_RESET)
     built.raw_lines.append(f"limit {END_LIMIT} {bound}")
     print(f"gen_case: load watchdog bound at least {bound} cycles at memory term "
@@ -139,7 +139,7 @@ def fault_weight_record_meet(seed):
         expect.max_optional_faults = 1
         built.wait(index + 1)
 
-    # The next job runs clean on the good weights
+    # Run a clean job on the good weights
     clean = [gcn_setup.molecule(rng, int(rng.integers(5, 20)), name=f"clean {i}")
              for i in range(4)]
     gcn_setup.submit(built, setup, clean)
@@ -165,7 +165,7 @@ def fault_weight_desc_meet(seed):
     setup = gcn_setup.place(built, rng, gcn.GcnConfig(graph_output=False))
     built.enable()
     for index, offset in enumerate(IMAGE_OFFSETS):
-        # A short job fails a burst in the middle, a long one its last burst
+        # Fail a middle burst of a short job and the last burst of a long one
         count, bad = (6, 2) if index % 2 == 0 else (24, 20)
         resp = lay.RESP_SLVERR if index % 4 < 2 else lay.RESP_DECERR
         batch = [gcn_setup.molecule(rng, int(rng.integers(5, 20)), name=f"molecule {i}")
@@ -184,7 +184,7 @@ def fault_weight_desc_meet(seed):
                 [lay.ERR_DESC_BUS, lay.ERR_WEIGHT_BUS])
         built.wait(index + 1)
 
-    # The next job runs clean on the good weights
+    # Run a clean job on the good weights
     clean = [gcn_setup.molecule(rng, int(rng.integers(5, 20)), name=f"clean {i}")
              for i in range(4)]
     gcn_setup.submit(built, setup, clean)
