@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Equivalence of a routed netlist with its RTL
 #
-# Usage: tools/eq.sh TOP NETLIST STAGES OUT_DIR SOURCE...
+# Usage: tools/eq.sh TOP NETLIST STAGES OUT_DIR SOURCE... [NAME=VALUE ...]
 # The platform comes from SYN_PLATFORM and SYN_VT, as for synthesis.
 set -euo pipefail
 
@@ -11,9 +11,12 @@ stages=$3
 out=$4
 shift 4
 sources=()
+params=()
 for item in "$@"; do
   if [[ $item == *.f ]]; then
     sources+=(-f "$item")
+  elif [[ $item == *=* ]]; then
+    params+=(-G "$item")
   else
     sources+=("$item")
   fi
@@ -75,13 +78,13 @@ if [[ -n $reset ]]; then
 fi
 
 # Write the reference from the RTL
-echo "equivalence: $top reference"
+echo "equivalence: $top reference ${params[*]:-}"
 lib_args=()
 for lib in "${libs[@]}"; do
   lib_args+=(--lib "$out/$lib")
 done
 gatesyn ref --top "$top" "${lib_args[@]}" --findings "$out/in/findings.txt" \
-  -o "$out/in/ref.v" "${sources[@]}" > "$out/ref.log" 2>&1 \
+  -o "$out/in/ref.v" "${params[@]}" "${sources[@]}" > "$out/ref.log" 2>&1 \
   || { tail -20 "$out/ref.log"; fail "no reference (log $out/ref.log)"; }
 
 # Write the job for one treatment of the reference's x
