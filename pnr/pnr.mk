@@ -15,6 +15,13 @@ PNR_UNITS ?= pgn_host_if pgn_engine_seq pgn_mem_engine pgn_feature_buf pgn_scatt
 # Core utilization in percent, lower for blocks whose ports need a longer edge
 PNR_UTILIZATION ?= 45
 PNR_UTILIZATION_pgn_mem_engine ?= 25
+# The weight buffer's 128 macros left global routing 1,316 tracks short at 45%.
+PNR_UTILIZATION_pgn_weight_buf ?= 30
+
+# Parameters of a block that is laid out at a reduced size of its own
+# The GEMM unit's whole netlist of 482,913 cells would need over twice the memory and
+# time of the MPU's run, so it is laid out with four of its 16 trees.
+PNR_PARAMS_pgn_gemm ?= NUM_TREES=4
 
 # Halo of the memory macros in um
 # The cache's register files have 210 pins on one edge, which a halo of 2 um let
@@ -43,7 +50,8 @@ pnr-unit: $(if $(filter 1,$(PNR_PLATFORM_COPY)),pnr-platform)
 	@test -d "$(FLOW_HOME)" || { echo "pnr-unit: no open flow at FLOW_HOME"; exit 1; }
 	@rm -rf $(PNR_DIR)/$(U)
 	@mkdir -p $(PNR_DIR)/$(U)
-	@$(MAKE) synth-unit U=$(U) SYN_STAGES=1 SYN_THREADS=$(PNR_CORES) SYN_DIR=$(PNR_DIR)/$(U)/syn
+	@$(MAKE) synth-unit U=$(U) SYN_STAGES=1 SYN_THREADS=$(PNR_CORES) SYN_DIR=$(PNR_DIR)/$(U)/syn \
+	  SYN_PARAMS_$(U)='$(PNR_PARAMS_$(U))'
 	@echo "pnr: $(U) (log $(PNR_DIR)/$(U)/flow.log)"
 	@MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
 	  WORK_HOME=$(abspath $(PNR_DIR)/$(U)) DESIGN_NAME=$(U) \
@@ -80,7 +88,7 @@ eq:
 
 eq-unit:
 	@test -n "$(U)" || { echo "eq-unit: set U=MODULE"; exit 1; }
-	@$(call EQ_RUN,$(U),$(PNR_DIR)/$(U)/results/asap7/$(U)/base/6_final.v,$(PNR_DIR)/$(U)/syn/$(U)/stages,$(PNR_DIR)/$(U)/eq,$(SYN_BASE) $(SYN_SOURCES_$(U)),$(EQ_RESET_$(U)))
+	@$(call EQ_RUN,$(U),$(PNR_DIR)/$(U)/results/asap7/$(U)/base/6_final.v,$(PNR_DIR)/$(U)/syn/$(U)/stages,$(PNR_DIR)/$(U)/eq,$(SYN_BASE) $(SYN_SOURCES_$(U)) $(PNR_PARAMS_$(U)),$(EQ_RESET_$(U)))
 
 # Reset of a routed netlist from X in the simulator
 GATE_UNIT ?= pgn_host_if

@@ -11,6 +11,9 @@ SYN_TOP_KEEP ?= pgn_engine pgn_mpu pgn_gather pgn_gemm_tree
 # that is too large to synthesize flat on a shared machine. None by default.
 SYN_UNIT_KEEP ?=
 
+# Parameters of a unit run, as NAME=VALUE words in SYN_PARAMS_<unit>. No unit
+# sets any by default.
+
 # Path reports of the whole top ran out of memory at 13 GB, so the top has
 # only the layout estimate and its paths. Time paths per unit instead.
 SYN_TOP_PATHS ?= 0
@@ -53,7 +56,7 @@ synth: tools-check
 synth-unit: tools-check
 	@test -n "$(U)" || { echo "synth-unit: set U=MODULE"; exit 1; }
 	@test -n "$(SYN_SOURCES_$(U))" || { echo "synth-unit: no sources listed for $(U)"; exit 1; }
-	@$(call SYN_RUN,$(U),$(SYN_SDC),$(SYN_DIR)/$(U),$(SYN_BASE) $(SYN_SOURCES_$(U)),$(SYN_UNIT_KEEP))
+	@$(call SYN_RUN,$(U),$(SYN_SDC),$(SYN_DIR)/$(U),$(SYN_BASE) $(SYN_SOURCES_$(U)) $(SYN_PARAMS_$(U)),$(SYN_UNIT_KEEP))
 
 synth-small: tools-check
 	@test -f $(TOP_F) || { echo "synth-small: no file list $(TOP_F)"; exit 1; }
