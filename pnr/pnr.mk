@@ -10,12 +10,12 @@ PNR_CORES ?= $(shell nproc)
 # Blocks that make pnr lays out, the units smallest first and the engine's
 # repeated blocks last
 PNR_UNITS ?= pgn_host_if pgn_engine_seq pgn_mem_engine pgn_feature_buf pgn_scatter \
-  pgn_enc_cache pgn_cmd_proc pgn_edge_proc pgn_gemm_tree pgn_gather pgn_mpu
+  pgn_enc_cache pgn_cmd_proc pgn_edge_proc pgn_gemm pgn_gemm_tree pgn_gather pgn_mpu
 
 # Core utilization in percent, lower for blocks whose ports need a longer edge
 PNR_UTILIZATION ?= 45
 PNR_UTILIZATION_pgn_mem_engine ?= 25
-# The weight buffer's 128 macros left global routing 1,316 tracks short at 45%.
+# The weight buffer's router did not end at 45%, and routes clean at 30%.
 PNR_UTILIZATION_pgn_weight_buf ?= 30
 
 # Parameters of a block that is laid out at a reduced size of its own
