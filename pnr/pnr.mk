@@ -19,8 +19,8 @@ PNR_UTILIZATION_pgn_mem_engine ?= 25
 PNR_UTILIZATION_pgn_weight_buf ?= 30
 
 # Parameters of a block that is laid out at a reduced size of its own
-# The GEMM unit's whole netlist of 482,913 cells would need over twice the memory and
-# time of the MPU's run, so it is laid out with four of its 16 trees.
+# The GEMM unit's whole netlist of 482,913 cells would need about twice the memory of
+# the MPU's run (8 to 10 GB), so it is laid out with four of its 16 trees.
 PNR_PARAMS_pgn_gemm ?= NUM_TREES=4
 
 # Halo of the memory macros in um
