@@ -13,6 +13,7 @@ rtl/engine/routed/pgn_gather_checker.sv
 rtl/engine/routed/pgn_gather_finish_checker.sv
 rtl/engine/routed/pgn_mpu_checker.sv
 rtl/engine/routed/pgn_mpu_func_checker.sv
+rtl/engine/routed/pgn_mpu_stage_checker.sv
 rtl/engine/routed/pgn_routed_checker.sv
 rtl/engine/routed/pgn_scalar_table_checker.sv
 rtl/engine/routed/pgn_scatter_checker.sv

@@ -2,6 +2,7 @@ rtl/engine/routed/pgn_routed_pkg.sv
 rtl/engine/routed/pgn_mpu_alu.sv
 rtl/engine/routed/pgn_mpu_slots.sv
 rtl/engine/routed/pgn_mpu_func.sv
+rtl/engine/routed/pgn_mpu_stage.sv
 rtl/engine/routed/pgn_mpu.sv
 rtl/engine/routed/pgn_gather_finish.sv
 rtl/engine/routed/pgn_gather.sv

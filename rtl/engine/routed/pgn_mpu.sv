@@ -133,6 +133,15 @@ module pgn_mpu
   update_entry_t update_head;
   logic update_pop;
 
+  // Function stage settings of the pass
+  logic msg_stage;
+  logic upd_stage;
+  logic [PC_W-1:0] stage_pc;
+  logic [OP_SLOTS:0] stage_next;
+  logic [OP_SLOTS:0] stage_at;
+  mpu_item_t stage_in;
+  mpu_item_t stage_out;
+
   // Entry reservations
   logic msg_table;
   logic upd_table;
@@ -456,16 +465,66 @@ module pgn_mpu
   assign mcast.chunk_done_parity = done_pick;
 
   // Reserve the exit place and the side queue place of every entering item. Updates
-  // need room in the output queue, and any item whose sequence has a table op holds a
-  // side queue credit until it leaves, so it can take the function unit on every trip.
+  // need room in the output queue, and any item whose sequence has a 16-lane table op
+  // holds a side queue credit until it leaves, so it can take the function unit on every
+  // trip. Lane-uniform table ops go to the function stage and need no credit.
   always_comb begin
     msg_table = 1'b0;
     upd_table = 1'b0;
     for (int pc = 0; pc < MSG_OPS; pc++) begin
-      msg_table |= (PC_W'(pc) < local_cfg.msg_len) && op_is_table(local_cfg.msg_ops[pc].opcode);
+      msg_table |= (PC_W'(pc) < local_cfg.msg_len) && op_is_table(local_cfg.msg_ops[pc].opcode) &&
+          !local_cfg.msg_uniform[pc];
     end
     for (int pc = 0; pc < UPD_OPS; pc++) begin
-      upd_table |= (PC_W'(pc) < local_cfg.upd_len) && op_is_table(local_cfg.upd_ops[pc].opcode);
+      upd_table |= (PC_W'(pc) < local_cfg.upd_len) && op_is_table(local_cfg.upd_ops[pc].opcode) &&
+          !local_cfg.upd_uniform[pc];
+    end
+  end
+
+  // Find the first lane-uniform table op, of the messages if they have one
+  always_comb begin
+    msg_stage = 1'b0;
+    upd_stage = 1'b0;
+    stage_pc  = '0;
+    for (int pc = UPD_OPS - 1; pc >= 0; pc--) begin
+      if ((PC_W'(pc) < local_cfg.upd_len) && op_is_table(
+              local_cfg.upd_ops[pc].opcode
+          ) && local_cfg.upd_uniform[pc]) begin
+        upd_stage = 1'b1;
+        stage_pc  = PC_W'(pc);
+      end
+    end
+    for (int pc = MSG_OPS - 1; pc >= 0; pc--) begin
+      if ((PC_W'(pc) < local_cfg.msg_len) && op_is_table(
+              local_cfg.msg_ops[pc].opcode
+          ) && local_cfg.msg_uniform[pc]) begin
+        msg_stage = 1'b1;
+        stage_pc  = PC_W'(pc);
+      end
+    end
+  end
+
+  // Place the stage where that op falls on an item's first trip, or on the trip it reaches
+  // the op after four ALU ops a trip, so that a sequence of four ALU ops and the table op
+  // makes one trip
+  always_comb begin
+    logic [PC_W-1:0] place;
+    place = stage_pc;
+    if (place > PC_W'(2 * OP_SLOTS)) begin
+      place = place - PC_W'(2 * OP_SLOTS);
+    end else if (place > PC_W'(OP_SLOTS)) begin
+      place = place - PC_W'(OP_SLOTS);
+    end
+    for (int slot = 0; slot <= OP_SLOTS; slot++) begin
+      stage_next[slot] = (msg_stage || upd_stage) && (place == PC_W'(slot));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_at <= '0;
+    end else begin
+      stage_at <= stage_next;
     end
   end
 
@@ -569,8 +628,25 @@ module pgn_mpu
     ring_in.valid = ring_valid;
   end
 
-  // ALU slots
-  // The first slot takes a new item's node operands from the register file read
+  // ALU slots and the function stage between them
+  // The first of them takes a new item's node operands from the register file read
+  pgn_mpu_stage u_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .msg_ops(local_cfg.msg_ops),
+      .msg_len(local_cfg.msg_len),
+      .msg_uniform(local_cfg.msg_uniform),
+      .upd_ops(local_cfg.upd_ops),
+      .upd_len(local_cfg.upd_len),
+      .upd_uniform(local_cfg.upd_uniform),
+      .bank(bank),
+      .node_valid(ring_entered && stage_at[0]),
+      .node_piece(node_read.piece),
+      .node_scalar(node_read.scalar),
+      .in_item(stage_in),
+      .out_item(stage_out)
+  );
+
   pgn_mpu_slots u_slots (
       .clk(clk),
       .rst_n(rst_n),
@@ -582,13 +658,20 @@ module pgn_mpu
       .node_valid(ring_entered),
       .node_piece(node_read.piece),
       .node_scalar(node_read.scalar),
+      .stage_at(stage_at),
+      .stage_in(stage_in),
+      .stage_out(stage_out),
       .in_item(ring_in),
       .out_item(last_item)
   );
 
-  // Items with a table op or a square root go to the side queue, the others pass it
+  // Items with a 16-lane table op or a square root go to the side queue, the others pass
+  // it. An item that reaches the exit with a lane-uniform table op goes round again to
+  // the function stage.
   assign to_side = last_item.valid && (last_item.sqrt || (last_item.active && op_is_table(
       last_item.op.opcode
+  ) && !op_uniform(
+      last_item, local_cfg.msg_uniform, local_cfg.upd_uniform
   )));
   assign bypass_valid = last_item.valid && !to_side;
 
@@ -600,8 +683,6 @@ module pgn_mpu
   pgn_mpu_func u_func (
       .clk(clk),
       .rst_n(rst_n),
-      .msg_uniform(local_cfg.msg_uniform),
-      .upd_uniform(local_cfg.upd_uniform),
       .bank(bank),
       .in_item(side_in),
       .out_valid(side_valid),

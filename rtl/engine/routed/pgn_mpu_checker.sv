@@ -41,17 +41,28 @@ module pgn_mpu_checker
     input logic                                                      side_ready,
     input logic                                                      out_valid,
     input logic                                                      out_ready,
+    input logic                                                      bypass_valid,
+    input logic                                                      message_push,
+    input logic                                                      response_valid,
+    input logic                                                      issue,
+    input logic                                                      routed,
+    input logic [      OP_SLOTS:0]                                   stage_at,
+    input logic                                                      stage_out_valid,
+    input logic                                                      side_push,
+    input logic                                                      side_push_uniform,
     input logic [             1:0][  CONST_VECTORS-1:0][CHUNK_W-1:0] consts,
     input logic [             1:0][GRAPHS_PER_WAVE-1:0][CHUNK_W-1:0] gvec
 );
 
   localparam int unsigned QueueWidth = $clog2(MPU_QUEUE_DEPTH + 1);
   localparam int unsigned LiveWidth = OUTSTANDING_W + 2;
+  localparam int unsigned ItemWidth = 8;
 
   logic [ QueueWidth-1:0]                queued;
   logic [EDGE_ROUNDS-1:0][LiveWidth-1:0] round_live;
   logic [            1:0][LiveWidth-1:0] parity_live;
   logic [            1:0]                marker_live;
+  logic [  ItemWidth-1:0]                items;
 
   function automatic logic [LiveWidth-1:0] targets(input logic [LocalNodes-1:0] mask);
     logic [LiveWidth-1:0] count;
@@ -162,6 +173,47 @@ module pgn_mpu_checker
       !rst_n
   )) side_valid && !side_ready |=> side_valid);
 
+  // Items between entry and exit, in the ring, the function stage or the side queue
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      items <= '0;
+    end else begin
+      items <= items + ItemWidth'(take_update || take_message) -
+          ItemWidth'(message_push || update_exit);
+    end
+  end
+
+  // One item a cycle reaches each merge: the exit, the update queue and the stage's place
+  a_one_at_exit :
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) !(bypass_valid && side_valid && side_ready));
+
+  a_one_into_updates :
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) !(response_valid && issue && !routed));
+
+  a_stage_one_place :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) $onehot0(stage_at));
+
+  a_stage_empty_when_out :
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) stage_at == '0 |-> !stage_out_valid);
+
+  // The stage is switched in, out or to another place only while the MPU holds no item
+  a_stage_switch_empty :
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) stage_at != $past(
+      stage_at
+  ) |-> items == '0);
+
+  // Lane-uniform table ops never take the side queue's unit
+  a_side_sixteen_lanes :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) side_push |-> !side_push_uniform);
+
   a_result_held :
   assert property (@(posedge clk) disable iff ($sampled(
       !rst_n
@@ -206,6 +258,17 @@ bind pgn_mpu pgn_mpu_checker #(
     .side_ready(side_ready),
     .out_valid(out_valid),
     .out_ready(out_ready),
+    .bypass_valid(bypass_valid),
+    .message_push(message_push),
+    .response_valid(response_valid),
+    .issue(issue),
+    .routed(routed),
+    .stage_at(stage_at),
+    .stage_out_valid(stage_out.valid),
+    .side_push(side_in.valid),
+    .side_push_uniform(!side_in.sqrt && side_in.active && op_uniform(
+        side_in, local_cfg.msg_uniform, local_cfg.upd_uniform
+    )),
     .consts(consts),
     .gvec(gvec)
 );

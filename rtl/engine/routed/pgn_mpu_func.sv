@@ -5,15 +5,13 @@ module pgn_mpu_func
   import pgn_routed_pkg::*;
   import pgn_func_table_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic          [MSG_OPS-1:0] msg_uniform,
-    input  logic          [UPD_OPS-1:0] upd_uniform,
-    input  operand_bank_t               bank,
-    input  mpu_item_t                   in_item,
-    output logic                        out_valid,
-    input  logic                        out_ready,
-    output mpu_item_t                   out_item
+    input  logic          clk,
+    input  logic          rst_n,
+    input  operand_bank_t bank,
+    input  mpu_item_t     in_item,
+    output logic          out_valid,
+    input  logic          out_ready,
+    output mpu_item_t     out_item
 );
 
   // Kept as one model for all instances, which shortens simulator builds
@@ -23,7 +21,6 @@ module pgn_mpu_func
   localparam int unsigned CountWidth = SIDE_W + 1;
 
   typedef struct packed {
-    logic            uniform;
     logic [2:0]      target;
     func_e           func;
     logic [LANE_W:0] received;
@@ -66,10 +63,6 @@ module pgn_mpu_func
   logic        [    SIDE_W-1:0]                            result_entry;
   logic        [    LANE_W-1:0]                            result_lane;
 
-  function automatic logic [LANE_W:0] lanes_needed(input logic uniform);
-    return uniform ? (LANE_W + 1)'(1) : (LANE_W + 1)'(NUM_LANES);
-  endfunction
-
   // Decode the arriving item
   assign push = in_item.valid;
   assign op   = in_item.op;
@@ -83,20 +76,12 @@ module pgn_mpu_func
       push_state.target = {1'b0, op.dst};
       push_state.func = func_e'(op.opcode[1:0] - 2'd3);
       push_vector = operand_value(in_item, in_item.select_a, bank);
-      if (in_item.update) begin
-        push_state.uniform = (in_item.pc < PC_W'(UPD_OPS)) && upd_uniform[in_item.pc];
-      end else begin
-        push_state.uniform = (in_item.pc < PC_W'(MSG_OPS)) &&
-            msg_uniform[in_item.pc[$clog2(MSG_OPS)-1:0]];
-      end
     end
   end
 
-  // Feed one lane a cycle, or lane 0 alone for a lane-uniform operand
+  // Feed one lane a cycle
   assign feed = (unfed != '0);
-  assign feed_last = feed && ((LANE_W + 1)'(lane) + 1'b1 == lanes_needed(
-      entry_state[feed_ptr].uniform
-  ));
+  assign feed_last = feed && (lane == LANE_W'(NUM_LANES - 1));
 
   pgn_func_unit #(
       .TAG_WIDTH(FUNC_TAG_W)
@@ -119,7 +104,7 @@ module pgn_mpu_func
 
   // Retire the oldest entry once every lane is back
   assign head_state = entry_state[head];
-  assign out_valid = (stored != '0) && (head_state.received == lanes_needed(head_state.uniform));
+  assign out_valid = (stored != '0) && (head_state.received == (LANE_W + 1)'(NUM_LANES));
   assign pop = out_valid && out_ready;
 
   // Pointers and counts
@@ -157,11 +142,7 @@ module pgn_mpu_func
         entry_state[entry]  <= push_state;
         entry_vector[entry] <= push_vector;
       end else if (unit_valid && (result_entry == SIDE_W'(entry))) begin
-        if (entry_state[entry].uniform) begin
-          entry_vector[entry] <= {NUM_LANES{unit_y}};
-        end else begin
-          entry_vector[entry][result_lane] <= unit_y;
-        end
+        entry_vector[entry][result_lane] <= unit_y;
         entry_state[entry].received <= entry_state[entry].received + 1'b1;
         entry_state[entry].overflow <= entry_state[entry].overflow || unit_overflow;
       end

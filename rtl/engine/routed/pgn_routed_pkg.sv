@@ -141,6 +141,17 @@ package pgn_routed_pkg;
     return (opcode == OP_EXP) || (opcode == OP_LOG) || (opcode == OP_SQRT) || (opcode == OP_RECIP);
   endfunction
 
+  // Lane-uniform operand of the op at an item's program counter
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic op_uniform(input mpu_item_t item, input logic [MSG_OPS-1:0] msg_uniform,
+                                      input logic [UPD_OPS-1:0] upd_uniform);
+    if (item.update) begin
+      return (item.pc < PC_W'(UPD_OPS)) && upd_uniform[item.pc];
+    end
+    return (item.pc < PC_W'(MSG_OPS)) && msg_uniform[item.pc[$clog2(MSG_OPS)-1:0]];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic logic op_reads_a(input opcode_e opcode);
     return opcode != OP_NOP;
   endfunction
