@@ -203,6 +203,26 @@ module tb_mpu;
   localparam int StyleStarTable = 1;
   localparam int StyleOneNode = 2;
   localparam int StyleLongTables = 3;
+  localparam int StyleRate = 4;
+  localparam int StyleMixed = 5;
+
+  // Rate of messages taken while the input queue holds one, in a rate pass
+  bit rate_window = 0;
+  int rate_cycles = 0;
+  int rate_takes = 0;
+  int stage_runs = 0;
+  int side_pushes = 0;
+  int message_takes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rate_window && dut.target_available) begin
+      rate_cycles++;
+      if (dut.take_message) rate_takes++;
+    end
+    if (rst_n && dut.u_stage.execute) stage_runs++;
+    if (rst_n && dut.u_func.push) side_pushes++;
+    if (rst_n && dut.take_message) message_takes++;
+  end
 
   // Coverage of the cases the directed passes aim at
   int side_full_cycles = 0;
@@ -252,8 +272,47 @@ module tb_mpu;
     end
   endfunction
 
+  function automatic op_t alu_op(input opcode_e opcode, input int dst, input operand_e a,
+                                 input operand_e b, input int imm);
+    op_t op;
+    op.opcode = opcode;
+    op.dst = 2'(dst);
+    op.src_a = a;
+    op.src_b = b;
+    op.imm = 6'(imm);
+    return op;
+  endfunction
+
+  // Four ALU ops and one exponential on a lane-uniform operand, placed at program counter
+  // 0, 1 or 4
+  function automatic void uniform_sequence(ref op_t ops[$], input int place);
+    case (place)
+      0: begin
+        ops[0] = alu_op(OP_EXP, 1, OPD_DSC, OPD_ZERO, 2);
+        ops[1] = alu_op(OP_ADD, 0, OPD_SRC, OPD_T1, 0);
+        ops[2] = alu_op(OP_MUL, 0, OPD_T0, OPD_DST, 12);
+        ops[3] = alu_op(OP_SUB, 0, OPD_T0, OPD_DSC, 1);
+        ops[4] = alu_op(OP_MAX, 0, OPD_T0, OPD_EDGE, 0);
+      end
+      1: begin
+        ops[0] = alu_op(OP_ADD, 1, OPD_SSC, OPD_DSC, 0);
+        ops[1] = alu_op(OP_EXP, 1, OPD_T1, OPD_ZERO, 0);
+        ops[2] = alu_op(OP_BCAST, 0, OPD_DST, OPD_ZERO, 1);
+        ops[3] = alu_op(OP_ADD, 0, OPD_T0, OPD_T1, 0);
+        ops[4] = alu_op(OP_MUL, 0, OPD_T0, OPD_SRC, 14);
+      end
+      default: begin
+        ops[0] = alu_op(OP_BCAST, 0, OPD_DST, OPD_ZERO, 1);
+        ops[1] = alu_op(OP_ADD, 0, OPD_T0, OPD_SSC, 0);
+        ops[2] = alu_op(OP_SUB, 0, OPD_T0, OPD_DSC, 3);
+        ops[3] = alu_op(OP_SHR, 0, OPD_T0, OPD_ZERO, 2);
+        ops[4] = alu_op(OP_EXP, 0, OPD_T0, OPD_ZERO, 0);
+      end
+    endcase
+  endfunction
+
   // One pass of random chunks
-  task automatic run_pass(input int pass, input int style = StyleRandom);
+  task automatic run_pass(input int pass, input int style = StyleRandom, input int place = 4);
     int chunks;
     int rounds_total;
     logic [LocalNodes-1:0] live;
@@ -323,6 +382,23 @@ module tb_mpu;
       upd_len = UPD_OPS;
       long_sequence(msg_ops, MSG_OPS);
       long_sequence(upd_ops, UPD_OPS);
+    end else if (style == StyleRate) begin
+      mode = MODE_ROUTED;
+      msg_len = 5;
+      uniform_sequence(msg_ops, place);
+      upd_len = 1;
+      upd_ops[0] = alu_op(OP_ADD, 0, OPD_AGG, OPD_ZERO, 0);
+    end else if (style == StyleMixed) begin
+      // A lane-uniform exponential in the messages and a 16-lane reciprocal in the updates
+      mode = MODE_ROUTED;
+      msg_len = 5;
+      uniform_sequence(msg_ops, place);
+      upd_len = 5;
+      upd_ops[0] = alu_op(OP_MAX, 1, OPD_AGG, OPD_DSC, 1);
+      upd_ops[1] = alu_op(OP_RECIP, 1, OPD_T1, OPD_ZERO, 0);
+      upd_ops[2] = alu_op(OP_ADD, 2, OPD_DSC, OPD_ZERO, 1);
+      upd_ops[3] = alu_op(OP_MUL, 1, OPD_T1, OPD_T2, 8);
+      upd_ops[4] = alu_op(OP_ADD, 0, OPD_T1, OPD_AGG, 0);
     end
     out_width = $urandom_range(128, 1);
     split = NODE_COUNT_W'($urandom_range(64));
@@ -342,7 +418,9 @@ module tb_mpu;
     cfg.msg_uniform = flags[MSG_OPS-1:0];
     find_uniform(upd_ops, upd_len, flags);
     cfg.upd_uniform = flags;
-    if ($urandom_range(4) == 0 || style == StyleStarTable) begin
+    if (($urandom_range(
+            4
+        ) == 0 && style != StyleRate && style != StyleMixed) || style == StyleStarTable) begin
       cfg.msg_uniform = '0;
       cfg.upd_uniform = '0;
     end
@@ -352,9 +430,15 @@ module tb_mpu;
     live = LocalNodes'($urandom());
     if ($urandom_range(3) == 0) live = '1;
     if (mode == MODE_POOL) live = LocalNodes'($urandom_range(1));
-    if (style == StyleStarTable || style == StyleOneNode) begin
+    if (style == StyleStarTable || style == StyleOneNode || style == StyleMixed) begin
       live   = '1;
       chunks = $urandom_range(MAX_CHUNKS, 2);
+    end
+    if (style == StyleRate) begin
+      live = '1;
+      chunks = 1;
+      cfg.aggregator = AGG_SUM;
+      stall_percent = 0;
     end
     foreach (overflow_seen[index]) begin
       overflow_seen[index]  = 0;
@@ -381,10 +465,12 @@ module tb_mpu;
       foreach (degree[index]) degree[index] = 0;
       rounds = (mode == MODE_ROUTED) ? $urandom_range(4) : 0;
       if (style != StyleRandom) rounds = $urandom_range(4, 2);
+      if (style == StyleRate) rounds = 1;
       for (int r = 0; r < rounds; r++) begin
         multicasts = $urandom_range(6);
         if ($urandom_range(9) == 0) multicasts = $urandom_range(40);
         if (style == StyleStarTable || style == StyleOneNode) multicasts = $urandom_range(40, 24);
+        if (style == StyleRate) multicasts = 48;
         for (int m = 0; m < multicasts; m++) begin
           lanes_t source;
           scalars_t source_scalar;
@@ -396,6 +482,7 @@ module tb_mpu;
             mask = LocalNodes'(1) << (chunk % 3);
             if ($urandom_range(7) == 0) mask |= LocalNodes'(1) << $urandom_range(LocalNodes - 1);
           end
+          if (style == StyleRate) mask = live;
           if (mask == 0) continue;
           random_vector(source);
           foreach (source_scalar[index]) source_scalar[index] = shortint'($urandom());
@@ -447,6 +534,7 @@ module tb_mpu;
       end
 
       // Rounds of multicasts, each round waiting for the one four back
+      rate_window = (style == StyleRate);
       for (int r = 0; r < rounds; r++) begin
         int q;
         q = round % EDGE_ROUNDS;
@@ -523,6 +611,7 @@ module tb_mpu;
       end
 
       // End of the chunk
+      rate_window = 0;
       send_item(1, live, 0, parity[0], chunk, '0, '0);
       if ($urandom_range(2) == 0) wait_cycles($urandom_range(10));
     end
@@ -545,6 +634,47 @@ module tb_mpu;
     chunks_done = '{0, 0};
   endtask
 
+  // Measure the message rate of one pass with a lane-uniform table op at a place
+  task automatic rate_pass(input int pass, input int place);
+    real rate;
+    int  runs_before;
+    int  takes_before;
+    runs_before  = stage_runs;
+    takes_before = message_takes;
+    rate_cycles  = 0;
+    rate_takes   = 0;
+    run_pass(pass, StyleRate, place);
+    rate = (rate_cycles == 0) ? 0.0 : real'(rate_takes) / real'(rate_cycles);
+    $display(
+        "tb_mpu: rate, exponential at op %0d: %0d messages in %0d cycles with the queue holding one, %.3f items a cycle",
+        place, rate_takes, rate_cycles, rate);
+    if (rate < 1.0 || rate_cycles < 200) begin
+      $display("ERROR: rate %.3f items a cycle over %0d cycles, expected 1.000", rate, rate_cycles);
+      errors++;
+    end
+    if (stage_runs - runs_before != message_takes - takes_before) begin
+      $display("ERROR: %0d function stage evaluations for %0d messages", stage_runs - runs_before,
+               message_takes - takes_before);
+      errors++;
+    end
+  endtask
+
+  // Check that a mixed pass used both function units
+  task automatic mixed_pass(input int pass, input int place);
+    int runs_before;
+    int pushes_before;
+    runs_before   = stage_runs;
+    pushes_before = side_pushes;
+    run_pass(pass, StyleMixed, place);
+    $display(
+        "tb_mpu: mixed pass, exponential at op %0d: %0d stage evaluations, %0d side queue entries",
+        place, stage_runs - runs_before, side_pushes - pushes_before);
+    if (stage_runs == runs_before || side_pushes == pushes_before) begin
+      $display("ERROR: the mixed pass did not use both function units");
+      errors++;
+    end
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -564,6 +694,12 @@ module tb_mpu;
       run_pass(pass, (pass % 4 == 3) ? (pass / 4) % 3 + 1 : StyleRandom);
       if (errors > 20) break;
     end
+
+    // One item a cycle with a lane-uniform table op, then mixed passes
+    rate_pass(Passes, 4);
+    rate_pass(Passes + 1, 1);
+    rate_pass(Passes + 2, 0);
+    for (int index = 0; index < 4; index++) mixed_pass(Passes + 3 + index, (index == 3) ? 0 : 4);
     $display("tb_mpu: %0d results checked", outputs_seen);
     $display(
         "tb_mpu: side queue credits all taken in %0d cycles, %0d of them with a looping item and a waiting message",

@@ -16,6 +16,7 @@ rtl/engine/pgn_func_unit_checker.sv
 -f rtl/engine/routed.f
 rtl/engine/routed/pgn_mpu_checker.sv
 rtl/engine/routed/pgn_mpu_func_checker.sv
+rtl/engine/routed/pgn_mpu_stage_checker.sv
 rtl/engine/routed/pgn_gather_checker.sv
 rtl/engine/routed/pgn_gather_finish_checker.sv
 rtl/engine/routed/pgn_scatter_checker.sv

@@ -653,6 +653,41 @@ module tb_routed;
         plan.pass.msg_ops[MSG_OPS-1].dst = 2'd0;
         plan.pass.upd_ops[UPD_OPS-1] = make_op(OP_ADD, 0, OPD_AGG, OPD_T0, 0);
       end
+      // GAT, mean pass: exp(score - max) averaged, 1 / sum kept in scalar 2. Style 10 takes
+      // the leaky ReLU's slope from a scalar word, which makes the exponential's operand
+      // lane-uniform, and style 11 from constant vector 0 as the GAT program does.
+      10, 11: begin
+        plan.pass.route_en = 1'b1;
+        plan.pass.aggregator = AGG_MEAN;
+        plan.pass.msg_len = 4'd5;
+        plan.pass.msg_ops[0] = make_op(OP_BCAST, 0, OPD_DST, OPD_ZERO, 1);
+        plan.pass.msg_ops[1] = make_op(OP_ADD, 0, OPD_T0, OPD_SSC, 0);
+        plan.pass.msg_ops[2] = make_op(OP_LRELU, 0, OPD_T0, (style == 10) ? OPD_DSC : OPD_C0, 14);
+        plan.pass.msg_ops[3] = make_op(OP_SUB, 0, OPD_T0, OPD_DSC, 3);
+        plan.pass.msg_ops[4] = make_op(OP_EXP, 0, OPD_T0, OPD_ZERO, 0);
+        plan.pass.upd_len = 4'd5;
+        plan.pass.upd_ops[0] = make_op(OP_MAX, 1, OPD_AGG, OPD_DSC, 1);
+        plan.pass.upd_ops[1] = make_op(OP_RECIP, 1, OPD_T1, OPD_ZERO, 0);
+        plan.pass.upd_ops[2] = make_op(OP_ADD, 2, OPD_DSC, OPD_ZERO, 1);
+        plan.pass.upd_ops[3] = make_op(OP_MUL, 1, OPD_T1, OPD_T2, 8);
+        plan.pass.upd_ops[4] = make_op(OP_SCW, 0, OPD_T1, OPD_ZERO, 2);
+      end
+      // GAT, weighted messages: exp(score - max) x 1/sum x source, slope as in styles 10
+      // and 11
+      12, 13: begin
+        plan.pass.route_en = 1'b1;
+        plan.pass.aggregator = AGG_SUM;
+        plan.pass.msg_len = 4'd7;
+        plan.pass.msg_ops[0] = make_op(OP_BCAST, 0, OPD_DST, OPD_ZERO, 1);
+        plan.pass.msg_ops[1] = make_op(OP_ADD, 0, OPD_T0, OPD_SSC, 0);
+        plan.pass.msg_ops[2] = make_op(OP_LRELU, 0, OPD_T0, (style == 12) ? OPD_DSC : OPD_C0, 14);
+        plan.pass.msg_ops[3] = make_op(OP_SUB, 0, OPD_T0, OPD_DSC, 3);
+        plan.pass.msg_ops[4] = make_op(OP_EXP, 0, OPD_T0, OPD_ZERO, 0);
+        plan.pass.msg_ops[5] = make_op(OP_MUL, 0, OPD_T0, OPD_DSC, 14);
+        plan.pass.msg_ops[6] = make_op(OP_MUL, 0, OPD_SRC, OPD_T0, 14);
+        plan.pass.upd_len = 4'd1;
+        plan.pass.upd_ops[0] = make_op(OP_RELU, 0, OPD_AGG, OPD_ZERO, 0);
+      end
       // PNA-like: mean, standard deviation, minimum and maximum, scaled by log degree
       default: begin
         plan.pass.route_en = 1'b1;
@@ -1031,6 +1066,10 @@ module tb_routed;
     plan.pass.upd_ops[0] = make_op(OP_ADD, 0, OPD_AGG, OPD_C0, 0);
     run_pass(plan, "molecule, no destination reads");
     $display("molecule without destination reads: %0d cycles per chunk", last_pass_cycles / 8);
+    molecule_gat(plan, 11, "GAT mean pass, slope in constant vector 0");
+    molecule_gat(plan, 10, "GAT mean pass, slope in a scalar word");
+    molecule_gat(plan, 13, "GAT weighted pass, slope in constant vector 0");
+    molecule_gat(plan, 12, "GAT weighted pass, slope in a scalar word");
 
     // Cycles per chunk against the cost terms
     cost_graphs();
@@ -1049,9 +1088,15 @@ module tb_routed;
       run_pass(plan, "star, table ops in full sequences");
     end
 
+    // A lane-uniform exponential in the messages and a 16-lane reciprocal in the updates
+    for (int repeat_index = 0; repeat_index < 2; repeat_index++) begin
+      mixed_pass(10, "star, lane-uniform exponential and 16-lane reciprocal");
+    end
+
     // Every aggregator on a graph of 48 to 64 nodes
     do random_wave(!table_buf, 64, 300); while (num_nodes < 48);
     start_wave("aggregators");
+    mixed_pass(10, "aggregators, lane-uniform exponential and 16-lane reciprocal");
     for (int aggregator = 0; aggregator < 5; aggregator++) begin
       random_plan(plan, 7);
       plan.pass.aggregator = agg_e'(aggregator);
@@ -1136,6 +1181,69 @@ module tb_routed;
   end
 
   `include "tb_routed_cost.svh"
+
+  // Function stage evaluations and side queue entries of every MPU
+  int stage_runs = 0;
+  int side_pushes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unit = 0; unit < NUM_MPUS; unit++) begin
+        stage_runs += int'(stage_execute[unit]);
+        side_pushes += int'(side_push[unit]);
+      end
+    end
+  end
+
+  logic [NUM_MPUS-1:0] stage_execute;
+  logic [NUM_MPUS-1:0] side_push;
+
+  for (genvar unit = 0; unit < NUM_MPUS; unit++) begin : g_probe
+    assign stage_execute[unit] = dut.g_mpu[unit].u_mpu.u_stage.execute;
+    assign side_push[unit] = dut.g_mpu[unit].u_mpu.u_func.push;
+  end
+
+  // Run a GAT mean pass on the molecule without stalls and report its cycles per chunk
+  task automatic molecule_gat(inout pass_plan_t plan, input int style, input string label);
+    pass_plan_t gat;
+    random_plan(gat, style);
+    gat.pass.gemm_en = 1'b0;
+    gat.wpn = plan.wpn;
+    gat.src_base = plan.src_base;
+    gat.dst_base = plan.dst_base;
+    gat.out_base = plan.out_base;
+    gat.pass.out_width = 8'd128;
+    mixed_pass_run(gat, $sformatf("molecule, %s", label), style == 10);
+    if ((style == 10 || style == 12) != dut.mpu_cfg.msg_uniform[4]) begin
+      $display("ERROR: pass %0d: message op 4 taken as %s", pass_count - 1,
+               dut.mpu_cfg.msg_uniform[4] ? "lane-uniform" : "16-lane");
+      errors++;
+    end
+    $display("molecule, %s: message op 4 %s, %.1f cycles per chunk", label,
+             dut.mpu_cfg.msg_uniform[4] ? "lane-uniform" : "16-lane",
+             real'(last_pass_cycles) / 8.0);
+  endtask
+
+  // Run a pass and report which function units its items used
+  task automatic mixed_pass_run(input pass_plan_t plan, input string label, input bit both);
+    int runs_before;
+    int pushes_before;
+    runs_before   = stage_runs;
+    pushes_before = side_pushes;
+    run_pass(plan, label);
+    $display("  %0d function stage evaluations, %0d side queue entries", stage_runs - runs_before,
+             side_pushes - pushes_before);
+    if (both && (stage_runs == runs_before || side_pushes == pushes_before)) begin
+      $display("ERROR: pass %0d did not use both function units", pass_count - 1);
+      errors++;
+    end
+  endtask
+
+  task automatic mixed_pass(input int style, input string label);
+    pass_plan_t plan;
+    random_plan(plan, style);
+    mixed_pass_run(plan, label, 1'b1);
+  endtask
 
   function automatic int count_pairs();
     int pairs;
