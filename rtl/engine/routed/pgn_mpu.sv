@@ -133,11 +133,7 @@ module pgn_mpu
   update_entry_t update_head;
   logic update_pop;
 
-  // Function stage settings of the pass
-  logic msg_stage;
-  logic upd_stage;
-  logic [PC_W-1:0] stage_pc;
-  logic [OP_SLOTS:0] stage_next;
+  // Function stage place and items
   logic [OP_SLOTS:0] stage_at;
   mpu_item_t stage_in;
   mpu_item_t stage_out;
@@ -481,53 +477,6 @@ module pgn_mpu
     end
   end
 
-  // Find the first lane-uniform table op, of the messages if they have one
-  always_comb begin
-    msg_stage = 1'b0;
-    upd_stage = 1'b0;
-    stage_pc  = '0;
-    for (int pc = UPD_OPS - 1; pc >= 0; pc--) begin
-      if ((PC_W'(pc) < local_cfg.upd_len) && op_is_table(
-              local_cfg.upd_ops[pc].opcode
-          ) && local_cfg.upd_uniform[pc]) begin
-        upd_stage = 1'b1;
-        stage_pc  = PC_W'(pc);
-      end
-    end
-    for (int pc = MSG_OPS - 1; pc >= 0; pc--) begin
-      if ((PC_W'(pc) < local_cfg.msg_len) && op_is_table(
-              local_cfg.msg_ops[pc].opcode
-          ) && local_cfg.msg_uniform[pc]) begin
-        msg_stage = 1'b1;
-        stage_pc  = PC_W'(pc);
-      end
-    end
-  end
-
-  // Place the stage where that op falls on an item's first trip, or on the trip it reaches
-  // the op after four ALU ops a trip, so that a sequence of four ALU ops and the table op
-  // makes one trip
-  always_comb begin
-    logic [PC_W-1:0] place;
-    place = stage_pc;
-    if (place > PC_W'(2 * OP_SLOTS)) begin
-      place = place - PC_W'(2 * OP_SLOTS);
-    end else if (place > PC_W'(OP_SLOTS)) begin
-      place = place - PC_W'(OP_SLOTS);
-    end
-    for (int slot = 0; slot <= OP_SLOTS; slot++) begin
-      stage_next[slot] = (msg_stage || upd_stage) && (place == PC_W'(slot));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stage_at <= '0;
-    end else begin
-      stage_at <= stage_next;
-    end
-  end
-
   assign message_needs_side = msg_table;
   assign update_needs_side = upd_table || update_head.sqrt;
   assign update_allowed = update_valid && out_available && !retire_starved &&
@@ -643,6 +592,7 @@ module pgn_mpu
       .node_valid(ring_entered && stage_at[0]),
       .node_piece(node_read.piece),
       .node_scalar(node_read.scalar),
+      .stage_at(stage_at),
       .in_item(stage_in),
       .out_item(stage_out)
   );

@@ -17,6 +17,7 @@ module pgn_mpu_stage
     input  logic                              node_valid,
     input  logic          [      CHUNK_W-1:0] node_piece,
     input  logic          [SCALAR_WORD_W-1:0] node_scalar,
+    output logic          [       OP_SLOTS:0] stage_at,
     input  mpu_item_t                         in_item,
     output mpu_item_t                         out_item
 );
@@ -25,6 +26,12 @@ module pgn_mpu_stage
   /* verilator no_inline_module */
 
   localparam int unsigned Depth = FUNC_LATENCY;
+
+  // Place in the ring
+  logic                             msg_stage;
+  logic                             upd_stage;
+  logic          [   PC_W-1:0]      stage_pc;
+  logic          [ OP_SLOTS:0]      stage_next;
 
   // Operand B of a table op is not read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -55,6 +62,50 @@ module pgn_mpu_stage
   mpu_item_t                        written;
   logic                             out_valid;
   mpu_item_t                        out_data;
+
+  // Find the first lane-uniform table op, of the messages if they have one
+  always_comb begin
+    msg_stage = 1'b0;
+    upd_stage = 1'b0;
+    stage_pc  = '0;
+    for (int pc = UPD_OPS - 1; pc >= 0; pc--) begin
+      if ((PC_W'(pc) < upd_len) && op_is_table(upd_ops[pc].opcode) && upd_uniform[pc]) begin
+        upd_stage = 1'b1;
+        stage_pc  = PC_W'(pc);
+      end
+    end
+    for (int pc = MSG_OPS - 1; pc >= 0; pc--) begin
+      if ((PC_W'(pc) < msg_len) && op_is_table(msg_ops[pc].opcode) && msg_uniform[pc]) begin
+        msg_stage = 1'b1;
+        stage_pc  = PC_W'(pc);
+      end
+    end
+  end
+
+  // Place the stage where that op falls on an item's first trip, or on the trip it reaches
+  // the op after four ALU ops a trip, so that a sequence of four ALU ops and the table op
+  // makes one trip
+  always_comb begin
+    logic [PC_W-1:0] place;
+    place = stage_pc;
+    if (place > PC_W'(2 * OP_SLOTS)) begin
+      place = place - PC_W'(2 * OP_SLOTS);
+    end else if (place > PC_W'(OP_SLOTS)) begin
+      place = place - PC_W'(OP_SLOTS);
+    end
+    for (int slot = 0; slot <= OP_SLOTS; slot++) begin
+      stage_next[slot] = (msg_stage || upd_stage) && (place == PC_W'(slot));
+    end
+  end
+
+  // Switch the stage with the pass settings, which change only while the MPU is empty
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_at <= '0;
+    end else begin
+      stage_at <= stage_next;
+    end
+  end
 
   assign op = in_item.op;
 
