@@ -607,8 +607,9 @@ size. The block contains the following modules.
 - ``pgn_scatter_stage`` is the staging buffer, two chunk slots of source and
   destination pieces for 64 nodes.
 - Eight ``pgn_mpu`` units, each with four ``pgn_mpu_alu`` slots in series (grouped
-  in ``pgn_mpu_slots``) and ``pgn_mpu_func`` around one ``pgn_func_unit``, and eight
-  ``pgn_gather`` units with ``pgn_gather_finish``.
+  in ``pgn_mpu_slots``), the function stage ``pgn_mpu_stage`` and the side queue
+  ``pgn_mpu_func``, each of the last two around a ``pgn_func_unit`` of its own, and
+  eight ``pgn_gather`` units with ``pgn_gather_finish``.
 - ``pgn_routed_output`` writes one result chunk a cycle to the feature memory or the
   graph vector store and queues scalar writes. The block counts the writes of each chunk
   and reports on ``chunks_written`` how many chunks, from the first on, have been
@@ -699,11 +700,30 @@ releases a chunk every 78 cycles while its loader needs about 66.
 
 An MPU expands each multicast into one message a cycle and runs it through a pipeline
 without a shared stall. Every stage carries a valid bit and moves on every cycle. An
-item is an entry register, two stages in each of the four ALU slots, and, only when the
-op at its program counter is a table op, an entry of the function side queue. One trip
-executes up to four ALU ops and then at most one table op. An item goes round again
-until its sequence ends. Looping items take the entry before aggregates, which take it
-before new messages.
+item is an entry register, two stages in each of the four ALU slots, in a pass that
+uses it the function stage, and, only when the op at its program counter is a 16-lane
+table op, an entry of the function side queue. One trip executes up to four ALU ops,
+at most one lane-uniform table op in the function stage, and then at most one 16-lane
+table op. An item goes round again until its sequence ends. Looping items take the
+entry before aggregates, which take it before new messages.
+
+A table op whose operand A is lane-uniform (``msg_uniform`` and ``upd_uniform``, which
+``pgn_routed_config`` derives from the sequences) needs one evaluation for all 16
+lanes. The function stage evaluates it with a pipelined one-lane ``pgn_func_unit`` and
+its own copy of the tables, and writes the result into every lane of the op's
+temporary. The stage holds the items beside the unit's eight stages and merges the
+result in a ninth register, so it adds 9 cycles to a trip. In a pass whose message or
+update sequence has a lane-uniform table op, every item of the pass goes through the
+stage, whether it uses it or not, so that no two paths meet at the loop-back or the
+exit. In any other pass the stage is left out of the ring and stays empty. The MPU
+places the stage ahead of the ALU slot at which the first such op falls on an item's
+first trip, the message sequence's op if it has one (program counter *p* for *p* up
+to 4, *p* - 4 for *p* up to 8, and *p* - 8 above), or ahead of the exit for a place of
+4. A message of four ALU ops and one lane-uniform table op in any position therefore
+makes one trip, and the MPU takes one message a cycle. The place is a register that
+follows the pass settings, so it changes only between passes, when the MPU is empty.
+An item that reaches the exit with a lane-uniform table op at its program counter goes
+round again to the stage.
 
 When an item enters, it reads its node's destination piece and scalar word from a
 register-file RAM of the MPU (two parities of 8 local nodes, 320 bits a word) and
@@ -730,16 +750,16 @@ An item enters only when its exit is reserved, so nothing downstream can hold a 
 
 - An update takes one of the 4 credits of the output queue, returned when the result
   leaves the queue.
-- An item whose sequence has a table op, or an aggregate that still needs its square
-  root, takes one of the 4 side-queue credits and keeps it until it leaves the MPU. A
-  looping item therefore never waits for a place in the side queue. An item without a
-  credit waits in the input queue or the aggregate queue.
+- An item whose sequence has a 16-lane table op, or an aggregate that still needs its
+  square root, takes one of the 4 side-queue credits and keeps it until it leaves the
+  MPU. A looping item therefore never waits for a place in the side queue. An item
+  without a credit waits in the input queue or the aggregate queue. Lane-uniform table
+  ops take no credit, because the function stage never holds an item back.
 - Messages leave for the gather, which takes one every cycle.
 
-The side queue holds 4 items with their table operands. It feeds the function unit one
-lane a cycle from its oldest unfed entry (16 cycles, or one for a lane-uniform operand),
-writes each result into its entry by tag, and lets an entry leave once all of its lanes
-are back. Items that use no table op pass the side queue on the same cycle, and because
+The side queue holds 4 items with their table operands. It feeds its function unit one
+lane a cycle from its oldest unfed entry (16 cycles), writes each result into its
+entry by tag, and lets an entry leave once all of its lanes are back. Items that use no table op pass the side queue on the same cycle, and because
 aggregation does not depend on the order of messages, they overtake the items that wait
 in it. A passing item has the exit first. When a finished side-queue entry loses the
 exit, new items are held at the entry until it leaves, so the bubble they leave reaches
@@ -839,6 +859,25 @@ X      Pass to the exit or push into the side     One-hot operand select of the 
 The side queue feeds ``pgn_func_unit`` from a register, one lane a cycle. The unit's
 eight stages are listed in the Perugia-GNN function specification, section Pipeline.
 Results are written into the queue entry that their tag names.
+
+**MPU function stage** (``pgn_mpu_stage``), placed ahead of an ALU slot or the exit
+
+=====  =========================================  ================================================
+Stage  Work                                       Limiting element
+=====  =========================================  ================================================
+F0     Select lane 0 of operand A, with the node  The stage's place multiplexer after the
+       operands of a new item taken from the      previous slot's result register, then the
+       RAM when the stage is first                AND-OR select of one lane into the unit's
+                                                  input register
+F1-F8  ``pgn_func_unit``, while the item moves    As in the function specification
+       through eight registers beside it
+F9     Write the result into every lane of the    Temporary multiplexer, then the op lookup
+       destination temporary, look up the next    and operand select decode as in stage B
+       op
+=====  =========================================  ================================================
+
+The ALU slot that follows the stage takes its item through a two-way multiplexer
+between the stage's output and the previous slot's result, ahead of its operand select.
 
 **Gather** (``pgn_gather``) and **finish** (``pgn_gather_finish``)
 
@@ -1020,6 +1059,8 @@ Array                                           Unit           Bits
 ==============================================  =============  =================
 MPU pipeline registers, 9 items of 1,758 bits,  Engine         about 210,000
 ALU results and 4 side-queue entries, 8 MPUs
+MPU function stages, 9 items of 1,758 bits,     Engine         about 127,000
+8 MPUs
 MPU inverse degrees and edge pieces             Engine         6,144
 MPU and gather copies of the pass settings,     Engine         about 28,000
 constants and graph vectors

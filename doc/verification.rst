@@ -1048,6 +1048,44 @@ position ahead of the slowest active engine. In the last run (seed 1, in the
 simulator) the largest distance at a grant was 1, 2, 3, 4 and 6 positions at these
 leads.
 
+The MPU testbench (``make test-unit T=mpu``) runs one MPU and its gather unit through
+240 random and directed passes against the testbench's reference. It then measures the
+rate of lane-uniform table ops in three passes of one chunk, each a stream of 48
+multicasts to all eight local nodes. Every message runs four ALU ops and an
+exponential on a lane-uniform operand, placed at op 4 (as in GAT's mean pass), op 1
+and op 0. The testbench counts the cycles in which the input queue holds a message and
+the messages taken in them, prints the rate, and fails below one item a cycle. It also
+fails unless the function stage evaluated exactly one exponential per message. Four
+mixed passes follow, with the lane-uniform exponential in the messages and a 16-lane
+reciprocal in the update sequence. Every result is compared bit for bit, and a mixed
+pass fails unless both the function stage and the side queue were used. At seed 1 each
+rate pass took 321 messages in 321 cycles (1.000 items a cycle) in both simulators.
+
+The routed testbench (``make test-unit T=routed``) runs the same mix through all eight
+MPUs on the star and on a graph of 48 to 64 nodes, each result checked against its
+reference. On the 40-node molecule it runs GAT's mean pass (five message ops, the
+exponential at op 4, and a 16-lane reciprocal in the update) and GAT's weighted pass
+(seven message ops, the exponential at op 4, and a ReLU update), and prints their
+cycles per chunk and whether the exponential's operand was taken as lane-uniform. As
+the GAT program writes them, the leaky ReLU takes its slope from constant vector 0,
+which is not lane-uniform, so the exponential's operand is not either and the op runs
+16 lanes in the side queue. A copy of each pass that takes the slope from a scalar word
+shows the function stage. The figures below are from seed 1 in the simulator.
+
+=====================================================  ============  ================
+Pass on the 40-node molecule                           Exponential   Cycles per chunk
+=====================================================  ============  ================
+GIN-like pass without table ops (cost molecule)        none          86.0
+GAT mean pass, slope in constant vector 0              16 lanes      291.0
+GAT mean pass, slope in a scalar word                  lane-uniform  159.6
+GAT weighted pass, slope in constant vector 0          16 lanes      209.4
+GAT weighted pass, slope in a scalar word              lane-uniform  117.1
+=====================================================  ============  ================
+
+The mean pass stays above the others, because its 16-lane reciprocal and the mean's
+finish run one lane a cycle for every node. The weighted pass has six ALU ops, so each
+message makes two trips round the ring, each 9 cycles longer with the stage.
+
    :header-rows: 1
    :widths: 18 62 20
 
