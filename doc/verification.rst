@@ -1084,7 +1084,10 @@ GAT weighted pass, slope in a scalar word              lane-uniform  117.1
 
 The mean pass stays above the others, because its 16-lane reciprocal and the mean's
 finish run one lane a cycle for every node. The weighted pass has six ALU ops, so each
-message makes two trips round the ring, each 9 cycles longer with the stage.
+message makes two trips round the ring, each 9 cycles longer with the stage. In
+Verilator, which draws other random pass settings from the same seed, the two passes
+with the slope in constant vector 0 took 291.4 and 210.4 cycles per chunk, and the
+other three the figures above.
 
    :header-rows: 1
    :widths: 18 62 20
