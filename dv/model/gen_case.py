@@ -1057,6 +1057,7 @@ import cases_expiry  # noqa: E402,F401
 import cases_gin_perf  # noqa: E402,F401
 import cases_program  # noqa: E402,F401
 import cases_release  # noqa: E402,F401
+import cases_uniform  # noqa: E402,F401
 
 
 def main():

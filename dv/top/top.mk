@@ -63,11 +63,13 @@ TOP_CASES += \
   fault_wdog_compute_pair \
   fault_wdog_writeback
 
-# Accumulating and in-place passes, the early starts of the in-place GIN program, and the
-# message ops and aggregator and scalar pairs that no model program uses
+# Accumulating and in-place passes, the early starts of the in-place GIN program, the
+# message ops and aggregator and scalar pairs that no model program uses, and table ops
+# on lane-uniform operands beside 16-lane ones
 TOP_CASES += \
   program_random \
   program_cover \
+  program_uniform \
   gin_early_start \
   gin_empty_pair
 
