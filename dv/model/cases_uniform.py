@@ -69,19 +69,22 @@ class UniformProgram(RandomProgram):
     def _shape(self, function, temp, kind="msg"):
         """Ops that keep temp inside the function's domain and range most of the time.
 
-        A destination has at least one edge in a message sequence, so DSC s3 is at least
-        1 there, and s0 is at least 2,048 (8.0 in Q7.8) everywhere.
+        They add s0, which is at least 2,048 (8.0 in Q7.8), and clamp to s3 in a message
+        sequence, where the destination has at least one edge, or to s1 in an update.
         """
         if self.rng.random() < 0.1:
             return []
         if function == "EXP":
-            return [f"SHR {temp}, {temp}, {int(self.rng.integers(0, 3))}",
-                    f"MIN {temp}, {temp}, ZERO"]
+            lines = [f"SHR {temp}, {temp}, {int(self.rng.integers(2, 5))}"]
+            if self.rng.random() < 0.4:
+                lines.append(f"MIN {temp}, {temp}, ZERO")
+            return lines
+        lines = [f"ADD {temp}, {temp}, DSC, 0"]
         if function == "LOG":
-            return [f"MAX {temp}, {temp}, DSC, {3 if kind == 'msg' else 0}"]
-        if function == "SQRT":
-            return [f"RELU {temp}, {temp}"]
-        return [f"MAX {temp}, {temp}, DSC, 0"]
+            lines.append(f"MAX {temp}, {temp}, DSC, {3 if kind == 'msg' else 1}")
+        elif function == "SQRT":
+            lines.append(f"RELU {temp}, {temp}")
+        return lines
 
     def _uniform_table(self, kind, temp):
         """Lines that end with a table op on a lane-uniform value in temp."""
@@ -187,9 +190,9 @@ class UniformProgram(RandomProgram):
         return self._alu("upd", int(self.rng.integers(1, 4)))
 
     def _scalar_write(self):
-        """An SCW of one lane into s1, which later DSC and SSC reads see."""
+        """An SCW of one lane into s2, which later DSC and SSC reads see."""
         if self.rng.random() < 0.3:
-            return f"    upd SCW T1, AGG, ZERO, {(self._lane() << 2) | 1}\n"
+            return f"    upd SCW T1, AGG, ZERO, {(self._lane() << 2) | 2}\n"
         return ""
 
     def _width(self, most=WIDTH):
