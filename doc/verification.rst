@@ -1361,6 +1361,19 @@ leads.
        graph of 24 nodes and 120 edges. Every node must be bit-exact.
      - passes (``run/sim``, and ``run/vl`` at two engines of two MPUs), see Cover
        points measured
+   * - ``program_uniform``
+     - Three jobs of random programs over GCN tables, at most three chunks wide, whose
+       passes alternate between having a table op on a lane-uniform operand and having
+       none. The first job opens with a pass whose message sequence has a lane-uniform
+       table op and whose update sequence has a 16-lane one, followed by a pass without
+       table ops, a standard-deviation pass with lane-uniform message ops, a pass with
+       16-lane table ops only and a pass with a decoy. The third job has two layers.
+       Each job runs a star whose centre receives every edge (64 nodes in the first
+       job, 24 to 40 in the others), a molecule of 16 to 32 nodes, a graph without
+       edges, a small molecule and a star centred on node 0. Every node must be
+       bit-exact.
+     - passes (``run/sim`` and ``run/vl`` at two engines of two MPUs, seeds 1 and 2),
+       see Lane-uniform table ops
    * - ``lead_zero``
      - ``BARRIER_LEAD`` written 0, 0x1F, 0x10, 0xFFFFFFF7 and 0 must read 1, 15, 1, 7
        and 1. A GCN job with a graph-level output (three layers) then runs at the lead
@@ -1459,6 +1472,73 @@ leads.
 Each run also prints, for every job with records, how many of its graphs were
 bit-exact, how many faulted with an expected code, and how many did neither. Every
 error-log record is printed with the cycle at which the host popped it.
+
+Lane-uniform table ops
+~~~~~~~~~~~~~~~~~~~~~~
+
+An operand is lane-uniform when the interface specification gives all 16 lanes the
+same value: ``SSC``, ``DSC``, ``ZERO``, a temporary that no op of the item has written,
+the result of ``BCAST``, and the result of an op whose operands are all lane-uniform.
+``program_uniform`` (``make run/vl/small_program_uniform``) builds the input of each
+lane-uniform table op from these alone, and the input of each 16-lane table op from
+``SRC``, ``DST``, ``EDGE`` or ``AGG``. Each pass reads the region that the pass before it
+wrote, and the job writes back the region of its last pass, so that every pass can reach
+the output. The case draws these passes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Pass
+     - Table ops
+   * - mixed
+     - One or two lane-uniform message ops, sometimes beside a 16-lane one, and one or
+       two 16-lane update ops.
+   * - uniform
+     - The same, with plain ALU updates one time in five.
+   * - uniform_std
+     - Lane-uniform message ops under the standard-deviation aggregator, whose square
+       root takes the side queue.
+   * - uniform_gemm
+     - Lane-uniform message ops in a routed pass under a GEMM stage.
+   * - uniform_update
+     - A 16-lane message op, and an update with a lane-uniform op.
+   * - uniform_bypass
+     - A bypass update with a lane-uniform op, sometimes beside a 16-lane one.
+   * - uniform_decoy
+     - A lane-uniform message op beside a decoy.
+   * - lanes, lanes_std, lanes_bypass
+     - 16-lane ops only, with the standard-deviation aggregator in lanes_std.
+   * - decoy
+     - A decoy alone.
+   * - plain, gemm
+     - No table op.
+
+A decoy starts its operand with ``BCAST`` and then mixes in a 16-lane value (``ADD``
+with a constant vector, ``MAX`` or ``SUB`` with a 16-lane operand, or ``LRELU`` with a
+constant vector as its slope), so a design that takes it for lane-uniform computes one
+lane for all 16. Message sequences of more than four ALU ops or with two table ops make
+their items loop. Ops in front of most table ops keep the input inside the function's
+domain and range. A shift comes before ``EXP``, and ``LOG``, ``SQRT`` and ``RECIP``
+take their input offset by s0 and then clamped to a scalar value or by ``RELU``. One
+table op in ten is left without them, so domain errors and saturated results are drawn
+too.
+
+At seed 1 the case ran 91,789 cycles in 23.2 CPU seconds of Verilator at two engines of
+two MPUs (``make run/vl/small_program_uniform``), and 91,746 cycles in the simulator
+(``make run/sim/program_uniform TOP_ENGINES=2 TOP_MPUS=2``). Both runs passed, and so
+did both at seed 2.
+
+The overflow flag is set in most graphs of the case, so it checks the flag little. Not
+every table op reaches the output either, because a later ``MAX``, ``MIN``, saturation
+or ``RELU`` can hide it. This was measured by modelling the case once for each table op
+with that op's result negated, and once for each of lanes 0, 7 and 13 with the op's
+result taken from that lane for all 16, which is what a design does when it takes a
+16-lane operand for lane-uniform. The probe that did this is not part of the suite. At
+seed 1, 29 of the 34 table ops changed some output word when negated, and 15 of the 22
+whose input differs between lanes changed some word when taken from one lane. At seeds
+2 to 4 the figures were 20 of 24 and 9 of 13, 17 of 24 and 11 of 14, and 21 of 30 and
+10 of 19.
 
 Barrier lead, slot fetch and held fill cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -319,6 +319,7 @@ TOP_SMALL_LONGEST := \
   wdog_lost_fill \
   wdog_late_fill \
   gcn_window \
+  program_uniform \
   gcn_graph_errors \
   program_random \
   gcn_wave_queue \
