@@ -1524,10 +1524,13 @@ take their input offset by s0 and then clamped to a scalar value or by ``RELU``.
 table op in ten is left without them, so domain errors and saturated results are drawn
 too.
 
-At seed 1 the case ran 91,789 cycles in 23.2 CPU seconds of Verilator at two engines of
-two MPUs (``make run/vl/small_program_uniform``), and 91,746 cycles in the simulator
-(``make run/sim/program_uniform TOP_ENGINES=2 TOP_MPUS=2``). Both runs passed, and so
-did both at seed 2.
+With the MPU's function stage, at seed 1 the case ran 88,676 cycles in 23.1 CPU seconds
+of Verilator at two engines of two MPUs (``make run/vl/small_program_uniform``), and
+89,163 cycles in the simulator (``make run/sim/program_uniform TOP_ENGINES=2
+TOP_MPUS=2``). Both passed, and so did both at seed 2, both from start-state seeds 11
+and 23 with the same counter lines, and the simulator's run from X. Before the function
+stage the case passed in both simulators at seeds 1 and 2, in 91,789 and 91,746 cycles
+at seed 1.
 
 The overflow flag is set in most graphs of the case, so it checks the flag little. Not
 every table op reaches the output either, because a later ``MAX``, ``MIN``, saturation
