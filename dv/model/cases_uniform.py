@@ -16,7 +16,7 @@ WIDTH = 48
 
 # Passes that have a table op on a lane-uniform operand, and passes that have none
 UNIFORM_KINDS = ["uniform", "uniform", "uniform_std", "uniform_gemm", "uniform_bypass",
-                 "uniform_decoy", "uniform_update"]
+                 "uniform_decoy", "uniform_update", "uniform_both"]
 OTHER_KINDS = ["plain", "lanes", "lanes_std", "decoy", "lanes_bypass", "gemm"]
 
 
@@ -294,6 +294,10 @@ class UniformProgram(RandomProgram):
             blocks = ["uniform", "lanes"] if self.rng.random() < 0.5 else ["uniform"]
             return self.routed(image, self._draw("msg", ["lanes"], 8),
                                self._draw("upd", blocks, 12))
+        if kind == "uniform_both":
+            blocks = ["uniform", "lanes"] if self.rng.random() < 0.5 else ["uniform"]
+            return self.routed(image, self._draw("msg", self.uniform_blocks(), 8),
+                               self._draw("upd", blocks, 12))
         if kind == "uniform_decoy":
             blocks = ["uniform", "decoy"] if self.rng.random() < 0.5 else ["decoy", "uniform"]
             return self.routed(image, self._draw("msg", blocks, 8), self.lanes_update())
@@ -366,7 +370,8 @@ def program_uniform(seed):
     built.enable()
     plans = [
         # Run a lane-uniform message op beside a 16-lane update op first
-        [["mixed", "plain", "uniform_std", "lanes", "uniform_decoy"]],
+        [["mixed", "plain", "uniform_std", "lanes", "uniform_decoy", "plain",
+          "uniform_both"]],
         [alternating_kinds(rng, 5, start_uniform=True)],
         [alternating_kinds(rng, 2, start_uniform=False),
          alternating_kinds(rng, 2, start_uniform=True)],
