@@ -122,8 +122,12 @@ class UniformProgram(RandomProgram):
     # Sequences
 
     def _combine(self, kind, temps):
-        """Lines that fold each temporary into T0, the last one writing T0."""
-        piece = "SRC" if kind == "msg" else self._pick(self._pieces(kind))
+        """Lines that fold each temporary into T0, starting from the message or aggregate
+        so that the pass before stays visible."""
+        if kind == "msg":
+            piece = "SRC"
+        else:
+            piece = "DST" if self.bypassing else "AGG"
         lines = []
         first = temps[0]
         if self.rng.random() < 0.6:
