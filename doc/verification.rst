@@ -1408,7 +1408,8 @@ other three the figures above.
        none. The first job opens with a pass whose message sequence has a lane-uniform
        table op and whose update sequence has a 16-lane one, followed by a pass without
        table ops, a standard-deviation pass with lane-uniform message ops, a pass with
-       16-lane table ops only and a pass with a decoy. The third job has two layers.
+       16-lane table ops only, a pass with a decoy, another pass without table ops and
+       a pass with lane-uniform ops in both sequences. The third job has two layers.
        Each job runs a star whose centre receives every edge (64 nodes in the first
        job, 24 to 40 in the others), a molecule of 16 to 32 nodes, a graph without
        edges, a small molecule and a star centred on node 0. Every node must be
@@ -1544,6 +1545,8 @@ the output. The case draws these passes:
      - Lane-uniform message ops in a routed pass under a GEMM stage.
    * - uniform_update
      - A 16-lane message op, and an update with a lane-uniform op.
+   * - uniform_both
+     - Lane-uniform ops in both sequences, often at different program counters.
    * - uniform_bypass
      - A bypass update with a lane-uniform op, sometimes beside a 16-lane one.
    * - uniform_decoy
@@ -1565,13 +1568,13 @@ take their input offset by s0 and then clamped to a scalar value or by ``RELU``.
 table op in ten is left without them, so domain errors and saturated results are drawn
 too.
 
-With the MPU's function stage, at seed 1 the case ran 88,676 cycles in 23.1 CPU seconds
+With the MPU's function stage, at seed 1 the case ran 77,151 cycles in 20.0 CPU seconds
 of Verilator at two engines of two MPUs (``make run/vl/small_program_uniform``), and
-89,163 cycles in the simulator (``make run/sim/program_uniform TOP_ENGINES=2
+75,806 cycles in the simulator (``make run/sim/program_uniform TOP_ENGINES=2
 TOP_MPUS=2``). Both passed, and so did both at seed 2, both from start-state seeds 11
-and 23 with the same counter lines, and the simulator's run from X. Before the function
-stage the case passed in both simulators at seeds 1 and 2, in 91,789 and 91,746 cycles
-at seed 1.
+and 23 with the same counter lines, and the simulator's run from X. An earlier form of
+the case, before its routed updates always started from the aggregate, passed in both
+simulators on the design without the function stage.
 
 The overflow flag is set in most graphs of the case, so it checks the flag little. Not
 every table op reaches the output either, because a later ``MAX``, ``MIN``, saturation
@@ -1579,10 +1582,10 @@ or ``RELU`` can hide it. This was measured by modelling the case once for each t
 with that op's result negated, and once for each of lanes 0, 7 and 13 with the op's
 result taken from that lane for all 16, which is what a design does when it takes a
 16-lane operand for lane-uniform. The probe that did this is not part of the suite. At
-seed 1, 29 of the 34 table ops changed some output word when negated, and 15 of the 22
+seed 1, 26 of the 33 table ops changed some output word when negated, and 9 of the 19
 whose input differs between lanes changed some word when taken from one lane. At seeds
-2 to 4 the figures were 20 of 24 and 9 of 13, 17 of 24 and 11 of 14, and 21 of 30 and
-10 of 19.
+2 to 4 the figures were 32 of 32 and 15 of 17, 36 of 36 and 14 of 17, and 34 of 35 and
+22 of 23.
 
 Barrier lead, slot fetch and held fill cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
