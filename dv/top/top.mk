@@ -70,11 +70,13 @@ TOP_CASES += \
   fault_weight_record_meet \
   fault_weight_desc_meet
 
-# Accumulating and in-place passes, the early starts of the in-place GIN program, and the
-# message ops and aggregator and scalar pairs that no model program uses
+# Accumulating and in-place passes, the early starts of the in-place GIN program, the
+# message ops and aggregator and scalar pairs that no model program uses, and table ops
+# on lane-uniform operands beside 16-lane ones
 TOP_CASES += \
   program_random \
   program_cover \
+  program_uniform \
   gin_early_start \
   gin_empty_pair
 
@@ -324,6 +326,7 @@ TOP_SMALL_LONGEST := \
   wdog_lost_fill \
   wdog_late_fill \
   gcn_window \
+  program_uniform \
   gcn_graph_errors \
   program_random \
   gcn_wave_queue \
