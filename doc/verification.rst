@@ -1139,28 +1139,38 @@ MPUs on the star and on a graph of 48 to 64 nodes, each result checked against i
 reference. On the 40-node molecule it runs GAT's mean pass (five message ops, the
 exponential at op 4, and a 16-lane reciprocal in the update) and GAT's weighted pass
 (seven message ops, the exponential at op 4, and a ReLU update), and prints their
-cycles per chunk and whether the exponential's operand was taken as lane-uniform. As
-the GAT program writes them, the leaky ReLU takes its slope from constant vector 0,
-which is not lane-uniform, so the exponential's operand is not either and the op runs
-16 lanes in the side queue. A copy of each pass that takes the slope from a scalar word
-shows the function stage. The figures below are from seed 1 in the simulator.
+cycles per chunk and whether the exponential's operand was taken as lane-uniform. It
+runs each pass in three forms. The GAT program broadcasts the leaky ReLU's slope from
+lane 0 of constant vector 0 into a temporary (one more ALU op), so the logit and its
+exponential are lane-uniform and the exponential runs in the function stage. Taken
+straight from constant vector 0, which is not lane-uniform, the slope makes the
+exponential a 16-lane op in the side queue, as the program was written before. The
+third form takes the slope from a scalar word. The figures below are from seed 1 in the
+simulator.
 
 =====================================================  ============  ================
 Pass on the 40-node molecule                           Exponential   Cycles per chunk
 =====================================================  ============  ================
 GIN-like pass without table ops (cost molecule)        none          86.0
+GAT mean pass, slope broadcast (the GAT program)       lane-uniform  169.1
 GAT mean pass, slope in constant vector 0              16 lanes      291.0
 GAT mean pass, slope in a scalar word                  lane-uniform  159.6
+GAT weighted pass, slope broadcast (the GAT program)   lane-uniform  118.8
 GAT weighted pass, slope in constant vector 0          16 lanes      209.4
 GAT weighted pass, slope in a scalar word              lane-uniform  117.1
 =====================================================  ============  ================
 
 The mean pass stays above the others, because its 16-lane reciprocal and the mean's
-finish run one lane a cycle for every node. The weighted pass has six ALU ops, so each
-message makes two trips round the ring, each 9 cycles longer with the stage. In
-Verilator, which draws other random pass settings from the same seed, the two passes
-with the slope in constant vector 0 took 291.4 and 210.4 cycles per chunk, and the
-other three the figures above.
+finish run one lane a cycle for every node. The weighted pass has more ALU ops than one
+trip round the ring takes, so each message makes two trips, each 9 cycles longer with
+the stage. In Verilator, which draws other random pass settings from the same seed, the
+weighted pass with the slope broadcast took 117.9 cycles per chunk, the two passes with
+the slope in constant vector 0 took 291.4 and 210.4, and the others the figures above.
+At the top, with the slope broadcast, ``gat_molecules`` at two engines of two MPUs ran
+in 107,235 cycles in Verilator and 107,272 in the simulator, against 222,738 and
+222,651 with the program as it was written before, and ``gat_hub`` in 108,102 cycles
+against 445,726 (Verilator, seed 1, ``make run/vl/small_<case>``). Every GAT case kept
+bit-identical to the model with the slope broadcast.
 
 .. list-table::
    :header-rows: 1

@@ -139,10 +139,13 @@ def images(rng, cfg, params):
 
 # Program
 
+# The slope is broadcast from lane 0 of C0, so that the logit and its exponential are
+# lane-uniform and the MPUs evaluate the exponential once per message
 SCORE_MESSAGE = """\
     msg BCAST T0, DST, ZERO, 1
     msg ADD T0, T0, SSC, 0
-    msg LRELU T0, T0, C0, 14
+    msg BCAST T1, C0, ZERO, 0
+    msg LRELU T0, T0, T1, 14
 """
 
 

@@ -655,7 +655,7 @@ module tb_routed;
       end
       // GAT, mean pass: exp(score - max) averaged, 1 / sum kept in scalar 2. Style 10 takes
       // the leaky ReLU's slope from a scalar word, which makes the exponential's operand
-      // lane-uniform, and style 11 from constant vector 0 as the GAT program does.
+      // lane-uniform, and style 11 from constant vector 0, which is not.
       10, 11: begin
         plan.pass.route_en = 1'b1;
         plan.pass.aggregator = AGG_MEAN;
@@ -687,6 +687,34 @@ module tb_routed;
         plan.pass.msg_ops[6] = make_op(OP_MUL, 0, OPD_SRC, OPD_T0, 14);
         plan.pass.upd_len = 4'd1;
         plan.pass.upd_ops[0] = make_op(OP_RELU, 0, OPD_AGG, OPD_ZERO, 0);
+      end
+      // GAT as its program writes the two passes, with the slope broadcast from lane 0 of
+      // constant vector 0
+      14, 15: begin
+        plan.pass.route_en = 1'b1;
+        plan.pass.msg_ops[0] = make_op(OP_BCAST, 0, OPD_DST, OPD_ZERO, 1);
+        plan.pass.msg_ops[1] = make_op(OP_ADD, 0, OPD_T0, OPD_SSC, 0);
+        plan.pass.msg_ops[2] = make_op(OP_BCAST, 1, OPD_C0, OPD_ZERO, 0);
+        plan.pass.msg_ops[3] = make_op(OP_LRELU, 0, OPD_T0, OPD_T1, 14);
+        plan.pass.msg_ops[4] = make_op(OP_SUB, 0, OPD_T0, OPD_DSC, 3);
+        plan.pass.msg_ops[5] = make_op(OP_EXP, 0, OPD_T0, OPD_ZERO, 0);
+        if (style == 14) begin
+          plan.pass.aggregator = AGG_MEAN;
+          plan.pass.msg_len = 4'd6;
+          plan.pass.upd_len = 4'd5;
+          plan.pass.upd_ops[0] = make_op(OP_MAX, 1, OPD_AGG, OPD_DSC, 1);
+          plan.pass.upd_ops[1] = make_op(OP_RECIP, 1, OPD_T1, OPD_ZERO, 0);
+          plan.pass.upd_ops[2] = make_op(OP_ADD, 2, OPD_DSC, OPD_ZERO, 1);
+          plan.pass.upd_ops[3] = make_op(OP_MUL, 1, OPD_T1, OPD_T2, 8);
+          plan.pass.upd_ops[4] = make_op(OP_SCW, 0, OPD_T1, OPD_ZERO, 2);
+        end else begin
+          plan.pass.aggregator = AGG_SUM;
+          plan.pass.msg_len = 4'd8;
+          plan.pass.msg_ops[6] = make_op(OP_MUL, 0, OPD_T0, OPD_DSC, 14);
+          plan.pass.msg_ops[7] = make_op(OP_MUL, 0, OPD_SRC, OPD_T0, 14);
+          plan.pass.upd_len = 4'd1;
+          plan.pass.upd_ops[0] = make_op(OP_RELU, 0, OPD_AGG, OPD_ZERO, 0);
+        end
       end
       // PNA-like: mean, standard deviation, minimum and maximum, scaled by log degree
       default: begin
@@ -1070,6 +1098,8 @@ module tb_routed;
     molecule_gat(plan, 10, "GAT mean pass, slope in a scalar word");
     molecule_gat(plan, 13, "GAT weighted pass, slope in constant vector 0");
     molecule_gat(plan, 12, "GAT weighted pass, slope in a scalar word");
+    molecule_gat(plan, 14, "GAT mean pass, slope broadcast from constant vector 0");
+    molecule_gat(plan, 15, "GAT weighted pass, slope broadcast from constant vector 0");
 
     // Cycles per chunk against the cost terms
     cost_graphs();
@@ -1094,7 +1124,7 @@ module tb_routed;
     end
 
     // Every aggregator on a graph of 48 to 64 nodes
-    do random_wave(!table_buf, 64, 300); while (num_nodes < 48);
+    do random_wave(!table_buf, 64, 300); while (num_nodes < 48 || live == '0);
     start_wave("aggregators");
     mixed_pass(10, "aggregators, lane-uniform exponential and 16-lane reciprocal");
     for (int aggregator = 0; aggregator < 5; aggregator++) begin
@@ -1203,9 +1233,11 @@ module tb_routed;
     assign side_push[unit] = dut.g_mpu[unit].u_mpu.u_func.push;
   end
 
-  // Run a GAT mean pass on the molecule without stalls and report its cycles per chunk
+  // Run a GAT pass on the molecule without stalls and report its cycles per chunk
   task automatic molecule_gat(inout pass_plan_t plan, input int style, input string label);
     pass_plan_t gat;
+    int exp_op;
+    bit uniform;
     random_plan(gat, style);
     gat.pass.gemm_en = 1'b0;
     gat.wpn = plan.wpn;
@@ -1213,14 +1245,16 @@ module tb_routed;
     gat.dst_base = plan.dst_base;
     gat.out_base = plan.out_base;
     gat.pass.out_width = 8'd128;
-    mixed_pass_run(gat, $sformatf("molecule, %s", label), style == 10);
-    if ((style == 10 || style == 12) != dut.mpu_cfg.msg_uniform[4]) begin
-      $display("ERROR: pass %0d: message op 4 taken as %s", pass_count - 1,
-               dut.mpu_cfg.msg_uniform[4] ? "lane-uniform" : "16-lane");
+    exp_op = (style >= 14) ? 5 : 4;
+    uniform = (style == 10) || (style == 12) || (style >= 14);
+    mixed_pass_run(gat, $sformatf("molecule, %s", label), (style == 10) || (style == 14));
+    if (uniform != dut.mpu_cfg.msg_uniform[exp_op]) begin
+      $display("ERROR: pass %0d: message op %0d taken as %s", pass_count - 1, exp_op,
+               dut.mpu_cfg.msg_uniform[exp_op] ? "lane-uniform" : "16-lane");
       errors++;
     end
-    $display("molecule, %s: message op 4 %s, %.1f cycles per chunk", label,
-             dut.mpu_cfg.msg_uniform[4] ? "lane-uniform" : "16-lane",
+    $display("molecule, %s: message op %0d %s, %.1f cycles per chunk", label, exp_op,
+             dut.mpu_cfg.msg_uniform[exp_op] ? "lane-uniform" : "16-lane",
              real'(last_pass_cycles) / 8.0);
   endtask
 
