@@ -12,8 +12,7 @@ processor's end and drop of slot-fetch lookups, the sequencer's ``wave_end`` and
 feature memory's drop of a flushed unit's requests), gave the cases marked BR. The
 review of the revision for 1.0 gave the cases marked R1, which are listed in a section
 of their own. Each row gives the failing case, its severity, the fix, and the test or
-run that covers it. A cover marked *planned* has not been run yet, and the known issues
-in the README list it.
+run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -454,8 +453,11 @@ in the README list it.
        engines, and an engine ends every queued or loading wave of a failed slot as it
        ends a wave whose graphs are all recorded. The edge processor drops the wave's
        slot fetch and load, and the wave's lookups are killed in the cache.
-     - *planned*: top-level ``fault_weight_loading`` and an engine sequencer testbench
-       case
+     - top-level ``fault_weight_loading`` (both jobs end by cycle 43,656 against a
+       load bound of at least 890,880, the next job bit-exact; on the former design no
+       job ended within the case's limit), engine sequencer testbench failed-slot phase
+       and edge processor testbench ended-load case (both failed on the former design),
+       checker assertions ``a_failed_wave_ends`` and ``a_ended_load_stops``
 
 Review of the revision for 1.0
 ------------------------------
@@ -485,8 +487,11 @@ comes before any dispatch), and found no fault in them.
      - Exactly one record per graph, either the engine's code or ``WEIGHT_BUS``.
        Engines report each graph of an ended wave once, and the record unit's sweep
        covers only graphs that were never dispatched.
-     - *planned*: top-level ``fault_weight_record_meet``, a command processor
-       testbench case, ``make formal/cmd_dispatch``
+     - top-level ``fault_weight_record_meet`` (the image error swept across the
+       malformed graph's fault, each order met), command processor testbench phase of
+       engine faults one cycle before, in and after the failure, record checker
+       assertions ``a_record_once`` and ``a_weight_bus_failed``, ``make formal/cmd_record``
+       and ``make formal/cmd_dispatch``
    * - R1-2
      - A fill that was closed by a killed wave and the new fill of the same key both
        install, so the key is held in two ways of one set. A hit encoder that ORs the
@@ -496,24 +501,29 @@ comes before any dispatch), and found no fault in them.
      - high
      - A closed fill answers its own waiters and installs nothing. The cache checker
        asserts that no key is held in two ways.
-     - *planned*: encoding cache testbench, two-ways phase (``phase_two_ways``), which
-       now expects one way, and top-level ``fault_weight_loading``
+     - encoding cache testbench, two-ways, killed-wave and install-kill phases (the
+       first failed on the former design), checker assertions ``a_key_one_way`` and
+       ``a_killed_no_install``, ``make formal/enc_cache`` (``a_closed_no_install``),
+       top-level ``fault_weight_loading``
    * - R1-3
      - One function unit shared by the new function stage and the side queue loses a
        lane or starves the side queue, because the stage cannot stall.
      - high
      - The stage has its own pipelined one-lane function unit and its own copy of the
        tables.
-     - *planned*: a routed or MPU testbench pass with a lane-uniform message op and a
-       16-lane update op, bit-exact
+     - MPU and routed testbenches, mixed passes with a lane-uniform exponential in the
+       messages and a 16-lane reciprocal in the updates, bit-exact and each using both
+       function units, top-level ``program_uniform``
    * - R1-4
      - An item that skips the function stage and one that went through it reach the
        loop-back in the same cycle, and one of them is lost.
      - high
      - Every item of a pass that uses the stage goes through it, and the stage is
        switched in or out only between passes, when the MPU is empty.
-     - *planned*: the MPU checker's assertion of one item per place at every merge,
-       and the mixed pass of R1-3
+     - the MPU checker's assertions of one item per place at the exit, the update
+       queue and the stage's place, and of a stage switched only while the MPU is empty,
+       the mixed passes of R1-3, top-level ``program_uniform`` (passes that alternate
+       with and without the stage)
    * - R1-5
      - One item a cycle cannot be reached on a whole star graph, because each chunk
        also costs the scatter's destination-piece loads.
@@ -521,7 +531,9 @@ comes before any dispatch), and found no fault in them.
      - The rate is measured on a continuous stream into one MPU while its input queue
        holds items. The GAT routed-stage cycles per chunk on the 40-node molecule are
        reported beside those of a pass without table ops.
-     - *planned*: the MPU testbench's rate case and the routed testbench's report
+     - the MPU testbench's rate case (1.000 items a cycle with the op at positions 4,
+       1 and 0) and the routed testbench's report of GAT's passes on the molecule
+       (169.1 and 118.8 cycles per chunk against 86.0 without table ops)
 
 Mechanisms not reviewed
 -----------------------
