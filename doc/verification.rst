@@ -4534,22 +4534,26 @@ part from seed 1, and printed the same testbench lines with the same cycles
 Known issues in detail
 ----------------------
 
-Lane-uniform table ops
-~~~~~~~~~~~~~~~~~~~~~~
+Function stage cost
+~~~~~~~~~~~~~~~~~~~
 
-An MPU item whose sequence has a table op holds one of the 4 side-queue credits from its
-entry to its exit. A message sequence with one table op on a lane-uniform operand (GAT's
-exp per edge) therefore runs at 0.070 items a cycle on a star graph, not at one item a
-cycle. This was measured with a routed-testbench case on a star, with four ALU ops and a
-16-lane exponential per message.
+Before the revision for 1.0, an MPU item whose sequence had a table op held one of the 4
+side-queue credits from its entry to its exit, so a message sequence with one table op
+on a lane-uniform operand (GAT's exp per edge) ran at 0.070 items a cycle on a star
+graph. A first function stage of 16 function units reached 1.000 items a cycle but
+added 48,156 cells and 10,603 registers to each MPU and was taken out again.
 
-A function stage of 16 function units, which every item of such a pass went through,
-reached 1.000 items a cycle in the same case. It added 48,156 cells and 10,603 registers
-to each MPU (250,563 cells against 202,407, ``make synth-unit U=pgn_mpu``), which is
-about 3.1 M cells over the top's 64 MPUs or 14% of the whole top. It missed 2.5 ns by
-16 ps in the layout estimate and raised the simulator's memory for a top-level run from
-about 2.4 to 3.3 GB. The stage was taken out again for that cost, and its rate case went
-with it.
+The MPU now has a function stage with one function unit of its own (see the MPU
+testbench's rate case above), which runs at 1.000 items a cycle. It adds 53,610 cells
+and 15,597 registers to each MPU (``make synth-unit U=pgn_mpu``), about 3.4 M cells over
+the top's 64 MPUs, more than the first stage, because the stage holds nine whole items
+of about 1,700 bits beside its function unit so that one item a cycle can pass through
+its 9 extra cycles. A stage of eight items whose result merges without a register of
+its own would save about 1,700 registers but put a multiplexer in front of the next
+slot's operand select, and it was not tried. The GAT program broadcasts its leaky ReLU
+slope so that its exponential runs in the stage. PNA's reciprocal clamps its operand
+with a constant vector (``MAX`` with ``C2``), which is not lane-uniform, so it stays a
+16-lane op in the side queue, once for each node and chunk.
 
 Routed stage cost
 ~~~~~~~~~~~~~~~~~
@@ -4648,9 +4652,14 @@ therefore not exercised at the top level.
 Descriptor and layer-image errors in the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The top-level model expects ``DESC_BUS`` for a graph whose descriptor read fails. The
-specification lets such a graph carry ``WEIGHT_BUS`` instead when its job's image fails
-before the graph is recorded. No case makes both errors meet.
+The top-level model used to expect ``DESC_BUS`` for a graph whose descriptor read
+fails, while the specification lets such a graph carry ``WEIGHT_BUS`` when its job's
+image fails before the graph is recorded. The model now accepts either code for such a
+graph of a job whose image fails, and ``DESC_BUS`` alone otherwise.
+``fault_weight_desc_meet`` makes both errors meet in 17 jobs, and at seed 1 the graph of
+the failed burst got ``DESC_BUS`` in 7 of them and ``WEIGHT_BUS`` in 10. The
+specification does not say when a graph counts as recorded, so the model also accepts a
+graph's own fault code whenever it comes.
 
 Gather sum store
 ~~~~~~~~~~~~~~~~

@@ -103,6 +103,9 @@ The tools that run each step, and their versions, are listed in `tools/README.rs
 | GEMM MAC utilization of one 64-node pass at width 128, plain and accumulating | 98.7% and 79.4% | (unit figure) | `make test-unit T=gemm` |
 | Encoding-cache hit rate on the specified workload, unit testbench | 97.7% (seed 1 in the simulator, 96.9% in Verilator) | 95% | `make test-unit T=enc_cache` |
 | Routed stage on a 40-node molecular graph | 86.0 cycles per chunk | at most 115 (the review's cost bound for this graph) | `make test-unit T=routed` |
+| MPU rate on a continuous stream into one MPU, four ALU ops and one table op on a lane-uniform operand per message | 1.000 items a cycle (321 messages in 321 cycles with the op at position 4, 1 and 0, both simulators, seed 1) | one item a cycle | `make test-unit T=mpu` |
+| GAT's routed passes on the 40-node molecule, as the GAT program writes them (exponential on a lane-uniform operand) | 169.1 cycles per chunk for the mean pass and 118.8 for the weighted pass (291.0 and 209.4 with a 16-lane exponential), beside 86.0 for a pass without table ops | (reported beside the pass without table ops) | `make test-unit T=routed` |
+| A failed job's loading wave held on a table read that never returns, and a next job with the same tables (`fault_weight_loading`, two engines of two MPUs, seed 1) | every graph of the failed job with one record, the next job's 16 graphs bit-exact, last completion at cycle 43,656 in Verilator and 42,774 in the simulator against a load watchdog bound of at least 890,880 | every graph one record, the run ends long before the bound | `make run/vl/small_fault_weight_loading`, `make run/sim/fault_weight_loading TOP_ENGINES=2 TOP_MPUS=2` |
 | Malformed run, 300 graphs with 30 malformed (15 kinds, twice each), seed 1 | 270 of 270 valid graphs bit-identical to the clean run, 30 of 30 malformed graphs with the right code | every valid graph identical, every malformed graph with its code | `make run/sim/fault_malformed` |
 | Reduced top, two engines of two MPUs, in Verilator, seed 1 | 65 of 65 cases that `make test` runs there bit-identical to the model (last `.ci/run`), `fault_malformed` among them with the same counts as above | every case bit-identical to the model | `make run/vl/small_<case>` for each, the runs that `make test` makes |
 | One clean job (`gcn_window`, 24 graphs) at the shipped size in the simulator and at two engines of two MPUs in Verilator | 61,328 written bytes (outputs, status records, completion entry) identical | identical | `make run/py/size_compare` |
@@ -130,19 +133,19 @@ fast (BC) corners. Its routed netlist is compared with its RTL by
 | Block | Synthesis | Layout setup, WC and BC (ps) | Layout hold, WC and BC (ps) | Routed netlist against RTL |
 | --- | --- | --- | --- | --- |
 | `pgn_host_if` | 15,337 cells, +147 ps (+328 ps) | +898, +1,277 | +35, +28 | proved |
-| `pgn_engine_seq` | 22,946 cells, +333 ps (+57 ps) | +383, +1,227 | +21, +15 | proved |
+| `pgn_engine_seq` | 23,175 cells, +357 ps (+46 ps), the synthesis of `make pnr-unit U=pgn_engine_seq PNR_CORES=2` | +469, +1,209 | +6.0, +3.5 | proved |
 | `pgn_mem_engine` | 30,828 cells, +239 ps (+269 ps) | +331, +1,241 | +47, +19 | proved |
 | `pgn_feature_buf` | 40,581 cells, +93 ps (+72 ps) | +580, +1,179 | +33, +14 | proved |
-| `pgn_scatter` | 51,523 cells, +80 ps (+65 ps) | +420, +1,091 | +63, +25 | no answer |
-| `pgn_enc_cache` | 80,467 cells, +192 ps (+151 ps) | +498, +1,052 | +40, +6.5 | no answer |
+| `pgn_scatter` | 52,099 cells, +19 ps (+1 ps) | +755, +1,145 | +46, +24 | not run on this netlist (no answer twice on the one before) |
+| `pgn_enc_cache` | 80,796 cells, +133 ps (+42 ps) | +437, +999 | +43, +6.2 | not run on this netlist (no answer twice on the one before) |
 | `pgn_cmd_proc` | 85,163 cells, +81 ps (+45 ps) | +463, +1,106 | +49, +11 | no answer |
-| `pgn_edge_proc` | 119,067 cells, -62 ps (+7 ps) on the node encoder's partial-sum add (`SYN_THREADS=1`) | +347, +1,189 | +24, +15 | proved |
-| `pgn_weight_buf` | 126,132 cells, 128 macros, +141 ps (+69 ps) | not laid out | not laid out | not run |
+| `pgn_edge_proc` | 117,976 cells, -57 ps (+8 ps) on the node encoder's partial-sum add, the synthesis of `make pnr-unit U=pgn_edge_proc PNR_CORES=2` | +498, +1,114 | +20, +19 | proved |
+| `pgn_weight_buf` | 126,132 cells, 128 macros, +141 ps (+69 ps) | -270, +827 (routed clean at 30% utilization) | -3.5, +3.1 | not run |
 | `pgn_gemm_tree` | 20,469 cells in its layout run | +535, +1,325 | +33, +22 | proved |
-| `pgn_gather` | 35,203 cells in its layout run | +365, +1,333 | +49, +10 | proved |
-| `pgn_mpu` | 203,583 cells, 37,715 registers, -93 ps (+1 ps) | +110, +933 | +4, +8 | no answer, 1,929 compare points undecided after 1,800 s |
-| `pgn_gemm` | 477,164 cells, +188 ps (+105 ps) | not laid out | not laid out | not run |
-| `pgn_routed`, MPUs and gathers built once (`SYN_UNIT_KEEP="pgn_mpu pgn_gather"`) | 2.02 M cells, 385 k registers, -380 ps (-34 ps), against 1.5 M cells and 400 k registers | not laid out | not laid out | not run |
+| `pgn_gather` | 37,146 cells, +64 ps (+203 ps) | +467, +1,525 | +46, +17 | proved |
+| `pgn_mpu`, with its function stage | 257,193 cells, 53,312 registers, -188 ps (+16 ps) on the stage's place register into unbuffered selects | +101, +1,067 | +2.7, +9.8 | not run on this netlist (no answer twice on the MPU before the stage) |
+| `pgn_gemm` | 477,164 cells, +188 ps (+105 ps) | four of its 16 trees (137,387 cells): +684, +1,323 | +46, +14 | no answer at four trees |
+| `pgn_routed`, MPUs and gathers built once (`SYN_UNIT_KEEP="pgn_mpu pgn_gather"`), before the MPU's function stage | 2.12 M cells, 395 k registers, -464 ps (-97 ps), against 1.5 M cells and 400 k registers | not laid out | not laid out | not run |
 | `pgn_engine`, MPUs, gathers and trees built once (`SYN_UNIT_KEEP="pgn_mpu pgn_gather pgn_gemm_tree"`) | 2.85 M cells, -833 ps (-143 ps), against 2.3 M cells | not laid out | not laid out | not run |
 | Whole top, engines, MPUs, gathers and trees built once (`make synth`) | 21.77 M cells, 4.20 M registers, 3,178 macros, -1,459 ps (-18 ps) | not laid out | not laid out | not run |
 | Reduced top, flat, with path reports (`make synth-small`) | 2.80 M cells, 564 k registers, 424 macros, -256 ps in the routed block (+19 ps), every path of the top's own logic met (worst +19.7 ps in the encoding cache, +59.6 ps across an engine border) | not laid out | not laid out | not run |
@@ -152,31 +155,28 @@ fast (BC) corners. Its routed netlist is compared with its RTL by
 Each line is a failing test, a missed target, a gap in the tests or a feature not yet
 built, with its reason and the section that holds its detail.
 
-- A loading wave of a job whose layer image fails is not ended, so a load that waits on
-  a lookup that is never answered keeps its engine's load path until its watchdog
-  expires. The engine learns of the failure only at its next barrier request
-  (verification guide, section Reading of the slot fetch's end, wave_end and the flush
-  drop, and design review, cases BR-7 and R1-1).
-- A message sequence with one table op on a lane-uniform operand runs at 0.070 items a
-  cycle on a star graph, not one. Each such item holds a side-queue credit from entry
-  to exit (verification guide, section Lane-uniform table ops, and design review, cases
-  R1-3 to R1-5).
-- A closed fill and the new fill of the same key can both install, in two ways of one
-  set. Both hold the same sum, so a way is wasted but no wrong data is read
-  (verification guide, section Epoch wrap and two installs of one key, and design
-  review, cases BR-2 and R1-2).
-- The top-level model expects `DESC_BUS` for a graph whose descriptor read fails, while
-  the specification also allows `WEIGHT_BUS` when the job's image fails first. No case
-  makes both errors meet (verification guide, section Descriptor and layer-image errors
-  in the model).
 - `.ci/run` takes 46 minutes against its aim of about 30. The shipped model's build
   and its longest case set the time of `make test` (verification guide, section Time of
   make test).
 - One engine has 2.85 M cells against its budget of 2.3 M and misses 2.5 ns. Its worst
   paths lie in the routed block (synthesis guide, section Results).
-- The routed block has 2.02 M cells against its budget of 1.5 M and misses 2.5 ns by
-  34 ps in the layout estimate. Each MPU's ALU slots and side queue hold whole items
+- The routed block has 2.12 M cells against its budget of 1.5 M and misses 2.5 ns by
+  97 ps in the layout estimate, on the MPU's ALU operand select. Each MPU's ALU slots
+  and side queue hold whole items. That run predates the MPU's function stage
   (synthesis guide, section Results).
+- The MPU's function stage for lane-uniform table ops adds 53,610 cells and 15,597
+  registers to each MPU, about 3.4 M cells over the top, because it holds nine whole
+  items beside its function unit. The routed block, the engine and the whole top have
+  not been synthesized with it (verification guide, section Function stage cost).
+- The MPU misses 2.5 ns by 188 ps with the ideal clock, where the function stage's
+  place register drives about 1,700 unbuffered selects. The layout estimate meets the
+  clock by 16 ps and the layout by 100.6 ps (synthesis guide, section Results).
+- In the routed block's run the gather finish's products miss 2.5 ns by 147 ps with the
+  ideal clock on the multiply's carry chain, and the scatter's count of targets into
+  `outstanding` by 20 ps (synthesis guide, section Gather and scatter paths).
+- PNA's reciprocal stays a 16-lane op in the side queue, because its operand is clamped
+  by a constant vector. It runs once per node and chunk, not per edge (verification
+  guide, section Function stage cost).
 - The whole top misses 2.5 ns, and the paths behind its ideal-clock slack have not been
   read. Both runs with path reports were stopped for lack of memory (synthesis guide,
   sections Whole top and Top paths).
@@ -186,24 +186,27 @@ built, with its reason and the section that holds its detail.
 - Each MPU keeps two always-zero bits in each of its 13 item registers at the shipped
   size, 1,664 flops over the top. Synthesis does not remove them (synthesis guide,
   section Results).
-- Several synthesis figures predate later changes of their units, among them the engine
-  sequencer's, the encoding cache's and the edge processor's (synthesis guide, section
-  Known limits).
-- The weight buffer, the GEMM unit, the routed block, the engine and the whole top are
-  not laid out. The weight buffer's first run was stopped with 106 router violations,
-  and the others are past one layout run (layout guide, sections Blocks and Results).
-- The routed netlists of the scatter, the encoding cache, the command processor and the
-  MPU are not proved equal to their RTL, so `make eq` fails. The equivalence checker
-  ran out of time or found no relation between registers (layout guide, section
-  Results).
+- Several synthesis figures predate later changes of their units, among them the engine's,
+  the routed block's and the whole top's (synthesis guide, section Known limits).
+- The weight buffer routes clean at 30% utilization but misses the slow corner by
+  269.8 ps of setup and 3.5 ps of hold, on input-port paths that hold repair lengthened
+  against port delays given at the ideal clock. Its two layout attempts are spent
+  (layout guide, section Results).
+- The GEMM unit is laid out at four of its 16 trees only, because a whole layout needs 8
+  to 10 GB and over an hour. The routed block, the engine and the whole top are past one
+  layout run and are only synthesized (layout guide, sections Blocks and Results).
+- The routed netlists of the command processor and of the GEMM unit at four trees are
+  not proved equal to their RTL, and the proofs of the scatter, the encoding cache and
+  the MPU were not run again on their changed netlists after two runs without an answer
+  on the earlier ones, so `make eq` fails (layout guide, section Results).
 - The encoding cache and the edge processor route clean only on a platform copy whose
   register file has its M4 obstruction over the whole macro. On the installed platform
   the router leaves violations at that macro's pin edges (layout guide, sections
   Settings and Results).
-- The MPU meets hold only after 87,005 hold buffers, and its finish report lists one
-  slew violation that the layout check does not read. The port delays are given against
-  the ideal clock while the MPU's own clock tree is 225 to 495 ps deep (layout guide,
-  section Results).
+- The MPU meets hold by 2.7 ps only after 88,205 hold buffers, and the repair after its
+  clock tree stopped at its buffer limit. The port delays are given against the ideal
+  clock while the MPU's own clock tree is 144 to 470 ps deep (layout guide, section
+  Results).
 - The reduced top is not laid out, and only its synthesized netlist has run at gate
   level, through one case. Its layout is far past one layout run (layout guide, section
   Reduced top).
@@ -271,3 +274,13 @@ built, with its reason and the section that holds its detail.
 - `pgn_ram_1r1w` addresses a tile with the tile's own address width, so a shape with
   fewer words than its macro would read beyond the address port. The gather pads its
   stores to 32 words to avoid it (verification guide, section Gather sum store).
+- `program_uniform` does not show which unit ran each table op, and at seed 1 seven
+  of its 33 table ops do not reach the output when negated. The overflow flag is set in
+  most of its graphs (verification guide, section Lane-uniform table ops).
+- The layer-image cases run on the reduced top only, and `fault_weight_loading` does not
+  check that the next job had a wave on every engine (verification guide, section Fault
+  tests).
+- The specification does not say when a graph of a failed job counts as recorded, so
+  the model accepts a graph's own fault code at any time, and a kill of an ended load
+  that meets a flush in the same cycle waits for the end of its cancel (verification
+  guide, section Failed jobs end their loading waves).
