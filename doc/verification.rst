@@ -4656,8 +4656,9 @@ The top-level model used to expect ``DESC_BUS`` for a graph whose descriptor rea
 fails, while the specification lets such a graph carry ``WEIGHT_BUS`` when its job's
 image fails before the graph is recorded. The model now accepts either code for such a
 graph of a job whose image fails, and ``DESC_BUS`` alone otherwise.
-``fault_weight_desc_meet`` makes both errors meet in 17 jobs, and at seed 1 the graph of
-the failed burst got ``DESC_BUS`` in 7 of them and ``WEIGHT_BUS`` in 10. The
+``fault_weight_desc_meet`` makes both errors meet in 17 jobs. At seed 1 in the simulator
+at two engines of two MPUs the graph of the failed burst got ``DESC_BUS`` in 8 of them
+and ``WEIGHT_BUS`` in 9. The
 specification does not say when a graph counts as recorded, so the model also accepts a
 graph's own fault code whenever it comes.
 
