@@ -427,24 +427,17 @@ cases did before, so the shipped model is built without coverage and coverage co
 from the reduced model's runs and the unit testbenches alone. The lines that only the
 shipped-size cases reach count as missed (see `Coverage`_).
 
-The last ``.ci/run`` ran ``make test`` whole in this shape, with the shipped model
-without coverage, and took 36 minutes of its 2,765 s. The two models of the top were
-built in 20 minutes, because for their first 18 minutes two layout jobs of the lowest
-priority took as large a share of the cores as the run. The shipped model's runs then
-started at once and ``lead_mid_job`` ended last (968 s). The reduced top's runs and the
-unit testbenches had ended before it.
-
-That ``.ci/run``, on a clean clone with an empty HOME on 8 cores, passed in 2,765 s (46
-minutes), against an aim of about 30 minutes and against 5,777 s before, when every
-top-level case ran on the shipped model with coverage. Lint and elaboration took 4
-minutes, ``make test`` 36, ``make coverage`` 1, ``make formal`` 3 and ``make mutants``
-5. ``make test`` gave 120 passed, 0 failed and 0 known failing: every unit testbench in
-both simulators, 65 top-level cases on the reduced top and 9 on the shipped model in
-Verilator, and the Python checks. The builds of the two models took 20 minutes against
-about 12 on the idle machine before, because two layout jobs of the lowest priority took
-a share of the cores equal to the run's for the first 18 minutes. ``make coverage`` gave
-the figures of `Coverage`_, ``make formal`` proved its 19 tasks, and ``make mutants``
-killed 28 of its 30 rows with 2 waived and none surviving (see `Mutants`_).
+The last ``.ci/run``, on a clean clone with an empty HOME on 8 cores of an otherwise
+idle machine, passed in 1,393 s (23 minutes), within its aim of about 30 minutes. Lint
+and elaboration took 3 minutes, ``make test`` 18, and ``make coverage``, ``make formal``
+and ``make mutants`` together about 3. ``make test`` gave 124 passed, 0 failed and 0
+known failing: every unit testbench in both simulators, 69 top-level cases on the
+reduced top and 9 on the shipped model in Verilator, and the Python checks. The shipped
+model's ``lead_mid_job`` (604 s) and ``wdog_in_place`` (588 s) ended last. ``make
+coverage`` gave the figures of `Coverage`_, ``make formal`` proved its 19 tasks, and
+``make mutants`` killed 28 of its 30 rows with 2 waived and none surviving (see
+`Mutants`_). The ``.ci/run`` before it took 2,765 s, because two layout jobs took a
+share of the cores equal to the run's while the two models of the top were built.
 
 On a machine shared with other work, three runs at a time, the 64 reduced-top runs
 (``make run/vl/small_<case>``) took 30 minutes of wall time and 2,699 CPU seconds, and
@@ -2842,8 +2835,11 @@ Only the reduced top's model of ``make test`` carries coverage. Its runs do not 
 everything that the shipped size reached. ``make coverage`` over the unit testbenches
 and the 64 reduced-top runs, before ``program_cover`` drew its table ops, gave the
 figures below, beside the whole run before it with every case on the shipped model.
-The last ``.ci/run``, with ``program_cover`` as it is now, gave the same line and branch
-figures (98.5% and 98.4%) and no bin missed.
+The ``.ci/run`` after ``program_cover`` drew them gave the same line and branch figures
+(98.5% and 98.4%) and no bin missed. The last ``.ci/run``, with the three layer-image
+cases, ``program_uniform``, the MPU's function stage and the end of a failed job's
+loading waves, gave 7,419 of 7,538 lines (98.4%) and 8,626 of 8,782 branches (98.2%),
+and 199 of the 201 cover-point bins hit with 2 excluded and none missed.
 
 .. list-table::
    :header-rows: 1
