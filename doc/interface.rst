@@ -1247,9 +1247,13 @@ Error codes
 The edge processor checks each graph's arrays in the order row pointer, column indices,
 node attributes, edge attributes, and reports the first failure met in that order. The
 detail word of a graph error holds the index of the offending node or edge, or the
-failing address bits [37:6] for a bus error. Write responses can return out of order,
-so when several writes of one graph fail, the detail word names the write whose error
-response returned first. For ``WATCHDOG`` it holds 1 in bit 31, 30 or 29 when the wave
+failing address bits [37:6] for a bus error. For a failed read (``LOAD_*`` and
+``FILL_*``) that is the address of the first beat whose response carried the error, and
+for ``FILL_*`` it is the same for every graph that waited on the failed table read. For
+a failed write it is the first address of the AXI4 burst whose write response carried
+the error. Write responses can return out of order, so when several writes of one graph
+fail, the detail word and the code name the burst whose error response returned
+first. For ``WATCHDOG`` it holds 1 in bit 31, 30 or 29 when the wave
 expired in its load, compute or write-back. A wave that expired in compute gives its
 pass in bits [15:8] and its layer in bits [7:0], and the other phases leave both fields
 zero.

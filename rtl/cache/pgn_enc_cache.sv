@@ -127,6 +127,7 @@ module pgn_enc_cache
     assign port[index].rsp_last = port_rsp_meta[index].last;
     assign port[index].rsp_data = port_rsp_data;
     assign port[index].rsp_overflow = port_rsp_meta[index].overflow;
+    assign port[index].rsp_addr = '0;
   end
 
   // Mark a wave dead when its engine kills it, and live again at its next lookup. The

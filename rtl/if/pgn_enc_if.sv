@@ -23,6 +23,8 @@ interface pgn_enc_if;
   logic                                          rsp_last;
   logic          [       WORD_W-1:0]             rsp_data;
   logic                                          rsp_overflow;
+  // Failed read's beat address, with an error status
+  logic          [  BEAT_ADDR_W-1:0]             rsp_addr;
   // Waiters of an expired wave, dropped
   logic                                          kill_valid;
   logic          [ CACHE_WAVE_W-1:0]             kill_wave;
@@ -48,6 +50,7 @@ interface pgn_enc_if;
       input rsp_last,
       input rsp_data,
       input rsp_overflow,
+      input rsp_addr,
       output kill_valid,
       output kill_wave
   );
@@ -73,6 +76,7 @@ interface pgn_enc_if;
       output rsp_last,
       output rsp_data,
       output rsp_overflow,
+      output rsp_addr,
       input kill_valid,
       input kill_wave
   );
@@ -98,6 +102,7 @@ interface pgn_enc_if;
       input rsp_last,
       input rsp_data,
       input rsp_overflow,
+      input rsp_addr,
       input kill_valid,
       input kill_wave
   );

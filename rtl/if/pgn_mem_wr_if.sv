@@ -23,6 +23,8 @@ interface pgn_mem_wr_if;
   logic      [      MEM_TAG_W-1:0] done_tag;
   logic      [         WAVE_W-1:0] done_wave;
   axi_resp_e                       done_resp;
+  // First beat of the burst whose error response came first
+  logic      [MEM_REQ_BEATS_W-2:0] done_beat;
 
   modport client(
       output req_valid,
@@ -39,7 +41,8 @@ interface pgn_mem_wr_if;
       input done_valid,
       input done_tag,
       input done_wave,
-      input done_resp
+      input done_resp,
+      input done_beat
   );
 
   modport server(
@@ -57,7 +60,8 @@ interface pgn_mem_wr_if;
       output done_valid,
       output done_tag,
       output done_wave,
-      output done_resp
+      output done_resp,
+      output done_beat
   );
 
   modport monitor(
@@ -75,6 +79,7 @@ interface pgn_mem_wr_if;
       input done_valid,
       input done_tag,
       input done_wave,
-      input done_resp
+      input done_resp,
+      input done_beat
   );
 endinterface

@@ -123,6 +123,7 @@ module pgn_mem_engine
     assign wr[client].done_tag   = wr_done_tag;
     assign wr[client].done_wave  = wr_done_wave;
     assign wr[client].done_resp  = wr_done_resp;
+    assign wr[client].done_beat  = '0;
   end
 
   pgn_mem_read #(
