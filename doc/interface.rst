@@ -61,11 +61,15 @@ and acts on SLVERR and DECERR as given under `Memory errors`_.
 AXI4-Lite target
 ~~~~~~~~~~~~~~~~
 
-Registers are 32 bits wide at 4-byte aligned addresses. ``wstrb`` is honoured byte by
-byte for read-write registers. An access to an address that is not in the register map
-returns SLVERR, and a read returns 0. The block accepts one read and one write at a time
-and answers each in order. When a read and a write of the same register are accepted in
-the same cycle, the read returns the value before the write.
+Registers are 32 bits wide at 4-byte aligned addresses. Address bits [1:0] are ignored.
+``wstrb`` is honoured byte by byte for read-write registers. A write clears
+``IRQ_STATUS`` bits or the performance counters (``PERF_CTRL``) only when ``wstrb[0]``
+is set, while a write to ``ERRLOG_POP`` or ``ERRLOG_OVERFLOW`` pops the log or clears
+the flag whatever its strobes. An access to an address that is not in the register map,
+and a read of ``ERRLOG_POP`` or ``PERF_CTRL``, returns SLVERR, and a read returns 0. The
+block accepts one read and one write at a time and answers each in order. When a read
+and a write of the same register are accepted in the same cycle, the read returns the
+value before the write.
 
 Reset
 ~~~~~
@@ -77,9 +81,9 @@ is sampled low as edge 0. A port can still accept a transfer at edges 0, 1 and 2
 from edge 4 on. A low level of one cycle is a full reset.
 
 Count the first edge at which ``rst_n`` is sampled high again as edge 0. The ports
-accept again from edge 3: an AXI4-Lite access presented in the cycle before edge 3 is
-accepted at edge 3 and answered normally, so software can program the rings and ring a
-doorbell from that cycle on.
+accept again from edge 3 (``m_axi_rready`` and ``m_axi_bready`` from edge 4): an
+AXI4-Lite access presented in the cycle before edge 3 is accepted at edge 3 and answered
+normally, so software can program the rings and ring a doorbell from that cycle on.
 
 Reset returns every register to the value in the register table, empties the error log
 and clears the encoding cache, and the weight buffer's contents are lost. An AXI4-Lite
@@ -428,7 +432,9 @@ Job descriptor
    * - 32
      - 4
      - ``graph_count``
-     - Graphs in the job. A job with no graphs completes at once.
+     - Graphs in the job. A job with no graphs is checked only for ``JOB_BUS`` and
+       ``JOB_ALIGN``, and otherwise completes at once with code 0. Its program and
+       table configuration are not read.
    * - 36
      - 4
      - ``output_stride``
@@ -982,8 +988,8 @@ job without node attributes encodes every node as zero.
 distinct combination of a graph takes the next slot of the graph's own range in edge
 order, and the graph may use at most ``num_slots`` of them. For layer *l*, the slot
 vector is words ``edge_word_offset`` to ``edge_word_offset`` + ``edge_words`` - 1 of
-sat16(the sum over edge attributes of E_a[code_a]). A saturation in it sets the
-overflow flag of every graph that uses the combination, whether the encoding cache held
+sat16(the sum over edge attributes of E_a[code_a]). A saturation in a word of a
+layer's window sets the overflow flag of every graph that uses the combination, whether the encoding cache held
 it already or not.
 
 Encoding cache
@@ -1104,8 +1110,10 @@ configuration checks. A graph descriptor is checked in the order
 node count, edge count, slot count, alignment (row pointer, column indices, node
 attributes, edge attributes) and output size, and the detail word holds the offending
 count, bits [31:0] of the misaligned address, or the graph's output size in bytes. The
-detail word of a job-level error other than a bus error is informative only and may
-hold any value.
+detail word of ``JOB_BUS``, ``PROGRAM_BUS`` and ``TABLE_BUS`` holds bits [37:6] of the
+job descriptor's, the program's or the table configuration's own address, and that of
+``DESC_BUS`` bits [37:6] of the graph's own descriptor. The detail word of a job-level
+error other than a bus error is informative only and may hold any value.
 
 Error codes
 ~~~~~~~~~~~
