@@ -28,6 +28,8 @@ wall=${EQ_WALL_S:-1800}
 # NAME=VALUE of a reset that the job holds first, or empty for any power-up
 reset=${EQ_RESET:-}
 reset_cycles=${EQ_RESET_CYCLES:-2}
+# any: registers that the reset leaves unset may hold any value when it ends
+unreset=${EQ_UNRESET:-}
 threads=${EQ_THREADS:-}
 
 fail() {
@@ -75,7 +77,13 @@ cp -r "$stages" "$out/in/stages"
 
 if [[ -n $reset ]]; then
   echo "equivalence: $top from reset $reset held for $reset_cycles cycles, so the proof holds only after it"
+  if [[ $unreset == any ]]; then
+    echo "equivalence: $top registers that the reset leaves unset may hold any value when it ends"
+  fi
+elif [[ -n $unreset ]]; then
+  fail "EQ_UNRESET=$unreset needs a reset"
 fi
+[[ -z $unreset || $unreset == any ]] || fail "EQ_UNRESET=$unreset is not 'any'"
 
 # Write the reference from the RTL
 echo "equivalence: $top reference ${params[*]:-}"
@@ -105,6 +113,9 @@ write_job() {
     if [[ -n $reset ]]; then
       echo "reset: {${reset%%=*}: ${reset#*=}}"
       echo "reset_cycles: $reset_cycles"
+      if [[ $unreset == any ]]; then
+        echo "unset_registers: chosen_after_reset"
+      fi
     fi
     if [[ -n $threads ]]; then
       echo "threads: $threads"
@@ -121,6 +132,14 @@ prove() {
   (cd "$out" && eqcheck --config "job_$1.yaml" > "eq_$1.log" 2>&1) || status=$?
   grep -h 'Verdict' "$out/eq_$1.log" | tail -1 | cut -c1-200 || true
 }
+# List the reference's register bits that the reset sets and those it leaves unset
+if [[ -n $reset ]]; then
+  write_job free
+  (cd "$out" && eqcheck resets --config job_free.yaml --design 1 > resets.txt 2>&1) \
+    || { tail -5 "$out/resets.txt"; fail "no list of the reset's registers"; }
+  echo "equivalence: $top reset of the reference: $(head -1 "$out/resets.txt") (list $out/resets.txt)"
+fi
+
 prove free
 
 # Where the reference holds x, a difference may lie only there
