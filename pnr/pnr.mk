@@ -36,13 +36,21 @@ PNR_PLATFORM_COPY ?= 1
 PNR_PLATFORM_DIR ?= $(PNR_DIR)/platform/asap7
 PNR_PLATFORM = $(if $(filter 1,$(PNR_PLATFORM_COPY)),PLATFORM_DIR=$(abspath $(PNR_PLATFORM_DIR)))
 
-.PHONY: pnr pnr-unit pnr-check pnr-platform eq eq-unit
+.PHONY: pnr pnr-units pnr-unit pnr-check pnr-platform eq eq-unit
 
-pnr:
-	@for unit in $(PNR_UNITS); do \
-	  $(MAKE) pnr-unit U=$$unit || exit 1; \
-	done
+# Lay out every block and fail on any block that misses or that the guide lists and
+# the gate leaves out
+pnr: pnr-units
+	@failed=; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) pnr-unit U=$$unit || failed="$$failed $$unit"; \
+	done; \
+	test -z "$$failed" || { echo "pnr: FAIL$$failed"; exit 1; }
 	@echo "pnr: PASS $(PNR_UNITS)"
+
+# Compare the gate's blocks with the Results table of the layout guide
+pnr-units:
+	@python3 pnr/units.py pnr/README.rst pnr $(PNR_UNITS)
 
 # Synthesize the unit with its stages, lay it out from scratch and check the reports
 pnr-unit: $(if $(filter 1,$(PNR_PLATFORM_COPY)),pnr-platform)
@@ -78,9 +86,12 @@ pnr-check:
 
 # Prove each routed netlist equal to its RTL
 eq:
-	@for unit in $(PNR_UNITS); do \
-	  $(MAKE) eq-unit U=$$unit || exit 1; \
-	done
+	@python3 pnr/units.py pnr/README.rst eq $(PNR_UNITS)
+	@failed=; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) eq-unit U=$$unit || failed="$$failed $$unit"; \
+	done; \
+	test -z "$$failed" || { echo "eq: FAIL$$failed"; exit 1; }
 	@echo "eq: PASS $(PNR_UNITS)"
 
 # A block's proof can hold a reset first (EQ_RESET_<block>=NAME=VALUE), and then holds
@@ -88,7 +99,7 @@ eq:
 
 eq-unit:
 	@test -n "$(U)" || { echo "eq-unit: set U=MODULE"; exit 1; }
-	@$(call EQ_RUN,$(U),$(PNR_DIR)/$(U)/results/asap7/$(U)/base/6_final.v,$(PNR_DIR)/$(U)/syn/$(U)/stages,$(PNR_DIR)/$(U)/eq,$(SYN_BASE) $(SYN_SOURCES_$(U)) $(PNR_PARAMS_$(U)),$(EQ_RESET_$(U)))
+	@$(call EQ_RUN,$(U),$(PNR_DIR)/$(U)/results/asap7/$(U)/base/6_final.v,$(PNR_DIR)/$(U)/syn/$(U)/stages,$(PNR_DIR)/$(U)/eq,$(SYN_BASE) $(SYN_SOURCES_$(U)) $(PNR_PARAMS_$(U)),$(EQ_RESET_$(U)),$(EQ_UNRESET_$(U)))
 
 # Reset of a routed netlist from X in the simulator
 GATE_UNIT ?= pgn_host_if
