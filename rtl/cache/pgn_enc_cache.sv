@@ -24,6 +24,7 @@ module pgn_enc_cache
   logic           [        PORTS-1:0]                   port_rsp_valid;
   response_meta_t [        PORTS-1:0]                   port_rsp_meta;
   logic           [       WORD_W-1:0]                   port_rsp_data;
+  logic           [        PORTS-1:0][ BEAT_ADDR_W-1:0] port_rsp_addr;
 
   // Configuration
   cache_table_t   [PROGRAM_SLOTS-1:0]                   tables;
@@ -49,6 +50,7 @@ module pgn_enc_cache
 
   // MSHR state
   logic           [  CACHE_MSHRS-1:0]                   mshr_busy;
+  logic           [  CACHE_MSHRS-1:0]                   mshr_free;
   logic           [  CACHE_MSHRS-1:0]                   mshr_mergeable;
   cache_key_t     [  CACHE_MSHRS-1:0]                   mshr_key;
   fill_plan_t     [  CACHE_MSHRS-1:0]                   mshr_plan;
@@ -64,6 +66,7 @@ module pgn_enc_cache
   logic           [        PORTS-1:0]                   error_valid;
   logic           [        PORTS-1:0][WAITER_TAG_W-1:0] error_tag;
   cache_status_e  [        PORTS-1:0]                   error_status;
+  logic           [        PORTS-1:0][ BEAT_ADDR_W-1:0] error_addr;
   logic           [        PORTS-1:0]                   error_take;
 
   // Memory requests
@@ -76,10 +79,13 @@ module pgn_enc_cache
   logic           [  CACHE_MSHRS-1:0]                   mshr_closed;
 
   // Fill beats
-  logic                                                 beat_valid;
-  logic           [       MSHR_W-1:0]                   beat_mshr;
-  axi_resp_e                                            beat_resp;
+  logic                                                 arrive_valid;
+  fill_tag_t                                            arrive_tag;
+  logic           [   ACC_BEAT_W-1:0]                   arrive_beat;
+  axi_resp_e                                            arrive_resp;
+  logic                                                 arrive_live;
   logic                                                 beat_final;
+  logic           [  CACHE_MSHRS-1:0]                   acc_busy;
   logic                                                 fill_done_valid;
   logic           [       MSHR_W-1:0]                   fill_done_mshr;
 
@@ -127,7 +133,7 @@ module pgn_enc_cache
     assign port[index].rsp_last = port_rsp_meta[index].last;
     assign port[index].rsp_data = port_rsp_data;
     assign port[index].rsp_overflow = port_rsp_meta[index].overflow;
-    assign port[index].rsp_addr = '0;
+    assign port[index].rsp_addr = port_rsp_addr[index];
   end
 
   // Mark a wave dead when its engine kills it, and live again at its next lookup. The
@@ -176,6 +182,7 @@ module pgn_enc_cache
       .tables(tables),
       .epoch_start(epoch_start),
       .mshr_busy(mshr_busy),
+      .mshr_free(mshr_free),
       .mshr_mergeable(mshr_mergeable),
       .mshr_key(mshr_key),
       .mshr_waiting(mshr_waiting),
@@ -225,6 +232,7 @@ module pgn_enc_cache
       .hit_pop(hit_pop),
       .wave_dead(wave_dead),
       .mshr_busy(mshr_busy),
+      .mshr_free(mshr_free),
       .mshr_closed(mshr_closed),
       .mshr_mergeable(mshr_mergeable),
       .mshr_key(mshr_key),
@@ -241,10 +249,13 @@ module pgn_enc_cache
       .mem_req_addr(mem.req_addr),
       .mem_req_beats(mem.req_beats),
       .mem_req_tag(mem.req_tag),
-      .beat_valid(beat_valid),
-      .beat_mshr(beat_mshr),
-      .beat_resp(beat_resp),
+      .arrive_valid(arrive_valid),
+      .arrive_tag(arrive_tag),
+      .arrive_beat(arrive_beat),
+      .arrive_resp(arrive_resp),
+      .arrive_live(arrive_live),
       .beat_final(beat_final),
+      .acc_busy(acc_busy),
       .fill_done_valid(fill_done_valid),
       .fill_done_mshr(fill_done_mshr),
       .install_start(install_start),
@@ -258,6 +269,7 @@ module pgn_enc_cache
       .error_valid(error_valid),
       .error_tag(error_tag),
       .error_status(error_status),
+      .error_addr(error_addr),
       .error_take(error_take)
   );
 
@@ -270,15 +282,18 @@ module pgn_enc_cache
       .rst_n(rst_n),
       .rsp_valid(mem.rsp_valid),
       .rsp_data(mem.rsp_data),
-      .rsp_mshr(mem.rsp_tag[ROW_SEL_W+:MSHR_W]),
+      .rsp_tag(mem.rsp_tag[$bits(fill_tag_t)-1:0]),
       .rsp_beat(mem.rsp_beat[ACC_BEAT_W-1:0]),
       .rsp_resp(mem.rsp_resp),
       .alloc_valid(alloc_valid),
       .alloc_mshr(alloc_mshr),
-      .beat_valid(beat_valid),
-      .beat_mshr(beat_mshr),
-      .beat_resp(beat_resp),
+      .arrive_valid(arrive_valid),
+      .arrive_tag(arrive_tag),
+      .arrive_beat(arrive_beat),
+      .arrive_resp(arrive_resp),
+      .arrive_live(arrive_live),
       .beat_final(beat_final),
+      .acc_busy(acc_busy),
       .fill_done_valid(fill_done_valid),
       .fill_done_mshr(fill_done_mshr),
       .install_read(install_read),
@@ -333,6 +348,7 @@ module pgn_enc_cache
       .error_valid(error_valid),
       .error_tag(error_tag),
       .error_status(error_status),
+      .error_addr(error_addr),
       .error_take(error_take),
       .word_valid(word_valid),
       .word_port(word_port),
@@ -340,6 +356,7 @@ module pgn_enc_cache
       .word_data(word_data),
       .rsp_valid(port_rsp_valid),
       .rsp_meta(port_rsp_meta),
+      .rsp_addr(port_rsp_addr),
       .rsp_data(port_rsp_data)
   );
 

@@ -41,6 +41,23 @@ module pgn_enc_cache_checker
     input logic           [    CACHE_MSHRS-1:0][       PORTS-1:0] mshr_waiting,
     input logic                                                   beat_valid,
     input logic           [         MSHR_W-1:0]                   beat_mshr,
+    // Read tokens and the accumulator
+    input logic           [    CACHE_MSHRS-1:0]                   mshr_free,
+    input logic           [    CACHE_MSHRS-1:0][     TOKEN_W-1:0] mshr_token,
+    input logic           [        TOKEN_W-1:0]                   free_token,
+    input logic           [    FILL_TOKENS-1:0][FILL_BEATS_W-1:0] owed,
+    input logic           [    FILL_TOKENS-1:0]                   token_held,
+    input logic                                                   arrive_valid,
+    input fill_tag_t                                              arrive_tag,
+    input logic                                                   pick_valid,
+    input logic           [         MSHR_W-1:0]                   pick_mshr,
+    input logic                                                   select_valid,
+    input fill_tag_t                                              select_tag,
+    input logic                                                   stage_valid,
+    input fill_tag_t                                              stage_tag,
+    input logic           [    CACHE_MSHRS-1:0]                   acc_busy,
+    input logic                                                   acc_write,
+    input logic           [         MSHR_W-1:0]                   acc_write_mshr,
     input logic                                                   install_end,
     input logic           [         MSHR_W-1:0]                   install_end_mshr,
     input logic                                                   set_valid,
@@ -310,6 +327,27 @@ module pgn_enc_cache_checker
     end
   end
 
+  // An orphan with no beat left in the accumulator is freed at the next edge
+  for (genvar mshr = 0; mshr < CACHE_MSHRS; mshr++) begin : g_release
+    a_orphan_freed :
+    assert property (@(posedge clk) disable iff ($sampled(
+        !rst_n
+    )) rst_n && mshr_orphan[mshr] && !acc_busy[mshr] &&
+        !(beat_valid && beat_mshr == MSHR_W'(mshr)) |=> !mshr_busy[mshr] && !mshr_orphan[mshr]);
+  end
+
+  // Tokens of freed fills that still owe beats
+  logic [FILL_TOKENS-1:0] token_late;
+
+  always_comb begin
+    for (int unsigned token = 0; token < FILL_TOKENS; token++) begin
+      token_late[token] = !token_held[token] && (owed[token] != '0);
+    end
+  end
+
+  c_alloc_with_late_reads :
+  cover property (@(posedge clk) disable iff ($sampled(!rst_n)) alloc_valid && token_late != '0);
+
   a_killed_no_merge :
   assert property (@(posedge clk) disable iff (!rst_n) merge_valid |-> !waiter_killed[merge_mshr]);
 
@@ -491,6 +529,85 @@ module pgn_enc_cache_checker
     end
   end
 
+  // Beats asked of the memory and not yet returned, by token. A new fill takes a token
+  // that has none, at the memory or in the request pipeline, so the late beats of a
+  // freed fill are told apart from its own.
+  int unsigned asked[FILL_TOKENS];
+  fill_tag_t issued_tag;
+
+  assign issued_tag = fill_tag_t'(mem_req_tag[$bits(fill_tag_t)-1:0]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned token = 0; token < FILL_TOKENS; token++) begin
+        asked[token] = 0;
+      end
+    end else begin
+      if (alloc_valid) begin
+        a_token_clear :
+        assert (asked[free_token] == 0 && owed[free_token] == '0 &&
+                !(select_valid && select_tag.token == free_token) &&
+                !(stage_valid && stage_tag.token == free_token) &&
+                !(mem_req_valid && issued_tag.token == free_token))
+        else
+          $error(
+              "MSHR %0d takes token %0d with %0d beats still asked",
+              alloc_mshr,
+              free_token,
+              asked[free_token]
+          );
+        for (int unsigned mshr = 0; mshr < CACHE_MSHRS; mshr++) begin
+          a_token_own :
+          assert (!mshr_busy[mshr] || mshr_token[mshr] != free_token)
+          else $error("MSHR %0d takes token %0d of MSHR %0d", alloc_mshr, free_token, mshr);
+        end
+      end
+      if (arrive_valid) begin
+        a_beat_asked :
+        assert (asked[arrive_tag.token] != 0)
+        else $error("beat for token %0d, which asked for none", arrive_tag.token);
+        if (asked[arrive_tag.token] != 0) begin
+          asked[arrive_tag.token]--;
+        end
+      end
+      if (mem_req_valid && mem_req_ready) begin
+        asked[issued_tag.token] += 32'(mem_req_beats);
+      end
+    end
+  end
+
+  // A row picked for a read belongs to a fill that still holds its MSHR
+  a_pick_busy :
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) pick_valid |-> mshr_busy[pick_mshr]);
+
+  // Token of each beat in the accumulator pipeline. Only a fill still reading, under the
+  // beat's own token, has its accumulator written.
+  logic [2:0][TOKEN_W-1:0] beat_token;
+
+  always_ff @(posedge clk) begin
+    beat_token <= {beat_token[1:0], arrive_tag.token};
+  end
+
+  a_accumulate_own :
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) acc_write |-> mshr_phase[acc_write_mshr] == MSHR_FILL &&
+      mshr_token[acc_write_mshr] == beat_token[2]);
+
+  // An allocation takes an idle MSHR, and a token is always free
+  a_alloc_free_token :
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) ((mshr_free & mshr_busy) == '0) && (mshr_free == ~mshr_busy));
+
+  c_late_beat :
+  cover property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) arrive_valid && mshr_phase[arrive_tag.mshr] == MSHR_FILL &&
+      mshr_token[arrive_tag.mshr] != arrive_tag.token);
+
   /* verilator lint_on BLKSEQ */
 
 endmodule
@@ -526,8 +643,24 @@ bind pgn_enc_cache pgn_enc_cache_checker #(
     .kill_valid(kill_valid),
     .kill_wave(kill_wave),
     .mshr_waiting(mshr_waiting),
-    .beat_valid(beat_valid),
-    .beat_mshr(beat_mshr),
+    .beat_valid(u_fill.p0_live),
+    .beat_mshr(u_fill.p0_mshr),
+    .mshr_free(mshr_free),
+    .mshr_token(u_mshr.token_q),
+    .free_token(u_mshr.free_token),
+    .owed(u_mshr.owed_q),
+    .token_held(u_mshr.token_held),
+    .arrive_valid(arrive_valid),
+    .arrive_tag(arrive_tag),
+    .pick_valid(u_mshr.pick_valid),
+    .pick_mshr(u_mshr.pick_mshr),
+    .select_valid(u_mshr.select_valid),
+    .select_tag(u_mshr.select_tag),
+    .stage_valid(u_mshr.stage_valid),
+    .stage_tag(u_mshr.stage_tag),
+    .acc_busy(acc_busy),
+    .acc_write(u_fill.p3_valid),
+    .acc_write_mshr(u_fill.p3_addr[ACC_BEAT_W+:MSHR_W]),
     .install_end(install_end),
     .install_end_mshr(install_end_mshr),
     .set_valid(set_valid),

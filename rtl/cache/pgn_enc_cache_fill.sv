@@ -4,31 +4,34 @@ module pgn_enc_cache_fill
   import pgn_pkg::*;
   import pgn_enc_cache_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
+    input  logic                        clk,
+    input  logic                        rst_n,
     // Memory read responses
-    input  logic                       rsp_valid,
-    input  logic      [    WORD_W-1:0] rsp_data,
-    input  logic      [    MSHR_W-1:0] rsp_mshr,
-    input  logic      [ACC_BEAT_W-1:0] rsp_beat,
-    input  axi_resp_e                  rsp_resp,
+    input  logic                        rsp_valid,
+    input  logic      [     WORD_W-1:0] rsp_data,
+    input  fill_tag_t                   rsp_tag,
+    input  logic      [ ACC_BEAT_W-1:0] rsp_beat,
+    input  axi_resp_e                   rsp_resp,
     // New fills clear their beats
-    input  logic                       alloc_valid,
-    input  logic      [    MSHR_W-1:0] alloc_mshr,
-    // Beat accounting
-    output logic                       beat_valid,
-    output logic      [    MSHR_W-1:0] beat_mshr,
-    output axi_resp_e                  beat_resp,
-    input  logic                       beat_final,
-    output logic                       fill_done_valid,
-    output logic      [    MSHR_W-1:0] fill_done_mshr,
+    input  logic                        alloc_valid,
+    input  logic      [     MSHR_W-1:0] alloc_mshr,
+    // Beats as they arrive, and those of a fill still reading
+    output logic                        arrive_valid,
+    output fill_tag_t                   arrive_tag,
+    output logic      [ ACC_BEAT_W-1:0] arrive_beat,
+    output axi_resp_e                   arrive_resp,
+    input  logic                        arrive_live,
+    input  logic                        beat_final,
+    output logic      [CACHE_MSHRS-1:0] acc_busy,
+    output logic                        fill_done_valid,
+    output logic      [     MSHR_W-1:0] fill_done_mshr,
     // Install reads, granted when no beat needs the read port
-    input  logic                       install_read,
-    input  logic      [    MSHR_W-1:0] install_read_mshr,
-    input  logic      [ACC_BEAT_W-1:0] install_read_beat,
-    output logic                       install_read_grant,
-    output logic                       install_read_touched,
-    output logic      [ACC_DATA_W-1:0] acc_rdata
+    input  logic                        install_read,
+    input  logic      [     MSHR_W-1:0] install_read_mshr,
+    input  logic      [ ACC_BEAT_W-1:0] install_read_beat,
+    output logic                        install_read_grant,
+    output logic                        install_read_touched,
+    output logic      [ ACC_DATA_W-1:0] acc_rdata
 );
 
   // Response register
@@ -36,7 +39,9 @@ module pgn_enc_cache_fill
   logic      [     WORD_W-1:0]                p0_data;
   logic      [ ACC_BEAT_W-1:0]                p0_beat;
   axi_resp_e                                  p0_resp;
+  fill_tag_t                                  p0_tag;
   logic      [     MSHR_W-1:0]                p0_mshr;
+  logic                                       p0_live;
   logic      [ ACC_ADDR_W-1:0]                p0_addr;
   logic                                       p0_first;
   logic                                       p0_read;
@@ -87,19 +92,24 @@ module pgn_enc_cache_fill
   always_ff @(posedge clk) begin
     if (rsp_valid) begin
       p0_data <= rsp_data;
-      p0_mshr <= rsp_mshr;
+      p0_tag  <= rsp_tag;
       p0_beat <= rsp_beat;
       p0_resp <= rsp_resp;
     end
   end
 
+  assign p0_mshr = p0_tag.mshr;
   assign p0_addr = {p0_mshr, p0_beat};
   assign p0_first = !touched_q[p0_mshr][p0_beat];
-  assign p0_read = p0_valid && !p0_first;
 
-  assign beat_valid = p0_valid;
-  assign beat_mshr = p0_mshr;
-  assign beat_resp = p0_resp;
+  assign arrive_valid = p0_valid;
+  assign arrive_tag = p0_tag;
+  assign arrive_beat = p0_beat;
+  assign arrive_resp = p0_resp;
+
+  // Sum only the beats of a fill still reading
+  assign p0_live = p0_valid && arrive_live;
+  assign p0_read = p0_live && !p0_first;
 
   // Mark summed beats
   always_ff @(posedge clk) begin
@@ -109,7 +119,7 @@ module pgn_enc_cache_fill
       if (alloc_valid) begin
         touched_q[alloc_mshr] <= '0;
       end
-      if (p0_valid) begin
+      if (p0_live) begin
         touched_q[p0_mshr][p0_beat] <= 1'b1;
       end
     end
@@ -144,7 +154,7 @@ module pgn_enc_cache_fill
       p2_valid <= 1'b0;
       p3_valid <= 1'b0;
     end else begin
-      p1_valid <= p0_valid;
+      p1_valid <= p0_live;
       p2_valid <= p1_valid;
       p3_valid <= p2_valid;
     end
@@ -205,6 +215,20 @@ module pgn_enc_cache_fill
     p3_addr  <= p2_addr;
     p3_final <= p2_final;
     p3_sum   <= p2_sum;
+  end
+
+  // MSHRs with a beat between the read and the write
+  always_comb begin
+    acc_busy = '0;
+    if (p1_valid) begin
+      acc_busy[p1_addr[ACC_BEAT_W+:MSHR_W]] = 1'b1;
+    end
+    if (p2_valid) begin
+      acc_busy[p2_addr[ACC_BEAT_W+:MSHR_W]] = 1'b1;
+    end
+    if (p3_valid) begin
+      acc_busy[p3_addr[ACC_BEAT_W+:MSHR_W]] = 1'b1;
+    end
   end
 
   // The final beat's write completes the fill

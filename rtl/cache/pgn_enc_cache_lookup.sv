@@ -18,6 +18,7 @@ module pgn_enc_cache_lookup
     input  logic                                          epoch_start,
     // MSHR state
     input  logic           [  CACHE_MSHRS-1:0]            mshr_busy,
+    input  logic           [  CACHE_MSHRS-1:0]            mshr_free,
     input  logic           [  CACHE_MSHRS-1:0]            mshr_mergeable,
     input  logic           [  CACHE_MSHRS-1:0]            mshr_closed,
     input  cache_key_t     [  CACHE_MSHRS-1:0]            mshr_key,
@@ -271,13 +272,13 @@ module pgn_enc_cache_lookup
   always_comb begin
     free_mshr = '0;
     for (int mshr = CACHE_MSHRS - 1; mshr >= 0; mshr--) begin
-      if (!mshr_busy[mshr]) begin
+      if (mshr_free[mshr]) begin
         free_mshr = MSHR_W'(mshr);
       end
     end
   end
 
-  assign free_any = (mshr_busy != '1);
+  assign free_any = (mshr_free != '0);
 
   // Victim: the lowest invalid way without a fill, else the oldest such way
   assign victim_candidate = ~way_locked;

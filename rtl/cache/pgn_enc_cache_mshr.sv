@@ -29,6 +29,7 @@ module pgn_enc_cache_mshr
     input  logic          [          PORTS-1:0][    WAVE_IDS-1:0] wave_dead,
     // State
     output logic          [    CACHE_MSHRS-1:0]                   mshr_busy,
+    output logic          [    CACHE_MSHRS-1:0]                   mshr_free,
     output logic          [    CACHE_MSHRS-1:0]                   mshr_closed,
     output logic          [    CACHE_MSHRS-1:0]                   mshr_mergeable,
     output cache_key_t    [    CACHE_MSHRS-1:0]                   mshr_key,
@@ -46,11 +47,14 @@ module pgn_enc_cache_mshr
     output logic          [    BEAT_ADDR_W-1:0]                   mem_req_addr,
     output logic          [MEM_REQ_BEATS_W-1:0]                   mem_req_beats,
     output logic          [      MEM_TAG_W-1:0]                   mem_req_tag,
-    // Fill beats
-    input  logic                                                  beat_valid,
-    input  logic          [         MSHR_W-1:0]                   beat_mshr,
-    input  axi_resp_e                                             beat_resp,
+    // Response beats, of a current fill or late
+    input  logic                                                  arrive_valid,
+    input  fill_tag_t                                             arrive_tag,
+    input  logic          [     ACC_BEAT_W-1:0]                   arrive_beat,
+    input  axi_resp_e                                             arrive_resp,
+    output logic                                                  arrive_live,
     output logic                                                  beat_final,
+    input  logic          [    CACHE_MSHRS-1:0]                   acc_busy,
     input  logic                                                  fill_done_valid,
     input  logic          [         MSHR_W-1:0]                   fill_done_mshr,
     // Sequencer
@@ -66,6 +70,7 @@ module pgn_enc_cache_mshr
     output logic          [          PORTS-1:0]                   error_valid,
     output logic          [          PORTS-1:0][WAITER_TAG_W-1:0] error_tag,
     output cache_status_e [          PORTS-1:0]                   error_status,
+    output logic          [          PORTS-1:0][ BEAT_ADDR_W-1:0] error_addr,
     input  logic          [          PORTS-1:0]                   error_take
 );
 
@@ -87,6 +92,29 @@ module pgn_enc_cache_mshr
   fill_plan_t  [ CACHE_MSHRS-1:0]                   plan_q;
   logic        [ CACHE_MSHRS-1:0][     ENTRY_W-1:0] entry_q;
 
+  // Read tokens and the beats each still owes
+  logic        [ CACHE_MSHRS-1:0][     TOKEN_W-1:0] token_q;
+  logic        [ FILL_TOKENS-1:0][FILL_BEATS_W-1:0] owed_q;
+  logic        [ FILL_TOKENS-1:0]                   token_held;
+  logic        [ FILL_TOKENS-1:0]                   token_open;
+  logic        [     TOKEN_W-1:0]                   free_token;
+  logic                                             token_available;
+  logic        [ CACHE_MSHRS-1:0]                   releasing;
+
+  // First failed beat of each fill
+  logic        [ CACHE_MSHRS-1:0][ BEAT_ADDR_W-1:0] failed_addr_q;
+  logic                                             failed_first;
+  logic                                             fault_valid;
+  logic        [      MSHR_W-1:0]                   fault_mshr;
+  logic        [ BEAT_ADDR_W-1:0]                   fault_base;
+  logic        [      CODE_W-1:0]                   fault_code;
+  logic        [ ROW_BEATS_W-1:0]                   fault_row_beats;
+  logic        [  ACC_BEAT_W-1:0]                   fault_beat;
+  logic                                             fault_sum_valid;
+  logic        [      MSHR_W-1:0]                   fault_sum_mshr;
+  logic        [ BEAT_ADDR_W-1:0]                   fault_sum_base;
+  logic        [ROW_OFFSET_W-1:0]                   fault_sum_offset;
+
   // Error beat selection
   logic        [       PORTS-1:0][      MSHR_W-1:0] error_mshr;
 
@@ -100,21 +128,26 @@ module pgn_enc_cache_mshr
   logic                                             select_can_load;
   logic                                             pick_can_load;
   logic                                             pick_valid;
+  logic                                             pick_drop;
+  logic                                             select_load;
   logic        [      MSHR_W-1:0]                   pick_mshr;
   logic        [   ROW_SEL_W-1:0]                   pick_row;
   logic                                             select_valid;
   logic        [ BEAT_ADDR_W-1:0]                   select_base;
   logic        [      CODE_W-1:0]                   select_code;
   logic        [ ROW_BEATS_W-1:0]                   select_beats;
-  logic        [   MEM_TAG_W-1:0]                   select_tag;
+  fill_tag_t                                        select_tag;
   logic                                             stage_valid;
   logic        [ BEAT_ADDR_W-1:0]                   stage_base;
   logic        [ROW_OFFSET_W-1:0]                   stage_offset;
   logic        [ ROW_BEATS_W-1:0]                   stage_beats;
-  logic        [   MEM_TAG_W-1:0]                   stage_tag;
+  fill_tag_t                                        stage_tag;
 
-  // Next beat count of the MSHR the arriving beat belongs to
-  assign beat_final = (received_q[beat_mshr] + 1'b1) == plan_q[beat_mshr].beats;
+  // A beat counts only for the fill that still reads under its token. Beats of a freed
+  // fill, whose MSHR may be reading again under another token, are dropped.
+  assign arrive_live = arrive_valid && (phase_q[arrive_tag.mshr] == MSHR_FILL) &&
+      (token_q[arrive_tag.mshr] == arrive_tag.token);
+  assign beat_final = (received_q[arrive_tag.mshr] + 1'b1) == plan_q[arrive_tag.mshr].beats;
 
   // Per MSHR state
   for (genvar mshr = 0; mshr < CACHE_MSHRS; mshr++) begin : g_mshr
@@ -130,7 +163,7 @@ module pgn_enc_cache_mshr
 
     assign alloc_here = alloc_valid && (alloc_mshr == MSHR_W'(mshr));
     assign merge_here = merge_valid && (merge_mshr == MSHR_W'(mshr));
-    assign beat_here = beat_valid && (beat_mshr == MSHR_W'(mshr));
+    assign beat_here = arrive_live && (arrive_tag.mshr == MSHR_W'(mshr));
     assign done_here = fill_done_valid && (fill_done_mshr == MSHR_W'(mshr));
 
     // Find the lowest waiting port, which the next delivery answers. It is kept
@@ -185,7 +218,11 @@ module pgn_enc_cache_mshr
 
     // A stale fill whose epoch has come round again must not take lookups of the new
     // generation, which carry the same epoch but read another table
-    assign reused[mshr]   = stale_q[mshr] && (key_q[mshr].epoch == current_epoch);
+    assign reused[mshr] = stale_q[mshr] && (key_q[mshr].epoch == current_epoch);
+
+    // Free an orphan once none of its beats is left in the accumulator pipeline. Its read
+    // may never return, and a late answer is dropped by its token.
+    assign releasing[mshr] = orphan_q[mshr] && !acc_busy[mshr] && !beat_here;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -220,8 +257,9 @@ module pgn_enc_cache_mshr
         // Count beats and keep the worst response
         if (beat_here) begin
           received_q[mshr] <= received_q[mshr] + 1'b1;
-          if (beat_resp == RESP_DECERR || (beat_resp == RESP_SLVERR && worst_q[mshr] != RESP_DECERR)) begin
-            worst_q[mshr] <= beat_resp;
+          if (arrive_resp == RESP_DECERR ||
+              (arrive_resp == RESP_SLVERR && worst_q[mshr] != RESP_DECERR)) begin
+            worst_q[mshr] <= arrive_resp;
           end
         end
 
@@ -238,7 +276,7 @@ module pgn_enc_cache_mshr
           closed_q[mshr] <= 1'b1;
         end
 
-        // A fill left without waiters matches no lookup, and is dropped once its read ends
+        // A fill left without waiters matches no lookup and reads no further row
         if ((phase_q[mshr] == MSHR_FILL) && (waiting_next == '0)) begin
           orphan_q[mshr] <= 1'b1;
         end
@@ -250,6 +288,9 @@ module pgn_enc_cache_mshr
         end else if (done_here) begin
           phase_q[mshr] <= (worst_q[mshr] == RESP_SLVERR || worst_q[mshr] == RESP_DECERR) ?
               MSHR_ERROR : MSHR_COMPLETE;
+        end else if (releasing[mshr]) begin
+          phase_q[mshr]  <= MSHR_IDLE;
+          orphan_q[mshr] <= 1'b0;
         end else if (install_start && (install_start_mshr == MSHR_W'(mshr))) begin
           phase_q[mshr] <= MSHR_INSTALL;
         end else if (install_end && (install_end_mshr == MSHR_W'(mshr))) begin
@@ -273,7 +314,16 @@ module pgn_enc_cache_mshr
       end
     end
 
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        token_q[mshr] <= '0;
+      end else if (alloc_here) begin
+        token_q[mshr] <= free_token;
+      end
+    end
+
     assign mshr_busy[mshr] = (phase_q[mshr] != MSHR_IDLE);
+    assign mshr_free[mshr] = !mshr_busy[mshr] && token_available;
     assign mshr_closed[mshr] = closed_q[mshr] || expiring[mshr] || reused[mshr] || orphan_q[mshr];
     assign mshr_mergeable[mshr] = !mshr_closed[mshr] && ((phase_q[mshr] == MSHR_FILL) ||
         (phase_q[mshr] == MSHR_COMPLETE) || (phase_q[mshr] == MSHR_INSTALL));
@@ -281,7 +331,54 @@ module pgn_enc_cache_mshr
     // A fill whose last waiter was dropped during its install delivers nothing, because
     // the first-port pick would otherwise answer port 0 with a stale tag
     assign deliver_ready[mshr] = (phase_q[mshr] == MSHR_DELIVER) && (waiting_q[mshr] != '0);
-    assign issue_want[mshr] = (phase_q[mshr] == MSHR_FILL) && (requested_q[mshr] < plan_q[mshr].rows);
+    assign issue_want[mshr] = (phase_q[mshr] == MSHR_FILL) && !orphan_q[mshr] &&
+        (requested_q[mshr] < plan_q[mshr].rows);
+  end
+
+  // Tokens held by a fill, or owed beats by a freed one
+  always_comb begin
+    token_held = '0;
+    for (int unsigned mshr = 0; mshr < CACHE_MSHRS; mshr++) begin
+      if (mshr_busy[mshr]) begin
+        token_held[token_q[mshr]] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar token = 0; token < FILL_TOKENS; token++) begin : g_token
+    logic asked;
+    logic answered;
+
+    assign token_open[token] = !token_held[token] && (owed_q[token] == '0);
+
+    // Count beats asked of the memory and not yet returned
+    assign asked = select_load && (token_q[pick_mshr] == TOKEN_W'(token));
+    assign answered = arrive_valid && (arrive_tag.token == TOKEN_W'(token));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        owed_q[token] <= '0;
+      end else begin
+        owed_q[token] <= owed_q[token] + (asked ? FILL_BEATS_W'(plan_q[pick_mshr].row_beats) : '0) -
+            FILL_BEATS_W'(answered);
+      end
+    end
+  end
+
+  // Lowest open token, for the next allocation
+  always_comb begin
+    free_token = '0;
+    for (int token = FILL_TOKENS - 1; token >= 0; token--) begin
+      if (token_open[token]) begin
+        free_token = TOKEN_W'(token);
+      end
+    end
+  end
+
+  assign token_available = (token_open != '0);
+
+  if ($bits(fill_tag_t) > MEM_TAG_W) begin : g_tag_width
+    $error("fill tag of %0d bits does not fit the memory tag", $bits(fill_tag_t));
   end
 
   assign mshr_key = key_q;
@@ -322,6 +419,41 @@ module pgn_enc_cache_mshr
     assign error_tag[port] = waiters_q[error_mshr[port]][port].tag;
     assign error_status[port] = (worst_q[error_mshr[port]] == RESP_DECERR) ? CACHE_DECERR :
         CACHE_SLVERR;
+    assign error_addr[port] = failed_addr_q[error_mshr[port]];
+  end
+
+  // Address of a fill's first failed beat: row base, then code times row size plus the
+  // beat, then the sum. It is written before the fill's last beat leaves the accumulator.
+  assign failed_first = arrive_live && (worst_q[arrive_tag.mshr] == RESP_OKAY) &&
+      (arrive_resp == RESP_SLVERR || arrive_resp == RESP_DECERR);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fault_valid     <= 1'b0;
+      fault_sum_valid <= 1'b0;
+    end else begin
+      fault_valid     <= failed_first;
+      fault_sum_valid <= fault_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (failed_first) begin
+      fault_mshr      <= arrive_tag.mshr;
+      fault_base      <= plan_q[arrive_tag.mshr].row_base[arrive_tag.row];
+      fault_code      <= key_q[arrive_tag.mshr].codes[arrive_tag.row];
+      fault_row_beats <= plan_q[arrive_tag.mshr].row_beats;
+      fault_beat      <= arrive_beat;
+    end
+    if (fault_valid) begin
+      fault_sum_mshr <= fault_mshr;
+      fault_sum_base <= fault_base;
+      fault_sum_offset <= ROW_OFFSET_W'(fault_code) * ROW_OFFSET_W'(fault_row_beats) +
+          ROW_OFFSET_W'(fault_beat);
+    end
+    if (fault_sum_valid) begin
+      failed_addr_q[fault_sum_mshr] <= fault_sum_base + BEAT_ADDR_W'(fault_sum_offset);
+    end
   end
 
   // Request pipeline: pick, row select, row offset, row address. A stage moves on
@@ -344,12 +476,18 @@ module pgn_enc_cache_mshr
       .grant_index(issue_mshr)
   );
 
-  // Register the pick
+  // Register the pick. A pick of an orphan being freed is dropped, since the next fill
+  // of the MSHR would otherwise read its row.
+  assign pick_drop   = pick_valid && releasing[pick_mshr];
+  assign select_load = select_can_load && pick_valid;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pick_valid <= 1'b0;
     end else if (pick_can_load) begin
       pick_valid <= issue_valid;
+    end else if (pick_drop) begin
+      pick_valid <= 1'b0;
     end
   end
 
@@ -376,7 +514,7 @@ module pgn_enc_cache_mshr
       select_base  <= plan_q[pick_mshr].row_base[pick_row];
       select_code  <= key_q[pick_mshr].codes[pick_row];
       select_beats <= plan_q[pick_mshr].row_beats;
-      select_tag   <= MEM_TAG_W'({pick_mshr, pick_row});
+      select_tag   <= '{token: token_q[pick_mshr], mshr: pick_mshr, row: pick_row};
     end
   end
 
@@ -413,7 +551,7 @@ module pgn_enc_cache_mshr
     if (out_can_load && stage_valid) begin
       mem_req_addr  <= stage_base + BEAT_ADDR_W'(stage_offset);
       mem_req_beats <= MEM_REQ_BEATS_W'(stage_beats);
-      mem_req_tag   <= stage_tag;
+      mem_req_tag   <= MEM_TAG_W'(stage_tag);
     end
   end
 

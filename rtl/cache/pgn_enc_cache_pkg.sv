@@ -14,6 +14,13 @@ package pgn_enc_cache_pkg;
   localparam int unsigned WAY_W = $clog2(CACHE_WAYS);
   localparam int unsigned ENTRY_W = SET_W + WAY_W;
   localparam int unsigned MSHR_W = $clog2(CACHE_MSHRS);
+
+  // Read tokens. A fill holds one from its allocation to its end, and a freed fill's
+  // token stays taken until every beat it asked for has returned. Reads held by the
+  // memory engine, the request pipeline and the MSHRs take fewer than FILL_TOKENS, so
+  // a token is always free.
+  localparam int unsigned FILL_TOKENS = 2 * MAX_READS;
+  localparam int unsigned TOKEN_W = $clog2(FILL_TOKENS);
   localparam int unsigned ENTRY_WORDS_W = $clog2(CACHE_ENTRY_WORDS + 1);
 
   // Data RAM, one region of CACHE_ENTRY_WORDS words per entry
@@ -39,6 +46,13 @@ package pgn_enc_cache_pkg;
   localparam int unsigned FILL_BEATS_W = $clog2(GROUP_ATTRS * CACHE_ENTRY_WORDS + 1);
   localparam int unsigned WIDTH_W = $clog2(MAX_FEATURES + 1);
   localparam int unsigned ROW_OFFSET_W = CODE_W + ROW_BEATS_W;
+
+  // Memory tag of a row read
+  typedef struct packed {
+    logic [TOKEN_W-1:0]   token;
+    logic [MSHR_W-1:0]    mshr;
+    logic [ROW_SEL_W-1:0] row;
+  } fill_tag_t;
 
   // Queues
   localparam int unsigned HIT_QUEUE_DEPTH = 8;

@@ -17,6 +17,7 @@ module pgn_enc_cache_respond
     input  logic           [       PORTS-1:0]                   error_valid,
     input  logic           [       PORTS-1:0][WAITER_TAG_W-1:0] error_tag,
     input  cache_status_e  [       PORTS-1:0]                   error_status,
+    input  logic           [       PORTS-1:0][ BEAT_ADDR_W-1:0] error_addr,
     output logic           [       PORTS-1:0]                   error_take,
     // Data words
     input  logic                                                word_valid,
@@ -26,6 +27,7 @@ module pgn_enc_cache_respond
     // Ports
     output logic           [       PORTS-1:0]                   rsp_valid,
     output response_meta_t [       PORTS-1:0]                   rsp_meta,
+    output logic           [       PORTS-1:0][ BEAT_ADDR_W-1:0] rsp_addr,
     output logic           [      WORD_W-1:0]                   rsp_data
 );
 
@@ -90,6 +92,13 @@ module pgn_enc_cache_respond
             last: 1'b1,
             overflow: 1'b0
         };
+      end
+    end
+
+    // Failed read's address, meaningful with an error status only
+    always_ff @(posedge clk) begin
+      if (error_take[port]) begin
+        rsp_addr[port] <= error_addr[port];
       end
     end
   end
