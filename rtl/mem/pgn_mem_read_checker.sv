@@ -69,18 +69,19 @@ module pgn_mem_read_checker
   assign ar_fixed = m_axi_araddr[ByteShift-1:0] == '0 && m_axi_arsize == BeatSize &&
       m_axi_arburst == 2'b01;
 
-  // Handshakes hold until accepted
+  // Handshakes hold until accepted. A wait is taken only out of reset, because after a
+  // one-cycle reset the next edge would compare with the values from before the reset.
   a_ar_stable :
   assert property (@(posedge clk) disable iff ($sampled(
       !rst_n
-  )) m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+  )) rst_n && m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
       ar_payload
   ));
 
   a_r_stable :
   assert property (@(posedge clk) disable iff ($sampled(
       !rst_n
-  )) m_axi_rvalid && !m_axi_rready |=> m_axi_rvalid && $stable(
+  )) rst_n && m_axi_rvalid && !m_axi_rready |=> m_axi_rvalid && $stable(
       {m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}
   ));
 

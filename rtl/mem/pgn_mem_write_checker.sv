@@ -78,25 +78,26 @@ module pgn_mem_write_checker
   assign aw_fixed = m_axi_awaddr[ByteShift-1:0] == '0 && m_axi_awsize == BeatSize &&
       m_axi_awburst == 2'b01;
 
-  // Handshakes hold until accepted
+  // Handshakes hold until accepted. A wait is taken only out of reset, because after a
+  // one-cycle reset the next edge would compare with the values from before the reset.
   a_aw_stable :
   assert property (@(posedge clk) disable iff ($sampled(
       !rst_n
-  )) m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+  )) rst_n && m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
       aw_payload
   ));
 
   a_w_stable :
   assert property (@(posedge clk) disable iff ($sampled(
       !rst_n
-  )) m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+  )) rst_n && m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
   ));
 
   a_b_stable :
   assert property (@(posedge clk) disable iff ($sampled(
       !rst_n
-  )) m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable(
+  )) rst_n && m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable(
       {m_axi_bid, m_axi_bresp}
   ));
 
