@@ -31,6 +31,7 @@ module fv_mem_write
   // The top beat address bit marks the one request that the proof follows
   localparam int unsigned MarkBit = BEAT_ADDR_W - 1;
   localparam int unsigned CountWidth = 3;
+  localparam int unsigned BeatWidth = MEM_REQ_BEATS_W - 1;
 
   logic      [     WR_CLIENTS-1:0]                req_ready;
   logic      [    BEAT_ADDR_W-1:0]                req_addr_array [WR_CLIENTS];
@@ -44,6 +45,7 @@ module fv_mem_write
   logic      [      MEM_TAG_W-1:0]                done_tag;
   logic      [         WAVE_W-1:0]                done_wave;
   axi_resp_e                                      done_resp;
+  logic      [      BeatWidth-1:0]                done_beat;
   logic      [       AXI_ID_W-1:0]                awid;
   logic      [     AXI_ADDR_W-1:0]                awaddr;
   logic      [      AXI_LEN_W-1:0]                awlen;
@@ -91,6 +93,7 @@ module fv_mem_write
       .done_tag(done_tag),
       .done_wave(done_wave),
       .done_resp(done_resp),
+      .done_beat(done_beat),
       .m_axi_awid(awid),
       .m_axi_awaddr(awaddr),
       .m_axi_awlen(awlen),
@@ -276,20 +279,24 @@ module fv_mem_write
   end
 
   // Follow the marked request through its bursts and responses
-  logic                       marked_burst;
-  logic [    ClientWidth-1:0] marked_client;
-  logic [      MEM_TAG_W-1:0] marked_tag;
-  logic [         WAVE_W-1:0] marked_wave;
-  logic [    BEAT_ADDR_W-1:0] marked_addr;
-  logic [MEM_REQ_BEATS_W-1:0] marked_beats;
-  logic [MEM_REQ_BEATS_W-1:0] marked_issued;
-  logic [            Ids-1:0] marked_open;
-  logic [                1:0] marked_worst;
-  logic [                1:0] marked_seen;
-  logic                       marked_done;
+  logic                                      marked_burst;
+  logic [    ClientWidth-1:0]                marked_client;
+  logic [      MEM_TAG_W-1:0]                marked_tag;
+  logic [         WAVE_W-1:0]                marked_wave;
+  logic [    BEAT_ADDR_W-1:0]                marked_addr;
+  logic [MEM_REQ_BEATS_W-1:0]                marked_beats;
+  logic [MEM_REQ_BEATS_W-1:0]                marked_issued;
+  logic [            Ids-1:0]                marked_open;
+  // First error response to return, the first beat of its burst, and the first beat of
+  // each marked burst within the request
+  logic [                1:0]                marked_error;
+  logic [      BeatWidth-1:0]                marked_error_beat;
+  logic [            Ids-1:0][BeatWidth-1:0] marked_beat_of;
+  logic [                1:0]                marked_seen;
+  logic                                      marked_done;
   // The marked request's response taken in the last cycle
-  logic                       marked_answer;
-  logic [     CountWidth-1:0] quiet;
+  logic                                      marked_answer;
+  logic [     CountWidth-1:0]                quiet;
 
   assign marked_burst = aw_take && awaddr[ByteShift+MarkBit];
   assign marked_done  = marked && done_valid[marked_client] && (done_tag == marked_tag);
@@ -301,30 +308,33 @@ module fv_mem_write
     end else begin
       for (int unsigned client = 0; client < WR_CLIENTS; client++) begin
         if (mark_request[client] && req_ready[client]) begin
-          marked        <= 1'b1;
-          marked_client <= ClientWidth'(client);
-          marked_tag    <= next_tag[client];
-          marked_wave   <= req_wave[client];
-          marked_addr   <= req_addr[client];
-          marked_beats  <= req_beats[client];
-          marked_issued <= '0;
-          marked_open   <= '0;
-          marked_worst  <= '0;
-          marked_seen   <= '0;
-          marked_answer <= 1'b0;
+          marked            <= 1'b1;
+          marked_client     <= ClientWidth'(client);
+          marked_tag        <= next_tag[client];
+          marked_wave       <= req_wave[client];
+          marked_addr       <= req_addr[client];
+          marked_beats      <= req_beats[client];
+          marked_issued     <= '0;
+          marked_open       <= '0;
+          marked_error      <= RESP_OKAY;
+          marked_error_beat <= '0;
+          marked_seen       <= '0;
+          marked_answer     <= 1'b0;
         end
       end
       if (marked) begin
         marked_answer <= b_take && marked_open[bid];
         if (b_take && marked_open[bid]) begin
           marked_open[bid] <= 1'b0;
-          if (bresp > marked_worst) begin
-            marked_worst <= bresp;
+          if (bresp[1] && !marked_error[1]) begin
+            marked_error      <= bresp;
+            marked_error_beat <= marked_beat_of[bid];
           end
         end
         if (marked_burst) begin
-          marked_open[awid] <= 1'b1;
-          marked_issued     <= marked_issued + MEM_REQ_BEATS_W'(awlen) + 1'b1;
+          marked_open[awid]    <= 1'b1;
+          marked_beat_of[awid] <= BeatWidth'(marked_issued);
+          marked_issued        <= marked_issued + MEM_REQ_BEATS_W'(awlen) + 1'b1;
         end
         if (marked_done && (marked_seen != 2'd3)) begin
           marked_seen <= marked_seen + 1'b1;
@@ -386,7 +396,9 @@ module fv_mem_write
     logic [            Ids-1:0][      WAVE_W-1:0] record_wave;
     logic [            Ids-1:0][PendingWidth-1:0] record_pending;
     logic [            Ids-1:0]                   record_open;
-    logic [            Ids-1:0][             1:0] record_worst;
+    logic [            Ids-1:0][             1:0] record_error;
+    logic [            Ids-1:0][   BeatWidth-1:0] record_beat;
+    logic [            Ids-1:0][   BeatWidth-1:0] burst_beat;
     logic [            Ids-1:0]                   in_skid;
     logic [            Ids-1:0]                   in_use;
     logic [            Ids-1:0]                   live;
@@ -400,7 +412,8 @@ module fv_mem_write
     logic [     WR_CLIENTS-1:0]                   held_marked;
     logic                                         split_marked;
     logic                                         done_now;
-    logic [                1:0]                   worst_seen;
+    logic [                1:0]                   error_seen;
+    logic [      BeatWidth-1:0]                   beat_seen;
 
     assign id_free = u_dut.u_ids.free;
     assign id_first = u_dut.burst_first;
@@ -421,7 +434,9 @@ module fv_mem_write
       assign record_tag[id] = u_dut.record_tag[id];
       assign record_wave[id] = u_dut.record_wave[id];
       assign record_pending[id] = u_dut.record_pending[id];
-      assign record_worst[id] = u_dut.record_worst[id];
+      assign record_error[id] = u_dut.record_error[id];
+      assign record_beat[id] = u_dut.record_beat[id];
+      assign burst_beat[id] = u_dut.burst_beat[id];
       assign in_skid[id] = (u_dut.u_aw.out_valid && (out_id == AXI_ID_W'(id))) ||
           (u_dut.u_aw.skid_valid && (skid_id == AXI_ID_W'(id)));
       assign in_use[id] = in_skid[id] || active[id] ||
@@ -500,21 +515,52 @@ module fv_mem_write
       end
     end
 
-    // Worst response of the marked request's bursts that have passed the response stages
+    // First error response of the marked request's bursts in the response stages, oldest
+    // first: the record, the second stage, then the first
     always_comb begin
-      worst_seen = '0;
+      error_seen = RESP_OKAY;
+      beat_seen  = '0;
       for (int unsigned id = 0; id < Ids; id++) begin
-        if (marked_record[id] && (record_worst[id] > worst_seen)) begin
-          worst_seen = record_worst[id];
+        if (marked_record[id] && record_error[id][1]) begin
+          error_seen = record_error[id];
+          beat_seen  = record_beat[id];
         end
       end
-      if (marked_answer && (u_dut.b_resp_q > worst_seen)) begin
-        worst_seen = u_dut.b_resp_q;
+      if (!error_seen[1] && u_dut.b2_valid && marked_record[u_dut.b2_record] &&
+          u_dut.b2_resp[1]) begin
+        error_seen = u_dut.b2_resp;
+        beat_seen  = u_dut.b2_beat;
       end
-      if (u_dut.b2_valid && marked_record[u_dut.b2_record] && (u_dut.b2_resp > worst_seen)) begin
-        worst_seen = u_dut.b2_resp;
+      if (!error_seen[1] && marked_answer && u_dut.b_resp_q[1]) begin
+        error_seen = u_dut.b_resp_q;
+        beat_seen  = burst_beat[u_dut.b_id_q];
       end
     end
+
+    // Each marked burst knows its first beat within the request
+    logic beats_known;
+
+    always_comb begin
+      beats_known = (!split_marked ||
+                     (u_dut.split_beat == BeatWidth'(marked_issued + skid_beats))) &&
+          (!out_marked || (burst_beat[out_id] ==
+                           BeatWidth'(aw_out_entry[LenWidth+:BEAT_ADDR_W] - marked_addr))) &&
+          (!skid_marked || (burst_beat[skid_id] ==
+                            BeatWidth'(aw_skid_entry[LenWidth+:BEAT_ADDR_W] - marked_addr))) &&
+          (!marked_answer || (burst_beat[u_dut.b_id_q] == marked_beat_of[u_dut.b_id_q]));
+      for (int unsigned id = 0; id < Ids; id++) begin
+        if (marked_open[id] && (burst_beat[id] != marked_beat_of[id])) begin
+          beats_known = 1'b0;
+        end
+        if (marked_record[id] && (record_error[id] == RESP_EXOKAY)) begin
+          beats_known = 1'b0;
+        end
+      end
+    end
+
+    l_marked_beats :
+    assert property (@(posedge clk) !started || !rst_n || !marked || (marked_seen != '0) ||
+                     beats_known);
 
     // The subordinate model's data queue holds exactly the open bursts still awaiting
     // data, each once
@@ -707,16 +753,18 @@ module fv_mem_write
     assert property (@(posedge clk) !started || !rst_n || !marked || !marked_answer ||
                      (u_dut.b_valid_q && (marked_seen == '0)));
 
-    // The worst response so far, and the completion under way
-    l_marked_worst :
+    // The first error so far, and the completion under way
+    l_marked_error :
     assert property (@(posedge clk) !started || !rst_n || !marked || (marked_seen != '0) ||
-                     done_now || (marked_worst == worst_seen));
+                     done_now || ((marked_error == error_seen) &&
+                                  (!marked_error[1] || (marked_error_beat == beat_seen))));
 
     l_marked_done_now :
     assert property (@(posedge clk) !started || !rst_n || !marked || (marked_seen != '0) ||
                      !done_now ||
                      ((u_dut.done_wave == marked_wave) &&
-                      (u_dut.done_resp == axi_resp_e'(marked_worst)) &&
+                      (u_dut.done_resp == axi_resp_e'(marked_error)) &&
+                      (u_dut.done_beat == (marked_error[1] ? marked_error_beat : '0)) &&
                       (marked_issued == marked_beats) && (marked_open == '0) &&
                       !held_marked[marked_client] && !split_marked && (marked_record == '0) &&
                       !out_marked && !skid_marked && !marked_answer));
@@ -755,11 +803,12 @@ module fv_mem_write
                       (marked_issued + MEM_REQ_BEATS_W'(awlen) < marked_beats)));
 
     // The completion comes after every marked burst is answered, and it carries the
-    // request's wave and the worst response of its bursts
+    // request's wave and the first error response to return with its burst's first beat
     a_done_matches :
     assert property (@(posedge clk) !started || !rst_n || !marked_done ||
                      ((done_wave == marked_wave) && (marked_issued == marked_beats) &&
-                      (marked_open == '0) && (done_resp == axi_resp_e'(marked_worst))));
+                      (marked_open == '0) && (done_resp == axi_resp_e'(marked_error)) &&
+                      (done_beat == (marked_error[1] ? marked_error_beat : '0))));
 
     // Completed no more than once, and exactly once when everything has drained
     a_done_once :

@@ -88,6 +88,7 @@ module pgn_mem_engine
   logic      [      MEM_TAG_W-1:0] wr_done_tag;
   logic      [         WAVE_W-1:0] wr_done_wave;
   axi_resp_e                       wr_done_resp;
+  logic      [MEM_REQ_BEATS_W-2:0] wr_done_beat;
 
   // Connect the read ports
   for (genvar client = 0; client < RdClients; client++) begin : g_rd
@@ -123,7 +124,7 @@ module pgn_mem_engine
     assign wr[client].done_tag   = wr_done_tag;
     assign wr[client].done_wave  = wr_done_wave;
     assign wr[client].done_resp  = wr_done_resp;
-    assign wr[client].done_beat  = '0;
+    assign wr[client].done_beat  = wr_done_beat;
   end
 
   pgn_mem_read #(
@@ -182,6 +183,7 @@ module pgn_mem_engine
       .done_tag(wr_done_tag),
       .done_wave(wr_done_wave),
       .done_resp(wr_done_resp),
+      .done_beat(wr_done_beat),
       .m_axi_awid(m_axi_awid),
       .m_axi_awaddr(m_axi_awaddr),
       .m_axi_awlen(m_axi_awlen),

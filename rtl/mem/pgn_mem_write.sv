@@ -4,7 +4,8 @@ module pgn_mem_write
   import pgn_pkg::*;
 #(
     parameter  int unsigned CLIENTS     = WR_CLIENTS,
-    localparam int unsigned ClientWidth = $clog2(CLIENTS)
+    localparam int unsigned ClientWidth = $clog2(CLIENTS),
+    localparam int unsigned BeatWidth   = MEM_REQ_BEATS_W - 1
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
@@ -29,6 +30,7 @@ module pgn_mem_write
     output logic      [      MEM_TAG_W-1:0] done_tag,
     output logic      [         WAVE_W-1:0] done_wave,
     output axi_resp_e                       done_resp,
+    output logic      [      BeatWidth-1:0] done_beat,
     // AXI write address
     output logic      [       AXI_ID_W-1:0] m_axi_awid,
     output logic      [     AXI_ADDR_W-1:0] m_axi_awaddr,
@@ -92,6 +94,7 @@ module pgn_mem_write
   logic      [        CLIENTS-1:0] split_select;
   logic      [    BEAT_ADDR_W-1:0] split_addr;
   logic      [MEM_REQ_BEATS_W-1:0] split_remaining;
+  logic      [      BeatWidth-1:0] split_beat;
   logic      [      MEM_TAG_W-1:0] split_tag;
   logic      [         WAVE_W-1:0] split_wave;
   logic                            split_first;
@@ -134,12 +137,14 @@ module pgn_mem_write
   // Burst and request records, both indexed by ID
   logic      [        IdWidth-1:0] burst_owner     [WriteIds];
   logic      [       WriteIds-1:0] burst_first;
+  logic      [      BeatWidth-1:0] burst_beat      [WriteIds];
   logic      [    ClientWidth-1:0] record_client   [WriteIds];
   logic      [      MEM_TAG_W-1:0] record_tag      [WriteIds];
   logic      [         WAVE_W-1:0] record_wave     [WriteIds];
   logic      [   PendingWidth-1:0] record_pending  [WriteIds];
   logic      [       WriteIds-1:0] record_open;
-  axi_resp_e                       record_worst    [WriteIds];
+  axi_resp_e                       record_error    [WriteIds];
+  logic      [      BeatWidth-1:0] record_beat     [WriteIds];
 
   // Response pipeline
   logic                            bready_q;
@@ -150,7 +155,11 @@ module pgn_mem_write
   logic                            b2_valid;
   logic      [        IdWidth-1:0] b2_record;
   axi_resp_e                       b2_resp;
-  axi_resp_e                       b2_worst;
+  logic      [      BeatWidth-1:0] b2_beat;
+  logic                            b2_error;
+  logic                            b2_first_error;
+  axi_resp_e                       b2_done_resp;
+  logic      [      BeatWidth-1:0] b2_done_beat;
   logic                            request_done;
 
   // Hold each client request until the splitter takes it
@@ -250,6 +259,7 @@ module pgn_mem_write
       split_select    <= grant;
       split_addr      <= grant_addr;
       split_remaining <= grant_beats;
+      split_beat      <= '0;
       split_tag       <= grant_tag;
       split_wave      <= grant_wave;
       split_first     <= 1'b1;
@@ -257,6 +267,7 @@ module pgn_mem_write
     end else if (issue) begin
       split_addr      <= split_addr + BEAT_ADDR_W'(burst_beats);
       split_remaining <= next_remaining;
+      split_beat      <= split_beat + BeatWidth'(burst_beats);
       burst_beats     <= next_beats;
       split_first     <= 1'b0;
       split_record    <= burst_record;
@@ -371,10 +382,12 @@ module pgn_mem_write
     end
   end
 
-  // Point each burst at its request record, which lives at the ID of the request's first burst
+  // Point each burst at its request record, which lives at the ID of the request's first
+  // burst, and keep the burst's first beat within the request
   always_ff @(posedge clk) begin
     if (issue) begin
       burst_owner[free_id] <= burst_record;
+      burst_beat[free_id]  <= split_beat;
     end
   end
 
@@ -394,7 +407,8 @@ module pgn_mem_write
     end
   end
 
-  // Count the bursts of each request and keep its worst response
+  // Count the bursts of each request and keep the first error response to return, with
+  // its burst's first beat
   for (genvar id = 0; id < WriteIds; id++) begin : g_record
     logic opened;
     logic added;
@@ -421,9 +435,10 @@ module pgn_mem_write
 
     always_ff @(posedge clk) begin
       if (opened) begin
-        record_worst[id] <= RESP_OKAY;
-      end else if (answered && (b2_resp > record_worst[id])) begin
-        record_worst[id] <= b2_resp;
+        record_error[id] <= RESP_OKAY;
+      end else if (answered && b2_first_error) begin
+        record_error[id] <= b2_resp;
+        record_beat[id]  <= b2_beat;
       end
     end
   end
@@ -455,12 +470,27 @@ module pgn_mem_write
     b_resp_q  <= axi_resp_e'(m_axi_bresp);
     b2_record <= burst_owner[b_id_q];
     b2_resp   <= b_resp_q;
+    b2_beat   <= burst_beat[b_id_q];
   end
 
   // Finish the request on the response of its last outstanding burst
   assign request_done = b2_valid && !record_open[b2_record] &&
       (record_pending[b2_record] == PendingWidth'(1));
-  assign b2_worst = (b2_resp > record_worst[b2_record]) ? b2_resp : record_worst[b2_record];
+
+  // Report the first error to return, else OKAY
+  assign b2_error = (b2_resp == RESP_SLVERR) || (b2_resp == RESP_DECERR);
+  assign b2_first_error = b2_error && (record_error[b2_record] == RESP_OKAY);
+
+  always_comb begin
+    b2_done_resp = record_error[b2_record];
+    b2_done_beat = record_beat[b2_record];
+    if (b2_first_error) begin
+      b2_done_resp = b2_resp;
+      b2_done_beat = b2_beat;
+    end else if (record_error[b2_record] == RESP_OKAY) begin
+      b2_done_beat = '0;
+    end
+  end
 
   // Release a burst's ID on its response, and a request's first ID when the request is done
   always_comb begin
@@ -489,7 +519,8 @@ module pgn_mem_write
   always_ff @(posedge clk) begin
     done_tag  <= record_tag[b2_record];
     done_wave <= record_wave[b2_record];
-    done_resp <= b2_worst;
+    done_resp <= b2_done_resp;
+    done_beat <= b2_done_beat;
   end
 
 endmodule

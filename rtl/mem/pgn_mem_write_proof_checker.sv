@@ -20,6 +20,7 @@ module pgn_mem_write_proof_checker
     input logic [      MEM_TAG_W-1:0] done_tag,
     input logic [         WAVE_W-1:0] done_wave,
     input logic [                1:0] done_resp,
+    input logic [MEM_REQ_BEATS_W-2:0] done_beat,
     input logic [       AXI_ID_W-1:0] m_axi_awid,
     input logic [      AXI_LEN_W-1:0] m_axi_awlen,
     input logic                       m_axi_awvalid,
@@ -35,12 +36,14 @@ module pgn_mem_write_proof_checker
   typedef logic [WAVE_W+MEM_TAG_W-1:0] tag_t;
 
   // Open requests of each client by wave and tag, because a client may use one tag in
-  // two waves: beats not yet in a burst, bursts awaiting their response, worst
-  // response, and cycles since the last response
+  // two waves: size, beats not yet in a burst, bursts awaiting their response, the first
+  // error response with its burst's first beat, and cycles since the last response
   int unsigned                open_wave     [ CLIENTS] [tag_t];
+  int unsigned                open_beats    [ CLIENTS] [tag_t];
   int unsigned                open_left     [ CLIENTS] [tag_t];
   int unsigned                open_bursts   [ CLIENTS] [tag_t];
-  int unsigned                open_worst    [ CLIENTS] [tag_t];
+  int unsigned                open_error    [ CLIENTS] [tag_t];
+  int unsigned                open_beat     [ CLIENTS] [tag_t];
   int unsigned                open_waited   [ CLIENTS] [tag_t];
   // Tags of each client whose beats are not all in bursts, in request order
   tag_t                       filling       [ CLIENTS] [    $];
@@ -52,6 +55,7 @@ module pgn_mem_write_proof_checker
   logic        [WriteIds-1:0] burst_live;
   int unsigned                burst_client  [WriteIds];
   tag_t                       burst_tag     [WriteIds];
+  int unsigned                burst_beat    [WriteIds];
   logic                       pairing_error;
   logic                       late;
   logic        [ CLIENTS-1:0] done_expected;
@@ -68,7 +72,8 @@ module pgn_mem_write_proof_checker
     for (int index = 0; index < CLIENTS; index++) begin
       done_expected[index] = open_wave[index].exists(done_key) &&
           (open_left[index][done_key] == 0) && (open_bursts[index][done_key] == 0) &&
-          (open_worst[index][done_key] == int'(done_resp));
+          (open_error[index][done_key] == int'(done_resp)) &&
+          (open_beat[index][done_key] == int'(done_beat));
     end
   end
 
@@ -79,9 +84,11 @@ module pgn_mem_write_proof_checker
     if (!rst_n) begin
       for (int index = 0; index < CLIENTS; index++) begin
         open_wave[index].delete();
+        open_beats[index].delete();
         open_left[index].delete();
         open_bursts[index].delete();
-        open_worst[index].delete();
+        open_error[index].delete();
+        open_beat[index].delete();
         open_waited[index].delete();
         filling[index].delete();
       end
@@ -96,9 +103,11 @@ module pgn_mem_write_proof_checker
       for (int index = 0; index < CLIENTS; index++) begin
         if (done_valid[index] && open_wave[index].exists(done_key)) begin
           open_wave[index].delete(done_key);
+          open_beats[index].delete(done_key);
           open_left[index].delete(done_key);
           open_bursts[index].delete(done_key);
-          open_worst[index].delete(done_key);
+          open_error[index].delete(done_key);
+          open_beat[index].delete(done_key);
           open_waited[index].delete(done_key);
         end
       end
@@ -127,9 +136,11 @@ module pgn_mem_write_proof_checker
             pairing_error = 1'b1;
           end
           open_wave[index][request_key]   = int'(req_wave[index]);
+          open_beats[index][request_key]  = int'(req_beats[index]);
           open_left[index][request_key]   = int'(req_beats[index]);
           open_bursts[index][request_key] = 0;
-          open_worst[index][request_key]  = int'(RESP_OKAY);
+          open_error[index][request_key]  = int'(RESP_OKAY);
+          open_beat[index][request_key]   = 0;
           open_waited[index][request_key] = 0;
           filling[index].push_back(request_key);
         end
@@ -145,8 +156,9 @@ module pgn_mem_write_proof_checker
           client = burst_client[m_axi_bid];
           owner  = burst_tag[m_axi_bid];
           open_bursts[client][owner]--;
-          if (int'(m_axi_bresp) > open_worst[client][owner]) begin
-            open_worst[client][owner] = int'(m_axi_bresp);
+          if (m_axi_bresp[1] && (open_error[client][owner] == int'(RESP_OKAY))) begin
+            open_error[client][owner] = int'(m_axi_bresp);
+            open_beat[client][owner]  = burst_beat[m_axi_bid];
           end
         end
         burst_live[m_axi_bid] = 1'b0;
@@ -178,6 +190,7 @@ module pgn_mem_write_proof_checker
           pairing_error = 1'b1;
         end else begin
           owner = filling[client][0];
+          burst_beat[aw_ids[0]] = open_beats[client][owner] - open_left[client][owner];
           if (open_left[client][owner] < length) begin
             pairing_error = 1'b1;
             open_left[client][owner] = 0;
@@ -204,7 +217,8 @@ module pgn_mem_write_proof_checker
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) !pairing_error);
 
   // A completion names an open request of its client with its wave, after every burst
-  // of the request has its response, and with the worst response of those bursts
+  // of the request has its response, and with the first error response to return and
+  // the first beat of its burst
   for (genvar index = 0; index < CLIENTS; index++) begin : g_client
     a_done_expected :
     assert property (@(posedge clk) disable iff ($sampled(
@@ -234,6 +248,7 @@ bind pgn_mem_write pgn_mem_write_proof_checker #(
     .done_tag(done_tag),
     .done_wave(done_wave),
     .done_resp(done_resp),
+    .done_beat(done_beat),
     .m_axi_awid(m_axi_awid),
     .m_axi_awlen(m_axi_awlen),
     .m_axi_awvalid(m_axi_awvalid),

@@ -51,6 +51,7 @@ module tb_cmd_proc_write_port
       wr.done_tag   <= '0;
       wr.done_wave  <= '0;
       wr.done_resp  <= RESP_OKAY;
+      wr.done_beat  <= '0;
       requests.delete();
       responses.delete();
       cycle = 0;

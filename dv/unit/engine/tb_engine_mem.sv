@@ -70,6 +70,7 @@ module tb_engine_mem
     wr.done_tag = '0;
     wr.done_wave = '0;
     wr.done_resp = RESP_OKAY;
+    wr.done_beat = '0;
   end
 
   always @(posedge clk) begin

@@ -418,6 +418,37 @@ module tb_mem_engine;
     end
   endtask
 
+  // Write the mixed page in one request of 64 beats, with the memory answering the bursts
+  // of one code late, and check the completion against the burst answered first
+  task automatic check_first_write_error(axi_resp_e late, axi_resp_e expected_resp,
+                                         int unsigned expected_beat);
+    int unsigned waited = 0;
+    mixed_late_resp = late;
+    directed_write_client = WR_CLIENT_ENGINE0;
+    directed_write_addr = write_region(WR_CLIENT_ENGINE0) + beat_addr_t'(MIXED_PAGE) * PAGE_BEATS;
+    directed_write_done = 1'b0;
+    directed_write_armed = 1'b1;
+    while (!directed_write_done && waited < DrainLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    $display("tb_mem_engine: mixed page with %s late, completion %s at beat %0d", late.name(),
+             directed_done_resp.name(), directed_done_beat);
+    if (!directed_write_done) begin
+      report_error("mixed page write never completed");
+    end else if (directed_done_resp != expected_resp || directed_done_beat != expected_beat) begin
+      report_error($sformatf(
+                   "mixed page write: %s at beat %0d, expected %s at beat %0d",
+                   directed_done_resp.name(),
+                   directed_done_beat,
+                   expected_resp.name(),
+                   expected_beat
+                   ));
+    end
+    mixed_late_resp = RESP_OKAY;
+    drain("mixed page");
+  endtask
+
   task automatic apply_reset(int unsigned cycles);
     @(negedge clk);
     rst_n_next = 1'b0;
@@ -430,6 +461,8 @@ module tb_mem_engine;
     real unused_rate;
     real single_read_rate;
     real unaligned_read_rate;
+    real offset_read_rate;
+    real wbuf_offset_read_rate;
     longint unsigned reads_before_loss;
     real all_read_rate;
     real wbuf_read_rate;
@@ -477,6 +510,15 @@ module tb_mem_engine;
     check_memory("ID exhaustion");
     latency_short_percent = 0;
 
+    // The first write error to return names the completion's code and burst, whatever
+    // the order the bursts were issued in
+    $display("tb_mem_engine: first write error of a request, answered out of order");
+    set_memory(1'b1, 40, 0);
+    client_gap_percent = 0;
+    data_gap_percent   = 0;
+    check_first_write_error(RESP_DECERR, RESP_SLVERR, 48);
+    check_first_write_error(RESP_SLVERR, RESP_DECERR, 32);
+
     // One read client streaming
     $display("tb_mem_engine: read throughput at latency 200");
     set_memory(1'b1, 200, 0);
@@ -496,6 +538,14 @@ module tb_mem_engine;
     measure("one read client unaligned", 1000, 4000, unaligned_read_rate, unused_rate);
     require_rate("one read client unaligned", unaligned_read_rate);
     drain("one read client unaligned");
+
+    // The same, 15 beats into a page (a base ending in 0x3c0 within its 4 KiB page)
+    read_enable[RD_CLIENT_ENGINE0] = 1'b1;
+    read_stream[RD_CLIENT_ENGINE0] = 1'b1;
+    stream_skew = 15;
+    measure("one read client at page offset 0x3c0", 1000, 4000, offset_read_rate, unused_rate);
+    require_rate("one read client at page offset 0x3c0", offset_read_rate);
+    drain("one read client at page offset 0x3c0");
     stream_skew = 0;
 
     // Every read client streaming
@@ -513,6 +563,15 @@ module tb_mem_engine;
     read_stream[RD_CLIENT_WBUF] = 1'b1;
     measure("weight buffer alone", 1000, 3000, wbuf_read_rate, unused_rate);
     drain("weight buffer alone");
+
+    // The weight buffer alone at page offset 0x3c0, for the report
+    read_enable[RD_CLIENT_WBUF] = 1'b1;
+    read_stream[RD_CLIENT_WBUF] = 1'b1;
+    stream_skew = 15;
+    measure("weight buffer alone at page offset 0x3c0", 1000, 3000, wbuf_offset_read_rate,
+            unused_rate);
+    drain("weight buffer alone at page offset 0x3c0");
+    stream_skew = 0;
 
     // One write client streaming
     $display("tb_mem_engine: write throughput at latency 200");
@@ -654,8 +713,12 @@ module tb_mem_engine;
              writes_lost_to_reset);
     $display("tb_mem_engine: throughput one read client %0.3f, unaligned %0.3f", single_read_rate,
              unaligned_read_rate);
+    $display("tb_mem_engine: throughput one read client at page offset 0x3c0 %0.3f",
+             offset_read_rate);
     $display("tb_mem_engine: throughput every read client %0.3f, weight buffer alone %0.3f",
              all_read_rate, wbuf_read_rate);
+    $display("tb_mem_engine: throughput weight buffer alone at page offset 0x3c0 %0.3f",
+             wbuf_offset_read_rate);
     $display("tb_mem_engine: throughput one write client %0.3f, every write client %0.3f",
              single_write_rate, all_write_rate);
     $display("tb_mem_engine: throughput with every client streaming, %0.3f read and %0.3f write",

@@ -65,6 +65,7 @@ module tb_mem_engine_axi_memory
   } write_beat_t;
 
   typedef struct {
+    beat_addr_t      addr;
     axi_resp_e       resp;
     longint unsigned due;
   } write_response_t;
@@ -175,8 +176,15 @@ module tb_mem_engine_axi_memory
       write_index++;
       if (write_index == write_addresses[0].beats) begin
         write_response_t response;
+        response.addr = write_addresses[0].addr;
         response.resp = write_worst;
         response.due  = cycle + draw_latency();
+
+        // Answer one code of the mixed page late when asked to
+        if (mixed_late_resp != RESP_OKAY && write_worst == mixed_late_resp &&
+            response.addr[REGION_SHIFT-1:6] == MIXED_PAGE) begin
+          response.due += 300;
+        end
         write_responses[write_addresses[0].id].push_back(response);
         void'(write_addresses.pop_front());
         write_index = 0;
@@ -195,6 +203,8 @@ module tb_mem_engine_axi_memory
       write_beats.delete();
       write_index = 0;
       write_worst = RESP_OKAY;
+      write_error_order.delete();
+      write_error_resp.delete();
       read_current = -1;
       b_current = -1;
       arready <= 1'b0;
@@ -265,7 +275,13 @@ module tb_mem_engine_axi_memory
 
       // Write response, with gaps only because the engine holds BREADY high
       if (bvalid && bready) begin
-        void'(write_responses[b_current].pop_front());
+        write_response_t answered;
+        answered = write_responses[b_current].pop_front();
+        if (answered.resp inside {RESP_SLVERR, RESP_DECERR}) begin
+          write_error_order[answered.addr] = write_errors_returned;
+          write_error_resp[answered.addr]  = answered.resp;
+          write_errors_returned++;
+        end
         bvalid <= 1'b0;
       end
       if (!bvalid || bready) begin

@@ -19,6 +19,8 @@ package tb_mem_engine_pkg;
   localparam logic [7:0] SLVERR_PART_PAGE = 8'h46;
   localparam logic [7:0] DECERR_PAGE = 8'h9A;
   localparam logic [7:0] DECERR_PART_PAGE = 8'h9B;
+  // Beats 32 to 47 of this page answer DECERR and beats 48 to 63 SLVERR
+  localparam logic [7:0] MIXED_PAGE = 8'h70;
 
   // Small deterministic generator, so both simulators draw the same traffic
   class tb_rng;
@@ -92,6 +94,21 @@ package tb_mem_engine_pkg;
   int unsigned read_outstanding_max = 6;
   int unsigned write_outstanding_max = 4;
 
+  // Write bursts answered with an error, by first beat address, in the order their
+  // responses returned
+  longint unsigned write_errors_returned = 0;
+  longint unsigned write_error_order[beat_addr_t];
+  axi_resp_e write_error_resp[beat_addr_t];
+
+  // A write of the mixed page whose bursts of one code the memory answers late
+  axi_resp_e mixed_late_resp = RESP_OKAY;
+  bit directed_write_armed = 1'b0;
+  int unsigned directed_write_client = 0;
+  beat_addr_t directed_write_addr = '0;
+  bit directed_write_done = 1'b0;
+  axi_resp_e directed_done_resp = RESP_OKAY;
+  int unsigned directed_done_beat = 0;
+
   // Counts kept by the clients
   int unsigned read_pending[RD_CLIENTS];
   int unsigned write_pending[WR_CLIENTS];
@@ -164,6 +181,9 @@ package tb_mem_engine_pkg;
     end
     if (page == SLVERR_PAGE || (page == SLVERR_PART_PAGE && offset[5:4] == 2'd1)) begin
       return RESP_SLVERR;
+    end
+    if (page == MIXED_PAGE && offset[5]) begin
+      return offset[4] ? RESP_SLVERR : RESP_DECERR;
     end
     return RESP_OKAY;
   endfunction

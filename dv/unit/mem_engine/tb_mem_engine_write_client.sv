@@ -21,6 +21,7 @@ module tb_mem_engine_write_client
     logic [1:0]      wave;
     int              slot;
     axi_resp_e       expected;
+    bit              directed;
     longint unsigned start;
   } request_t;
 
@@ -97,10 +98,16 @@ module tb_mem_engine_write_client
     return -1;
   endfunction
 
-  // Offer a new request on the port
+  // Offer a new request on the port, the directed one first when it is armed
   task automatic offer();
     int slot = -1;
-    if (write_stream[client]) begin
+    offered.directed = 1'b0;
+    if (directed_write_armed && client == directed_write_client) begin
+      directed_write_armed = 1'b0;
+      offered.directed = 1'b1;
+      offered.beats = MEM_MAX_REQ_BEATS;
+      offered.addr = directed_write_addr;
+    end else if (write_stream[client]) begin
       offered.beats = MEM_MAX_REQ_BEATS;
       offered.addr  = write_region(client) + beat_addr_t'(stream_offset);
       stream_offset = (stream_offset + MEM_MAX_REQ_BEATS) % StreamWindow;
@@ -138,6 +145,9 @@ module tb_mem_engine_write_client
   task automatic take_done();
     int unsigned tag = int'(port.done_tag);
     request_t    request;
+    longint unsigned first_order;
+    axi_resp_e   first_resp;
+    int unsigned first_beat;
     if (!pending.exists(tag)) begin
       report_error($sformatf("write client %0d: done for unknown tag %0d", client, tag));
       return;
@@ -158,14 +168,47 @@ module tb_mem_engine_write_client
                    request.wave
                    ));
     end
-    if (port.done_resp !== request.expected) begin
+    // The completion names the burst whose error response returned first
+    first_order = '1;
+    first_resp  = RESP_OKAY;
+    first_beat  = 0;
+    for (int unsigned beat = 0; beat < request.beats; beat++) begin
+      beat_addr_t addr = request.addr + beat_addr_t'(beat);
+      if (write_error_order.exists(addr)) begin
+        if (write_error_order[addr] < first_order) begin
+          first_order = write_error_order[addr];
+          first_resp  = write_error_resp[addr];
+          first_beat  = beat;
+        end
+        write_error_order.delete(addr);
+        write_error_resp.delete(addr);
+      end
+    end
+    if ((first_resp == RESP_OKAY) != (request.expected == RESP_OKAY)) begin
       report_error($sformatf(
-                   "write client %0d tag %0d: resp %0d, expected %0d",
+                   "write client %0d tag %0d: worst beat %0d, first burst error %0d",
+                   client,
+                   tag,
+                   request.expected,
+                   first_resp
+                   ));
+    end
+    if (port.done_resp !== first_resp ||
+        (first_resp != RESP_OKAY && port.done_beat !== (MEM_REQ_BEATS_W - 1)'(first_beat))) begin
+      report_error($sformatf(
+                   "write client %0d tag %0d: resp %0d beat %0d, expected %0d beat %0d",
                    client,
                    tag,
                    port.done_resp,
-                   request.expected
+                   port.done_beat,
+                   first_resp,
+                   first_beat
                    ));
+    end
+    if (request.directed) begin
+      directed_write_done = 1'b1;
+      directed_done_resp  = port.done_resp;
+      directed_done_beat  = int'(port.done_beat);
     end
     if (request.expected != RESP_OKAY) begin
       write_error_requests++;
@@ -269,9 +312,10 @@ module tb_mem_engine_write_client
       release_probe = 1'b0;
 
       if (!offering) begin
-        if (write_enable[client] && pending.size() < write_outstanding_max && !rng.chance(
+        if ((directed_write_armed && client == directed_write_client) ||
+            (write_enable[client] && pending.size() < write_outstanding_max && !rng.chance(
                 client_gap_percent
-            )) begin
+            ))) begin
           offer();
         end else begin
           port.req_valid <= 1'b0;
