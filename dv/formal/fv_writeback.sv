@@ -25,6 +25,7 @@ module fv_writeback
     input logic [      MEM_TAG_W-1:0]                   done_tag,
     input logic [         WAVE_W-1:0]                   done_wave,
     input logic [                1:0]                   done_resp,
+    input logic [MEM_REQ_BEATS_W-2:0]                   done_beat,
     input logic                                         fbuf_req_ready,
     input logic                                         fbuf_rsp_valid,
     input logic                                         gvec_req_ready,
@@ -60,6 +61,7 @@ module fv_writeback
   assign wr.done_tag       = done_tag;
   assign wr.done_wave      = done_wave;
   assign wr.done_resp      = axi_resp_e'(done_resp);
+  assign wr.done_beat      = done_beat;
 
   pgn_writeback u_dut (
       .clk(clk),

@@ -125,6 +125,7 @@ module pgn_writeback
   logic           [      LifeWidth-1:0]                                            done_life;
   logic                                                                            done_graph;
   logic           [    OffsetWidth-1:0]                                            done_offset;
+  logic           [    OffsetWidth-1:0]                                            failed_offset;
   logic                                                                            done_error;
   err_code_e                                                                       done_code;
 
@@ -389,9 +390,10 @@ module pgn_writeback
   end
 
   // Completions, charged to their wave and graph
-  assign done_graph  = wr.done_tag[0];
+  assign done_graph = wr.done_tag[0];
   assign done_offset = wr.done_tag[OffsetWidth:1];
-  assign done_life   = wr.done_tag[MEM_TAG_W-1-:LifeWidth];
+  assign failed_offset = done_offset + OffsetWidth'(wr.done_beat);
+  assign done_life = wr.done_tag[MEM_TAG_W-1-:LifeWidth];
 
   // Count the lives of each context, so that a late response of an expired wave is dropped
   always_ff @(posedge clk) begin
@@ -441,11 +443,10 @@ module pgn_writeback
               graph_code[w][g]   <= ERR_OUTPUT_SIZE;
               graph_offset[w][g] <= request_offset[OffsetWidth-1:0];
             end
-            if (completed_here && done_error && (graph_code[w][g] != ERR_WRITE_DECERR)) begin
-              if (graph_code[w][g] == ERR_NONE) begin
-                graph_offset[w][g] <= done_offset;
-              end
-              graph_code[w][g] <= done_code;
+            // Keep the failed burst of the first completion with an error
+            if (completed_here && done_error && (graph_code[w][g] == ERR_NONE)) begin
+              graph_offset[w][g] <= failed_offset;
+              graph_code[w][g]   <= done_code;
             end
             if (closed[w][g] && (outstanding[w][g] == '0)) begin
               tracking[w][g]       <= 1'b0;
