@@ -76,6 +76,7 @@ module pgn_engine
   logic [GRAPHS_PER_WAVE-1:0] slot_fetch_overflow;
   logic [GRAPHS_PER_WAVE-1:0] slot_fetch_error;
   err_code_e slot_fetch_code[GRAPHS_PER_WAVE];
+  logic [31:0] slot_fetch_detail[GRAPHS_PER_WAVE];
 
   // Write-back control
   logic wb_start;
@@ -216,6 +217,7 @@ module pgn_engine
       .slot_fetch_overflow(slot_fetch_overflow),
       .slot_fetch_error(slot_fetch_error),
       .slot_fetch_code(slot_fetch_code),
+      .slot_fetch_detail(slot_fetch_detail),
       .wb_start(wb_start),
       .wb_wave(wb_wave),
       .wb_graph_out(wb_graph_out),
@@ -281,6 +283,7 @@ module pgn_engine
       .slot_fetch_overflow(slot_fetch_overflow),
       .slot_fetch_error(slot_fetch_error),
       .slot_fetch_code(slot_fetch_code),
+      .slot_fetch_detail(slot_fetch_detail),
       .job(job),
       .rd(rd),
       .cache(cache),

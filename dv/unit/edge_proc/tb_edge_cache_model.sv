@@ -14,6 +14,7 @@ module tb_edge_cache_model
     logic [CACHE_TAG_W-1:0]  tag;
     logic [CACHE_WAVE_W-1:0] wave;
     cache_status_e           status;
+    logic [BEAT_ADDR_W-1:0]  addr;
     int unsigned             first_word;
     int unsigned             count;
     int unsigned             sent;
@@ -107,6 +108,7 @@ module tb_edge_cache_model
       end
       if (int'(port.req_group) == error_node_group && int'(codes[0]) == error_node_code) begin
         response.status = error_node_status;
+        response.addr   = node_fill_addr(error_node_group, error_node_code);
         return response;
       end
       for (int unsigned word = 0; word < response.count; word++) begin
@@ -137,6 +139,7 @@ module tb_edge_cache_model
       end
       if (int'(codes[0]) == error_edge_code) begin
         response.status = error_edge_status;
+        response.addr   = edge_fill_addr(error_edge_code);
         return response;
       end
       for (int unsigned word = 0; word < response.count; word++) begin
@@ -204,6 +207,7 @@ module tb_edge_cache_model
         port.rsp_hit <= 1'b0;
         port.rsp_word <= CACHE_WORD_W'(response.first_word + response.sent);
         port.rsp_data <= (response.status == CACHE_OK) ? response.words[response.sent] : 'x;
+        port.rsp_addr <= (response.status inside {CACHE_SLVERR, CACHE_DECERR}) ? response.addr : 'x;
         port.rsp_overflow <= (response.status == CACHE_OK) ? response.overflow[response.sent] : 1'b0;
         if (response.status != CACHE_OK || response.sent + 1 == response.count) begin
           if (response.released) released_cycle = cycle;

@@ -35,6 +35,16 @@ package tb_edge_pkg;
   int error_edge_code = -1;
   cache_status_e error_edge_status = CACHE_DECERR;
 
+  // Beat address of the table read that a fill error names. Bits above [37:6] are set,
+  // so that a detail word taking them would differ.
+  function automatic logic [BEAT_ADDR_W-1:0] node_fill_addr(int group, int code);
+    return BEAT_ADDR_W'(42'h2A5_4000_0000) + BEAT_ADDR_W'(group * 4096 + code);
+  endfunction
+
+  function automatic logic [BEAT_ADDR_W-1:0] edge_fill_addr(int code);
+    return BEAT_ADDR_W'(42'h15A_7000_0000) + BEAT_ADDR_W'(code * 3);
+  endfunction
+
   // Loop bounds held in variables, so that simulators compile the loops rather than unroll them
   int unsigned word_lanes = WORD_W / 16;
   int unsigned slot_count = MAX_SLOTS;

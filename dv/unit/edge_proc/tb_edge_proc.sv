@@ -69,6 +69,7 @@ module tb_edge_proc;
   logic      [GRAPHS_PER_WAVE-1:0] slot_fetch_overflow;
   logic      [GRAPHS_PER_WAVE-1:0] slot_fetch_error;
   err_code_e                       slot_fetch_code             [GRAPHS_PER_WAVE];
+  logic      [               31:0] slot_fetch_detail           [GRAPHS_PER_WAVE];
 
   pgn_edge_proc dut (
       .clk(clk),
@@ -97,6 +98,7 @@ module tb_edge_proc;
       .slot_fetch_overflow(slot_fetch_overflow),
       .slot_fetch_error(slot_fetch_error),
       .slot_fetch_code(slot_fetch_code),
+      .slot_fetch_detail(slot_fetch_detail),
       .job(job),
       .rd(rd),
       .cache(cache),
@@ -700,6 +702,14 @@ module tb_edge_proc;
                      slot_fetch_code[graph].name()
                      ));
       end
+      if (expect_error[graph] && slot_fetch_detail[graph] != 32'(edge_fill_addr(error_edge_code))) begin
+        report_error($sformatf(
+                     "slot fetch error of graph %0d names %h, expected %h",
+                     graph,
+                     slot_fetch_detail[graph],
+                     32'(edge_fill_addr(error_edge_code))
+                     ));
+      end
       skip[graph] = expect_error[graph] || exp_dropped[table_buffer][graph];
       if (expect_error[graph]) exp_dropped[table_buffer][graph] = 1;
     end
@@ -874,9 +884,14 @@ module tb_edge_proc;
                        ));
         end
       end else if (code != ERR_NONE) begin
-        if (load_detail[index] >= MAX_NODES || !results[index].fill_node[load_detail[index]]) begin
+        if (load_detail[index] != 32'(node_fill_addr(error_node_group, error_node_code))) begin
           report_error($sformatf(
-                       "%s: graph %0d fill error at node %0d", label, index, load_detail[index]));
+                       "%s: graph %0d fill error names %h, expected %h",
+                       label,
+                       index,
+                       load_detail[index],
+                       32'(node_fill_addr(error_node_group, error_node_code))
+                       ));
         end
       end
       if (code == ERR_NONE && load_overflow[index] != results[index].overflow) begin

@@ -37,6 +37,7 @@ module tb_engine_cache
     port.rsp_last = 0;
     port.rsp_data = '0;
     port.rsp_overflow = 0;
+    port.rsp_addr = '0;
   end
 
   // Entry words of a lookup, from the tables of the test

@@ -29,6 +29,7 @@ module tb_edge_stub
     output logic              [GRAPHS_PER_WAVE-1:0] slot_fetch_overflow,
     output logic              [GRAPHS_PER_WAVE-1:0] slot_fetch_error,
     output err_code_e                               slot_fetch_code     [GRAPHS_PER_WAVE],
+    output logic              [               31:0] slot_fetch_detail   [GRAPHS_PER_WAVE],
            pgn_fbuf_if.client                       enc_wr
 );
 
@@ -51,6 +52,7 @@ module tb_edge_stub
       load_code[g] = ERR_NONE;
       load_detail[g] = '0;
       slot_fetch_code[g] = ERR_NONE;
+      slot_fetch_detail[g] = '0;
       table_graph[0][g] = -1;
       table_graph[1][g] = -1;
     end
@@ -188,6 +190,7 @@ module tb_edge_stub
         slot_fetch_error[g] = (table_graph[table_buf][g] >= 0) && (layer == 1) &&
             fill_fault(table_graph[table_buf][g]);
         slot_fetch_code[g] = slot_fetch_error[g] ? ERR_FILL_SLVERR : ERR_NONE;
+        slot_fetch_detail[g] = slot_fetch_error[g] ? fill_addr(table_graph[table_buf][g]) : '0;
       end
       slot_fetch_done = 1;
       @(posedge clk);

@@ -64,6 +64,7 @@ module tb_engine_seq;
   logic [GRAPHS_PER_WAVE-1:0] slot_fetch_overflow;
   logic [GRAPHS_PER_WAVE-1:0] slot_fetch_error;
   err_code_e slot_fetch_code[GRAPHS_PER_WAVE];
+  logic [31:0] slot_fetch_detail[GRAPHS_PER_WAVE];
   logic wb_start;
   logic [WAVE_W-1:0] wb_wave;
   logic wb_graph_out;
@@ -124,6 +125,7 @@ module tb_engine_seq;
       .slot_fetch_overflow(slot_fetch_overflow),
       .slot_fetch_error(slot_fetch_error),
       .slot_fetch_code(slot_fetch_code),
+      .slot_fetch_detail(slot_fetch_detail),
       .wb_start(wb_start),
       .wb_wave(wb_wave),
       .wb_graph_out(wb_graph_out),
@@ -231,6 +233,7 @@ module tb_engine_seq;
       .slot_fetch_overflow(slot_fetch_overflow),
       .slot_fetch_error(slot_fetch_error),
       .slot_fetch_code(slot_fetch_code),
+      .slot_fetch_detail(slot_fetch_detail),
       .enc_wr(feature_port[0])
   );
 
@@ -383,6 +386,9 @@ module tb_engine_seq;
     // A few large graphs to fill the feature memory
     graphs[5].nodes  = 64;
     graphs[31].nodes = 64;
+    // Write-fault graphs whose slots hold more than 45 lines
+    graphs[7].nodes  = 40;
+    graphs[29].nodes = 40;
     while (graph < GraphCount) begin
       wave_t wave;
       bit pair;
@@ -808,6 +814,7 @@ module tb_engine_seq;
     logic [MEM_TAG_W-1:0] tag;
     logic [WAVE_W-1:0] wave;
     axi_resp_e resp;
+    int unsigned beat;
     int graph;
   } completion_t;
 
@@ -818,6 +825,61 @@ module tb_engine_seq;
   bit withheld = 0;
   bit stalled = 0;
   int unsigned stall_left = 0;
+  int unsigned failed_bursts_after_first = 0;
+
+  // Lines of a write-fault graph's slot whose bursts fail: lines 20 and 45, or the last
+  // line of a smaller slot
+  function automatic bit line_fails(input int unsigned graph, input int unsigned line);
+    int unsigned lines;
+    lines = output_beats(graph);
+    if (!write_fault(graph)) return 0;
+    if (lines <= 20) return line == lines - 1;
+    return line == 20 || line == 45;
+  endfunction
+
+  // Answer each burst of a request as the memory engine cuts it, at 16 beats and at pages,
+  // after its own latency. The completion comes with the last response and names the
+  // failed burst whose response came first.
+  function automatic completion_t answer_request(input write_t item);
+    completion_t done;
+    int unsigned first_due;
+    int unsigned start;
+    done.addr = item.addr;
+    done.tag = item.tag;
+    done.wave = item.wave;
+    done.graph = item.graph;
+    done.resp = RESP_OKAY;
+    done.beat = 0;
+    done.due = cycle + 1;
+    first_due = '1;
+    start = 0;
+    while (start < item.beats) begin
+      int unsigned length;
+      int unsigned due;
+      bit fails;
+      length = 64 - int'((item.addr + BEAT_ADDR_W'(start)) % 64);
+      if (length > 16) length = 16;
+      if (length > item.beats - start) length = item.beats - start;
+      due   = cycle + $urandom_range(400, 1);
+      fails = 0;
+      if (item.graph >= 0) begin
+        int unsigned line;
+        line = int'(item.addr - out_addr(item.graph)) + start;
+        for (int unsigned beat = 0; beat < length; beat++) begin
+          fails |= line_fails(item.graph, line + beat);
+        end
+      end
+      if (fails && due < first_due) begin
+        first_due = due;
+        done.resp = RESP_SLVERR;
+        done.beat = start;
+      end
+      if (due > done.due) done.due = due;
+      start += length;
+    end
+    if (done.beat != 0) failed_bursts_after_first++;
+    return done;
+  endfunction
 
   initial begin
     wr.req_ready  = 0;
@@ -826,6 +888,7 @@ module tb_engine_seq;
     wr.done_tag   = '0;
     wr.done_wave  = '0;
     wr.done_resp  = RESP_OKAY;
+    wr.done_beat  = '0;
   end
 
   always @(posedge clk) begin
@@ -838,6 +901,9 @@ module tb_engine_seq;
       item.wave = wr.req_wave;
       offset = longint'(wr.req_addr) - longint'(OutBase);
       item.graph = int'(offset / StrideBeats);
+      if (offset >= 0 && item.graph < AllGraphs) begin
+        offset = longint'(wr.req_addr) - longint'(out_addr(item.graph));
+      end
       if (offset < 0 || item.graph >= AllGraphs) begin
         $display("ERROR %0t: write to %h outside every output slot", $time, wr.req_addr);
         errors++;
@@ -845,7 +911,7 @@ module tb_engine_seq;
       end else begin
         int unsigned graph;
         graph = item.graph;
-        if (offset % StrideBeats + item.beats > output_beats(graph)) begin
+        if (offset + item.beats > output_beats(graph)) begin
           $display("ERROR %0t: write of %0d beats at %h leaves the slot of graph %0d", $time,
                    item.beats, wr.req_addr, graph);
           errors++;
@@ -881,12 +947,7 @@ module tb_engine_seq;
           write_t item;
           item = write_queue.pop_front();
           beat_index = 0;
-          done.due = cycle + $urandom_range(400, 1);
-          done.addr = item.addr;
-          done.tag = item.tag;
-          done.wave = item.wave;
-          done.graph = item.graph;
-          done.resp = (item.graph >= 0 && write_fault(item.graph)) ? RESP_SLVERR : RESP_OKAY;
+          done = answer_request(item);
           if (item.graph == HangWriteGraph && !withheld) begin
             withheld = 1;
             $display("tb_engine_seq: withholding a write response of graph %0d", item.graph);
@@ -916,6 +977,7 @@ module tb_engine_seq;
         wr.done_tag   = completions[i].tag;
         wr.done_wave  = completions[i].wave;
         wr.done_resp  = completions[i].resp;
+        wr.done_beat  = (MEM_REQ_BEATS_W - 1)'(completions[i].beat);
         if (completions[i].graph >= 0) begin
           int unsigned graph;
           graph = completions[i].graph;
@@ -923,7 +985,7 @@ module tb_engine_seq;
           // Responses return out of order, and the detail word names the first error returned
           if (completions[i].resp != RESP_OKAY && !graphs[graph].write_failed) begin
             graphs[graph].write_failed = 1;
-            graphs[graph].failed_addr  = completions[i].addr;
+            graphs[graph].failed_addr  = completions[i].addr + BEAT_ADDR_W'(completions[i].beat);
           end
         end
         completions.delete(i);
@@ -937,8 +999,10 @@ module tb_engine_seq;
 
   task automatic check_results();
     int unsigned compared;
-    int unsigned by_code  [string];
+    int unsigned by_code[string];
+    int unsigned inner_bursts_named;
     compared = 0;
+    inner_bursts_named = 0;
     for (int unsigned g = 0; g < AllGraphs; g++) begin
       if (graphs[g].done) by_code[graphs[g].code.name()]++;
       if (!graphs[g].done) begin
@@ -969,6 +1033,16 @@ module tb_engine_seq;
         $display("ERROR: graph %0d watchdog detail %h, expected the bit of phase %0d", g,
                  graphs[g].detail, graphs[g].watchdog_phase);
         errors++;
+      end
+      if (graphs[g].code == ERR_FILL_SLVERR && graphs[g].detail != fill_addr(g)) begin
+        $display("ERROR: graph %0d fill fault detail %h, expected %h", g, graphs[g].detail,
+                 fill_addr(g));
+        errors++;
+      end
+      if (graphs[g].code == ERR_WRITE_SLVERR && (graphs[g].failed_addr - out_addr(
+              g
+          )) % MEM_MAX_REQ_BEATS != 0) begin
+        inner_bursts_named++;
       end
       if (graphs[g].code == ERR_WRITE_SLVERR &&
           graphs[g].detail != 32'(graphs[g].failed_addr)) begin
@@ -1007,6 +1081,12 @@ module tb_engine_seq;
     end
     foreach (by_code[name]) $display("tb_engine_seq: %0d graphs with %s", by_code[name], name);
     $display("tb_engine_seq: %0d output words compared", compared);
+    $display("tb_engine_seq: %0d write errors named a burst inside their request",
+             inner_bursts_named);
+    if (inner_bursts_named == 0) begin
+      $display("ERROR: no write error named a burst after the first of its request");
+      errors++;
+    end
   endtask
 
   initial begin

@@ -79,8 +79,15 @@ package tb_seq_plan;
     return (graph % 8 == 5);
   endfunction
 
+  // Slots of write-fault graphs start 24 lines into a page, so that requests are cut at
+  // the page as well as every 16 beats
   function automatic logic [BEAT_ADDR_W-1:0] out_addr(input int unsigned graph);
-    return OutBase + BEAT_ADDR_W'(graph * StrideBeats);
+    return OutBase + BEAT_ADDR_W'(graph * StrideBeats) + BEAT_ADDR_W'(write_fault(graph) ? 24 : 0);
+  endfunction
+
+  // Beat address of the table read whose fill failed, bits [37:6]
+  function automatic logic [31:0] fill_addr(input int unsigned graph);
+    return 32'h4000_0000 + 32'(graph * 64) + 32'h23;
   endfunction
 
   // Node encoding written by the edge processor stand-in

@@ -247,7 +247,6 @@ module pgn_edge_csr
 
   // Node handed to the encoder
   assign node.graph     = graph;
-  assign node.node      = node_index;
   assign node.wave_node = current.node_base + node_index;
   assign node.codes     = node_codes;
 

@@ -27,6 +27,7 @@ module pgn_edge_node_enc
     input  logic                                                rsp_valid,
     input  logic              [    CACHE_TAG_W-2:0]             rsp_tag,
     input  cache_status_e                                       rsp_status,
+    input  logic              [               31:0]             rsp_addr,
     input  logic              [     ENC_WORD_W-1:0]             rsp_word,
     input  logic                                                rsp_last,
     input  logic              [         WORD_W-1:0]             rsp_data,
@@ -85,7 +86,6 @@ module pgn_edge_node_enc
   logic          [   NODE_SLOTS-1:0][OutstandingW-1:0] slot_outstanding;
   logic          [   NODE_SLOTS-1:0]                   slot_has_data;
   logic          [   NODE_SLOTS-1:0]                   slot_graph;
-  logic          [   NODE_SLOTS-1:0][      NODE_W-1:0] slot_node;
   logic          [   NODE_SLOTS-1:0][      NODE_W-1:0] slot_wave_node;
   logic          [   NODE_ATTRS-1:0][      CODE_W-1:0] slot_codes       [NODE_SLOTS];
   logic                                                free_any;
@@ -111,6 +111,7 @@ module pgn_edge_node_enc
   logic          [      GROUP_W-1:0]                   stage2_group;
   logic          [   ENC_WORD_W-1:0]                   stage2_word;
   cache_status_e                                       stage2_status;
+  logic          [             31:0]                   stage2_addr;
   logic                                                stage2_first;
   logic                                                stage2_last;
   logic          [       WORD_W-1:0]                   stage2_data;
@@ -119,6 +120,7 @@ module pgn_edge_node_enc
   logic          [      GROUP_W-1:0]                   stage3_group;
   logic          [   ENC_WORD_W-1:0]                   stage3_word;
   cache_status_e                                       stage3_status;
+  logic          [             31:0]                   stage3_addr;
   logic                                                stage3_last;
   logic          [       WORD_W-1:0]                   stage3_data;
   base_select_t                                        stage2_select;
@@ -286,6 +288,7 @@ module pgn_edge_node_enc
       stage2_group  <= response_group;
       stage2_word   <= rsp_word;
       stage2_status <= rsp_status;
+      stage2_addr   <= rsp_addr;
       stage2_first  <= response_first;
       stage2_last   <= rsp_last;
       stage2_data   <= rsp_data;
@@ -295,6 +298,7 @@ module pgn_edge_node_enc
       stage3_group  <= stage2_group;
       stage3_word   <= stage2_word;
       stage3_status <= stage2_status;
+      stage3_addr   <= stage2_addr;
       stage3_last   <= stage2_last;
       stage3_data   <= stage2_data;
     end
@@ -430,7 +434,6 @@ module pgn_edge_node_enc
       slot_outstanding <= '0;
       slot_has_data    <= '0;
       slot_graph       <= '0;
-      slot_node        <= '0;
       slot_wave_node   <= '0;
     end else begin
       if (node_fire && !zero_nodes) begin
@@ -439,7 +442,6 @@ module pgn_edge_node_enc
         slot_pending[free_slot]   <= group_mask;
         slot_has_data[free_slot]  <= 1'b0;
         slot_graph[free_slot]     <= node.graph;
-        slot_node[free_slot]      <= node.node;
         slot_wave_node[free_slot] <= node.wave_node;
       end
       if (issue) begin
@@ -496,14 +498,14 @@ module pgn_edge_node_enc
     end
   end
 
-  // Fill errors fault the node's graph
+  // Fault the node's graph on a fill error, naming the failed table read
   always_comb begin
     fill_fault = '0;
     fill_fault.valid  = stage3_valid &&
         ((stage3_status == CACHE_SLVERR) || (stage3_status == CACHE_DECERR));
     fill_fault.graph = slot_graph[stage3_slot];
     fill_fault.code = (stage3_status == CACHE_SLVERR) ? ERR_FILL_SLVERR : ERR_FILL_DECERR;
-    fill_fault.detail = 32'(slot_node[stage3_slot]);
+    fill_fault.detail = stage3_addr;
   end
 
   // Nodes whose lookups have all returned

@@ -128,7 +128,6 @@ package pgn_edge_pkg;
   // Node from the checker to the encoder
   typedef struct packed {
     logic                              graph;
-    logic [NODE_W-1:0]                 node;
     logic [NODE_W-1:0]                 wave_node;
     logic [NODE_ATTRS-1:0][CODE_W-1:0] codes;
   } node_item_t;

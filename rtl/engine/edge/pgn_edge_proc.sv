@@ -30,6 +30,7 @@ module pgn_edge_proc
     output logic                [GRAPHS_PER_WAVE-1:0] slot_fetch_overflow,
     output logic                [GRAPHS_PER_WAVE-1:0] slot_fetch_error,
     output err_code_e                                 slot_fetch_code     [GRAPHS_PER_WAVE],
+    output logic                [               31:0] slot_fetch_detail   [GRAPHS_PER_WAVE],
            pgn_job_if.listener                        job,
            pgn_mem_rd_if.client                       rd,
            pgn_enc_if.engine                          cache,
@@ -157,6 +158,7 @@ module pgn_edge_proc
   logic                                                 response_last;
   logic          [         WORD_W-1:0]                  response_data;
   logic                                                 response_overflow;
+  logic          [               31:0]                  response_addr;
   edge_window_t  [  PROGRAM_SLOTS-1:0][ MAX_LAYERS-1:0] windows;
 
   // Table configuration of both program slots
@@ -487,6 +489,7 @@ module pgn_edge_proc
       .rsp_valid(node_response),
       .rsp_tag(response_tag[TAG_SLOT_FETCH-1:0]),
       .rsp_status(response_status),
+      .rsp_addr(response_addr),
       .rsp_word(response_word[ENC_WORD_W-1:0]),
       .rsp_last(response_last),
       .rsp_data(response_data),
@@ -526,6 +529,7 @@ module pgn_edge_proc
       .rsp_valid(slot_response),
       .rsp_slot(response_tag[SLOT_W-1:0]),
       .rsp_status(response_status),
+      .rsp_addr(response_addr),
       .rsp_word(response_word),
       .rsp_last(response_last),
       .rsp_data(response_data),
@@ -541,7 +545,8 @@ module pgn_edge_proc
       .done(slot_fetch_done),
       .overflow(slot_fetch_overflow),
       .error(slot_fetch_error),
-      .code(slot_fetch_code)
+      .code(slot_fetch_code),
+      .detail(slot_fetch_detail)
   );
 
   // Share the cache port, holding a grant until its request is taken
@@ -636,6 +641,12 @@ module pgn_edge_proc
     end
   end
 
+  // Only bits [37:6] of a failed read's address go into a detail word
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BEAT_ADDR_W-33:0] unused_addr;
+  assign unused_addr = cache.rsp_addr[BEAT_ADDR_W-1:32];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Register the cache response before it fans out
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -654,6 +665,7 @@ module pgn_edge_proc
       response_last     <= cache.rsp_last;
       response_data     <= cache.rsp_data;
       response_overflow <= cache.rsp_overflow;
+      response_addr     <= cache.rsp_addr[31:0];
     end
   end
 

@@ -32,6 +32,7 @@ module pgn_edge_slot_fetch
     input  logic                                                rsp_valid,
     input  logic          [         SLOT_W-1:0]                 rsp_slot,
     input  cache_status_e                                       rsp_status,
+    input  logic          [               31:0]                 rsp_addr,
     input  logic          [   CACHE_WORD_W-1:0]                 rsp_word,
     input  logic                                                rsp_last,
     input  logic          [         WORD_W-1:0]                 rsp_data,
@@ -47,7 +48,8 @@ module pgn_edge_slot_fetch
     output logic                                                done,
     output logic          [GRAPHS_PER_WAVE-1:0]                 overflow,
     output logic          [GRAPHS_PER_WAVE-1:0]                 error,
-    output err_code_e                                           code           [GRAPHS_PER_WAVE]
+    output err_code_e                                           code           [GRAPHS_PER_WAVE],
+    output logic          [               31:0]                 detail         [GRAPHS_PER_WAVE]
 );
 
   localparam int unsigned OutstandingW = SLOT_COUNT_W;
@@ -288,25 +290,29 @@ module pgn_edge_slot_fetch
     end
   end
 
-  // Overflow and fill errors of the graph owning the slot. A fill error is shown from
-  // its response until the fetch is done. An aborted fetch reports neither, because its
-  // wave's context may already hold the next wave when it ends.
+  // Overflow and fill errors of the graph owning the slot, with the failed table read's
+  // address. A fill error is shown from its response until the fetch is done. An aborted
+  // fetch reports neither, because its wave's context may already hold the next wave when
+  // it ends.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       overflow <= '0;
       error    <= '0;
       code     <= '{default: ERR_NONE};
+      detail   <= '{default: '0};
     end else if (start || abort || done) begin
       overflow <= '0;
       error    <= '0;
       code     <= '{default: ERR_NONE};
+      detail   <= '{default: '0};
     end else begin
       if (response_ok && rsp_overflow) begin
         overflow[response_owner] <= 1'b1;
       end
       if (drop[response_owner]) begin
-        error[response_owner] <= 1'b1;
-        code[response_owner]  <= (rsp_status == CACHE_SLVERR) ? ERR_FILL_SLVERR : ERR_FILL_DECERR;
+        error[response_owner]  <= 1'b1;
+        code[response_owner]   <= (rsp_status == CACHE_SLVERR) ? ERR_FILL_SLVERR : ERR_FILL_DECERR;
+        detail[response_owner] <= rsp_addr;
       end
     end
   end

@@ -46,6 +46,7 @@ module pgn_engine_seq
     input logic [GRAPHS_PER_WAVE-1:0] slot_fetch_overflow,
     input logic [GRAPHS_PER_WAVE-1:0] slot_fetch_error,
     input err_code_e slot_fetch_code[GRAPHS_PER_WAVE],
+    input logic [31:0] slot_fetch_detail[GRAPHS_PER_WAVE],
     // Write-back
     output logic wb_start,
     output logic [WAVE_W-1:0] wb_wave,
@@ -514,6 +515,7 @@ module pgn_engine_seq
       .slot_fetch_overflow(slot_fetch_overflow),
       .slot_fetch_error(slot_fetch_error),
       .slot_fetch_code(slot_fetch_code),
+      .slot_fetch_detail(slot_fetch_detail),
       .drain_queue_pop(drain_queue_pop),
       .drain_queue_head(drain_queue_head),
       .drain_context(drain_context),

@@ -44,6 +44,7 @@ module pgn_seq_context
     input logic [GRAPHS_PER_WAVE-1:0] slot_fetch_overflow,
     input logic [GRAPHS_PER_WAVE-1:0] slot_fetch_error,
     input err_code_e slot_fetch_code[GRAPHS_PER_WAVE],
+    input logic [31:0] slot_fetch_detail[GRAPHS_PER_WAVE],
     // Drain and write-back
     input logic drain_queue_pop,
     input logic [ContextWidth-1:0] drain_queue_head,
@@ -137,8 +138,9 @@ module pgn_seq_context
           report_now[c][g]  = 1'b1;
           report_code[c][g] = ERR_WEIGHT_BUS;
         end else if (slot_fetch_error[g] && (fetch_owner == ContextWidth'(c))) begin
-          report_now[c][g]  = 1'b1;
-          report_code[c][g] = slot_fetch_code[g];
+          report_now[c][g]    = 1'b1;
+          report_code[c][g]   = slot_fetch_code[g];
+          report_detail[c][g] = slot_fetch_detail[g];
         end else if (end_now[c]) begin
           report_now[c][g]  = 1'b1;
           report_code[c][g] = ERR_WEIGHT_BUS;
