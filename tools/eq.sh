@@ -30,6 +30,8 @@ reset=${EQ_RESET:-}
 reset_cycles=${EQ_RESET_CYCLES:-2}
 # any: registers that the reset leaves unset may hold any value when it ends
 unreset=${EQ_UNRESET:-}
+# any: an x of the reference (a read past the end of a memory) may be any value
+x_value=${EQ_X:-}
 threads=${EQ_THREADS:-}
 
 fail() {
@@ -84,6 +86,7 @@ elif [[ -n $unreset ]]; then
   fail "EQ_UNRESET=$unreset needs a reset"
 fi
 [[ -z $unreset || $unreset == any ]] || fail "EQ_UNRESET=$unreset is not 'any'"
+[[ -z $x_value || $x_value == any ]] || fail "EQ_X=$x_value is not 'any'"
 
 # Write the reference from the RTL
 echo "equivalence: $top reference ${params[*]:-}"
@@ -130,7 +133,7 @@ prove() {
   echo "equivalence: $top proof with golden_x $1 (log $out/eq_$1.log)"
   status=0
   (cd "$out" && eqcheck --config "job_$1.yaml" > "eq_$1.log" 2>&1) || status=$?
-  grep -h 'Verdict' "$out/eq_$1.log" | tail -1 | cut -c1-200 || true
+  grep -h 'Verdict' "$out/eq_$1.log" | tail -1 || true
 }
 # List the reference's register bits that the reset sets and those it leaves unset
 if [[ -n $reset ]]; then
@@ -140,12 +143,18 @@ if [[ -n $reset ]]; then
   echo "equivalence: $top reset of the reference: $(head -1 "$out/resets.txt") (list $out/resets.txt)"
 fi
 
-prove free
-
-# Where the reference holds x, a difference may lie only there
-if [[ $status -eq 1 ]] && grep -qE '^(x|undriven|full_case|parallel_case) ' "$out/in/findings.txt"; then
-  echo "equivalence: $top differs where the reference holds x, trying golden_x dont_care"
+# Prove with the reference's x taken as any value only where the block asks for it
+if [[ $x_value == any ]]; then
+  echo "equivalence: $top an x of the reference may be any value in the netlist"
   prove dont_care
+else
+  prove free
+
+  # Where the reference holds x, a difference may lie only there
+  if [[ $status -eq 1 ]] && grep -qE '^(x|undriven|full_case|parallel_case) ' "$out/in/findings.txt"; then
+    echo "equivalence: $top differs where the reference holds x, trying golden_x dont_care"
+    prove dont_care
+  fi
 fi
 case $status in
   0) echo "equivalence: PASS $top" ;;

@@ -122,14 +122,15 @@ PNR_FLOW_VARS = OPENROAD_EXE=$(shell command -v $(PNR_TOOL))
 # Equivalence of a routed netlist with its RTL, guided by the stages of synthesis
 # With a reset (NAME=VALUE) the job holds it first, so the proof holds only after that
 # reset, not from any power-up. With "any" as well, the registers that the reset leaves
-# unset may hold any value when it ends (unset_registers: chosen_after_reset).
+# unset may hold any value when it ends (unset_registers: chosen_after_reset). With "any"
+# for the reference's x, an x may be any value in the netlist (golden_x: dont_care).
 #   $(call EQ_RUN,top,netlist,stages folder,output folder,file lists and sources,reset,
-#     unreset registers)
+#     unreset registers,reference x)
 EQ_TOOL := eqcheck
 EQ_WALL_S ?= 1800
 EQ_THREADS ?=
 EQ_RUN = SYN_PLATFORM='$(SYN_PLATFORM)' SYN_VT='$(SYN_VT)' EQ_WALL_S=$(EQ_WALL_S) EQ_RESET='$(6)' \
-  EQ_UNRESET='$(7)' EQ_THREADS=$(EQ_THREADS) tools/eq.sh $(1) $(2) $(3) $(4) $(5)
+  EQ_UNRESET='$(7)' EQ_X='$(8)' EQ_THREADS=$(EQ_THREADS) tools/eq.sh $(1) $(2) $(3) $(4) $(5)
 
 # Gate-level run of a netlist from X, with the cell models' timing checks off
 #   $(call SIM_GATE_RUN,file list,top,seed,more options and plusargs)
