@@ -95,11 +95,17 @@ eq:
 	@echo "eq: PASS $(PNR_UNITS)"
 
 # A block's proof can hold a reset first (EQ_RESET_<block>=NAME=VALUE), and then holds
-# only after that reset. No block sets one.
+# only after that reset. No block sets one. EQ_UNRESET_<block>=any lets the registers
+# that the reset leaves unset take any value when it ends, and EQ_X_<block>=any lets
+# the netlist give any value where the RTL holds x. The layout guide says what each
+# of these assumes.
+# The cache reads its overflow flags and data RAM past their ends (x in the RTL) from
+# states that only a power-up reaches, so its proof has no answer with that x left free.
+EQ_X_pgn_enc_cache ?= any
 
 eq-unit:
 	@test -n "$(U)" || { echo "eq-unit: set U=MODULE"; exit 1; }
-	@$(call EQ_RUN,$(U),$(PNR_DIR)/$(U)/results/asap7/$(U)/base/6_final.v,$(PNR_DIR)/$(U)/syn/$(U)/stages,$(PNR_DIR)/$(U)/eq,$(SYN_BASE) $(SYN_SOURCES_$(U)) $(PNR_PARAMS_$(U)),$(EQ_RESET_$(U)),$(EQ_UNRESET_$(U)))
+	@$(call EQ_RUN,$(U),$(PNR_DIR)/$(U)/results/asap7/$(U)/base/6_final.v,$(PNR_DIR)/$(U)/syn/$(U)/stages,$(PNR_DIR)/$(U)/eq,$(SYN_BASE) $(SYN_SOURCES_$(U)) $(PNR_PARAMS_$(U)),$(EQ_RESET_$(U)),$(EQ_UNRESET_$(U)),$(EQ_X_$(U)))
 
 # Reset of a routed netlist from X in the simulator
 GATE_UNIT ?= pgn_host_if
