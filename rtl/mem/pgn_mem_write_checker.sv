@@ -19,6 +19,8 @@ module pgn_mem_write_checker
     input logic [         STRB_W-1:0] data_strb     [      CLIENTS],
     input logic [        CLIENTS-1:0] data_last,
     input logic [        CLIENTS-1:0] done_valid,
+    input logic [                1:0] done_resp,
+    input logic [MEM_REQ_BEATS_W-2:0] done_beat,
     input logic [       AXI_ID_W-1:0] m_axi_awid,
     input logic [     AXI_ADDR_W-1:0] m_axi_awaddr,
     input logic [      AXI_LEN_W-1:0] m_axi_awlen,
@@ -180,6 +182,12 @@ module pgn_mem_write_checker
   a_done_onehot :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) $onehot0(done_valid));
 
+  // A completion gives OKAY at beat 0, or an error with the first beat of its burst
+  a_done_resp :
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) done_valid != '0 |-> done_resp[1] || (done_resp == RESP_OKAY && done_beat == '0));
+
   a_bready_high :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) $past(rst_n) |-> m_axi_bready);
 
@@ -301,6 +309,8 @@ bind pgn_mem_write pgn_mem_write_checker #(
     .data_strb(data_strb),
     .data_last(data_last),
     .done_valid(done_valid),
+    .done_resp(done_resp),
+    .done_beat(done_beat),
     .m_axi_awid(m_axi_awid),
     .m_axi_awaddr(m_axi_awaddr),
     .m_axi_awlen(m_axi_awlen),
