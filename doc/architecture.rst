@@ -287,9 +287,12 @@ no IDs are reserved for the other clients.
 
 The write path (``pgn_mem_write``) registers one request per client and splits one
 request at a time into bursts, with a separate pool of 32 write IDs. An 8-entry order
-queue takes W beats from the clients in AW order, one beat a cycle. Each client request
-gets one ``done`` after its last B response, with the worst response of its bursts and
-its wave tag.
+queue takes W beats from the clients in AW order, one beat a cycle. Each burst keeps its
+first beat within the request, and the request record, held at the ID of the request's
+first burst, keeps the first error response (SLVERR or DECERR) to return and that
+burst's first beat. Each client request gets one ``done`` after its last B response,
+with its wave tag and, in ``done_resp`` and ``done_beat``, that first error and beat, or
+OKAY and beat 0.
 
 Weight buffer
 ~~~~~~~~~~~~~
@@ -395,7 +398,10 @@ graph-vector buffers (taken when compute starts, kept through the drain only for
 graph-level output) let a wave be loaded while another computes. ``pgn_writeback`` reads
 the output region or the graph vectors at one word a cycle into a 4-entry queue, writes
 requests of up to 64 beats, and checks each request against the graph's output slot
-before it issues. ``pgn_wtile_mux`` keeps 8 tile requests outstanding and returns the
+before it issues. The tag of a request holds its offset in the slot, and the first
+completion of a graph with an error sets the graph's code and, from the tag's offset
+plus ``done_beat``, the slot line of the failed burst, which the context adds to
+``out_addr`` for the detail word. ``pgn_wtile_mux`` keeps 8 tile requests outstanding and returns the
 responses in order.
 
 Feature memory and graph vector store
@@ -494,10 +500,13 @@ contains the following modules.
   the scalar word into all chunks of the scalar table, one node a cycle.
 - ``pgn_edge_node_enc`` keeps up to 16 nodes in flight, makes one cache lookup per group,
   adds the partial sums in 35-bit lanes and writes the encodings, saturated to INT16,
-  into region 0.
+  into region 0. A lookup answered with a fill error faults its node's graph, with bits
+  [31:0] of the response's ``rsp_addr`` (address bits [37:6] of the failed table read)
+  as the detail word.
 - ``pgn_edge_slot_fetch`` requests, one layer ahead of its use, the layer's window of
   each present slot's edge entry and writes it into the slot store (2 buffers of 32
-  slots of 4 words), with zero words elsewhere.
+  slots of 4 words), with zero words elsewhere. A fill error gives its graph's code and
+  the same address bits on ``slot_fetch_code`` and ``slot_fetch_detail``.
 
 Node lookups and slot fetches share ``cache`` in round-robin order, and a refusal stops
 new lookups for 8 cycles. Only in-degrees are counted. The code matrix is also the
