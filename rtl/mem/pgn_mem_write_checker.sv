@@ -19,6 +19,8 @@ module pgn_mem_write_checker
     input logic [         STRB_W-1:0] data_strb     [      CLIENTS],
     input logic [        CLIENTS-1:0] data_last,
     input logic [        CLIENTS-1:0] done_valid,
+    input logic [                1:0] done_resp,
+    input logic [MEM_REQ_BEATS_W-2:0] done_beat,
     input logic [       AXI_ID_W-1:0] m_axi_awid,
     input logic [     AXI_ADDR_W-1:0] m_axi_awaddr,
     input logic [      AXI_LEN_W-1:0] m_axi_awlen,
@@ -78,25 +80,26 @@ module pgn_mem_write_checker
   assign aw_fixed = m_axi_awaddr[ByteShift-1:0] == '0 && m_axi_awsize == BeatSize &&
       m_axi_awburst == 2'b01;
 
-  // Handshakes hold until accepted
+  // Handshakes hold until accepted. A wait is taken only out of reset, because after a
+  // one-cycle reset the next edge would compare with the values from before the reset.
   a_aw_stable :
   assert property (@(posedge clk) disable iff ($sampled(
       !rst_n
-  )) m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+  )) rst_n && m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
       aw_payload
   ));
 
   a_w_stable :
   assert property (@(posedge clk) disable iff ($sampled(
       !rst_n
-  )) m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+  )) rst_n && m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
   ));
 
   a_b_stable :
   assert property (@(posedge clk) disable iff ($sampled(
       !rst_n
-  )) m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable(
+  )) rst_n && m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable(
       {m_axi_bid, m_axi_bresp}
   ));
 
@@ -178,6 +181,12 @@ module pgn_mem_write_checker
   // Response side
   a_done_onehot :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) $onehot0(done_valid));
+
+  // A completion gives OKAY at beat 0, or an error with the first beat of its burst
+  a_done_resp :
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) done_valid != '0 |-> done_resp[1] || (done_resp == RESP_OKAY && done_beat == '0));
 
   a_bready_high :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) $past(rst_n) |-> m_axi_bready);
@@ -300,6 +309,8 @@ bind pgn_mem_write pgn_mem_write_checker #(
     .data_strb(data_strb),
     .data_last(data_last),
     .done_valid(done_valid),
+    .done_resp(done_resp),
+    .done_beat(done_beat),
     .m_axi_awid(m_axi_awid),
     .m_axi_awaddr(m_axi_awaddr),
     .m_axi_awlen(m_axi_awlen),
