@@ -32,9 +32,10 @@ word and the chunk formats depend on them. The tables below give the shipped siz
 Top level
 ---------
 
-``pgn_top`` has flat ports only. Beside the units below it holds ``pgn_reset_sync``, the
-first stages of the reset tree, and adds the MAC counts and barrier-idle flags of the engines (``g_engine[0..7]``) into the
-performance counter inputs.
+``pgn_top`` has flat ports only. Beside the units below it holds ``pgn_reset_sync`` and
+the reset stages of the units at the top (see Reset), and adds the MAC counts and
+barrier-idle flags of the engines (``g_engine[0..7]``) into the performance counter
+inputs.
 
 ::
 
@@ -1228,12 +1229,29 @@ generation, so a late beat would otherwise reach the next fill of that MSHR.
 Reset
 -----
 
-``rst_n`` reaches only the first flop of ``pgn_reset_sync``, whose second flop drives the
-reset tree. The top gives the host interface, the command processor, the memory engine,
-the weight buffer, the encoding cache and every engine its own ``pgn_reset_stage``, and
-each engine gives each of its units another. Every reset net therefore starts at a flop
-and is timed as an ordinary one-cycle path. A unit at the top leaves reset three cycles
-after ``rst_n`` rises, and a unit inside an engine four.
+``rst_n`` reaches only the first flop of ``pgn_reset_sync``. Its second flop is built
+once for the units at the top and once for each engine, and each copy drives its part of
+the reset tree. The top gives the host interface, the command processor, the memory
+engine, the weight buffer, the encoding cache and the registers of the performance events
+each its own ``pgn_reset_stage`` from the first copy, and each engine gives each of its
+units a stage from its own copy. Every reset net therefore starts at a flop and is timed
+as an ordinary one-cycle path, and every unit is one stage behind the synchronizer.
+Counting the first edge at which ``rst_n`` is sampled low as edge 0, every unit, at the
+top or in an engine, samples its reset low from edge 3, and counting the first edge at
+which ``rst_n`` is sampled high again as edge 0, every unit leaves reset at edge 3.
+
+Units pass requests, responses and events to each other through registers, so a unit
+that ran while its partner was in reset, or the other way round, would take the
+partner's state from before the reset as new work. Because every unit enters and leaves
+reset at the same edge, even a low level of one cycle resets the units together, and no
+unit sees another's state from before the reset: the edge loader's and the write-back's
+requests, the engines' lookups, barrier requests, records and tile requests, and the
+counts and flags that the performance counters add. The GEMM unit, the routed block and
+the flush of their feature-memory ports have stages that also follow the sequencer's
+``unit_flush``. The flush counts only while the sequencer's own stage does not hold it in
+reset, because in that cycle the sequencer still drives its state from before the reset,
+which would otherwise hold the two units in reset one edge longer than the rest of the
+block.
 
 Each unit takes its stage's output as its synchronous active-low reset. Control state is
 reset. Datapath registers and RAM contents are not, and nothing depends on their values,
@@ -1242,11 +1260,13 @@ states). The program store's header fields reset to one pass, two regions of one
 node and one layer.
 
 Every ``ready`` that a unit drives is gated by the unit's own registered reset, so no
-port accepts a transfer while the logic behind it is in reset. Because the units of an
-engine leave reset one cycle after the units at the top, a request from the top waits at
-the engine's ready for that cycle. The feature memory also grants no queued request while
-it is in reset. Bound checkers take their disable from the reset input of the unit they
-are bound to, which is its registered local reset. They sample it
-(``disable iff ($sampled(!rst_n))``), so that the edge at which a registered reset rises
-is not taken for operation. The top-level testbench holds the checkers off for the first
-cycles, until the first reset has passed the tree, whose flops start unknown.
+port accepts a transfer while the logic behind it is in reset. The feature memory also
+grants no queued request while it is in reset. Bound checkers take their disable from the
+reset input of the unit they are bound to, which is its registered local reset. They
+sample it (``disable iff ($sampled(!rst_n))``), so that the edge at which a registered
+reset rises is not taken for operation. The disable covers only the edges that sample
+the reset low, so after a low level of one cycle the next edge already compares with the
+values from before the reset. A property that compares a signal with its value at the
+edge before, at the edge where it starts, therefore checks that edge against the reset
+value instead (``$past(rst_n)``). The top-level testbench holds the checkers off for the
+first cycles, until the first reset has passed the tree, whose flops start unknown.

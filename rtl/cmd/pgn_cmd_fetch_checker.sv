@@ -60,8 +60,11 @@ module pgn_cmd_fetch_checker
       epoch
   ) + 1'b1);
 
+  // The disable covers only the edges that sample the reset low, so at the first edge after
+  // a reset the epoch is held to its reset value, not to the value from before the reset
   a_epoch_only_at_start :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) !epoch_start |-> $stable(epoch));
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+      !epoch_start |-> ($past(rst_n) ? $stable(epoch) : epoch == '0));
 
   // Every accepted job takes a context, and broadcast words stay in range
   a_accept_pushes :

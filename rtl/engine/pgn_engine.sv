@@ -114,7 +114,9 @@ module pgn_engine
   logic wb_rst_n;
   logic wtile_rst_n;
 
-  // Reset tree, one stage for each unit
+  // Reset tree, one stage for each unit. rst_n comes from a branch of the top's
+  // synchronizer, so these stages are at the depth of the top units' stages and the
+  // engine's units enter and leave reset at the same edge as the units at the top.
   pgn_reset_stage u_seq_reset (
       .clk(clk),
       .rst_n(rst_n),
@@ -139,8 +141,11 @@ module pgn_engine
       .rst_n_out(edge_rst_n)
   );
 
-  // A flush resets the GEMM and routed control state through their own stages
-  assign units_rst_n = rst_n && !unit_flush;
+  // A flush resets the GEMM and routed control state through their own stages. The
+  // sequencer's flush counts only once the sequencer is out of reset: in the cycle of its
+  // reset it still drives its state from before, which would hold these units in reset
+  // one edge longer than the rest of the block.
+  assign units_rst_n = rst_n && !(unit_flush && seq_rst_n);
 
   pgn_reset_stage u_gemm_reset (
       .clk(clk),

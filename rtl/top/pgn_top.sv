@@ -79,13 +79,13 @@ module pgn_top
     $error("pgn_top: MPUS is %0d, not a power of two from %0d to %0d", MPUS, MIN_MPUS, NUM_MPUS);
   end
 
-  logic                                       rst_n_sync;
+  logic [          ENGINES:0]                 rst_n_sync;
   logic                                       host_rst_n;
   logic                                       cmd_rst_n;
   logic                                       mem_rst_n;
   logic                                       wbuf_rst_n;
   logic                                       cache_rst_n;
-  logic [        ENGINES-1:0]                 engine_rst_n;
+  logic                                       perf_rst_n;
   logic [  PERF_COUNTERS-1:0][PERF_ADD_W-1:0] perf_add;
   logic [WDOG_MEM_TERM_W-1:0]                 wdog_mem_term;
   logic                                       read_beat;
@@ -108,51 +108,56 @@ module pgn_top
   pgn_dispatch_if dispatch[ENGINES] ();
   pgn_barrier_if barrier[ENGINES] ();
 
-  // Reset synchronizer
-  pgn_reset_sync u_reset_sync (
+  // Reset synchronizer, one branch for the units at the top and one for each engine
+  localparam int unsigned TopBranch = 0;
+  localparam int unsigned EngineBranch0 = 1;
+
+  pgn_reset_sync #(
+      .OUTPUTS(ENGINES + 1)
+  ) u_reset_sync (
       .clk(clk),
       .rst_n(rst_n),
       .rst_n_sync(rst_n_sync)
   );
 
-  // Reset tree, one stage for each unit and each engine
+  // Reset tree, one stage for each unit. Each engine gives each of its units a stage fed
+  // from the engine's branch, so every unit, at the top or in an engine, enters and
+  // leaves reset at the same edge.
   pgn_reset_stage u_host_reset (
       .clk(clk),
-      .rst_n(rst_n_sync),
+      .rst_n(rst_n_sync[TopBranch]),
       .rst_n_out(host_rst_n)
   );
 
   pgn_reset_stage u_cmd_reset (
       .clk(clk),
-      .rst_n(rst_n_sync),
+      .rst_n(rst_n_sync[TopBranch]),
       .rst_n_out(cmd_rst_n)
   );
 
   pgn_reset_stage u_mem_reset (
       .clk(clk),
-      .rst_n(rst_n_sync),
+      .rst_n(rst_n_sync[TopBranch]),
       .rst_n_out(mem_rst_n)
   );
 
   pgn_reset_stage u_wbuf_reset (
       .clk(clk),
-      .rst_n(rst_n_sync),
+      .rst_n(rst_n_sync[TopBranch]),
       .rst_n_out(wbuf_rst_n)
   );
 
   pgn_reset_stage u_cache_reset (
       .clk(clk),
-      .rst_n(rst_n_sync),
+      .rst_n(rst_n_sync[TopBranch]),
       .rst_n_out(cache_rst_n)
   );
 
-  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine_reset
-    pgn_reset_stage u_engine_reset (
-        .clk(clk),
-        .rst_n(rst_n_sync),
-        .rst_n_out(engine_rst_n[engine])
-    );
-  end
+  pgn_reset_stage u_perf_reset (
+      .clk(clk),
+      .rst_n(rst_n_sync[TopBranch]),
+      .rst_n_out(perf_rst_n)
+  );
 
   // Host interface
   pgn_host_if #(
@@ -281,7 +286,7 @@ module pgn_top
         .MPUS(MPUS)
     ) u_engine (
         .clk(clk),
-        .rst_n(engine_rst_n[engine]),
+        .rst_n(rst_n_sync[EngineBranch0+engine]),
         .dispatch(dispatch[engine]),
         .barrier(barrier[engine]),
         .job(job),
@@ -293,7 +298,8 @@ module pgn_top
     );
   end
 
-  // Performance events, registered per engine and summed in the next stage
+  // Performance events, registered per engine and summed in the next stage. The registers
+  // leave reset with the host interface and the units whose events they carry.
   localparam int unsigned MacW = 10;
   localparam int unsigned MacSumW = MacW + $clog2(ENGINES);
 
@@ -311,7 +317,7 @@ module pgn_top
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n_sync) begin
+    if (!perf_rst_n) begin
       mac_q          <= '0;
       conv_mac_q     <= '0;
       barrier_idle_q <= '0;
