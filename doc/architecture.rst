@@ -32,9 +32,10 @@ word and the chunk formats depend on them. The tables below give the shipped siz
 Top level
 ---------
 
-``pgn_top`` has flat ports only. Beside the units below it holds ``pgn_reset_sync``, the
-first stages of the reset tree, and adds the MAC counts and barrier-idle flags of the engines (``g_engine[0..7]``) into the
-performance counter inputs.
+``pgn_top`` has flat ports only. Beside the units below it holds ``pgn_reset_sync`` and
+the reset stages of the units at the top (see Reset), and adds the MAC counts and
+barrier-idle flags of the engines (``g_engine[0..7]``) into the performance counter
+inputs.
 
 ::
 
@@ -287,9 +288,12 @@ no IDs are reserved for the other clients.
 
 The write path (``pgn_mem_write``) registers one request per client and splits one
 request at a time into bursts, with a separate pool of 32 write IDs. An 8-entry order
-queue takes W beats from the clients in AW order, one beat a cycle. Each client request
-gets one ``done`` after its last B response, with the worst response of its bursts and
-its wave tag.
+queue takes W beats from the clients in AW order, one beat a cycle. Each burst keeps its
+first beat within the request, and the request record, held at the ID of the request's
+first burst, keeps the first error response (SLVERR or DECERR) to return and that
+burst's first beat. Each client request gets one ``done`` after its last B response,
+with its wave tag and, in ``done_resp`` and ``done_beat``, that first error and beat, or
+OKAY and beat 0.
 
 Weight buffer
 ~~~~~~~~~~~~~
@@ -395,7 +399,10 @@ graph-vector buffers (taken when compute starts, kept through the drain only for
 graph-level output) let a wave be loaded while another computes. ``pgn_writeback`` reads
 the output region or the graph vectors at one word a cycle into a 4-entry queue, writes
 requests of up to 64 beats, and checks each request against the graph's output slot
-before it issues. ``pgn_wtile_mux`` keeps 8 tile requests outstanding and returns the
+before it issues. The tag of a request holds its offset in the slot, and the first
+completion of a graph with an error sets the graph's code and, from the tag's offset
+plus ``done_beat``, the slot line of the failed burst, which the context adds to
+``out_addr`` for the detail word. ``pgn_wtile_mux`` keeps 8 tile requests outstanding and returns the
 responses in order.
 
 Feature memory and graph vector store
@@ -494,10 +501,13 @@ contains the following modules.
   the scalar word into all chunks of the scalar table, one node a cycle.
 - ``pgn_edge_node_enc`` keeps up to 16 nodes in flight, makes one cache lookup per group,
   adds the partial sums in 35-bit lanes and writes the encodings, saturated to INT16,
-  into region 0.
+  into region 0. A lookup answered with a fill error faults its node's graph, with bits
+  [31:0] of the response's ``rsp_addr`` (address bits [37:6] of the failed table read)
+  as the detail word.
 - ``pgn_edge_slot_fetch`` requests, one layer ahead of its use, the layer's window of
   each present slot's edge entry and writes it into the slot store (2 buffers of 32
-  slots of 4 words), with zero words elsewhere.
+  slots of 4 words), with zero words elsewhere. A fill error gives its graph's code and
+  the same address bits on ``slot_fetch_code`` and ``slot_fetch_detail``.
 
 Node lookups and slot fetches share ``cache`` in round-robin order, and a refusal stops
 new lookups for 8 cycles. Only in-degrees are counted. The code matrix is also the
@@ -1228,12 +1238,29 @@ generation, so a late beat would otherwise reach the next fill of that MSHR.
 Reset
 -----
 
-``rst_n`` reaches only the first flop of ``pgn_reset_sync``, whose second flop drives the
-reset tree. The top gives the host interface, the command processor, the memory engine,
-the weight buffer, the encoding cache and every engine its own ``pgn_reset_stage``, and
-each engine gives each of its units another. Every reset net therefore starts at a flop
-and is timed as an ordinary one-cycle path. A unit at the top leaves reset three cycles
-after ``rst_n`` rises, and a unit inside an engine four.
+``rst_n`` reaches only the first flop of ``pgn_reset_sync``. Its second flop is built
+once for the units at the top and once for each engine, and each copy drives its part of
+the reset tree. The top gives the host interface, the command processor, the memory
+engine, the weight buffer, the encoding cache and the registers of the performance events
+each its own ``pgn_reset_stage`` from the first copy, and each engine gives each of its
+units a stage from its own copy. Every reset net therefore starts at a flop and is timed
+as an ordinary one-cycle path, and every unit is one stage behind the synchronizer.
+Counting the first edge at which ``rst_n`` is sampled low as edge 0, every unit, at the
+top or in an engine, samples its reset low from edge 3, and counting the first edge at
+which ``rst_n`` is sampled high again as edge 0, every unit leaves reset at edge 3.
+
+Units pass requests, responses and events to each other through registers, so a unit
+that ran while its partner was in reset, or the other way round, would take the
+partner's state from before the reset as new work. Because every unit enters and leaves
+reset at the same edge, even a low level of one cycle resets the units together, and no
+unit sees another's state from before the reset: the edge loader's and the write-back's
+requests, the engines' lookups, barrier requests, records and tile requests, and the
+counts and flags that the performance counters add. The GEMM unit, the routed block and
+the flush of their feature-memory ports have stages that also follow the sequencer's
+``unit_flush``. The flush counts only while the sequencer's own stage does not hold it in
+reset, because in that cycle the sequencer still drives its state from before the reset,
+which would otherwise hold the two units in reset one edge longer than the rest of the
+block.
 
 Each unit takes its stage's output as its synchronous active-low reset. Control state is
 reset. Datapath registers and RAM contents are not, and nothing depends on their values,
@@ -1242,11 +1269,13 @@ states). The program store's header fields reset to one pass, two regions of one
 node and one layer.
 
 Every ``ready`` that a unit drives is gated by the unit's own registered reset, so no
-port accepts a transfer while the logic behind it is in reset. Because the units of an
-engine leave reset one cycle after the units at the top, a request from the top waits at
-the engine's ready for that cycle. The feature memory also grants no queued request while
-it is in reset. Bound checkers take their disable from the reset input of the unit they
-are bound to, which is its registered local reset. They sample it
-(``disable iff ($sampled(!rst_n))``), so that the edge at which a registered reset rises
-is not taken for operation. The top-level testbench holds the checkers off for the first
-cycles, until the first reset has passed the tree, whose flops start unknown.
+port accepts a transfer while the logic behind it is in reset. The feature memory also
+grants no queued request while it is in reset. Bound checkers take their disable from the
+reset input of the unit they are bound to, which is its registered local reset. They
+sample it (``disable iff ($sampled(!rst_n))``), so that the edge at which a registered
+reset rises is not taken for operation. The disable covers only the edges that sample
+the reset low, so after a low level of one cycle the next edge already compares with the
+values from before the reset. A property that compares a signal with its value at the
+edge before, at the edge where it starts, therefore checks that edge against the reset
+value instead (``$past(rst_n)``). The top-level testbench holds the checkers off for the
+first cycles, until the first reset has passed the tree, whose flops start unknown.
