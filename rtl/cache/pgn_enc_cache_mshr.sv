@@ -336,7 +336,7 @@ module pgn_enc_cache_mshr
         (requested_q[mshr] < plan_q[mshr].rows);
   end
 
-  // Tokens held by a fill, or owed beats by a freed one
+  // Tokens held by busy MSHRs
   always_comb begin
     token_held = '0;
     for (int unsigned mshr = 0; mshr < CACHE_MSHRS; mshr++) begin
