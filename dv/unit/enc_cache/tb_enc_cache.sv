@@ -487,7 +487,7 @@ module tb_enc_cache;
   end
 
   // Hazards the phases must reach, counted from inside the design
-  localparam int unsigned Covers = 13;
+  localparam int unsigned Covers = 15;
   localparam string CoverName[Covers] = '{
       "sum forwarded from the write stage",
       "sum forwarded from an earlier write",
@@ -501,7 +501,9 @@ module tb_enc_cache;
       "hit queue full",
       "way taken with hits of its key queued",
       "install of a fill closed by a killed wave",
-      "wave killed in an install's last cycle"
+      "wave killed in an install's last cycle",
+      "orphan freed while its read is out",
+      "late beat while its MSHR reads again"
   };
   int unsigned cover_count[Covers];
 
@@ -529,6 +531,9 @@ module tb_enc_cache;
       hit_now[11] = dut.install_end && dut.u_checker.waiter_killed[dut.install_end_mshr];
       hit_now[12] = dut.install_end && dut.u_mshr.expiring[dut.install_end_mshr] &&
           !dut.u_mshr.closed_q[dut.install_end_mshr];
+      hit_now[13] = dut.u_mshr.releasing != '0;
+      hit_now[14] = dut.arrive_valid && !dut.arrive_live &&
+          dut.u_mshr.phase_q[dut.arrive_tag.mshr] == pgn_enc_cache_pkg::MSHR_FILL;
       for (int unsigned index = 0; index < Covers; index++) begin
         cover_count[index] += int'(hit_now[index]);
       end
