@@ -1238,12 +1238,13 @@ generation, so a late beat would otherwise reach the next fill of that MSHR.
 Reset
 -----
 
-``rst_n`` reaches only the first flop of ``pgn_reset_sync``. Its second flop is built
-once for the units at the top and once for each engine, and each copy drives its part of
-the reset tree. The top gives the host interface, the command processor, the memory
-engine, the weight buffer, the encoding cache and the registers of the performance events
-each its own ``pgn_reset_stage`` from the first copy, and each engine gives each of its
-units a stage from its own copy. Every reset net therefore starts at a flop and is timed
+``rst_n`` reaches only the first flop of ``pgn_reset_sync``, and its one second flop
+drives the whole reset tree. A second flop built once for each part of the tree could
+resolve a metastable sample differently in each copy, so it is not replicated. The top
+gives the host interface, the command processor, the memory engine, the weight buffer,
+the encoding cache and the registers of the performance events each its own
+``pgn_reset_stage``, and each engine gives each of its units a stage, all fed from that
+flop. Every reset net therefore starts at a flop and is timed
 as an ordinary one-cycle path, and every unit is one stage behind the synchronizer.
 Counting the first edge at which ``rst_n`` is sampled low as edge 0, every unit, at the
 top or in an engine, samples its reset low from edge 3, and counting the first edge at

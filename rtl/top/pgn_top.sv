@@ -79,7 +79,7 @@ module pgn_top
     $error("pgn_top: MPUS is %0d, not a power of two from %0d to %0d", MPUS, MIN_MPUS, NUM_MPUS);
   end
 
-  logic [          ENGINES:0]                 rst_n_sync;
+  logic                                       rst_n_sync;
   logic                                       host_rst_n;
   logic                                       cmd_rst_n;
   logic                                       mem_rst_n;
@@ -108,54 +108,50 @@ module pgn_top
   pgn_dispatch_if dispatch[ENGINES] ();
   pgn_barrier_if barrier[ENGINES] ();
 
-  // Reset synchronizer, one branch for the units at the top and one for each engine
-  localparam int unsigned TopBranch = 0;
-  localparam int unsigned EngineBranch0 = 1;
-
-  pgn_reset_sync #(
-      .OUTPUTS(ENGINES + 1)
-  ) u_reset_sync (
+  // Reset synchronizer. Its one second flop feeds every unit's stage, because branches
+  // taken after the first flop could resolve a metastable sample differently.
+  pgn_reset_sync u_reset_sync (
       .clk(clk),
       .rst_n(rst_n),
       .rst_n_sync(rst_n_sync)
   );
 
   // Reset tree, one stage for each unit. Each engine gives each of its units a stage fed
-  // from the engine's branch, so every unit, at the top or in an engine, enters and
-  // leaves reset at the same edge.
+  // from the synchronizer, so every unit, at the top or in an engine, enters and leaves
+  // reset at the same edge.
   pgn_reset_stage u_host_reset (
       .clk(clk),
-      .rst_n(rst_n_sync[TopBranch]),
+      .rst_n(rst_n_sync),
       .rst_n_out(host_rst_n)
   );
 
   pgn_reset_stage u_cmd_reset (
       .clk(clk),
-      .rst_n(rst_n_sync[TopBranch]),
+      .rst_n(rst_n_sync),
       .rst_n_out(cmd_rst_n)
   );
 
   pgn_reset_stage u_mem_reset (
       .clk(clk),
-      .rst_n(rst_n_sync[TopBranch]),
+      .rst_n(rst_n_sync),
       .rst_n_out(mem_rst_n)
   );
 
   pgn_reset_stage u_wbuf_reset (
       .clk(clk),
-      .rst_n(rst_n_sync[TopBranch]),
+      .rst_n(rst_n_sync),
       .rst_n_out(wbuf_rst_n)
   );
 
   pgn_reset_stage u_cache_reset (
       .clk(clk),
-      .rst_n(rst_n_sync[TopBranch]),
+      .rst_n(rst_n_sync),
       .rst_n_out(cache_rst_n)
   );
 
   pgn_reset_stage u_perf_reset (
       .clk(clk),
-      .rst_n(rst_n_sync[TopBranch]),
+      .rst_n(rst_n_sync),
       .rst_n_out(perf_rst_n)
   );
 
@@ -286,7 +282,7 @@ module pgn_top
         .MPUS(MPUS)
     ) u_engine (
         .clk(clk),
-        .rst_n(rst_n_sync[EngineBranch0+engine]),
+        .rst_n(rst_n_sync),
         .dispatch(dispatch[engine]),
         .barrier(barrier[engine]),
         .job(job),
