@@ -42,6 +42,7 @@ module fv_mem_write
   logic      [         WORD_W-1:0]                data_array     [WR_CLIENTS];
   logic      [         STRB_W-1:0]                strb_array     [WR_CLIENTS];
   logic      [     WR_CLIENTS-1:0]                done_valid;
+  logic      [     WR_CLIENTS-1:0]                error_valid;
   logic      [      MEM_TAG_W-1:0]                done_tag;
   logic      [         WAVE_W-1:0]                done_wave;
   axi_resp_e                                      done_resp;
@@ -90,6 +91,7 @@ module fv_mem_write
       .data_strb(strb_array),
       .data_last('0),
       .done_valid(done_valid),
+      .error_valid(error_valid),
       .done_tag(done_tag),
       .done_wave(done_wave),
       .done_resp(done_resp),
@@ -294,12 +296,26 @@ module fv_mem_write
   logic [            Ids-1:0][BeatWidth-1:0] marked_beat_of;
   logic [                1:0]                marked_seen;
   logic                                      marked_done;
+  logic                                      marked_error_report;
+  // The marked request's first error response, taken one, two and three cycles ago
+  logic [                2:0]                error_delay;
   // The marked request's response taken in the last cycle
   logic                                      marked_answer;
   logic [     CountWidth-1:0]                quiet;
 
   assign marked_burst = aw_take && awaddr[ByteShift+MarkBit];
-  assign marked_done  = marked && done_valid[marked_client] && (done_tag == marked_tag);
+  assign marked_done = marked && done_valid[marked_client] && (done_tag == marked_tag);
+  assign marked_error_report = marked && error_valid[marked_client] && (done_tag == marked_tag);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_delay <= '0;
+    end else begin
+      error_delay <= {
+        error_delay[1:0], marked && b_take && marked_open[bid] && bresp[1] && !marked_error[1]
+      };
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -759,6 +775,30 @@ module fv_mem_write
                      done_now || ((marked_error == error_seen) &&
                                   (!marked_error[1] || (marked_error_beat == beat_seen))));
 
+    // The marked request's first error response in the response stages
+    logic record_failed;
+    logic b2_failed;
+
+    always_comb begin
+      record_failed = 1'b0;
+      for (int unsigned id = 0; id < Ids; id++) begin
+        if (marked_record[id] && record_error[id][1]) begin
+          record_failed = 1'b1;
+        end
+      end
+    end
+
+    assign b2_failed = u_dut.b2_valid && marked_record[u_dut.b2_record] && u_dut.b2_resp[1];
+
+    l_error_delay :
+    assert property (@(posedge clk) !started || !rst_n || (!marked && (error_delay == '0)) ||
+                     (marked && (error_delay[0] == ((marked_seen == '0) && marked_answer &&
+                                          u_dut.b_resp_q[1] && !record_failed && !b2_failed)) &&
+                      (error_delay[1] == ((marked_seen == '0) && b2_failed && !record_failed)) &&
+                      (!error_delay[2] || ((marked_seen == '0) && marked_error[1] &&
+                                           (u_dut.done_resp == axi_resp_e'(marked_error)) &&
+                                           (u_dut.done_beat == marked_error_beat)))));
+
     l_marked_done_now :
     assert property (@(posedge clk) !started || !rst_n || !marked || (marked_seen != '0) ||
                      !done_now ||
@@ -809,6 +849,16 @@ module fv_mem_write
                      ((done_wave == marked_wave) && (marked_issued == marked_beats) &&
                       (marked_open == '0) && (done_resp == axi_resp_e'(marked_error)) &&
                       (done_beat == (marked_error[1] ? marked_error_beat : '0))));
+
+    // The marked request's first error is reported exactly three cycles after its response,
+    // so reports keep the order in which the error responses returned, with the request's
+    // wave and the first beat of the failed burst
+    a_error_report :
+    assert property (@(posedge clk) !started || !rst_n || !marked ||
+                     ((marked_error_report == error_delay[2]) &&
+                      (!marked_error_report ||
+                       ((done_wave == marked_wave) && (done_resp == axi_resp_e'(marked_error)) &&
+                        (done_beat == marked_error_beat)))));
 
     // Completed no more than once, and exactly once when everything has drained
     a_done_once :

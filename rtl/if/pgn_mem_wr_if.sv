@@ -18,8 +18,10 @@ interface pgn_mem_wr_if;
   logic      [         STRB_W-1:0] data_strb;
   logic                            data_last;
 
-  // Completion, one per request, never stalled by the client
+  // Completion, one per request, and error, one per failed request as its first error
+  // response returns. Neither is stalled by the client, and both take the fields below.
   logic                            done_valid;
+  logic                            error_valid;
   logic      [      MEM_TAG_W-1:0] done_tag;
   logic      [         WAVE_W-1:0] done_wave;
   axi_resp_e                       done_resp;
@@ -39,6 +41,7 @@ interface pgn_mem_wr_if;
       output data_strb,
       output data_last,
       input done_valid,
+      input error_valid,
       input done_tag,
       input done_wave,
       input done_resp,
@@ -58,6 +61,7 @@ interface pgn_mem_wr_if;
       input data_strb,
       input data_last,
       output done_valid,
+      output error_valid,
       output done_tag,
       output done_wave,
       output done_resp,
@@ -77,6 +81,7 @@ interface pgn_mem_wr_if;
       input data_strb,
       input data_last,
       input done_valid,
+      input error_valid,
       input done_tag,
       input done_wave,
       input done_resp,

@@ -60,10 +60,10 @@ module pgn_mem_engine
   // Read clients, flattened
   logic      [      RdClients-1:0] rd_req_valid;
   logic      [      RdClients-1:0] rd_req_ready;
-  logic      [    BEAT_ADDR_W-1:0] rd_req_addr   [RdClients];
-  logic      [MEM_REQ_BEATS_W-1:0] rd_req_beats  [RdClients];
-  logic      [      MEM_TAG_W-1:0] rd_req_tag    [RdClients];
-  logic      [         WAVE_W-1:0] rd_req_wave   [RdClients];
+  logic      [    BEAT_ADDR_W-1:0] rd_req_addr    [RdClients];
+  logic      [MEM_REQ_BEATS_W-1:0] rd_req_beats   [RdClients];
+  logic      [      MEM_TAG_W-1:0] rd_req_tag     [RdClients];
+  logic      [         WAVE_W-1:0] rd_req_wave    [RdClients];
   logic      [      RdClients-1:0] rd_rsp_valid;
   logic      [         WORD_W-1:0] rd_rsp_data;
   logic      [      MEM_TAG_W-1:0] rd_rsp_tag;
@@ -75,16 +75,17 @@ module pgn_mem_engine
   // Write clients, flattened
   logic      [      WrClients-1:0] wr_req_valid;
   logic      [      WrClients-1:0] wr_req_ready;
-  logic      [    BEAT_ADDR_W-1:0] wr_req_addr   [WrClients];
-  logic      [MEM_REQ_BEATS_W-1:0] wr_req_beats  [WrClients];
-  logic      [      MEM_TAG_W-1:0] wr_req_tag    [WrClients];
-  logic      [         WAVE_W-1:0] wr_req_wave   [WrClients];
+  logic      [    BEAT_ADDR_W-1:0] wr_req_addr    [WrClients];
+  logic      [MEM_REQ_BEATS_W-1:0] wr_req_beats   [WrClients];
+  logic      [      MEM_TAG_W-1:0] wr_req_tag     [WrClients];
+  logic      [         WAVE_W-1:0] wr_req_wave    [WrClients];
   logic      [      WrClients-1:0] wr_data_valid;
   logic      [      WrClients-1:0] wr_data_ready;
-  logic      [         WORD_W-1:0] wr_data       [WrClients];
-  logic      [         STRB_W-1:0] wr_data_strb  [WrClients];
+  logic      [         WORD_W-1:0] wr_data        [WrClients];
+  logic      [         STRB_W-1:0] wr_data_strb   [WrClients];
   logic      [      WrClients-1:0] wr_data_last;
   logic      [      WrClients-1:0] wr_done_valid;
+  logic      [      WrClients-1:0] wr_error_valid;
   logic      [      MEM_TAG_W-1:0] wr_done_tag;
   logic      [         WAVE_W-1:0] wr_done_wave;
   axi_resp_e                       wr_done_resp;
@@ -109,22 +110,23 @@ module pgn_mem_engine
 
   // Connect the write ports
   for (genvar client = 0; client < WrClients; client++) begin : g_wr
-    assign wr_req_valid[client]  = wr[client].req_valid;
-    assign wr_req_addr[client]   = wr[client].req_addr;
-    assign wr_req_beats[client]  = wr[client].req_beats;
-    assign wr_req_tag[client]    = wr[client].req_tag;
-    assign wr_req_wave[client]   = wr[client].req_wave;
-    assign wr_data_valid[client] = wr[client].data_valid;
-    assign wr_data[client]       = wr[client].data;
-    assign wr_data_strb[client]  = wr[client].data_strb;
-    assign wr_data_last[client]  = wr[client].data_last;
-    assign wr[client].req_ready  = rst_n && wr_req_ready[client];
-    assign wr[client].data_ready = rst_n && wr_data_ready[client];
-    assign wr[client].done_valid = wr_done_valid[client];
-    assign wr[client].done_tag   = wr_done_tag;
-    assign wr[client].done_wave  = wr_done_wave;
-    assign wr[client].done_resp  = wr_done_resp;
-    assign wr[client].done_beat  = wr_done_beat;
+    assign wr_req_valid[client]   = wr[client].req_valid;
+    assign wr_req_addr[client]    = wr[client].req_addr;
+    assign wr_req_beats[client]   = wr[client].req_beats;
+    assign wr_req_tag[client]     = wr[client].req_tag;
+    assign wr_req_wave[client]    = wr[client].req_wave;
+    assign wr_data_valid[client]  = wr[client].data_valid;
+    assign wr_data[client]        = wr[client].data;
+    assign wr_data_strb[client]   = wr[client].data_strb;
+    assign wr_data_last[client]   = wr[client].data_last;
+    assign wr[client].req_ready   = rst_n && wr_req_ready[client];
+    assign wr[client].data_ready  = rst_n && wr_data_ready[client];
+    assign wr[client].done_valid  = wr_done_valid[client];
+    assign wr[client].error_valid = wr_error_valid[client];
+    assign wr[client].done_tag    = wr_done_tag;
+    assign wr[client].done_wave   = wr_done_wave;
+    assign wr[client].done_resp   = wr_done_resp;
+    assign wr[client].done_beat   = wr_done_beat;
   end
 
   pgn_mem_read #(
@@ -180,6 +182,7 @@ module pgn_mem_engine
       .data_strb(wr_data_strb),
       .data_last(wr_data_last),
       .done_valid(wr_done_valid),
+      .error_valid(wr_error_valid),
       .done_tag(wr_done_tag),
       .done_wave(wr_done_wave),
       .done_resp(wr_done_resp),

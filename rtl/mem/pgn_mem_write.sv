@@ -25,8 +25,9 @@ module pgn_mem_write
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic      [        CLIENTS-1:0] data_last,
     /* verilator lint_on UNUSEDSIGNAL */
-    // Completion broadcast
+    // Completion and error broadcast
     output logic      [        CLIENTS-1:0] done_valid,
+    output logic      [        CLIENTS-1:0] error_valid,
     output logic      [      MEM_TAG_W-1:0] done_tag,
     output logic      [         WAVE_W-1:0] done_wave,
     output axi_resp_e                       done_resp,
@@ -149,6 +150,7 @@ module pgn_mem_write
   // Response pipeline
   logic                            bready_q;
   logic      [        CLIENTS-1:0] done_valid_q;
+  logic      [        CLIENTS-1:0] error_valid_q;
   logic                            b_valid_q;
   logic      [        IdWidth-1:0] b_id_q;
   axi_resp_e                       b_resp_q;
@@ -503,18 +505,23 @@ module pgn_mem_write
     end
   end
 
-  // Broadcast the completion with one valid per client
+  // Broadcast the completion and the first error with one valid each per client. Both come
+  // from the same response, so they share the request's fields.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      done_valid_q <= '0;
+      done_valid_q  <= '0;
+      error_valid_q <= '0;
     end else begin
       for (int client = 0; client < CLIENTS; client++) begin
         done_valid_q[client] <= request_done && (record_client[b2_record] == ClientWidth'(client));
+        error_valid_q[client] <= b2_valid && b2_first_error &&
+            (record_client[b2_record] == ClientWidth'(client));
       end
     end
   end
 
-  assign done_valid = done_valid_q & {CLIENTS{rst_n}};
+  assign done_valid  = done_valid_q & {CLIENTS{rst_n}};
+  assign error_valid = error_valid_q & {CLIENTS{rst_n}};
 
   always_ff @(posedge clk) begin
     done_tag  <= record_tag[b2_record];

@@ -19,6 +19,7 @@ module pgn_mem_write_checker
     input logic [         STRB_W-1:0] data_strb     [      CLIENTS],
     input logic [        CLIENTS-1:0] data_last,
     input logic [        CLIENTS-1:0] done_valid,
+    input logic [        CLIENTS-1:0] error_valid,
     input logic [                1:0] done_resp,
     input logic [MEM_REQ_BEATS_W-2:0] done_beat,
     input logic [       AXI_ID_W-1:0] m_axi_awid,
@@ -188,6 +189,15 @@ module pgn_mem_write_checker
       !rst_n
   )) done_valid != '0 |-> done_resp[1] || (done_resp == RESP_OKAY && done_beat == '0));
 
+  a_error_onehot :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) $onehot0(error_valid));
+
+  // An error report gives SLVERR or DECERR, and a completion in the same cycle is its own
+  a_error_resp :
+  assert property (@(posedge clk) disable iff ($sampled(
+      !rst_n
+  )) error_valid != '0 |-> done_resp[1] && (done_valid == '0 || done_valid == error_valid));
+
   a_bready_high :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) $past(rst_n) |-> m_axi_bready);
 
@@ -195,7 +205,7 @@ module pgn_mem_write_checker
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |->
       !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready && req_ready == '0 && data_ready == '0 &&
-      done_valid == '0);
+      done_valid == '0 && error_valid == '0);
 
   // The reference model below steps its queues in order within a cycle, so it
   // uses blocking assignments on purpose
@@ -309,6 +319,7 @@ bind pgn_mem_write pgn_mem_write_checker #(
     .data_strb(data_strb),
     .data_last(data_last),
     .done_valid(done_valid),
+    .error_valid(error_valid),
     .done_resp(done_resp),
     .done_beat(done_beat),
     .m_axi_awid(m_axi_awid),

@@ -17,6 +17,7 @@ module pgn_mem_write_proof_checker
     input logic [        CLIENTS-1:0] data_valid,
     input logic [        CLIENTS-1:0] data_ready,
     input logic [        CLIENTS-1:0] done_valid,
+    input logic [        CLIENTS-1:0] error_valid,
     input logic [      MEM_TAG_W-1:0] done_tag,
     input logic [         WAVE_W-1:0] done_wave,
     input logic [                1:0] done_resp,
@@ -45,18 +46,25 @@ module pgn_mem_write_proof_checker
   int unsigned                open_error    [ CLIENTS] [tag_t];
   int unsigned                open_beat     [ CLIENTS] [tag_t];
   int unsigned                open_waited   [ CLIENTS] [tag_t];
+  bit                         open_reported [ CLIENTS] [tag_t];
   // Tags of each client whose beats are not all in bursts, in request order
   tag_t                       filling       [ CLIENTS] [    $];
   // Bursts on the address channel and clients of the data beats, in order
   int unsigned                aw_ids        [       $];
   int unsigned                aw_beats      [       $];
   int unsigned                beat_client   [       $];
+  // Requests whose first error response has returned and is not yet reported, in the
+  // order those responses returned
+  int unsigned                error_client  [       $];
+  tag_t                       error_tag     [       $];
   // Request of each burst in flight, by ID
   logic        [WriteIds-1:0] burst_live;
   int unsigned                burst_client  [WriteIds];
   tag_t                       burst_tag     [WriteIds];
   int unsigned                burst_beat    [WriteIds];
   logic                       pairing_error;
+  logic                       report_error;
+  logic                       matched;
   logic                       late;
   logic        [ CLIENTS-1:0] done_expected;
   int unsigned                client;
@@ -67,13 +75,21 @@ module pgn_mem_write_proof_checker
 
   assign done_key = {done_wave, done_tag};
 
-  // Match each completion with an open request of its client whose bursts are all answered
+  // Match each completion with an open request of its client whose bursts are all answered,
+  // and whose error, if any, was reported before or with it
   always_comb begin
     for (int index = 0; index < CLIENTS; index++) begin
-      done_expected[index] = open_wave[index].exists(done_key) &&
-          (open_left[index][done_key] == 0) && (open_bursts[index][done_key] == 0) &&
-          (open_error[index][done_key] == int'(done_resp)) &&
-          (open_beat[index][done_key] == int'(done_beat));
+      done_expected[index] = 1'b0;
+      if (open_wave[index].exists(done_key)) begin
+        done_expected[index] = (open_left[index][done_key] == 0) &&
+            (open_bursts[index][done_key] == 0) &&
+            (open_error[index][done_key] == int'(done_resp)) &&
+            (open_beat[index][done_key] == int'(done_beat));
+        if (open_error[index][done_key] != int'(RESP_OKAY) && !error_valid[index] &&
+            !open_reported[index][done_key]) begin
+          done_expected[index] = 1'b0;
+        end
+      end
     end
   end
 
@@ -90,15 +106,38 @@ module pgn_mem_write_proof_checker
         open_error[index].delete();
         open_beat[index].delete();
         open_waited[index].delete();
+        open_reported[index].delete();
         filling[index].delete();
       end
       aw_ids.delete();
       aw_beats.delete();
       beat_client.delete();
+      error_client.delete();
+      error_tag.delete();
       burst_live    = '0;
       pairing_error = 1'b0;
+      report_error  = 1'b0;
       late          = 1'b0;
     end else begin
+      // Match each error report with the oldest error response not yet reported
+      for (int index = 0; index < CLIENTS; index++) begin
+        if (error_valid[index]) begin
+          matched = (error_client.size() != 0) && open_wave[index].exists(done_key);
+          if (matched) begin
+            matched = (error_client[0] == index) && (error_tag[0] == done_key) &&
+                (open_error[index][done_key] == int'(done_resp)) &&
+                (open_beat[index][done_key] == int'(done_beat));
+          end
+          if (!matched) begin
+            report_error = 1'b1;
+          end else begin
+            open_reported[index][done_key] = 1'b1;
+            void'(error_client.pop_front());
+            void'(error_tag.pop_front());
+          end
+        end
+      end
+
       // Close completed requests
       for (int index = 0; index < CLIENTS; index++) begin
         if (done_valid[index] && open_wave[index].exists(done_key)) begin
@@ -109,6 +148,7 @@ module pgn_mem_write_proof_checker
           open_error[index].delete(done_key);
           open_beat[index].delete(done_key);
           open_waited[index].delete(done_key);
+          open_reported[index].delete(done_key);
         end
       end
 
@@ -135,13 +175,14 @@ module pgn_mem_write_proof_checker
           if (open_wave[index].exists(request_key)) begin
             pairing_error = 1'b1;
           end
-          open_wave[index][request_key]   = int'(req_wave[index]);
-          open_beats[index][request_key]  = int'(req_beats[index]);
-          open_left[index][request_key]   = int'(req_beats[index]);
+          open_wave[index][request_key] = int'(req_wave[index]);
+          open_beats[index][request_key] = int'(req_beats[index]);
+          open_left[index][request_key] = int'(req_beats[index]);
           open_bursts[index][request_key] = 0;
-          open_error[index][request_key]  = int'(RESP_OKAY);
-          open_beat[index][request_key]   = 0;
+          open_error[index][request_key] = int'(RESP_OKAY);
+          open_beat[index][request_key] = 0;
           open_waited[index][request_key] = 0;
+          open_reported[index][request_key] = 1'b0;
           filling[index].push_back(request_key);
         end
       end
@@ -159,6 +200,8 @@ module pgn_mem_write_proof_checker
           if (m_axi_bresp[1] && (open_error[client][owner] == int'(RESP_OKAY))) begin
             open_error[client][owner] = int'(m_axi_bresp);
             open_beat[client][owner]  = burst_beat[m_axi_bid];
+            error_client.push_back(client);
+            error_tag.push_back(owner);
           end
         end
         burst_live[m_axi_bid] = 1'b0;
@@ -226,6 +269,11 @@ module pgn_mem_write_proof_checker
     )) done_valid[index] |-> done_expected[index]);
   end
 
+  // Each request's first error is reported once, at the latest with its completion, and
+  // the reports follow the order in which the error responses returned
+  a_errors_in_order :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) !report_error);
+
   // Every request completes within the latency of its last response
   a_done_in_time :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) !late);
@@ -245,6 +293,7 @@ bind pgn_mem_write pgn_mem_write_proof_checker #(
     .data_valid(data_valid),
     .data_ready(data_ready),
     .done_valid(done_valid),
+    .error_valid(error_valid),
     .done_tag(done_tag),
     .done_wave(done_wave),
     .done_resp(done_resp),

@@ -45,13 +45,14 @@ module tb_cmd_proc_write_port
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wr.req_ready  <= 1'b0;
+      wr.req_ready <= 1'b0;
       wr.data_ready <= 1'b0;
       wr.done_valid <= 1'b0;
-      wr.done_tag   <= '0;
-      wr.done_wave  <= '0;
-      wr.done_resp  <= RESP_OKAY;
-      wr.done_beat  <= '0;
+      wr.error_valid <= 1'b0;
+      wr.done_tag <= '0;
+      wr.done_wave <= '0;
+      wr.done_resp <= RESP_OKAY;
+      wr.done_beat <= '0;
       requests.delete();
       responses.delete();
       cycle = 0;
@@ -104,11 +105,12 @@ module tb_cmd_proc_write_port
         end
       end
 
-      wr.req_ready  <= (random_next(seed) % 100) < READY_PERCENT;
-      wr.data_ready <= (requests.size() != 0) && ((random_next(seed) % 100) < READY_PERCENT);
+      wr.req_ready   <= (random_next(seed) % 100) < READY_PERCENT;
+      wr.data_ready  <= (requests.size() != 0) && ((random_next(seed) % 100) < READY_PERCENT);
 
       // One response a cycle, any one whose latency has passed
-      wr.done_valid <= 1'b0;
+      wr.done_valid  <= 1'b0;
+      wr.error_valid <= 1'b0;
       candidates.delete();
       foreach (responses[index]) begin
         if (responses[index].ready_cycle <= cycle) begin
@@ -118,8 +120,10 @@ module tb_cmd_proc_write_port
       if (candidates.size() != 0) begin
         pick = candidates[random_next(seed)%candidates.size()];
         wr.done_valid <= 1'b1;
-        wr.done_tag   <= responses[pick].tag;
-        wr.done_resp  <= responses[pick].resp;
+        // A one-beat write fails on its only response, so its error comes with its completion
+        wr.error_valid <= responses[pick].resp inside {RESP_SLVERR, RESP_DECERR};
+        wr.done_tag <= responses[pick].tag;
+        wr.done_resp <= responses[pick].resp;
         entry.addr = '0;
         entry.data = '0;
         entry.strb = '0;

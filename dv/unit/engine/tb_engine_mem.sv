@@ -67,6 +67,7 @@ module tb_engine_mem
     wr.req_ready = 0;
     wr.data_ready = 0;
     wr.done_valid = 0;
+    wr.error_valid = 0;
     wr.done_tag = '0;
     wr.done_wave = '0;
     wr.done_resp = RESP_OKAY;
