@@ -22,6 +22,7 @@ module fv_writeback
     input logic                                         req_ready,
     input logic                                         data_ready,
     input logic                                         done_valid,
+    input logic                                         error_valid,
     input logic [      MEM_TAG_W-1:0]                   done_tag,
     input logic [         WAVE_W-1:0]                   done_wave,
     input logic [                1:0]                   done_resp,
@@ -58,6 +59,7 @@ module fv_writeback
   assign wr.req_ready      = req_ready;
   assign wr.data_ready     = data_ready;
   assign wr.done_valid     = done_valid;
+  assign wr.error_valid    = error_valid;
   assign wr.done_tag       = done_tag;
   assign wr.done_wave      = done_wave;
   assign wr.done_resp      = axi_resp_e'(done_resp);

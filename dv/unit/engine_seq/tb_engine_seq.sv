@@ -329,6 +329,7 @@ module tb_engine_seq;
     int unsigned writes_open;
     int unsigned beats;
     bit write_failed;
+    axi_resp_e failed_resp;
     logic [BEAT_ADDR_W-1:0] failed_addr;
   } graph_t;
 
@@ -437,7 +438,7 @@ module tb_engine_seq;
         graphs[g].expected = ERR_FILL_SLVERR;
       end else if (wave_slow || wave_stall || g == HangWriteGraph) begin
         graphs[g].expected = ERR_WATCHDOG;
-      end else if (write_fault(g)) begin
+      end else if (write_fault(g) || g == ReorderWriteGraph) begin
         graphs[g].expected = ERR_WRITE_SLVERR;
         graphs[g].check_overflow = 1;
       end else begin
@@ -808,87 +809,110 @@ module tb_engine_seq;
     logic [WAVE_W-1:0] wave;
     int graph;
   } write_t;
+
+  // One burst response, and the request it belongs to
   typedef struct {
     int unsigned due;
-    logic [BEAT_ADDR_W-1:0] addr;
-    logic [MEM_TAG_W-1:0] tag;
-    logic [WAVE_W-1:0] wave;
+    int unsigned request;
+    axi_resp_e   resp;
+    int unsigned beat;
+  } response_t;
+
+  // A request whose bursts await their responses
+  typedef struct {
+    write_t item;
+    int unsigned pending;
     axi_resp_e resp;
     int unsigned beat;
-    int graph;
-  } completion_t;
+  } open_write_t;
 
   write_t write_queue[$];
-  completion_t completions[$];
+  response_t responses[$];
+  open_write_t open_writes[int unsigned];
+  int unsigned next_request = 0;
   logic [WORD_W-1:0] memory[logic [BEAT_ADDR_W-1:0]];
   int unsigned beat_index = 0;
   bit withheld = 0;
   bit stalled = 0;
   int unsigned stall_left = 0;
-  int unsigned failed_bursts_after_first = 0;
+  // Order of events of the reordered-write graph: its first error, then the completions
+  // of its second and first request
+  int unsigned reorder_error_cycle = 0;
+  int unsigned reorder_done_cycle[2] = '{0, 0};
 
-  // Lines of a write-fault graph's slot whose bursts fail: lines 20 and 45, or the last
-  // line of a smaller slot
-  function automatic bit line_fails(input int unsigned graph, input int unsigned line);
+  // Response of the burst holding a line of a graph's slot. A write-fault graph fails at
+  // lines 20 and 45, or the last line of a smaller slot. The reordered-write graph fails
+  // at line 16 (SLVERR) of its first request and line 96 (DECERR, beat 32) of its second.
+  function automatic axi_resp_e line_resp(input int unsigned graph, input int unsigned line);
     int unsigned lines;
     lines = output_beats(graph);
-    if (!write_fault(graph)) return 0;
-    if (lines <= 20) return line == lines - 1;
-    return line == 20 || line == 45;
+    if (graph == ReorderWriteGraph) begin
+      if (line == 16) return RESP_SLVERR;
+      if (line == MEM_MAX_REQ_BEATS + 32) return RESP_DECERR;
+      return RESP_OKAY;
+    end
+    if (!write_fault(graph)) return RESP_OKAY;
+    if (lines <= 20) return (line == lines - 1) ? RESP_SLVERR : RESP_OKAY;
+    return (line == 20 || line == 45) ? RESP_SLVERR : RESP_OKAY;
   endfunction
 
-  // Answer each burst of a request as the memory engine cuts it, at 16 beats and at pages,
-  // after its own latency. The completion comes with the last response and names the
-  // failed burst whose response came first.
-  function automatic completion_t answer_request(input write_t item);
-    completion_t done;
-    int unsigned first_due;
+  // Latency of a burst. The reordered-write graph answers the failed burst of its first
+  // request at once and the other bursts of that request late, so that its second request
+  // completes first, with an error that returned after the first request's error.
+  function automatic int unsigned burst_latency(input write_t item, input int unsigned start);
+    int unsigned line;
+    if (item.graph != ReorderWriteGraph) return $urandom_range(400, 1);
+    line = int'(item.addr - out_addr(item.graph)) + start;
+    if (line < MEM_MAX_REQ_BEATS) return (line == 16) ? 1 : 300;
+    return $urandom_range(8, 2);
+  endfunction
+
+  // Cut a request into bursts as the memory engine does, at 16 beats and at pages, each
+  // answered after its own latency
+  task automatic answer_request(input write_t item);
+    open_write_t entry;
     int unsigned start;
-    done.addr = item.addr;
-    done.tag = item.tag;
-    done.wave = item.wave;
-    done.graph = item.graph;
-    done.resp = RESP_OKAY;
-    done.beat = 0;
-    done.due = cycle + 1;
-    first_due = '1;
+    entry.item = item;
+    entry.pending = 0;
+    entry.resp = RESP_OKAY;
+    entry.beat = 0;
     start = 0;
     while (start < item.beats) begin
+      response_t   response;
       int unsigned length;
-      int unsigned due;
-      bit fails;
       length = 64 - int'((item.addr + BEAT_ADDR_W'(start)) % 64);
       if (length > 16) length = 16;
       if (length > item.beats - start) length = item.beats - start;
-      due   = cycle + $urandom_range(400, 1);
-      fails = 0;
+      response.due = cycle + burst_latency(item, start);
+      response.request = next_request;
+      response.resp = RESP_OKAY;
+      response.beat = start;
       if (item.graph >= 0) begin
         int unsigned line;
         line = int'(item.addr - out_addr(item.graph)) + start;
         for (int unsigned beat = 0; beat < length; beat++) begin
-          fails |= line_fails(item.graph, line + beat);
+          axi_resp_e resp;
+          resp = line_resp(item.graph, line + beat);
+          if (resp != RESP_OKAY) response.resp = resp;
         end
       end
-      if (fails && due < first_due) begin
-        first_due = due;
-        done.resp = RESP_SLVERR;
-        done.beat = start;
-      end
-      if (due > done.due) done.due = due;
+      responses.push_back(response);
+      entry.pending++;
       start += length;
     end
-    if (done.beat != 0) failed_bursts_after_first++;
-    return done;
-  endfunction
+    open_writes[next_request] = entry;
+    next_request++;
+  endtask
 
   initial begin
-    wr.req_ready  = 0;
-    wr.data_ready = 0;
-    wr.done_valid = 0;
-    wr.done_tag   = '0;
-    wr.done_wave  = '0;
-    wr.done_resp  = RESP_OKAY;
-    wr.done_beat  = '0;
+    wr.req_ready   = 0;
+    wr.data_ready  = 0;
+    wr.done_valid  = 0;
+    wr.error_valid = 0;
+    wr.done_tag    = '0;
+    wr.done_wave   = '0;
+    wr.done_resp   = RESP_OKAY;
+    wr.done_beat   = '0;
   end
 
   always @(posedge clk) begin
@@ -943,16 +967,14 @@ module tb_engine_seq;
           errors++;
         end
         if (beat_index == write_queue[0].beats) begin
-          completion_t done;
           write_t item;
           item = write_queue.pop_front();
           beat_index = 0;
-          done = answer_request(item);
           if (item.graph == HangWriteGraph && !withheld) begin
             withheld = 1;
             $display("tb_engine_seq: withholding a write response of graph %0d", item.graph);
           end else begin
-            completions.push_back(done);
+            answer_request(item);
           end
         end
       end
@@ -970,25 +992,46 @@ module tb_engine_seq;
       stall_left--;
       wr.data_ready = 0;
     end
-    wr.done_valid = 0;
-    for (int i = 0; i < completions.size(); i++) begin
-      if (completions[i].due <= cycle) begin
-        wr.done_valid = 1;
-        wr.done_tag   = completions[i].tag;
-        wr.done_wave  = completions[i].wave;
-        wr.done_resp  = completions[i].resp;
-        wr.done_beat  = (MEM_REQ_BEATS_W - 1)'(completions[i].beat);
-        if (completions[i].graph >= 0) begin
-          int unsigned graph;
-          graph = completions[i].graph;
-          graphs[graph].writes_open--;
-          // Responses return out of order, and the detail word names the first error returned
-          if (completions[i].resp != RESP_OKAY && !graphs[graph].write_failed) begin
-            graphs[graph].write_failed = 1;
-            graphs[graph].failed_addr  = completions[i].addr + BEAT_ADDR_W'(completions[i].beat);
+
+    // Take one burst response a cycle, in any order among those due. A request's first
+    // error is reported as it returns, and its completion comes with its last response.
+    wr.done_valid  = 0;
+    wr.error_valid = 0;
+    for (int i = 0; i < responses.size(); i++) begin
+      if (responses[i].due <= cycle) begin
+        response_t   response;
+        open_write_t entry;
+        response = responses[i];
+        responses.delete(i);
+        entry = open_writes[response.request];
+        wr.done_tag = entry.item.tag;
+        wr.done_wave = entry.item.wave;
+        if (response.resp != RESP_OKAY && entry.resp == RESP_OKAY) begin
+          entry.resp = response.resp;
+          entry.beat = response.beat;
+          wr.error_valid = 1;
+          // The detail word names the first error returned among the graph's writes
+          if (entry.item.graph >= 0 && !graphs[entry.item.graph].write_failed) begin
+            graphs[entry.item.graph].write_failed = 1;
+            graphs[entry.item.graph].failed_resp  = entry.resp;
+            graphs[entry.item.graph].failed_addr  = entry.item.addr + BEAT_ADDR_W'(entry.beat);
+            if (entry.item.graph == ReorderWriteGraph) reorder_error_cycle = cycle;
           end
         end
-        completions.delete(i);
+        wr.done_resp = entry.resp;
+        wr.done_beat = (MEM_REQ_BEATS_W - 1)'(entry.beat);
+        entry.pending--;
+        if (entry.pending == 0) begin
+          wr.done_valid = 1;
+          if (entry.item.graph >= 0) graphs[entry.item.graph].writes_open--;
+          if (entry.item.graph == ReorderWriteGraph) begin
+            reorder_done_cycle[(entry.item.addr-out_addr(ReorderWriteGraph))/MEM_MAX_REQ_BEATS] =
+                cycle;
+          end
+          open_writes.delete(response.request);
+        end else begin
+          open_writes[response.request] = entry;
+        end
         break;
       end
     end
@@ -1044,7 +1087,7 @@ module tb_engine_seq;
           )) % MEM_MAX_REQ_BEATS != 0) begin
         inner_bursts_named++;
       end
-      if (graphs[g].code == ERR_WRITE_SLVERR &&
+      if (graphs[g].code inside {ERR_WRITE_SLVERR, ERR_WRITE_DECERR} &&
           graphs[g].detail != 32'(graphs[g].failed_addr)) begin
         $display("ERROR: graph %0d write fault detail %h, expected %h", g, graphs[g].detail,
                  graphs[g].failed_addr);
@@ -1078,6 +1121,20 @@ module tb_engine_seq;
         $display("ERROR: faulted graph %0d wrote %0d beats", g, graphs[g].beats);
         errors++;
       end
+    end
+    // The reordered writes happened as planned: the first request's SLVERR returned first,
+    // then the second request completed with its DECERR, and the first request last
+    $display(
+        "tb_engine_seq: reordered-write graph %0d, first error at cycle %0d, requests done at cycles %0d and %0d",
+        ReorderWriteGraph, reorder_error_cycle, reorder_done_cycle[0], reorder_done_cycle[1]);
+    if (graphs[ReorderWriteGraph].failed_addr != out_addr(
+            ReorderWriteGraph
+        ) + 16 || graphs[ReorderWriteGraph].failed_resp != RESP_SLVERR ||
+            !(reorder_error_cycle < reorder_done_cycle[1] &&
+              reorder_done_cycle[1] < reorder_done_cycle[0])) begin
+      $display("ERROR: the writes of graph %0d did not return in the planned order",
+               ReorderWriteGraph);
+      errors++;
     end
     foreach (by_code[name]) $display("tb_engine_seq: %0d graphs with %s", by_code[name], name);
     $display("tb_engine_seq: %0d output words compared", compared);

@@ -15,6 +15,9 @@ package tb_seq_plan;
   // A graph that faults at load in a wave of its own, so the wave never computes
   localparam int unsigned AloneFaultGraph = 40;
   localparam int unsigned LongBarrierCycles = 30000;
+  // A graph of 64 nodes, written in two requests, whose second request completes first with
+  // an error that returned after an error of the first request
+  localparam int unsigned ReorderWriteGraph = 5;
 
   // Waves of failed jobs, run after the others. A slot 1 wave whose load never finishes
   // is ended by the failed flag, then a slot 1 pair is dispatched under the flag and a

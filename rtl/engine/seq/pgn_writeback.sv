@@ -126,7 +126,6 @@ module pgn_writeback
   logic                                                                            done_graph;
   logic           [    OffsetWidth-1:0]                                            done_offset;
   logic           [    OffsetWidth-1:0]                                            failed_offset;
-  logic                                                                            done_error;
   err_code_e                                                                       done_code;
 
   assign busy = active;
@@ -389,7 +388,7 @@ module pgn_writeback
     end
   end
 
-  // Completions, charged to their wave and graph
+  // Completions and errors, charged to their wave and graph
   assign done_graph = wr.done_tag[0];
   assign done_offset = wr.done_tag[OffsetWidth:1];
   assign failed_offset = done_offset + OffsetWidth'(wr.done_beat);
@@ -403,19 +402,21 @@ module pgn_writeback
       life[start_wave] <= life[start_wave] + 1'b1;
     end
   end
-  assign done_error = (wr.done_resp == RESP_SLVERR) || (wr.done_resp == RESP_DECERR);
-  assign done_code  = (wr.done_resp == RESP_DECERR) ? ERR_WRITE_DECERR : ERR_WRITE_SLVERR;
+  assign done_code = (wr.done_resp == RESP_DECERR) ? ERR_WRITE_DECERR : ERR_WRITE_SLVERR;
 
   for (genvar w = 0; w < Waves; w++) begin : g_wave
     for (genvar g = 0; g < GRAPHS_PER_WAVE; g++) begin : g_graph
       logic issued_here;
       logic completed_here;
+      logic failed_here;
       logic started_here;
 
       assign started_here = start && (start_wave == WAVE_W'(w)) && start_live[g];
       assign issued_here = issue && wr.req_ready && (wave == WAVE_W'(w)) &&
           (request_graph == 1'(g));
       assign completed_here = wr.done_valid && (wr.done_wave == WAVE_W'(w)) &&
+          (done_graph == 1'(g)) && (done_life == life[w]);
+      assign failed_here = wr.error_valid && (wr.done_wave == WAVE_W'(w)) &&
           (done_graph == 1'(g)) && (done_life == life[w]);
 
       always_ff @(posedge clk) begin
@@ -443,8 +444,9 @@ module pgn_writeback
               graph_code[w][g]   <= ERR_OUTPUT_SIZE;
               graph_offset[w][g] <= request_offset[OffsetWidth-1:0];
             end
-            // Keep the failed burst of the first completion with an error
-            if (completed_here && done_error && (graph_code[w][g] == ERR_NONE)) begin
+            // Keep the first error to return. The memory engine reports each request's first
+            // error as it returns, because requests complete in another order.
+            if (failed_here && (graph_code[w][g] == ERR_NONE)) begin
               graph_offset[w][g] <= failed_offset;
               graph_code[w][g]   <= done_code;
             end

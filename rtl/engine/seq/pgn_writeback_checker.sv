@@ -27,6 +27,7 @@ module pgn_writeback_checker
     input logic                                                                   flight_response,
     input logic                                                                   flight_gvec,
     input logic                                                                   done_valid,
+    input logic                                                                   error_valid,
     input logic [         WAVE_W-1:0]                                             done_wave,
     input logic                                                                   done_graph,
     input logic [          WAVES-1:0][GRAPHS_PER_WAVE-1:0][OUTSTANDING_WIDTH-1:0] outstanding,
@@ -91,6 +92,11 @@ module pgn_writeback_checker
   assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       done_valid |-> outstanding[done_wave][done_graph] != '0);
 
+  // So does an error, which never comes after its request's completion
+  a_error_owned :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+      error_valid |-> outstanding[done_wave][done_graph] != '0);
+
 endmodule
 
 bind pgn_writeback pgn_writeback_checker #(
@@ -118,6 +124,7 @@ bind pgn_writeback pgn_writeback_checker #(
     .flight_response(flight_response && flight_valid),
     .flight_gvec(flight_gvec),
     .done_valid(wr.done_valid && (done_life == life[wr.done_wave])),
+    .error_valid(wr.error_valid && (done_life == life[wr.done_wave])),
     .done_wave(wr.done_wave),
     .done_graph(done_graph),
     .outstanding(outstanding),
