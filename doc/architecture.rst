@@ -290,9 +290,15 @@ request at a time into bursts, with a separate pool of 32 write IDs. An 8-entry 
 queue takes W beats from the clients in AW order, one beat a cycle. Each burst keeps its
 first beat within the request, and the request record, held at the ID of the request's
 first burst, keeps the first error response (SLVERR or DECERR) to return and that
-burst's first beat. Each client request gets one ``done`` after its last B response,
-with its wave tag and, in ``done_resp`` and ``done_beat``, that first error and beat, or
-OKAY and beat 0.
+burst's first beat. B responses are registered and looked up in two stages, so each
+client sees them three cycles after the B handshake. When a request's first error
+response leaves these stages, its client gets ``error_valid`` with the request's tag and
+wave, the response in ``done_resp`` and the burst's first beat in ``done_beat``. Error
+reports of all clients therefore keep the order in which the error responses returned.
+Each client request also gets one ``done`` after its last B response, with its wave tag
+and the same first error and beat, or OKAY and beat 0. The two share their fields, because
+both come from the one response in the last stage, and an error report in the cycle of a
+completion belongs to the same request.
 
 Weight buffer
 ~~~~~~~~~~~~~
@@ -398,10 +404,12 @@ graph-vector buffers (taken when compute starts, kept through the drain only for
 graph-level output) let a wave be loaded while another computes. ``pgn_writeback`` reads
 the output region or the graph vectors at one word a cycle into a 4-entry queue, writes
 requests of up to 64 beats, and checks each request against the graph's output slot
-before it issues. The tag of a request holds its offset in the slot, and the first
-completion of a graph with an error sets the graph's code and, from the tag's offset
-plus ``done_beat``, the slot line of the failed burst, which the context adds to
-``out_addr`` for the detail word. ``pgn_wtile_mux`` keeps 8 tile requests outstanding and returns the
+before it issues. The tag of a request holds its offset in the slot. The first error
+report (``error_valid``) of a graph sets the graph's code and, from the tag's offset plus
+``done_beat``, the slot line of the failed burst, which the context adds to ``out_addr``
+for the detail word. A graph has several requests in flight, and a request completes only
+on its last response, so its completions can come in another order than its errors.
+Completions only count the graph's requests in flight. ``pgn_wtile_mux`` keeps 8 tile requests outstanding and returns the
 responses in order.
 
 Feature memory and graph vector store
@@ -1104,9 +1112,9 @@ Fault containment
 
 **Wave tags.** Each engine read and write request carries its wave context index on
 ``req_wave``, and the memory engine returns it on ``rsp_wave`` and ``done_wave``. The
-write-back charges each write completion to its wave and graph by ``done_wave``, and its
-tag carries a 3-bit count of the context's lives, so a late completion of an expired wave
-is dropped. The edge loader accepts a read beat only when the load number in its tag
+write-back charges each write completion and error report to its wave and graph by
+``done_wave``, and its tag carries a 3-bit count of the context's lives, so a late
+completion or error report of an expired wave is dropped. The edge loader accepts a read beat only when the load number in its tag
 matches the load in progress, so late data of a cancelled or earlier load is dropped.
 Cache lookups carry ``req_wave``, the wave context and a bit that the edge processor
 flips at every load of that context, and the cache returns it on ``rsp_wave``. The edge
