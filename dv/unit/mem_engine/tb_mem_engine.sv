@@ -426,15 +426,15 @@ module tb_mem_engine;
     mixed_late_resp = late;
     directed_write_client = WR_CLIENT_ENGINE0;
     directed_write_addr = write_region(WR_CLIENT_ENGINE0) + beat_addr_t'(MIXED_PAGE) * PAGE_BEATS;
-    directed_write_done = 1'b0;
-    directed_write_armed = 1'b1;
-    while (!directed_write_done && waited < DrainLimit) begin
+    directed_writes_done = 0;
+    directed_writes_armed = 1;
+    while (directed_writes_done == 0 && waited < DrainLimit) begin
       @(negedge clk);
       waited++;
     end
     $display("tb_mem_engine: mixed page with %s late, completion %s at beat %0d", late.name(),
              directed_done_resp.name(), directed_done_beat);
-    if (!directed_write_done) begin
+    if (directed_writes_done == 0) begin
       report_error("mixed page write never completed");
     end else if (directed_done_resp != expected_resp || directed_done_beat != expected_beat) begin
       report_error($sformatf(
@@ -447,6 +447,42 @@ module tb_mem_engine;
     end
     mixed_late_resp = RESP_OKAY;
     drain("mixed page");
+  endtask
+
+  // Write the two reorder pages in two requests of 64 beats. The first request's SLVERR at
+  // beat 16 returns first and its other bursts late, so the second request, with DECERR at
+  // beat 32, completes first. The first error report must still name beat 16 of the first.
+  task automatic check_reordered_errors();
+    int unsigned waited = 0;
+    longint unsigned overtaken = write_errors_overtaken;
+    beat_addr_t first = write_region(WR_CLIENT_ENGINE0) + beat_addr_t'(REORDER_PAGE) * PAGE_BEATS;
+    reorder_late = 1'b1;
+    directed_write_client = WR_CLIENT_ENGINE0;
+    directed_write_addr = first;
+    directed_writes_done = 0;
+    directed_errors = 0;
+    directed_writes_armed = 2;
+    while (directed_writes_done < 2 && waited < DrainLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    $display("tb_mem_engine: reordered writes, first error %s at beat address %h",
+             directed_first_error_resp.name(), directed_first_error_addr);
+    if (directed_writes_done < 2) begin
+      report_error("reordered writes never completed");
+    end else if (directed_first_error_resp != RESP_SLVERR ||
+                 directed_first_error_addr != first + 16) begin
+      report_error($sformatf(
+                   "reordered writes: first error %s at %h, expected SLVERR at %h",
+                   directed_first_error_resp.name(),
+                   directed_first_error_addr,
+                   first + 16
+                   ));
+    end else if (write_errors_overtaken == overtaken) begin
+      report_error("reordered writes: the second request did not complete first");
+    end
+    reorder_late = 1'b0;
+    drain("reordered writes");
   endtask
 
   task automatic apply_reset(int unsigned cycles);
@@ -518,6 +554,11 @@ module tb_mem_engine;
     data_gap_percent   = 0;
     check_first_write_error(RESP_DECERR, RESP_SLVERR, 48);
     check_first_write_error(RESP_SLVERR, RESP_DECERR, 32);
+
+    // Errors of one client's requests are reported in the order they returned, though the
+    // requests complete in another order
+    $display("tb_mem_engine: first write errors of two requests, completed out of order");
+    check_reordered_errors();
 
     // One read client streaming
     $display("tb_mem_engine: read throughput at latency 200");
@@ -708,6 +749,8 @@ module tb_mem_engine;
              read_beats_checked, read_error_beats);
     $display("tb_mem_engine: %0d writes, %0d with an error response", writes_done,
              write_error_requests);
+    $display("tb_mem_engine: %0d failed writes completed before one whose error returned first",
+             write_errors_overtaken);
     $display("tb_mem_engine: %0d SLVERR and %0d DECERR read beats", slverr_reads, decerr_reads);
     $display("tb_mem_engine: %0d reads and %0d writes cut by reset", reads_lost_to_reset,
              writes_lost_to_reset);

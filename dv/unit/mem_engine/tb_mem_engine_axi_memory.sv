@@ -185,6 +185,10 @@ module tb_mem_engine_axi_memory
             response.addr[REGION_SHIFT-1:6] == MIXED_PAGE) begin
           response.due += 300;
         end
+        if (reorder_late && write_worst == RESP_OKAY &&
+            response.addr[REGION_SHIFT-1:6] == REORDER_PAGE) begin
+          response.due += 300;
+        end
         write_responses[write_addresses[0].id].push_back(response);
         void'(write_addresses.pop_front());
         write_index = 0;

@@ -21,6 +21,8 @@ package tb_mem_engine_pkg;
   localparam logic [7:0] DECERR_PART_PAGE = 8'h9B;
   // Beats 32 to 47 of this page answer DECERR and beats 48 to 63 SLVERR
   localparam logic [7:0] MIXED_PAGE = 8'h70;
+  // Beats 16 to 31 of this page answer SLVERR, and beats 32 to 47 of the next page DECERR
+  localparam logic [7:0] REORDER_PAGE = 8'h72;
 
   // Small deterministic generator, so both simulators draw the same traffic
   class tb_rng;
@@ -99,15 +101,24 @@ package tb_mem_engine_pkg;
   longint unsigned write_errors_returned = 0;
   longint unsigned write_error_order[beat_addr_t];
   axi_resp_e write_error_resp[beat_addr_t];
+  // Return order of the last error response reported to a write client, and the failed
+  // requests that completed while a request reported earlier was still open
+  longint write_error_reported = -1;
+  longint unsigned write_errors_overtaken = 0;
 
-  // A write of the mixed page whose bursts of one code the memory answers late
+  // A write of the mixed page whose bursts of one code the memory answers late, and
+  // writes of the reorder pages whose OKAY bursts of the first page it answers late
   axi_resp_e mixed_late_resp = RESP_OKAY;
-  bit directed_write_armed = 1'b0;
+  bit reorder_late = 1'b0;
+  int unsigned directed_writes_armed = 0;
   int unsigned directed_write_client = 0;
   beat_addr_t directed_write_addr = '0;
-  bit directed_write_done = 1'b0;
+  int unsigned directed_writes_done = 0;
   axi_resp_e directed_done_resp = RESP_OKAY;
   int unsigned directed_done_beat = 0;
+  int unsigned directed_errors = 0;
+  beat_addr_t directed_first_error_addr = '0;
+  axi_resp_e directed_first_error_resp = RESP_OKAY;
 
   // Counts kept by the clients
   int unsigned read_pending[RD_CLIENTS];
@@ -184,6 +195,12 @@ package tb_mem_engine_pkg;
     end
     if (page == MIXED_PAGE && offset[5]) begin
       return offset[4] ? RESP_SLVERR : RESP_DECERR;
+    end
+    if (page == REORDER_PAGE && offset[5:4] == 2'd1) begin
+      return RESP_SLVERR;
+    end
+    if (page == REORDER_PAGE + 1'b1 && offset[5:4] == 2'd2) begin
+      return RESP_DECERR;
     end
     return RESP_OKAY;
   endfunction

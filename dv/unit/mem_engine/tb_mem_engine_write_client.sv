@@ -22,6 +22,8 @@ module tb_mem_engine_write_client
     int              slot;
     axi_resp_e       expected;
     bit              directed;
+    bit              reported;
+    longint          error_order;
     longint unsigned start;
   } request_t;
 
@@ -102,11 +104,12 @@ module tb_mem_engine_write_client
   task automatic offer();
     int slot = -1;
     offered.directed = 1'b0;
-    if (directed_write_armed && client == directed_write_client) begin
-      directed_write_armed = 1'b0;
+    if (directed_writes_armed != 0 && client == directed_write_client) begin
+      directed_writes_armed--;
       offered.directed = 1'b1;
       offered.beats = MEM_MAX_REQ_BEATS;
       offered.addr = directed_write_addr;
+      directed_write_addr += MEM_MAX_REQ_BEATS;
     end else if (write_stream[client]) begin
       offered.beats = MEM_MAX_REQ_BEATS;
       offered.addr  = write_region(client) + beat_addr_t'(stream_offset);
@@ -139,6 +142,76 @@ module tb_mem_engine_write_client
     port.req_beats <= MEM_REQ_BEATS_W'(offered.beats);
     port.req_tag   <= MEM_TAG_W'(offered_tag);
     port.req_wave  <= offered.wave;
+  endtask
+
+  // Return order and beat of the first error response to return among a request's bursts
+  // so far, or -1
+  function automatic longint first_error(input request_t request, output axi_resp_e resp,
+                                         output int unsigned beat);
+    longint first_order = -1;
+    resp = RESP_OKAY;
+    beat = 0;
+    for (int unsigned offset = 0; offset < request.beats; offset++) begin
+      beat_addr_t addr = request.addr + beat_addr_t'(offset);
+      if (write_error_order.exists(
+              addr
+          ) && (first_order < 0 || longint'(write_error_order[addr]) < first_order)) begin
+        first_order = longint'(write_error_order[addr]);
+        resp = write_error_resp[addr];
+        beat = offset;
+      end
+    end
+    return first_order;
+  endfunction
+
+  // Check an error report against the first error response of its request, and against
+  // the reports before it, which must name error responses that returned earlier
+  task automatic take_error();
+    int unsigned tag = int'(port.done_tag);
+    longint      order;
+    axi_resp_e   resp;
+    int unsigned beat;
+    if (!pending.exists(tag)) begin
+      report_error($sformatf("write client %0d: error for unknown tag %0d", client, tag));
+      return;
+    end
+    if (pending[tag].reported) begin
+      report_error($sformatf("write client %0d tag %0d: second error report", client, tag));
+    end
+    order = first_error(pending[tag], resp, beat);
+    pending[tag].reported = 1'b1;
+    pending[tag].error_order = order;
+    if (pending[tag].directed) begin
+      if (directed_errors == 0) begin
+        directed_first_error_addr = pending[tag].addr + beat_addr_t'(port.done_beat);
+        directed_first_error_resp = port.done_resp;
+      end
+      directed_errors++;
+    end
+    if (order < 0 || port.done_resp !== resp ||
+        port.done_beat !== (MEM_REQ_BEATS_W - 1)'(beat) || port.done_wave !== pending[tag].wave) begin
+      report_error($sformatf(
+                   "write client %0d tag %0d: error %0d at beat %0d, expected %0d at beat %0d",
+                   client,
+                   tag,
+                   port.done_resp,
+                   port.done_beat,
+                   resp,
+                   beat
+                   ));
+    end
+    if (order >= 0 && order <= write_error_reported) begin
+      report_error($sformatf(
+                   "write client %0d tag %0d: error response %0d reported after response %0d",
+                   client,
+                   tag,
+                   order,
+                   write_error_reported
+                   ));
+    end
+    if (order > write_error_reported) begin
+      write_error_reported = order;
+    end
   endtask
 
   // Apply a finished request to the expected image and compare the memory
@@ -206,12 +279,26 @@ module tb_mem_engine_write_client
                    ));
     end
     if (request.directed) begin
-      directed_write_done = 1'b1;
-      directed_done_resp  = port.done_resp;
-      directed_done_beat  = int'(port.done_beat);
+      directed_writes_done++;
+      directed_done_resp = port.done_resp;
+      directed_done_beat = int'(port.done_beat);
     end
     if (request.expected != RESP_OKAY) begin
       write_error_requests++;
+    end
+    if (first_resp != RESP_OKAY && !request.reported) begin
+      report_error($sformatf("write client %0d tag %0d: error never reported", client, tag));
+    end
+    // Count a failed request that completes while one whose error returned before its own
+    // is still open
+    if (first_resp != RESP_OKAY) begin
+      foreach (pending[other]) begin
+        if (other != tag && pending[other].reported &&
+            pending[other].error_order < request.error_order) begin
+          write_errors_overtaken++;
+          break;
+        end
+      end
     end
     for (int unsigned beat = 0; beat < request.beats; beat++) begin
       beat_addr_t addr = request.addr + beat_addr_t'(beat);
@@ -290,6 +377,9 @@ module tb_mem_engine_write_client
         offer();
       end
     end else begin
+      if (port.error_valid) begin
+        take_error();
+      end
       if (port.done_valid) begin
         take_done();
       end
@@ -297,6 +387,7 @@ module tb_mem_engine_write_client
       // Request handshake
       if (offering && port.req_ready) begin
         offered.start = cycle;
+        offered.reported = 1'b0;
         pending[offered_tag] = offered;
         data_of[offered_tag] = offered_data;
         strobe_of[offered_tag] = offered_strobe;
@@ -312,7 +403,7 @@ module tb_mem_engine_write_client
       release_probe = 1'b0;
 
       if (!offering) begin
-        if ((directed_write_armed && client == directed_write_client) ||
+        if ((directed_writes_armed != 0 && client == directed_write_client) ||
             (write_enable[client] && pending.size() < write_outstanding_max && !rng.chance(
                 client_gap_percent
             ))) begin
