@@ -2461,9 +2461,11 @@ a new request).
      - The same harness and size
      - The top address bit marks one request, chosen by the solver. Its bursts cover
        its beats in address order, and its completion reaches its client with its tag
-       and wave only after every one of its bursts is answered, with the worst
-       response of those bursts, no more than once, and exactly once when nothing has
-       been requested, open or in flight for 7 cycles.
+       and wave only after every one of its bursts is answered, with the first error
+       response to return and that burst's first beat, no more than once, and exactly
+       once when nothing has been requested, open or in flight for 7 cycles. Its first
+       error is reported three cycles after its response, with its wave, response and
+       beat (``a_error_report``).
      - k-induction, depth 10
    * - ``writeback``
      - ``pgn_writeback``, package resized to 8 nodes, requests of up to 4 beats and
@@ -2720,7 +2722,8 @@ proofs' properties into simulation at full size, in the testbenches of the memor
 engine, the sequencer (and the engine), the command processor and the encoding cache.
 The write checker follows every request by client, wave and tag. It gives each burst to
 the client whose data it carries and to that client's oldest request with beats left,
-and checks each completion's wave and worst response after the last of the request's
+checks each error report against the oldest error response not yet reported, and
+checks each completion's wave, first error and its beat after the last of the request's
 bursts is answered, and that the completion comes within 8 cycles of that answer. The
 slot checker checks every write request against its graph's slot as the proof does. The
 record checker expects one status write for each record taken, at the job's status base
