@@ -18,7 +18,9 @@ module pgn_weight_buf
   localparam int unsigned BANK_INDEX_W = $clog2(BANKS);
   localparam int unsigned LOAD_BEATS_W = TILE_W + BANK_INDEX_W + 1;
   localparam int unsigned REQ_BEATS = MEM_MAX_REQ_BEATS;
-  localparam int unsigned REQ_INDEX_W = LOAD_BEATS_W - $clog2(REQ_BEATS);
+  localparam int unsigned BURST_BEATS = MAX_BURST_BEATS;
+  localparam int unsigned BURST_OFFSET_W = $clog2(BURST_BEATS);
+  localparam int unsigned UNIT_W = LOAD_BEATS_W - BURST_OFFSET_W;
   localparam int unsigned ENGINE_INDEX_W = (ENGINES > 1) ? $clog2(ENGINES) : 1;
   // RAM read, RAM output register, two broadcast slices
   localparam int unsigned READ_STAGES = 4;
@@ -33,6 +35,12 @@ module pgn_weight_buf
   axi_resp_e                                   load_resp;
   logic      [  LOAD_BEATS_W-1:0]              remaining_beats;
   logic                                        issue_fire;
+  logic      [BURST_OFFSET_W-1:0]              load_offset;
+  logic      [BURST_OFFSET_W-1:0]              issue_offset;
+  logic      [  LOAD_BEATS_W-1:0]              issue_room;
+  logic      [  LOAD_BEATS_W-1:0]              issue_position;
+  logic      [        UNIT_W-1:0]              rsp_unit;
+  logic      [  LOAD_BEATS_W-1:0]              rsp_start;
 
   // Beat write stage
   logic                                        write_valid;
@@ -106,13 +114,29 @@ module pgn_weight_buf
 
   assign worst_resp = (write_resp > load_resp) ? write_resp : load_resp;
 
-  // Issue reads of up to 64 beats, the tag naming the request
+  // Issue reads that end on 1 KiB boundaries
+  // Only an unaligned image's first read is short. The memory engine cuts bursts of 16
+  // beats from a read's start, so unaligned reads would leave a short burst at every page
+  // and the weight buffer's share of the read IDs would not cover the read latency.
+  assign load_offset = load_addr[BURST_OFFSET_W-1:0];
+  assign issue_offset = load_offset + BURST_OFFSET_W'(issued_beats);
+  assign issue_room = (issue_offset == '0) ? LOAD_BEATS_W'(REQ_BEATS) :
+      LOAD_BEATS_W'(BURST_BEATS) - LOAD_BEATS_W'(issue_offset);
+  assign issue_position = issued_beats + LOAD_BEATS_W'(load_offset);
+
   assign mem.req_valid = loading && remaining_beats != '0;
   assign mem.req_addr = load_addr + BEAT_ADDR_W'(issued_beats);
-  assign mem.req_beats = (remaining_beats >= LOAD_BEATS_W'(REQ_BEATS)) ?
-      MEM_REQ_BEATS_W'(REQ_BEATS) : MEM_REQ_BEATS_W'(remaining_beats);
-  assign mem.req_tag = MEM_TAG_W'(issued_beats >> $clog2(REQ_BEATS));
+  assign mem.req_beats = (remaining_beats >= issue_room) ?
+      MEM_REQ_BEATS_W'(issue_room) : MEM_REQ_BEATS_W'(remaining_beats);
   assign mem.req_wave = '0;
+
+  // Tag each read with its 1 KiB unit, counted from the unit of the image's first beat
+  assign mem.req_tag = MEM_TAG_W'(issue_position >> BURST_OFFSET_W);
+
+  // Find the image beat at which the returning read started
+  assign rsp_unit = mem.rsp_tag[UNIT_W-1:0];
+  assign rsp_start = (rsp_unit == '0) ? '0 :
+      (LOAD_BEATS_W'(rsp_unit) << BURST_OFFSET_W) - LOAD_BEATS_W'(load_offset);
 
   // Register each returning beat before its bank write
   always_ff @(posedge clk) begin
@@ -124,7 +148,7 @@ module pgn_weight_buf
     end else begin
       write_valid <= mem.rsp_valid && loading;
       write_resp  <= mem.rsp_resp;
-      write_beat  <= {mem.rsp_tag[REQ_INDEX_W-1:0], mem.rsp_beat};
+      write_beat  <= rsp_start + LOAD_BEATS_W'(mem.rsp_beat);
       write_data  <= mem.rsp_data;
     end
   end
@@ -210,6 +234,6 @@ module pgn_weight_buf
 
   // Address bits of the response are implied by the load state
   logic unused_rsp;
-  assign unused_rsp = ^{mem.rsp_wave, mem.rsp_last, mem.rsp_tag[MEM_TAG_W-1:REQ_INDEX_W], granted};
+  assign unused_rsp = ^{mem.rsp_wave, mem.rsp_last, mem.rsp_tag[MEM_TAG_W-1:UNIT_W], granted};
 
 endmodule
