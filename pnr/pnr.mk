@@ -3,6 +3,8 @@
 PNR_HOME := $(abspath pnr)
 PNR_CONFIG := $(PNR_HOME)/config.mk
 PNR_SDC ?= $(SYN_SDC)
+# Constraints of a block that times its ports against its own clock tree
+PNR_SDC_pgn_weight_buf ?= pnr/pgn_weight_buf.sdc
 PNR_DIR ?= $(BUILD)/pnr
 # Cores of the flow, every core of the machine unless set
 PNR_CORES ?= $(shell nproc)
@@ -10,7 +12,8 @@ PNR_CORES ?= $(shell nproc)
 # Blocks that make pnr lays out, the units smallest first and the engine's
 # repeated blocks last
 PNR_UNITS ?= pgn_host_if pgn_engine_seq pgn_mem_engine pgn_feature_buf pgn_scatter \
-  pgn_enc_cache pgn_cmd_proc pgn_edge_proc pgn_gemm pgn_gemm_tree pgn_gather pgn_mpu
+  pgn_enc_cache pgn_cmd_proc pgn_edge_proc pgn_weight_buf pgn_gemm pgn_gemm_tree pgn_gather \
+  pgn_mpu
 
 # Core utilization in percent, lower for blocks whose ports need a longer edge
 PNR_UTILIZATION ?= 45
@@ -55,7 +58,7 @@ pnr-unit: $(if $(filter 1,$(PNR_PLATFORM_COPY)),pnr-platform)
 	@echo "pnr: $(U) (log $(PNR_DIR)/$(U)/flow.log)"
 	@MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
 	  WORK_HOME=$(abspath $(PNR_DIR)/$(U)) DESIGN_NAME=$(U) \
-	  PNR_NETLIST=$(abspath $(PNR_DIR)/$(U)/syn/$(U)/$(U).v) PNR_SDC=$(abspath $(PNR_SDC)) \
+	  PNR_NETLIST=$(abspath $(PNR_DIR)/$(U)/syn/$(U)/$(U).v) PNR_SDC=$(abspath $(or $(PNR_SDC_$(U)),$(PNR_SDC))) \
 	  PNR_HOME=$(PNR_HOME) NUM_CORES=$(PNR_CORES) $(PNR_PLATFORM) \
 	  CORE_UTILIZATION=$(or $(PNR_UTILIZATION_$(U)),$(PNR_UTILIZATION)) \
 	  MACRO_PLACE_HALO="$(or $(PNR_MACRO_HALO_$(U)),$(PNR_MACRO_HALO))" $(PNR_FLOW_VARS) \
