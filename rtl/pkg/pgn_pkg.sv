@@ -115,6 +115,8 @@ package pgn_pkg;
   localparam int unsigned WR_CLIENT_CMD = 0;
   localparam int unsigned WR_CLIENT_ENGINE0 = 1;
   localparam int unsigned WR_CLIENTS = WR_CLIENT_ENGINE0 + NUM_ENGINES;
+  // Read IDs of the weight buffer, whose 16 whole bursts (256 beats) cover the round
+  // trip of a read at 200 cycles of memory latency
   localparam int unsigned WBUF_READ_LIMIT = 16;
 
   // Host interface

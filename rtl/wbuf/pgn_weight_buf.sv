@@ -25,6 +25,11 @@ module pgn_weight_buf
   // RAM read, RAM output register, two broadcast slices
   localparam int unsigned READ_STAGES = 4;
 
+  // Refuse tags too narrow for the 1 KiB unit of every beat of an image
+  if (UNIT_W > MEM_TAG_W) begin : g_bad_tag
+    $error("pgn_weight_buf: %0d-bit read units, %0d-bit tags", UNIT_W, MEM_TAG_W);
+  end
+
   // Image load state
   logic                                        loading;
   logic      [   BEAT_ADDR_W-1:0]              load_addr;
