@@ -296,9 +296,14 @@ Weight buffer
 
 ``pgn_weight_buf`` connects ``load``, ``mem`` and ``tile[8]``. It has 16 banks, one per
 reduction tree, each a ``pgn_ram_sp`` of 1,024 words of 512 bits with an output
-register, and tile *t* is word *t* of all banks. A load reads the image in 64-beat
-requests and writes beat *b* to bank *b* mod 16 at tile ``req_base_tile`` + *b* / 16. One
-load runs at a time, and ``done`` carries the worst response.
+register, and tile *t* is word *t* of all banks. A load reads the image in requests that
+end on 1 KiB boundaries. The first runs from the image's first beat to the next boundary
+and each later one is 64 beats, so every burst of the image but the first and the last
+is 16 beats, and the buffer's 16 read IDs carry 256 beats, enough for full rate at 200
+cycles of latency. A request's tag is its 1 KiB unit counted from the unit of the
+image's first beat, from which each returning beat *b* of the image is placed in bank
+*b* mod 16 at tile ``req_base_tile`` + *b* / 16. One load runs at a time, and ``done``
+carries the worst response.
 
 Reads serve one tile a cycle. A round-robin arbiter picks an engine, and each engine
 that asks for the same tile in that cycle is served by the same read. A bank write takes
