@@ -27,10 +27,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
-# Pins on every track of two layer pairs, for blocks with wide ports
+# Pins on two layer pairs, PNR_PIN_TRACKS tracks apart, for blocks with wide ports
+PNR_PIN_TRACKS ?= 1
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export PLACE_PINS_ARGS = -min_distance $(PNR_PIN_TRACKS) -min_distance_in_tracks
 
 # Per-corner slack and routing checks after the final report
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)/signoff.tcl

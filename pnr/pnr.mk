@@ -21,6 +21,12 @@ PNR_UTILIZATION_pgn_mem_engine ?= 25
 # The weight buffer's router did not end at 45%, and routes clean at 30%.
 PNR_UTILIZATION_pgn_weight_buf ?= 30
 
+# Tracks between pins on the pin layers
+# The weight buffer's router left a short between two tile output nets where its pins
+# filled every M6 track of the edge, and its 66,391 pins take 40% of the tracks.
+PNR_PIN_TRACKS ?= 1
+PNR_PIN_TRACKS_pgn_weight_buf ?= 2
+
 # Parameters of a block that is laid out at a reduced size of its own
 # The GEMM unit's whole netlist of 482,913 cells would need about twice the memory of
 # the MPU's run (8 to 10 GB), so it is laid out with four of its 16 trees.
@@ -61,7 +67,8 @@ pnr-unit: $(if $(filter 1,$(PNR_PLATFORM_COPY)),pnr-platform)
 	  PNR_NETLIST=$(abspath $(PNR_DIR)/$(U)/syn/$(U)/$(U).v) PNR_SDC=$(abspath $(or $(PNR_SDC_$(U)),$(PNR_SDC))) \
 	  PNR_HOME=$(PNR_HOME) NUM_CORES=$(PNR_CORES) $(PNR_PLATFORM) \
 	  CORE_UTILIZATION=$(or $(PNR_UTILIZATION_$(U)),$(PNR_UTILIZATION)) \
-	  MACRO_PLACE_HALO="$(or $(PNR_MACRO_HALO_$(U)),$(PNR_MACRO_HALO))" $(PNR_FLOW_VARS) \
+	  MACRO_PLACE_HALO="$(or $(PNR_MACRO_HALO_$(U)),$(PNR_MACRO_HALO))" \
+	  PNR_PIN_TRACKS=$(or $(PNR_PIN_TRACKS_$(U)),$(PNR_PIN_TRACKS)) $(PNR_FLOW_VARS) \
 	  > $(PNR_DIR)/$(U)/flow.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/$(U)/flow.log; echo "pnr: FAIL $(U) (flow stopped)"; exit 1; }
 	@$(MAKE) pnr-check U=$(U)
