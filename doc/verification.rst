@@ -58,6 +58,17 @@ of its own, so that you can run the same case from other start states, and
 runs ``gcn_single`` once more in Verilator as ``gcn_single_start``, from start-state
 seed 7 (``START_STATE_SEED`` in ``dv/top/top.mk``) and in a work folder of its own.
 
+The reset cases (``reset_power_silent``, ``reset_after_jobs`` and ``reset_mid_traffic``)
+depend on the start state most, so each of them also runs as ``<case>_start<n>`` from
+start state *n*, and as ``small_<case>_start<n>`` on the reduced top, each in a work
+folder of its own. ``make test`` runs ``reset_power_silent`` from start states 1 to 7 on
+the reduced top (``RESET_TEST_STARTS``), the other two from the test's seed.
+``make test-reset`` runs every reset case from start states 1 to 7 (``RESET_STARTS``)
+at both sizes in Verilator, and ``make test-reset-sim`` does the same in the simulator,
+where the shipped-size runs need the most memory. The testbench holds the design's
+checkers off over edges 0 to 3 of the first reset only, because no unit is reset before
+edge 3 when the synchronizer starts unknown.
+
 The four ALU slots of each MPU (``pgn_mpu_slots``) are verilated once as a hierarchical
 block (``dv/top/tb_top.vlt``), because a flat build emits the code of each of the 256
 slots apart. Verilator 5.052 built the GEMM adder trees, the GEMM rounding stage and the
@@ -1004,9 +1015,13 @@ limit can still come first, and the run then fails with ``timed out``.
 
 The protocol checks are these.
 
-* From the first clock edge that samples ``rst_n`` low until two edges after it rises,
-  every ready and valid output and ``irq`` are low.
-* ``m_axi_rready`` and ``m_axi_bready`` are high whenever the block is out of reset.
+* Every ready output is low from edge 3 after ``rst_n`` is sampled low, and every valid
+  output and ``irq`` from edge 4, until the reset has passed the same stages after
+  ``rst_n`` rises (the edges of the interface specification, section Reset).
+* ``m_axi_rready`` and ``m_axi_bready`` are high from edge 4 after ``rst_n`` rises, and
+  the handshake and register-port rules hold from that edge.
+* After a reset, with no ring programmed, no AR, AW or W valid and no ``irq`` from edge
+  3 after ``rst_n`` rises (the reset cases).
 * AW, W and AR hold their payload until accepted.
 * Every burst is INCR, 64 bytes a beat, ``cache`` 4'b0011, ``prot`` 0, at most 16 beats,
   64-byte aligned and inside one 4 KiB page. ``wlast`` marks the last beat.
@@ -1028,6 +1043,10 @@ The scoreboard checks these.
   match, and the entry in memory is the one written.
 * ``CQ_PROD`` never shows an entry whose write is unanswered.
 * ``irq`` is high whenever ``IRQ_STATUS`` and ``IRQ_MASK`` share a bit.
+* The performance counters after a reset count from that reset: ``GRAPHS`` and ``JOBS``
+  the records and entries written since, ``CYCLES`` no more than the cycles since, and
+  ``MAC`` and ``CONV_MAC`` exactly the counts that the model gives for the jobs since
+  (rows x ``in_width`` x ``out_width`` of every GEMM pass).
 * A graph carries ``DESC_BUS`` exactly when its descriptor lay in a read burst that
   returned SLVERR or DECERR on any beat. Such a graph may carry ``WEIGHT_BUS`` instead
   when its job's layer image fails.
@@ -1187,6 +1206,26 @@ bit-identical to the model with the slope broadcast.
        value after the reset in traffic.
      - passes (``run/vl``, two engines of two MPUs, in the last ``.ci/run``). Before
        the design had ``BARRIER_LEAD``, a run at seed 1 gave 24 errors, all on 0x094
+   * - ``reset_power_silent``
+     - Power-up from a random state with ``rst_n`` low for one sampled edge and no
+       register access. The memory port and ``irq`` must stay quiet for 2,000 cycles
+       from edge 3 after the release, every register must then read its reset value,
+       and a four-graph GCN job must be bit-exact with exact ``MAC`` and ``CONV_MAC``.
+     - see the known issues
+   * - ``reset_after_jobs``
+     - Two jobs to their end, then ``rst_n`` low for one edge, with a read and a write
+       held from the cycle before edge 3 that must be taken at edge 3 and answered, a
+       quiet memory port for 500 cycles, every register at its reset value (``EPOCH`` 0,
+       counters 0), every node table rewritten under the same generation, and a job
+       that must see the new rows (reset clears the encoding cache), end with
+       ``EPOCH`` 1 and count its own MACs only.
+     - see the known issues
+   * - ``reset_mid_traffic``
+     - A 24-graph job with two status records written and reads and writes outstanding,
+       then ``rst_n`` low for one edge with the same checks as ``reset_after_jobs``. The
+       memory model abandons every outstanding transfer, nothing may be written for the
+       job that was cut short, and the next job must be bit-exact with its own counts.
+     - see the known issues
    * - ``gcn_single``
      - One graph with a graph-level and a node-level output.
      - passes (``run/sim``)

@@ -1059,6 +1059,7 @@ import cases_program  # noqa: E402,F401
 import cases_release  # noqa: E402,F401
 import cases_weight  # noqa: E402,F401
 import cases_uniform  # noqa: E402,F401
+import cases_reset  # noqa: E402,F401
 
 
 def main():

@@ -191,6 +191,13 @@ class Case:
             return expect
         return None
 
+    def reset(self):
+        """Pull rst_n low for the case's reset_low edges (one unless set), then program the
+        rings again from their first entries."""
+        self.steps.append("reset")
+        self.ring_heads = [0, 0]
+        self.block.reset()
+
     def enable(self, value=1):
         self.steps.append(f"enable {value}")
 

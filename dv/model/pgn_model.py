@@ -990,6 +990,12 @@ class Block:
         self.epoch_changes = 0
         self.previous_key = None
 
+    def reset(self):
+        """Reset of the block: GENERATION and EPOCH read 0, and the cache is empty."""
+        self.generation = 0
+        self.epoch_changes = 0
+        self.previous_key = None
+
     def run_job(self, desc_addr):
         memory = self.memory
         kind = memory.read_fault(desc_addr, 64)

@@ -64,6 +64,9 @@ module tb_axi_memory
   int read_ids[int unsigned];
   int write_ids[int unsigned];
 
+  // rst_n as sampled at the last two edges, newest in bit 0
+  logic [1:0] released = '0;
+
   // Statistics
   longint unsigned read_bursts = 0;
   longint unsigned read_beats = 0;
@@ -184,6 +187,7 @@ module tb_axi_memory
 
   always @(posedge clk) begin
     cycle++;
+    released <= {released[0], rst_n};
     if (!rst_n) begin
       reset_state();
     end else begin
@@ -292,6 +296,16 @@ module tb_axi_memory
       awready <= chance("aw_ready", 70);
       wready  <= chance("w_ready", 70);
       arready <= chance("ar_ready", 70);
+
+      // Take nothing before edge 3 after rst_n rises, as a memory system reset with the
+      // block does, because the block's valid outputs may still show transfers from before
+      // the reset until then. The draws above still run, so that a long reset leaves the
+      // random stream where it was.
+      if (released != 2'b11) begin
+        awready <= 1'b0;
+        wready  <= 1'b0;
+        arready <= 1'b0;
+      end
 
       // Read data, switching bursts between beats where interleaving is allowed
       if (!(rvalid && !rready)) begin

@@ -54,8 +54,8 @@ module tb_protocol_checker
   localparam logic [2:0] Size64 = 3'd6;
   localparam logic [3:0] CacheBits = 4'b0011;
 
-  // rst_n as sampled at the last six edges, newest first
-  logic [5:0] history = '0;
+  // rst_n as sampled at the last four edges, newest in bit 0
+  logic [3:0] history = '0;
   logic [2:0] started = '0;
   logic ready_quiet;
   logic valid_quiet;
@@ -65,12 +65,14 @@ module tb_protocol_checker
   int axil_ws = 0;
 
   always @(posedge clk) begin
-    history <= {history[4:0], rst_n};
+    history <= {history[2:0], rst_n};
     if (started != 3'd7) started <= started + 3'd1;
   end
 
   // The pad passes two synchronizer flops and one tree stage before the port logic, so the
-  // readies follow rst_n three edges late and the valid outputs and irq four edges late
+  // readies follow rst_n three edges late and the valid outputs and irq four edges late.
+  // The handshake rules hold again from edge 4 after rst_n rises, when m_axi_rready and
+  // m_axi_bready must be high.
   assign ready_quiet = !history[2];
   assign valid_quiet = !history[3];
   assign in_reset = !rst_n || (history != '1);

@@ -245,11 +245,19 @@ module tb_top
   int unsigned consumed = 0;
   int unsigned cq_total = 0;
   bit service_enable = 1'b0;
+  bit servicing = 1'b0;
   longint unsigned last_activity = 0;
   longint unsigned max_cycles = 2_000_000;
   longint unsigned idle_limit = 300_000;
   longint unsigned reset_cycle = 0;
   logic [31:0] irq_mask = 32'h3;
+
+  // Status records and completion entries written before the last reset step, which the
+  // counters no longer hold, and the edge at which that step sampled rst_n low
+  longint unsigned records_at_reset = 0;
+  int unsigned completions_at_reset = 0;
+  longint unsigned fall_cycle = 0;
+  int unsigned resets_done = 0;
 
   // Last progress, for the stall watchdog. Bus traffic and register polling do not count,
   // so a block that keeps busy without writing records still fails on cycles.
@@ -511,7 +519,11 @@ module tb_top
   initial begin
     forever begin
       @(negedge clk);
-      if (service_enable && irq) service_irq();
+      if (service_enable && irq) begin
+        servicing = 1'b1;
+        service_irq();
+        servicing = 1'b0;
+      end
     end
   end
 
@@ -569,6 +581,129 @@ module tb_top
     repeat (3) @(negedge clk);
   endtask
 
+  // Quiet memory port after a reset
+
+  // Edges since rst_n was last sampled high after a low, counting that edge as 0
+  int unsigned since_release = 0;
+  bit port_silent = 1'b0;
+  bit silent_ar_seen = 1'b0;
+  bit silent_aw_seen = 1'b0;
+  bit silent_w_seen = 1'b0;
+  bit silent_irq_seen = 1'b0;
+  int unsigned silent_bursts = 0;
+
+  // With CTRL.ENABLE 0 and every ring size 0 nothing may leave the memory port, and the
+  // valid outputs and irq are low from the third edge after the release on
+  always @(posedge clk) begin
+    if (!rst_n) since_release <= 0;
+    else if (since_release < 1_000_000) since_release <= since_release + 1;
+    if (port_silent && rst_n && since_release >= 3) begin
+      if (m_axi_arvalid && !silent_ar_seen) begin
+        silent_ar_seen = 1'b1;
+        error($sformatf("memory port not silent after reset: read of %0d beats at %h (ID %0d) at edge %0d after rst_n rose",
+                        m_axi_arlen + 1, m_axi_araddr, m_axi_arid, since_release));
+      end
+      if (m_axi_awvalid && !silent_aw_seen) begin
+        silent_aw_seen = 1'b1;
+        error($sformatf("memory port not silent after reset: write of %0d beats at %h (ID %0d) at edge %0d after rst_n rose",
+                        m_axi_awlen + 1, m_axi_awaddr, m_axi_awid, since_release));
+      end
+      if (m_axi_wvalid && !silent_w_seen) begin
+        silent_w_seen = 1'b1;
+        error($sformatf("memory port not silent after reset: write beat at edge %0d after rst_n rose",
+                        since_release));
+      end
+      if (irq !== 1'b0 && !silent_irq_seen) begin
+        silent_irq_seen = 1'b1;
+        error($sformatf("irq is %b at edge %0d after rst_n rose, with no job since the reset",
+                        irq, since_release));
+      end
+      silent_bursts += int'(m_axi_arvalid && m_axi_arready) + int'(m_axi_awvalid && m_axi_awready);
+    end
+  end
+
+  // Hold the port to silence for the case's silent_cycles, then read every register at
+  // its reset value
+  task automatic check_silent(input string when);
+    port_silent = 1'b1;
+    repeat (setting("silent_cycles", 0)) @(negedge clk);
+    check_reset_values(when);
+    port_silent = 1'b0;
+    $display("%s [%0d]: %s, %0d bursts on the memory port before the rings were programmed",
+             tb_name, cycle, when, silent_bursts);
+  endtask
+
+  // Wait until the job in flight has written some status records and has reads and
+  // writes outstanding on the memory port
+  task automatic wait_traffic(input int records_wanted);
+    JobExp job = null;
+    int written = 0;
+    longint unsigned start = cycle;
+    foreach (jobs[i]) if (jobs[i].submitted && !jobs[i].completed) job = jobs[i];
+    if (job == null) begin
+      error("reset step in traffic, but no job is in flight");
+      return;
+    end
+    while (!job.completed && cycle - start < 400_000) begin
+      written = 0;
+      foreach (job.graphs[g]) written += job.graphs[g].records;
+      if (written >= records_wanted && axi_memory.reads.size() > 0 &&
+          axi_memory.aw_queue.size() > 0)
+        break;
+      @(negedge clk);
+    end
+    if (job.completed || cycle - start >= 400_000) begin
+      error($sformatf("job %0h %s before %0d status records with reads and writes outstanding",
+                      job.job_id, job.completed ? "completed" : "ran 400,000 cycles",
+                      records_wanted));
+    end
+    $display("%s [%0d]: job %0h in flight with %0d of %0d status records written, %0d reads and %0d writes outstanding",
+             tb_name, cycle, job.job_id, written, job.graphs.size(), axi_memory.reads.size(),
+             axi_memory.aw_queue.size());
+  endtask
+
+  // Pull rst_n low for the case's reset_low edges (one unless set), then check the access
+  // in the first accepting cycle, the silent port and the reset values, and program the
+  // rings again
+  task automatic reset_step();
+    int low = setting("reset_low", 1);
+    int records_wanted = setting("reset_after_records", 0);
+    int unsigned reads_open;
+    int unsigned writes_open;
+    if (records_wanted > 0) wait_traffic(records_wanted);
+
+    // Hold the host off the bus, because an access taken at edges 0 to 2 may go unanswered
+    service_enable = 1'b0;
+    while (servicing) @(negedge clk);
+    lock_bus();
+    @(negedge clk);
+    reads_open = axi_memory.reads.size();
+    writes_open = axi_memory.aw_queue.size();
+    rst_n = 1'b0;
+    @(negedge clk);
+    fall_cycle = cycle;
+    repeat (low - 1) @(negedge clk);
+    rst_n = 1'b1;
+    reset_cycle = cycle;
+    resets_done++;
+    $display("%s [%0d]: rst_n low for %0d edges, %0d reads and %0d writes were outstanding",
+             tb_name, fall_cycle, low, reads_open, writes_open);
+
+    // Forget the jobs in flight and the completion entries that the host will never see
+    note_reset();
+    abandon_jobs();
+    consumed = completion_log.size();
+    cq_total = completions_acked;
+    port_silent = 1'b1;
+    first_cycle_access_after_release(low);
+    unlock_bus();
+    reg_write(REG_IRQ_COAL_COUNT, 0);
+    check_silent($sformatf("after reset %0d", resets_done));
+    set_barrier_lead();
+    configure_rings();
+    service_enable = 1'b1;
+  endtask
+
   // Case steps
 
   task automatic run_steps();
@@ -592,6 +727,7 @@ module tb_top
         "irq": begin
           if (irq !== step.a[0]) error($sformatf("irq is %b, expected %0d", irq, step.a));
         end
+        "reset":  reset_step();
         default:  error($sformatf("unknown step %s", step.kind));
       endcase
     end
@@ -619,9 +755,16 @@ module tb_top
     end
   endtask
 
+  // Jobs that must complete, all but those a reset cut short
+  function automatic int unsigned expected_completions();
+    int unsigned count = 0;
+    foreach (jobs[i]) if (!jobs[i].abandoned) count++;
+    return count;
+  endfunction
+
   task automatic drain();
     logic [31:0] count;
-    while (consumed < jobs.size()) @(negedge clk);
+    while (consumed < expected_completions()) @(negedge clk);
     repeat (200) @(negedge clk);
     service_enable = 1'b0;
     lock_bus();
@@ -702,34 +845,46 @@ module tb_top
   `include "tb_top_regs.svh"
   `include "tb_top_perf.svh"
 
-  // Hold the checkers off until the first reset has passed the reset tree, whose flops
-  // start unknown
+  // Hold the checkers off over edges 0 to 3 of the first reset. The synchronizer and the
+  // tree stage start unknown, so no unit is reset before edge 3 and the ports may show
+  // state from before the reset until then. Every checker is on from edge 4.
   initial begin
     $assertoff(0, dut);
-    repeat (6) @(posedge clk);
+    repeat (4) @(posedge clk);
+    @(negedge clk);
     $asserton(0, dut);
   end
 
   initial begin
     string mode;
     string size;
+    string tag;
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("tag=%s", tag));
     void'($value$plusargs("case=%s", case_name));
     void'($urandom(seed));
-    tb_name = {"tb_top ", case_name};
+    tb_name = {"tb_top ", case_name, tag};
     size = (ENGINES == NUM_ENGINES && MPUS == NUM_MPUS) ? "" : $sformatf("_%0dx%0d", ENGINES, MPUS);
 `ifdef VERILATOR
-    work_dir = {"build/top/vl", size, "/", case_name};
+    work_dir = {"build/top/vl", size, "/", case_name, tag};
 `else
-    work_dir = {"build/top/sim", size, "/", case_name};
+    work_dir = {"build/top/sim", size, "/", case_name, tag};
 `endif
     void'($value$plusargs("workdir=%s", work_dir));
     $display("%s: seed %0d, cases in %s", tb_name, seed, work_dir);
     prepare_case();
 
-    // Leave reset from the random start state
-    apply_reset(10);
-    wait_out_of_reset();
+    // Leave reset from the random start state, with rst_n low for power_reset_low edges
+    // and then no access while the port must stay silent, where the case sets it
+    if (settings.exists("power_reset_low")) begin
+      repeat (setting("power_reset_low", 1)) @(negedge clk);
+      rst_n = 1'b1;
+      reset_cycle = cycle;
+      check_silent("after a reset at power-up");
+    end else begin
+      apply_reset(10);
+      wait_out_of_reset();
+    end
     if (case_name == "regs") begin
       register_test();
     end else begin

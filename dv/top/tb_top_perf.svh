@@ -14,6 +14,16 @@ always @(posedge clk) begin
   end
 end
 
+// Count the records and completion entries that a reset step leaves behind
+
+function automatic void note_reset();
+  records_at_reset = 0;
+  foreach (jobs[j]) begin
+    foreach (jobs[j].graphs[g]) records_at_reset += longint'(jobs[j].graphs[g].records);
+  end
+  completions_at_reset = completions_written;
+endfunction
+
 task automatic read_counter(input int index, output longint unsigned value);
   logic [31:0] low;
   logic [31:0] high;
@@ -73,6 +83,7 @@ task automatic check_counters();
   foreach (jobs[j]) begin
     foreach (jobs[j].graphs[g]) records += longint'(jobs[j].graphs[g].records);
   end
+  records -= records_at_reset;
   $display("%s: counters: %0d cycles, %0d busy, %0d MACs (%0d in convolution layers), %0d layer and %0d convolution engine cycles, %0d at the barrier, cache %0d lookups %0d hits %0d misses %0d merges, %0d graphs, %0d jobs, %0d read and %0d write beats",
            tb_name, value[PERF_CYCLES], value[PERF_BUSY], value[PERF_MAC_ACTIVE],
            value[PERF_CONV_MAC], value[PERF_LAYER_BUSY], value[PERF_CONV_BUSY],
@@ -88,9 +99,12 @@ task automatic check_counters();
                     write_beats_seen));
   if (value[PERF_GRAPHS] != records)
     error($sformatf("GRAPHS %0d, %0d status records written", value[PERF_GRAPHS], records));
-  if (value[PERF_JOBS] != completions_written)
+  if (value[PERF_JOBS] != completions_written - completions_at_reset)
     error($sformatf("JOBS %0d, %0d completion entries written", value[PERF_JOBS],
-                    completions_written));
+                    completions_written - completions_at_reset));
+  if (resets_done > 0 && value[PERF_CYCLES] > cycle - fall_cycle)
+    error($sformatf("CYCLES %0d, only %0d cycles since rst_n was sampled low", value[PERF_CYCLES],
+                    cycle - fall_cycle));
 
   // Relations between counters
   if (value[PERF_CACHE_LOOKUPS] != value[PERF_CACHE_HITS] + value[PERF_CACHE_MISSES])

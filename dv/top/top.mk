@@ -98,6 +98,10 @@ TOP_CASES += \
   wave_end_fetch \
   mshr_held_fill
 
+# One-cycle resets at power-up, after jobs and in mid-traffic
+RESET_CASES := reset_power_silent reset_after_jobs reset_mid_traffic
+TOP_CASES += $(RESET_CASES)
+
 # The malformed run models and simulates 600 graphs
 TB_TIMEOUT_fault_malformed ?= 3600
 
@@ -375,3 +379,48 @@ PY_SCRIPT_size_compare := dv/scripts/compare_sizes.py \
   --writes $(BUILD)/top/size_shipped/gcn_window/writes.txt \
   $(BUILD)/top/size_small/gcn_window/writes.txt
 run/py/size_compare: run/sim/size_shipped_gcn_window run/vl/size_small_gcn_window
+
+# Reset cases from several random start states
+#
+# Each <case>_start<n> runs a reset case from start state n (VL_START or SIM_START) in a
+# work folder of its own, and small_<case>_start<n> does the same on the reduced top.
+# make test runs every start of RESET_TEST_STARTS on the reduced top for each reset case
+# of RESET_TEST_CASES, beside the plain runs of every reset case from the test's seed.
+# make test-reset runs each reset case from every start of RESET_STARTS at both sizes in
+# Verilator, and make test-reset-sim does the same in the simulator, where the shipped
+# size is a heavy run.
+RESET_STARTS ?= 1 2 3 4 5 6 7
+RESET_TEST_CASES ?= reset_power_silent
+RESET_TEST_STARTS ?= 2 3 4 5 6 7
+reset_runs = $(foreach c,$(1),$(foreach n,$(2),$(c)_start$(n)))
+RESET_RUNS := $(call reset_runs,$(RESET_CASES),$(RESET_STARTS))
+
+#   $(call reset_start,case,start)
+define reset_start
+$(call top_case,$(1)_start$(2),$(1))
+TB_ARGS_$(1)_start$(2) += +tag=_start$(2)
+$(call top_case,small_$(1)_start$(2),$(1),2,2)
+TB_ARGS_small_$(1)_start$(2) += +tag=_start$(2)
+run/vl/$(1)_start$(2) run/vl/small_$(1)_start$(2): VL_START = $(2)
+run/sim/$(1)_start$(2) run/sim/small_$(1)_start$(2): SIM_START = $(2)
+endef
+$(foreach c,$(RESET_CASES),$(foreach n,$(sort $(RESET_STARTS) $(RESET_TEST_STARTS)),\
+  $(eval $(call reset_start,$(c),$(n)))))
+TOP_CASES += $(call reset_runs,$(RESET_TEST_CASES),$(RESET_TEST_STARTS))
+$(addprefix run/vl/small_,$(RESET_RUNS)): vl-build/$(TOP_SMALL_BUILD)
+$(addprefix run/vl/,$(RESET_RUNS)): vl-build/$(TOP_BUILD)
+
+.PHONY: test-reset test-reset-sim
+test-reset: tools-check
+	@echo "test-reset: $(words $(RESET_RUNS)) start states at each of two sizes, $(JOBS) jobs"
+	@rm -f $(addprefix $(BUILD)/vl/,$(addsuffix /result,$(RESET_RUNS) $(RESET_RUNS:%=small_%)))
+	@$(MAKE) -k -j$(JOBS) $(addprefix run/vl/,$(RESET_RUNS:%=small_%) $(RESET_RUNS)) || true
+	@dv/scripts/summarize.sh $(BUILD) $(KNOWN_FAILING) \
+	  $(addprefix vl/,$(RESET_RUNS:%=small_%) $(RESET_RUNS))
+
+test-reset-sim: tools-check
+	@echo "test-reset-sim: $(words $(RESET_RUNS)) start states at each of two sizes, $(JOBS) jobs"
+	@rm -f $(addprefix $(BUILD)/sim/,$(addsuffix /result,$(RESET_RUNS) $(RESET_RUNS:%=small_%)))
+	@$(MAKE) -k -j$(JOBS) $(addprefix run/sim/,$(RESET_RUNS:%=small_%) $(RESET_RUNS)) || true
+	@dv/scripts/summarize.sh $(BUILD) $(KNOWN_FAILING) \
+	  $(addprefix sim/,$(RESET_RUNS:%=small_%) $(RESET_RUNS))
