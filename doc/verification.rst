@@ -975,7 +975,12 @@ Testbench
        of a range held until a set cycle, for ever, or a set number of cycles after
        the first read of another range, or until the watchdog probe releases them, the
        first write bursts of a range
-       left without a response, and reads answered a set number of cycles late. A host
+       left without a response, reads answered and write bursts of a range given their
+       response a set number of cycles late (``slow``, ``slowb``), and a fixed latency
+       with every ready high and no gap between beats when the case sets
+       ``latency_min`` and ``latency_max`` equal and the ready and valid chances to
+       100. It also counts the read beats of the port while a rate window's range is
+       read (``rate``). A host
        step can end a range between jobs. The cycle of the first read of a watched
        range is noted, for a host step that waits for it and for the check of graphs
        that start after an expiry.
@@ -1039,7 +1044,16 @@ The scoreboard checks these.
 * Graphs that a case names as a pair (a graph of a clean run and the same graph in a
   malformed run) have equal outputs in memory, word for word.
 * A detail word that the case gives with a mask in its upper half is compared under
-  that mask only, so a ``WATCHDOG`` record is checked for its phase bits.
+  that mask only, so a ``WATCHDOG`` record is checked for its phase bits. A record may
+  carry any one of several detail words that the model lists (``logor``).
+* The code and detail of a graph's ``WRITE_SLVERR`` or ``WRITE_DECERR`` record name the
+  write burst of its output whose error response the memory model returned first: the
+  code that burst's response gives and bits [37:6] of its first address. The model
+  cannot know how the block cuts its bursts, so the testbench takes both from the
+  bursts it answered.
+* In a rate window the port's read beats from the first beat of the window's range to
+  its last, divided by the cycles between them, reach the case's least rate. The
+  testbench prints the rate.
 * A performance counter that the case gives a range for (``counter`` in the case file)
   ends inside it, and a job for which the case gives a minimum (``optional``) has at
   least that many graphs that took an alternative outcome.
@@ -1938,6 +1952,62 @@ two-layer program of its own).
        node-level and a graph-level output. The graph expires in its write-back (detail
        bit 29) with part of its output written, and a third job runs normally.
      - passes (``run/sim``)
+
+Bus-error details, image read rate and lost fills
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model gives the detail word of every ``LOAD_*`` and ``FILL_*`` record as bits
+[37:6] of the first failing beat of a failed read. It cannot know which failed read
+reaches a graph first, so it lists one detail for each failed read of the graph's
+arrays or of the table rows that its lookups read, and the record may carry any of
+them. Within a read it takes the first failing word, and the first failing word after
+each point where a burst must end (a 4 KiB boundary, or 16 beats). A waiter that
+merged into a failed fill has the same list. ``WRITE_*`` details are checked by the
+testbench as given under `Testbench`_.
+
+You run one of these cases with ``make run/vl/small_<case>`` on the reduced top,
+``make run/sim/<case> TOP_ENGINES=2 TOP_MPUS=2`` in the simulator, and
+``make run/vl/<case>`` or ``make run/sim/<case>`` at the shipped size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - Test
+     - What it checks
+     - Status
+   * - ``fault_fill_detail``
+     - Two graphs read node table 2, every row of which answers SLVERR, and both look
+       up the same row from node 0. In a second job on other tables, one edge-table row
+       answers DECERR 3,000 cycles late and four graphs use it, so the later lookups
+       merge into the first one's fill. Six valid graphs run beside them. Every faulted
+       graph logs a failed row's address.
+     - see below
+   * - ``fault_write_detail``
+     - Five jobs of one graph of 48 to 64 nodes with 128 output features
+       (``region_wpn`` 4), whose slot is 192 to 256 lines. Line 20 answers DECERR in
+       every job and line 180 SLVERR in jobs 2 to 5. Job 2 gives line 20's burst its
+       response 3,000 cycles late, job 3 line 180's, and jobs 4 and 5 leave the order
+       to the memory model. The rest of each output is written, and code and detail name
+       the burst whose error response returned first.
+     - see below
+   * - ``weight_rate_unaligned``
+     - One graph whose single layer image has 512 tiles at a ``weight_base`` 0x3c0
+       past a 4 KiB page, read at a fixed latency of 200 cycles with every ready high
+       and no gap between beats. From the image's first beat to its last the read port
+       must carry at least 0.990 beats a cycle. The requirements size the memory engine
+       for full rate at that latency, and the slack covers the ramp at either end of
+       the image and nothing more.
+     - see below
+   * - ``weight_rate_aligned``
+     - The same with ``weight_base`` on a 4 KiB page.
+     - see below
+   * - ``lost_fills``
+     - Nine single-graph jobs in turn at ``WDOG_MEM_TERM`` 40 and latency of 20 to 60
+       cycles, each needing one new node-table row whose read is never answered, so
+       each graph expires in its load. Then a job of 12 graphs on fresh tables at
+       ``WDOG_MEM_TERM`` 400, which must complete bit-exact.
+     - see below
 
 Slot fetch of a wave that ended early
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1050,6 +1050,7 @@ def regs(seed):
 # Cases of their own modules
 import cases_irq  # noqa: E402,F401
 import cases_fault  # noqa: E402,F401
+import cases_memory  # noqa: E402,F401
 import cases_gat_pna  # noqa: E402,F401
 import cases_watchdog  # noqa: E402,F401
 import cases_gin  # noqa: E402,F401

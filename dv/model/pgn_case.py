@@ -297,9 +297,19 @@ def job_lines(expect):
     for entry in expect.log:
         code = ANY_CODE if entry.code is None else entry.code
         sources = sum(1 << source for source in entry.sources)
-        # Write the detail as a signed 64-bit number, because a mask with its top bit set
-        # would overflow the testbench's signed read
-        detail = -1 if entry.detail is None else entry.detail - ((entry.detail >> 63) << 64)
         required = 2 if entry.extra else int(entry.required)
-        lines.append(f"log {entry.graph:x} {code:x} {sources:x} {detail} {required}")
+        lines.append(f"log {entry.graph:x} {code:x} {sources:x} {_signed(entry.detail)} "
+                     f"{required}")
+        lines += [f"logor {_signed(detail)}" for detail in entry.alternatives]
     return lines
+
+
+def _signed(detail):
+    """A detail as a signed 64-bit number, because a mask with its top bit set would
+    overflow the testbench's signed read. None is -1, any detail, and a negative value
+    stays a marker."""
+    if detail is None:
+        return -1
+    if detail < 0:
+        return detail
+    return detail - ((detail >> 63) << 64)

@@ -116,6 +116,37 @@ class Memory:
     def write_fault(self, addr, length):
         return self._fault(self.write_errors, addr, length)
 
+    def write_fault_kinds(self, addr, length):
+        """Every error kind that a write of the span can meet."""
+        low, high = self._span(addr, length)
+        return sorted({kind for start, end, kind in self.write_errors
+                       if start < high and low < end})
+
+    def read_fault_details(self, addr, length):
+        """Detail words that a failed read of the span can log.
+
+        The detail names the first beat whose response failed. Beats of one burst return
+        in order, but bursts return in any order, so each burst of the read offers its
+        first failing beat. The read is taken as cut where a burst must end, at a 4 KiB
+        boundary and after 16 beats.
+        """
+        low, high = self._span(addr, length)
+        failing = [word for word in range(low, high, 64)
+                   if any(start <= word < end for start, end, _ in self.read_errors)]
+        details = []
+        piece_start = low
+        for word in range(low, high, 64):
+            if word != low and (word % 4096 == 0 or (word - piece_start) // 64 >= 16):
+                piece_start = word
+            if word in failing and not any(piece_start <= seen < word for seen in failing):
+                details.append(bus_detail(word))
+        return details
+
+
+def bus_detail(addr):
+    """Detail word of a bus error, address bits [37:6]."""
+    return (addr >> 6) & 0xFFFF_FFFF
+
 
 # Expected outcomes
 
@@ -148,6 +179,7 @@ class LogExpect:
     detail: object = None
     required: bool = True
     extra: bool = False
+    alternatives: tuple = ()
 
 
 @dataclass
@@ -164,11 +196,23 @@ class JobExpect:
 
 
 class GraphFault(Exception):
-    def __init__(self, code, detail=None, source=lay.SRC_EDGE):
+    def __init__(self, code, detail=None, source=lay.SRC_EDGE, alternatives=()):
         super().__init__(lay.ERROR_NAMES.get(code, hex(code)))
         self.code = code
         self.detail = detail
         self.source = source
+        self.alternatives = tuple(alternatives)
+
+
+def _bus_fault(details, code, source):
+    """A bus error whose detail is any one of the given detail words."""
+    details = sorted(set(details))
+    return GraphFault(code, details[0], source, details[1:])
+
+
+# Detail of a failed write: the burst whose error response returned first, which only the
+# testbench sees
+FIRST_FAILED_WRITE = -2
 
 
 def _bus_code(kind, slverr, decerr):
@@ -813,7 +857,12 @@ def _load_graph(memory, program, desc):
         if kind == "withheld":
             raise GraphFault(lay.ERR_WATCHDOG, None, lay.SRC_ENGINE)
         if kind is not None:
-            raise GraphFault(_bus_code(kind, lay.ERR_LOAD_SLVERR, lay.ERR_LOAD_DECERR), None, None)
+            details = []
+            for other, other_length in spans:
+                if memory.read_fault(other, other_length) == kind:
+                    details += memory.read_fault_details(other, other_length)
+            raise _bus_fault(details, _bus_code(kind, lay.ERR_LOAD_SLVERR, lay.ERR_LOAD_DECERR),
+                             None)
     for name, (addr, length) in zip(("colidx", "node_attr", "edge_attr"), spans[1:]):
         if length == 0 and memory.read_fault(addr, 64) is not None:
             raise Ambiguous(f"error on an empty {name} array")
@@ -878,8 +927,48 @@ def _load_graph(memory, program, desc):
     return edges, node_codes, combinations, slot_of_edge
 
 
+def _table_reads(program, nodes, node_codes, combinations):
+    """Every table row that the graph's lookups read, as (address, length)."""
+    table = program.table
+    reads = set()
+    if table["node_attr_count"]:
+        row_bytes = 64 * ceil_div(table["node_width"], 32)
+        for group in table["groups"][:table["group_count"]]:
+            for attr in group["attrs"][:group["count"]]:
+                base = table["node_tables"][attr][0]
+                for node in range(nodes):
+                    reads.add((base + int(node_codes[node, attr]) * row_bytes, row_bytes))
+    row_bytes = 64 * table["edge_row_words"]
+    for key in combinations:
+        for attr, code in enumerate(key):
+            reads.add((table["edge_tables"][attr][0] + code * row_bytes, row_bytes))
+    return sorted(reads)
+
+
+def _fill_faults(memory, program, nodes, node_codes, combinations):
+    """Fault of a graph any of whose table reads fails, with every detail it may log.
+
+    Which failed lookup reaches the graph first depends on timing, so the detail may name
+    any failed read of the graph, and waiters that merged into a fill log the same one.
+    """
+    kinds = set()
+    details = []
+    for addr, length in _table_reads(program, nodes, node_codes, combinations):
+        kind = memory.read_fault(addr, length)
+        if kind == "withheld":
+            raise Ambiguous("withheld table read")
+        if kind is not None:
+            kinds.add(kind)
+            details += memory.read_fault_details(addr, length)
+    if len(kinds) > 1:
+        raise Ambiguous("table reads of one graph fail with both error kinds")
+    if kinds:
+        code = _bus_code(kinds.pop(), lay.ERR_FILL_SLVERR, lay.ERR_FILL_DECERR)
+        raise _bus_fault(details, code, lay.SRC_CACHE)
+
+
 def _encode_nodes(memory, program, nodes, node_codes, run_flags):
-    """Node encodings and the fill faults of their lookups."""
+    """Node encodings from table reads that succeed."""
     table = program.table
     width = table["node_width"]
     row_bytes = 64 * ceil_div(width, 32)
@@ -892,12 +981,6 @@ def _encode_nodes(memory, program, nodes, node_codes, run_flags):
             base = table["node_tables"][attr][0]
             for node in range(nodes):
                 addr = base + int(node_codes[node, attr]) * row_bytes
-                kind = memory.read_fault(addr, row_bytes)
-                if kind == "withheld":
-                    raise Ambiguous("withheld table read")
-                if kind is not None:
-                    raise GraphFault(_bus_code(kind, lay.ERR_FILL_SLVERR, lay.ERR_FILL_DECERR),
-                                     None, lay.SRC_CACHE)
                 total[node] += memory.cached_i16(addr, width)
     values, flags = saturate(total)
     if np.any(flags):
@@ -916,12 +999,6 @@ def _slot_vectors(memory, program, combinations, run_flags):
         total = np.zeros(row_features, dtype=np.int64)
         for attr, code in enumerate(key):
             addr = table["edge_tables"][attr][0] + code * 64 * row_words
-            kind = memory.read_fault(addr, 64 * row_words)
-            if kind == "withheld":
-                raise Ambiguous("withheld table read")
-            if kind is not None:
-                raise GraphFault(_bus_code(kind, lay.ERR_FILL_SLVERR, lay.ERR_FILL_DECERR),
-                                 None, lay.SRC_CACHE)
             total += memory.cached_i16(addr, row_features)
         values, flags = saturate(total)
         windows = np.zeros(row_features, dtype=bool)
@@ -950,6 +1027,7 @@ def run_graph(memory, program, desc):
     nodes = desc["num_nodes"]
     flags = []
     edges, node_codes, combinations, slot_of_edge = _load_graph(memory, program, desc)
+    _fill_faults(memory, program, nodes, node_codes, combinations)
     encodings = _encode_nodes(memory, program, nodes, node_codes, flags)
     slot_vectors = _slot_vectors(memory, program, combinations, flags)
     run = GraphRun(program.job, desc, nodes, edges, slot_vectors, slot_of_edge, encodings)
@@ -1088,10 +1166,11 @@ class Block:
                                    desc_addr=desc_addr)
         outcomes = graph_expect.outcomes
 
-        def fault(code, detail=None, sources=(lay.SRC_COMMAND,), required=True):
+        def fault(code, detail=None, sources=(lay.SRC_COMMAND,), required=True,
+                  alternatives=()):
             outcomes.append(Outcome(code=code))
             expect.log.append(LogExpect(graph=index, code=code, sources=sources, detail=detail,
-                                        required=required))
+                                        required=required, alternatives=alternatives))
 
         # A failed layer image records the graph unless its own record came first. The
         # graph's own fault can still reach the error log.
@@ -1129,7 +1208,7 @@ class Block:
             sources = (error.source,) if error.source is not None else LOAD_SOURCES
             if error.code == lay.ERR_WATCHDOG:
                 sources = ALL_SOURCES
-            fault(error.code, error.detail, sources)
+            fault(error.code, error.detail, sources, alternatives=error.alternatives)
             weight_alternative()
             return graph_expect
 
@@ -1138,13 +1217,14 @@ class Block:
         graph_expect.words = words
         graph_expect.out_low = slot_addr
         graph_expect.out_high = slot_addr + program.output_bytes(desc["num_nodes"])
-        kind = memory.write_fault(slot_addr, graph_expect.out_high - slot_addr)
-        code = lay.ERR_NONE
-        if kind is not None:
+        kinds = memory.write_fault_kinds(slot_addr, graph_expect.out_high - slot_addr)
+        for kind in kinds:
             code = _bus_code(kind, lay.ERR_WRITE_SLVERR, lay.ERR_WRITE_DECERR)
-            expect.log.append(LogExpect(graph=index, code=code, sources=WRITE_SOURCES))
-        outcomes.append(Outcome(code=code, flag=flag if code == lay.ERR_NONE else None,
-                                writes=True))
+            expect.log.append(LogExpect(graph=index, code=code, sources=WRITE_SOURCES,
+                                        detail=FIRST_FAILED_WRITE))
+            outcomes.append(Outcome(code=code, writes=True))
+        if not kinds:
+            outcomes.append(Outcome(code=lay.ERR_NONE, flag=flag, writes=True))
         weight_alternative()
         kind = memory.write_fault(status_addr, 16)
         if kind is not None:
@@ -1181,7 +1261,7 @@ def _graph_worker(index):
             return index, None
         rows, flag, _ = run_graph(memory, program, desc)
     except GraphFault as error:
-        return index, ("fault", error.code, error.detail, error.source)
+        return index, ("fault", error.code, error.detail, error.source, error.alternatives)
     except Ambiguous as error:
         return index, ("ambiguous", str(error))
     except Exception:  # noqa: BLE001
@@ -1216,7 +1296,7 @@ _RUN_PASS = run_pass
 def _replay(result):
     """The outcome of run_graph from a worker's result."""
     if result[0] == "fault":
-        raise GraphFault(result[1], result[2], result[3])
+        raise GraphFault(result[1], result[2], result[3], result[4])
     if result[0] == "ambiguous":
         raise Ambiguous(result[1])
     return result[1], result[2]

@@ -173,7 +173,8 @@ module tb_axi_memory
       if (burst.beats == burst.len + 1) begin
         BResp b = new;
         b.id = burst.id;
-        b.due = cycle + $urandom_range(setting("b_latency_max", 40), 1);
+        b.due = cycle + $urandom_range(setting("b_latency_max", 40), 1) +
+            write_delay(burst.addr, burst.addr + 64 * (burst.len + 1));
         b.resp = burst.resp;
         b.burst = burst;
         if (!write_hold(burst.addr, burst.addr + 64 * (burst.len + 1))) b_queue.push_back(b);
@@ -257,6 +258,7 @@ module tb_axi_memory
       take_w_beats();
       if (rvalid && rready) begin
         read_beats++;
+        note_read_beat(current.addr + 64 * current.beat);
         if (rlast) begin
           foreach (reads[i]) begin
             if (reads[i] == current) begin

@@ -66,6 +66,9 @@ package tb_top_pkg;
   // Read ranges answered late, the extra cycles held in resp
   Range slow_reads[$];
 
+  // Write bursts touching a range whose response comes resp cycles late
+  Range slow_writes[$];
+
   // The first resp bursts that touch a range wait until cycle skip, or for ever when skip
   // is 0 (read bursts), or never get their write response (write bursts)
   Range held_reads[$];
@@ -281,6 +284,68 @@ package tb_top_pkg;
     return delay;
   endfunction
 
+  function automatic int write_delay(input addr_t low, input addr_t high);
+    int delay = 0;
+    foreach (slow_writes[i]) begin
+      if (low < slow_writes[i].high && slow_writes[i].low < high && slow_writes[i].resp > delay)
+        delay = slow_writes[i].resp;
+    end
+    return delay;
+  endfunction
+
+  // Read rate windows: every R beat of the port between the first and the last beat of
+  // the window's range, against a least rate in beats per thousand cycles
+  class RateWindow;
+    addr_t low;
+    addr_t high;
+    int least;
+    longint unsigned first_at = 0;
+    longint unsigned last_at = 0;
+    longint unsigned port_before = 0;
+    longint unsigned port_at_last = 0;
+    longint unsigned beats = 0;
+  endclass
+
+  RateWindow rate_windows[$];
+  longint unsigned port_read_beats = 0;
+
+  function automatic void note_read_beat(input addr_t addr);
+    port_read_beats++;
+    foreach (rate_windows[i]) begin
+      RateWindow window = rate_windows[i];
+      if (addr < window.low || addr >= window.high) continue;
+      if (window.first_at == 0) begin
+        window.first_at = cycle;
+        window.port_before = port_read_beats - 1;
+      end
+      window.last_at = cycle;
+      window.port_at_last = port_read_beats;
+      window.beats++;
+    end
+  endfunction
+
+  function automatic void check_rates();
+    foreach (rate_windows[i]) begin
+      RateWindow window = rate_windows[i];
+      longint unsigned span = window.last_at - window.first_at + 1;
+      longint unsigned port = window.port_at_last - window.port_before;
+      longint unsigned words = (window.high - window.low) / 64;
+      if (window.first_at == 0 || window.beats < words) begin
+        error($sformatf("read rate of %h to %h: %0d of its %0d beats seen", window.low,
+                        window.high, window.beats, words));
+        continue;
+      end
+      $display("%s: read rate of %h to %h: %0d port beats (%0d of the range) in %0d cycles from cycle %0d, %0d.%03d beats per cycle, least %0d.%03d",
+               tb_name, window.low, window.high, port, window.beats, span, window.first_at,
+               port * 1000 / span / 1000, port * 1000 / span % 1000, window.least / 1000,
+               window.least % 1000);
+      if (port * 1000 < longint'(window.least) * span) begin
+        error($sformatf("read rate of %h to %h: %0d beats in %0d cycles, below %0d per thousand",
+                        window.low, window.high, port, span, window.least));
+      end
+    end
+  endfunction
+
   // Response of a write burst, consuming the skip count of a range it meets
   function automatic int write_resp(input addr_t low, input addr_t high);
     int resp = RESP_OKAY;
@@ -324,6 +389,7 @@ package tb_top_pkg;
     int code;
     int sources;
     longint detail;
+    longint alternatives[$];
     int required;
     bit matched;
   endclass
@@ -346,6 +412,8 @@ package tb_top_pkg;
     int writes_pending = 0;
     int words_wrong = 0;
     bit record_acked = 0;
+    addr_t failed_write = 0;
+    int failed_resp = 0;
   endclass
 
   class JobExp;
@@ -545,10 +613,15 @@ package tb_top_pkg;
         SamePair pair = new;
         void'($fscanf(fd, "%d %d %d %d", pair.job_a, pair.graph_a, pair.job_b, pair.graph_b));
         same_pairs.push_back(pair);
-      end else if (kind == "slow") begin
+      end else if (kind == "slow" || kind == "slowb") begin
         Range range = new;
         void'($fscanf(fd, "%h %h %d", range.low, range.high, range.resp));
-        slow_reads.push_back(range);
+        if (kind == "slow") slow_reads.push_back(range);
+        else slow_writes.push_back(range);
+      end else if (kind == "rate") begin
+        RateWindow window = new;
+        void'($fscanf(fd, "%h %h %d", window.low, window.high, window.least));
+        rate_windows.push_back(window);
       end else if (kind == "skip") begin
         int skip;
         void'($fscanf(fd, "%d", skip));
@@ -609,6 +682,10 @@ package tb_top_pkg;
         ));
         entry.matched = 0;
         job.logs.push_back(entry);
+      end else if (kind == "logor") begin
+        longint detail;
+        void'($fscanf(fd, "%d", detail));
+        job.logs[$].alternatives.push_back(detail);
       end else if (kind == "final") begin
         Step step = new;
         step.kind = kind;
@@ -937,7 +1014,13 @@ package tb_top_pkg;
       addr_t word_addr = burst.beat_addr[i] >> 6;
       if (word_owner.exists(word_addr)) covered[word_addr] |= burst.beat_strb[i];
     end
-    foreach (burst.outputs[i]) burst.outputs[i].writes_pending--;
+    foreach (burst.outputs[i]) begin
+      burst.outputs[i].writes_pending--;
+      if (resp != RESP_OKAY && burst.outputs[i].failed_resp == RESP_OKAY) begin
+        burst.outputs[i].failed_write = burst.addr;
+        burst.outputs[i].failed_resp = resp;
+      end
+    end
     foreach (burst.records[i]) begin
       if (!burst.records[i].record_acked) begin
         burst.records[i].record_acked = 1;
@@ -1012,6 +1095,41 @@ package tb_top_pkg;
     return (detail & mask) == (expected[31:0] & mask);
   endfunction
 
+  function automatic bit detail_allowed(input int unsigned detail, input LogExp entry);
+    if (detail_matches(detail, entry.detail)) return 1;
+    foreach (entry.alternatives[i]) if (detail_matches(detail, entry.alternatives[i])) return 1;
+    return 0;
+  endfunction
+
+  function automatic string detail_list(input LogExp entry);
+    string text = $sformatf("%0h", entry.detail);
+    foreach (entry.alternatives[i]) text = {text, $sformatf(" or %0h", entry.alternatives[i])};
+    return text;
+  endfunction
+
+  // Name the write burst whose error response returned first, for an expected detail of
+  // FirstFailedWrite: its code must be the graph's, and its address bits [37:6] the detail
+  localparam longint FirstFailedWrite = -2;
+
+  function automatic void expect_first_failed_write(input GraphExp graph, input LogExp entry);
+    int code;
+    if (entry == null || entry.detail != FirstFailedWrite) return;
+    if (graph.failed_resp == RESP_OKAY) begin
+      error($sformatf("%s: code %02h, but no write burst of its output returned an error",
+                      graph_name(graph), graph.code));
+      entry.detail = -1;
+      return;
+    end
+    code = graph.failed_resp == RESP_SLVERR ? ERR_WRITE_SLVERR : ERR_WRITE_DECERR;
+    $display("%s: %s, first failed write response for the burst at %h, response %0d",
+             tb_name, graph_name(graph), graph.failed_write, graph.failed_resp);
+    if (graph.code != code) begin
+      error($sformatf("%s: code %02h, but the first failed write response (burst at %h) gives %02h",
+                      graph_name(graph), graph.code, graph.failed_write, code));
+    end
+    entry.detail = longint'(graph.failed_write[37:6]);
+  endfunction
+
   function automatic void require_log(input JobExp job, input int unsigned job_id,
                                       input int unsigned graph, input int code, input LogExp entry,
                                       inout int missing);
@@ -1030,14 +1148,14 @@ package tb_top_pkg;
                   entry.sources
                   ));
           end
-          if (entry.detail != -1 && !detail_matches(popped[i].detail, entry.detail)) begin
+          if (entry.detail != -1 && !detail_allowed(popped[i].detail, entry)) begin
             error($sformatf(
-                  "error log: job %0h graph %0h code %02h has detail %0h, expected %0h (mask in the upper half)",
+                  "error log: job %0h graph %0h code %02h has detail %0h, expected %s (mask in the upper half)",
                   job_id,
                   graph,
                   popped[i].code,
                   popped[i].detail,
-                  entry.detail
+                  detail_list(entry)
                   ));
           end
         end
@@ -1065,8 +1183,9 @@ package tb_top_pkg;
       foreach (job.graphs[g]) begin
         GraphExp graph = job.graphs[g];
         if (graph.code > 0 && graph.code != ERR_WEIGHT_BUS) begin
-          require_log(job, job.job_id, graph.index, graph.code, model_entry(
-                      job, graph.index, graph.code), missing);
+          LogExp entry = model_entry(job, graph.index, graph.code);
+          expect_first_failed_write(graph, entry);
+          require_log(job, job.job_id, graph.index, graph.code, entry, missing);
         end
       end
       // Records of failed status-record and completion-entry writes
@@ -1364,6 +1483,7 @@ package tb_top_pkg;
     check_end();
     check_same();
     check_log();
+    check_rates();
   endfunction
 
 endpackage

@@ -98,6 +98,14 @@ TOP_CASES += \
   wave_end_fetch \
   mshr_held_fill
 
+# Bus-error details, the layer image's read rate at two bases, and fills that never return
+TOP_CASES += \
+  fault_fill_detail \
+  fault_write_detail \
+  weight_rate_unaligned \
+  weight_rate_aligned \
+  lost_fills
+
 # The malformed run models and simulates 600 graphs
 TB_TIMEOUT_fault_malformed ?= 3600
 
