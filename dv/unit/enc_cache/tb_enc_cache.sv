@@ -96,6 +96,7 @@ module tb_enc_cache;
   logic          [        Ports-1:0] mon_last;
   logic          [       WORD_W-1:0] mon_data       [Ports];
   logic          [        Ports-1:0] mon_overflow;
+  logic          [  BEAT_ADDR_W-1:0] mon_addr       [Ports];
 
   for (genvar port = 0; port < Ports; port++) begin : g_port
     assign port_if[port].req_valid = drv_valid[port];
@@ -120,6 +121,7 @@ module tb_enc_cache;
     assign mon_last[port] = port_if[port].rsp_last;
     assign mon_data[port] = port_if[port].rsp_data;
     assign mon_overflow[port] = port_if[port].rsp_overflow;
+    assign mon_addr[port] = port_if[port].rsp_addr;
   end
 
   // Requests waiting, presented and outstanding
@@ -238,6 +240,27 @@ module tb_enc_cache;
     outstanding[port]--;
   endfunction
 
+  // Address of each port's last error response
+  logic [BEAT_ADDR_W-1:0] last_error_addr[Ports];
+
+  // A beat that the lookup reads and whose response is an error
+  function automatic bit failing_beat(input table_cfg_t cfg, input bit kind,
+                                      input logic [2:0] group, input codes_t codes,
+                                      input logic [BEAT_ADDR_W-1:0] addr);
+    int unsigned beats;
+    longint unsigned beat_addr;
+    beats = (kind == KIND_NODE) ? node_row_beats(cfg) : edge_words(cfg);
+    for (int unsigned row = 0; row < row_count(cfg, kind, group); row++) begin
+      for (int unsigned beat = 0; beat < beats; beat++) begin
+        beat_addr = row_beat(cfg, kind, group, codes, row, beat);
+        if (BEAT_ADDR_W'(beat_addr) == addr && beat_resp(beat_addr) != RESP_OKAY) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Check one response beat against the model
   function automatic void check_response(input int unsigned port);
     int unsigned              tag;
@@ -296,6 +319,17 @@ module tb_enc_cache;
       if (!mon_last[port] || mon_hit[port] || entry.words != 0) begin
         error($sformatf("port %0d tag %0d: malformed error response", port, tag));
       end
+      if (!failing_beat(
+              entry.cfg, entry.lookup.kind, entry.lookup.group, entry.lookup.codes, mon_addr[port]
+          )) begin
+        error($sformatf(
+              "port %0d tag %0d: error address %h is no failing beat of the lookup",
+              port,
+              tag,
+              mon_addr[port]
+              ));
+      end
+      last_error_addr[port] = mon_addr[port];
       count_failed++;
       done.hit = 1'b0;
       done.ok  = 1'b0;
@@ -1199,8 +1233,10 @@ module tb_enc_cache;
     max_outstanding = 4;
   endtask
 
-  task automatic phase_reset();
-    $display("tb_enc_cache: reset in mid-traffic and an access in the first cycle after it");
+  task automatic phase_reset(input int unsigned reset_cycles);
+    $display(
+        "tb_enc_cache: reset of %0d cycles in mid-traffic and an access in the first cycle after it",
+        reset_cycles);
     load_table(0, random_config(2, 30));
     start_epoch(0);
     min_latency   = 1;
@@ -1219,7 +1255,7 @@ module tb_enc_cache;
     first_access_wanted = 1'b1;
     first_access_seen = 1'b0;
     rst_n <= 1'b0;
-    repeat (5) @(posedge clk);
+    repeat (reset_cycles) @(posedge clk);
     rst_n <= 1'b1;
     period++;
     // The job broadcast starts again with the same table configuration
@@ -1363,13 +1399,15 @@ module tb_enc_cache;
     max_outstanding = 4;
   endtask
 
-  // Waiters of expired waves are dropped, and a fill left without waiters is orphaned
+  // Waiters of expired waves are dropped, and a fill left without waiters is orphaned and
+  // freed though its read never returns
   task automatic phase_orphan();
     table_cfg_t      cfg;
     lookup_t         lookup;
     codes_t          codes;
     int unsigned     row_beats;
     longint unsigned row;
+    int              held;
 
     $display("tb_enc_cache: a fill that never returns, whose waiters all expire");
     cfg = make_config(2, 1, 64, 1, 2, 20, 40);
@@ -1406,14 +1444,19 @@ module tb_enc_cache;
             outstanding[1]
             ));
     end
+    held = held_mshr(Ports'(2'b11));
+    if (held < 0) begin
+      error("orphan: no MSHR fills for ports 0 and 1");
+      return;
+    end
     drv_kill_wave[0] <= 3'd5;
     drv_kill_wave[1] <= 3'd2;
     drv_kill <= Ports'(2'b11);
     @(posedge clk);
     drv_kill <= '0;
     repeat (4) @(posedge clk);
-    if (dut.u_mshr.orphan_q == '0) begin
-      error("orphan: no MSHR is orphaned after every waiter expired");
+    if (dut.mshr_busy[held]) begin
+      error($sformatf("orphan: MSHR %0d is still busy after every waiter expired", held));
     end
 
     // Forget the expired lookups, whose answer must never come
@@ -1433,8 +1476,8 @@ module tb_enc_cache;
     if (count_ok != 2) begin
       error($sformatf("orphan: %0d lookups answered after the expiry, expected 2", count_ok));
     end
-    if (dut.u_mshr.orphan_q == '0) begin
-      error("orphan: the orphan was freed though its read never returned");
+    if (dut.mshr_busy != '0) begin
+      error("orphan: an MSHR is still busy once every answered lookup has drained");
     end
   endtask
 
@@ -1568,7 +1611,7 @@ module tb_enc_cache;
       error("held fill: the MSHR no longer holds the fill of port 1");
     end
 
-    // Expire the second wave, which leaves an orphan that keeps its MSHR
+    // Expire the second wave, which frees the MSHR though its read never returns
     drv_kill_wave[1] <= 3'd4;
     drv_kill <= Ports'(2);
     @(posedge clk);
@@ -1577,8 +1620,8 @@ module tb_enc_cache;
     for (int unsigned tag = 0; tag < Tags; tag++) begin
       if (pending[1][tag].active) release_tag(1, tag);
     end
-    if (!dut.u_mshr.orphan_q[held] || dut.u_mshr.phase_q[held] != pgn_enc_cache_pkg::MSHR_FILL) begin
-      error("held fill: the MSHR is not an orphan in its fill after both waves expired");
+    if (dut.mshr_busy[held]) begin
+      error("held fill: the MSHR is still busy after both waves expired");
     end
     drain("held fill");
   endtask
@@ -2128,6 +2171,297 @@ module tb_enc_cache;
     end
   endtask
 
+  // Wait until a lookup of the port is open and an MSHR fills for that port alone
+  task automatic wait_fill(input int unsigned port, input int unsigned limit, output int held);
+    int unsigned waited;
+    waited = 0;
+    held   = -1;
+    while (held < 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+      if (outstanding[port] == 1) begin
+        held = held_mshr(Ports'(1) << port);
+      end
+    end
+  endtask
+
+  // Wait for every open lookup to be answered, up to a limit
+  task automatic wait_idle(input int unsigned limit, output bit settled);
+    int unsigned waited;
+    waited = 0;
+    while (!idle() && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    settled = idle();
+  endtask
+
+  // Nine fills in turn whose rows never return, each freed when its waiter's wave is
+  // killed. A clean lookup then allocates and completes, and eight clean fills hold
+  // every MSHR at once.
+  localparam int unsigned LostFills = 9;
+
+  task automatic phase_lost_fills();
+    table_cfg_t  cfg;
+    lookup_t     lookup;
+    codes_t      codes;
+    int          held;
+    bit          settled;
+    int unsigned busy_most;
+
+    $display("tb_enc_cache: %0d fills in turn whose reads never return", LostFills);
+    cfg = one_row_config(400);
+    load_table(0, cfg);
+    start_epoch(0);
+    clear_counts();
+    min_latency   = 20;
+    max_latency   = 60;
+    ready_percent = 90;
+    gap_percent   = 10;
+
+    // Hold each fill's row and kill the wave that waits on it
+    for (int unsigned fill = 0; fill < LostFills; fill++) begin
+      int unsigned port;
+      port = fill % Ports;
+      codes = '0;
+      codes[0] = 16'(200 + fill);
+      lookup = make_lookup(0, KIND_NODE, 0, codes);
+      hold_row(cfg, codes);
+      lookup_wave[port] = 3'(fill % 8);
+      queue[port].push_back(lookup);
+      wait_fill(port, 3000, held);
+      if (held < 0) begin
+        error($sformatf("lost fills: fill %0d took no MSHR", fill));
+        return;
+      end
+      repeat (100) @(posedge clk);
+      kill_wave(port, 3'(fill % 8));
+      forget_port(port);
+      repeat (4) @(posedge clk);
+      if (dut.mshr_busy != '0) begin
+        error($sformatf(
+              "lost fills: MSHRs %b still busy after the wave of fill %0d was killed",
+              dut.mshr_busy,
+              fill
+              ));
+      end
+    end
+    if (u_memory.bursts.size() < LostFills) begin
+      error($sformatf(
+            "lost fills: %0d reads held by the memory, expected %0d",
+            u_memory.bursts.size(),
+            LostFills
+            ));
+    end
+
+    // A clean lookup allocates and completes
+    codes = '0;
+    codes[0] = 16'd300;
+    lookup = make_lookup(0, KIND_NODE, 0, codes);
+    lookup_wave[0] = 3'd1;
+    queue[0].push_back(lookup);
+    wait_idle(20000, settled);
+    if (!settled || count_ok != 1 || count_hit != 0) begin
+      error($sformatf(
+            "lost fills: the clean lookup gave %0d answers (%0d hits), expected one fill",
+            count_ok,
+            count_hit
+            ));
+      return;
+    end
+
+    // Eight clean fills at once take every MSHR
+    min_latency = 300;
+    max_latency = 400;
+    busy_most   = 0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      codes = '0;
+      codes[0] = 16'(310 + port);
+      lookup = make_lookup(0, KIND_NODE, 0, codes);
+      lookup_wave[port] = 3'd2;
+      queue[port].push_back(lookup);
+    end
+    for (int unsigned cycle_count = 0; cycle_count < 20000 && !idle(); cycle_count++) begin
+      @(posedge clk);
+      if ($countones(dut.mshr_busy) > busy_most) begin
+        busy_most = $countones(dut.mshr_busy);
+      end
+    end
+    drain("lost fills");
+    report("lost fills");
+    if (busy_most != CACHE_MSHRS || count_ok != 1 + Ports || count_refused != 0) begin
+      error($sformatf(
+            "lost fills: %0d MSHRs busy at most, %0d answered, %0d refused, expected %0d, %0d and 0",
+            busy_most,
+            count_ok,
+            count_refused,
+            CACHE_MSHRS,
+            1 + Ports
+            ));
+    end
+    min_latency = 20;
+    max_latency = 60;
+  endtask
+
+  // A fill freed with its read held, whose MSHR then reads for another key of the same
+  // row shape. The held read is answered while the new fill waits on its own, and its
+  // late beats must leave the new fill's sums, count and answer alone.
+  task automatic phase_late_response();
+    table_cfg_t  cfg;
+    lookup_t     old_lookup;
+    lookup_t     new_lookup;
+    codes_t      codes;
+    int          held;
+    int          again;
+    int unsigned requests_before;
+    int unsigned late_before;
+    bit          settled;
+
+    $display("tb_enc_cache: a freed fill's late answer while its MSHR reads for another key");
+    cfg = one_row_config(400);
+    load_table(0, cfg);
+    start_epoch(0);
+    clear_counts();
+    min_latency = 20;
+    max_latency = 60;
+    ready_percent = 100;
+    gap_percent = 0;
+
+    // The old fill's row is held, and its wave is killed
+    codes = '0;
+    codes[0] = 16'd77;
+    old_lookup = make_lookup(0, KIND_NODE, 0, codes);
+    old_lookup.offset = 0;
+    old_lookup.count = entry_words(cfg, KIND_NODE);
+    hold_row(cfg, codes);
+    lookup_wave[0] = 3'd4;
+    queue[0].push_back(old_lookup);
+    wait_fill(0, 3000, held);
+    if (held < 0) begin
+      error("late response: the old fill took no MSHR");
+      return;
+    end
+    repeat (100) @(posedge clk);
+    kill_wave(0, 3'd4);
+    forget_port(0);
+    repeat (4) @(posedge clk);
+
+    // The new fill takes the freed MSHR and reads slowly
+    min_latency = 300;
+    max_latency = 300;
+    codes = '0;
+    codes[0] = 16'd78;
+    new_lookup = make_lookup(0, KIND_NODE, 0, codes);
+    new_lookup.offset = 0;
+    new_lookup.count = entry_words(cfg, KIND_NODE);
+    requests_before = memory_requests;
+    lookup_wave[1] = 3'd5;
+    queue[1].push_back(new_lookup);
+    wait_fill(1, 3000, again);
+    if (again != held) begin
+      error($sformatf(
+            "late response: the new fill took MSHR %0d, not the freed MSHR %0d", again, held));
+    end
+    while (memory_requests == requests_before) begin
+      @(posedge clk);
+    end
+
+    // Answer the held read now
+    late_before = u_memory.late_beats;
+    u_memory.hold_release = 1'b1;
+    repeat (50) @(posedge clk);
+    if (u_memory.late_beats == late_before) begin
+      error("late response: no late beat arrived while the new fill was reading");
+    end
+    if (again >= 0 && !(dut.u_mshr.phase_q[again] == pgn_enc_cache_pkg::MSHR_FILL &&
+                        dut.mshr_waiting[again] == Ports'(2))) begin
+      error("late response: the new fill no longer reads for port 1 after the late beats");
+    end
+    wait_idle(20000, settled);
+    drain("late response");
+    report("late response");
+    if (count_ok != 1 || count_failed != 0) begin
+      error($sformatf(
+            "late response: %0d answered and %0d failed, expected 1 and 0", count_ok, count_failed
+            ));
+    end
+
+    // The old key was never installed, so its next lookup fills again
+    min_latency = 20;
+    max_latency = 60;
+    clear_counts();
+    lookup_wave[0] = 3'd6;
+    queue[0].push_back(old_lookup);
+    queue[2].push_back(new_lookup);
+    drain("late response");
+    if (count_ok != 2 || count_hit != 1) begin
+      error(
+          $sformatf(
+          "late response: %0d answered with %0d hits, expected 2 with one hit", count_ok, count_hit
+          ));
+    end
+  endtask
+
+  // A failed fill's error answer carries the address of its first failed beat to every
+  // waiter, the one that allocated it and those that merged into it. The row's first beat
+  // answers OKAY and the error range starts at its second.
+  task automatic phase_error_address();
+    table_cfg_t      cfg;
+    lookup_t         lookup;
+    codes_t          codes;
+    longint unsigned failed_beat;
+    int              held;
+
+    $display("tb_enc_cache: the address of a failed fill's first failed beat");
+    cfg = one_row_config(400);
+    codes = '0;
+    codes[0] = 16'd5;
+    failed_beat = DecerrBase / BEAT_BYTES;
+    cfg.node_tables[0].base = 48'((failed_beat - 1 - 5 * node_row_beats(cfg)) * BEAT_BYTES);
+    load_table(0, cfg);
+    start_epoch(0);
+    min_latency   = 200;
+    max_latency   = 300;
+    ready_percent = 90;
+    gap_percent   = 10;
+
+    for (int unsigned round = 0; round < 2; round++) begin
+      clear_counts();
+      lookup = make_lookup(0, KIND_NODE, 0, codes);
+      for (int unsigned port = 0; port < Ports; port++) begin
+        last_error_addr[port] = '0;
+      end
+
+      // One port allocates, and the others merge while the read is out
+      queue[0].push_back(lookup);
+      wait_fill(0, 3000, held);
+      for (int unsigned port = 1; port < Ports; port++) begin
+        queue[port].push_back(lookup);
+      end
+      drain("error address");
+      if (count_failed != Ports || perf_merge != Ports - 1) begin
+        error($sformatf(
+              "error address: %0d failed with %0d merges, expected %0d and %0d",
+              count_failed,
+              perf_merge,
+              Ports,
+              Ports - 1
+              ));
+      end
+      for (int unsigned port = 0; port < Ports; port++) begin
+        if (last_error_addr[port] != BEAT_ADDR_W'(failed_beat)) begin
+          error($sformatf(
+                "error address: port %0d got %h, expected %h",
+                port,
+                last_error_addr[port],
+                BEAT_ADDR_W'(failed_beat)
+                ));
+        end
+      end
+    end
+    report("error address");
+  endtask
+
   // Run
   initial begin
     int unsigned seed;
@@ -2152,16 +2486,20 @@ module tb_enc_cache;
     phase_errors();
     phase_epoch();
     phase_random();
-    phase_reset();
+    phase_reset(5);
     phase_hit_rate(graphs);
     phase_epoch_wrap();
     phase_two_ways();
     phase_killed_wave();
     phase_install_kill();
 
-    // Each leaves an MSHR held for good, so they run last
+    // Each leaves reads held by the memory until the late response releases them
     phase_orphan();
     phase_held_fill();
+    phase_lost_fills();
+    phase_late_response();
+    phase_error_address();
+    phase_reset(1);
 
     check_covers();
     $display("tb_enc_cache: %0d cycles, %0d row reads of %0d beats since the last reset", cycle,

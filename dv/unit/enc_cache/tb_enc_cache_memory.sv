@@ -29,6 +29,7 @@ module tb_enc_cache_memory
     logic [MEM_TAG_W-1:0] tag;
     longint unsigned      due;
     bit                   held;
+    bit                   late;
   } burst_t;
 
   burst_t          bursts              [$];
@@ -41,6 +42,9 @@ module tb_enc_cache_memory
 
   // Setting hold_release answers the held bursts from the next cycle on
   bit              hold_release = 1'b0;
+
+  // Beats answered for bursts that were held
+  int unsigned     late_beats = 0;
 
   // Split a request into bursts of up to 16 beats within a 4 KiB page
   task automatic accept_request(input longint unsigned addr, input int unsigned length,
@@ -61,9 +65,11 @@ module tb_enc_cache_memory
       burst.tag  = tag;
       burst.due  = cycle + min_latency + $urandom_range(max_latency - min_latency);
       burst.held = 1'b0;
+      burst.late = 1'b0;
       if (hold_count > 0 && burst.addr < hold_high && burst.addr + burst.length > hold_low) begin
         burst.due  = '1;
         burst.held = 1'b1;
+        burst.late = 1'b1;
         hold_count--;
       end
       bursts.push_back(burst);
@@ -135,6 +141,9 @@ module tb_enc_cache_memory
         rd.rsp_resp <= beat_resp(beat_addr);
         rd.rsp_last <= (bursts[chosen].sent + 1 == bursts[chosen].length);
         beats <= beats + 1;
+        if (bursts[chosen].late) begin
+          late_beats++;
+        end
         bursts[chosen].sent++;
         if (bursts[chosen].sent == bursts[chosen].length) begin
           bursts.delete(chosen);
