@@ -5,6 +5,7 @@ module pgn_enc_cache_mshr
   import pgn_enc_cache_pkg::*;
 #(
     parameter  int unsigned PORTS          = NUM_ENGINES,
+    parameter  int unsigned TOKENS         = FILL_TOKENS,
     localparam int unsigned PortIndexWidth = $clog2(PORTS)
 ) (
     input  logic                                                  clk,
@@ -94,9 +95,9 @@ module pgn_enc_cache_mshr
 
   // Read tokens and the beats each still owes
   logic        [ CACHE_MSHRS-1:0][     TOKEN_W-1:0] token_q;
-  logic        [ FILL_TOKENS-1:0][FILL_BEATS_W-1:0] owed_q;
-  logic        [ FILL_TOKENS-1:0]                   token_held;
-  logic        [ FILL_TOKENS-1:0]                   token_open;
+  logic        [      TOKENS-1:0][FILL_BEATS_W-1:0] owed_q;
+  logic        [      TOKENS-1:0]                   token_held;
+  logic        [      TOKENS-1:0]                   token_open;
   logic        [     TOKEN_W-1:0]                   free_token;
   logic                                             token_available;
   logic        [ CACHE_MSHRS-1:0]                   releasing;
@@ -345,7 +346,7 @@ module pgn_enc_cache_mshr
     end
   end
 
-  for (genvar token = 0; token < FILL_TOKENS; token++) begin : g_token
+  for (genvar token = 0; token < TOKENS; token++) begin : g_token
     logic asked;
     logic answered;
 
@@ -368,7 +369,7 @@ module pgn_enc_cache_mshr
   // Lowest open token, for the next allocation
   always_comb begin
     free_token = '0;
-    for (int token = FILL_TOKENS - 1; token >= 0; token--) begin
+    for (int token = TOKENS - 1; token >= 0; token--) begin
       if (token_open[token]) begin
         free_token = TOKEN_W'(token);
       end
