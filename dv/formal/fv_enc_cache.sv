@@ -10,7 +10,9 @@ module fv_enc_cache
     parameter int unsigned FILL_BEATS   = 2,
     parameter int unsigned FILL_LIMIT   = 4,
     parameter int unsigned STALL_LIMIT  = 0,
-    parameter int unsigned ANSWER_BOUND = 11
+    parameter int unsigned ANSWER_BOUND = 11,
+    // Read tokens at the proof size
+    parameter int unsigned TOKENS       = 4
 ) (
     input logic                                             clk,
     input logic                                             rst_n,
@@ -25,7 +27,11 @@ module fv_enc_cache
     input logic                                             mem_req_ready,
     input logic                                             beat_valid,
     input logic           [       MSHR_W-1:0]               beat_mshr,
+    input logic           [      TOKEN_W-1:0]               beat_token,
+    input logic           [    ROW_SEL_W-1:0]               beat_row,
+    input logic           [   ACC_BEAT_W-1:0]               beat_index,
     input logic           [              1:0]               beat_resp,
+    input logic           [  CACHE_MSHRS-1:0]               acc_busy,
     input logic                                             fill_done_valid,
     input logic           [       MSHR_W-1:0]               fill_done_mshr,
     input logic                                             install_start,
@@ -58,6 +64,7 @@ module fv_enc_cache
   logic          [   WAITER_TAG_W-1:0]                   refuse_tag;
   logic          [          PORTS-1:0]                   refuse_sent;
   logic          [    CACHE_MSHRS-1:0]                   mshr_busy;
+  logic          [    CACHE_MSHRS-1:0]                   mshr_free;
   logic          [    CACHE_MSHRS-1:0]                   mshr_closed;
   logic          [    CACHE_MSHRS-1:0]                   mshr_mergeable;
   cache_key_t    [    CACHE_MSHRS-1:0]                   mshr_key;
@@ -74,6 +81,9 @@ module fv_enc_cache
   logic          [          PORTS-1:0]                   error_valid;
   logic          [          PORTS-1:0][WAITER_TAG_W-1:0] error_tag;
   cache_status_e [          PORTS-1:0]                   error_status;
+  logic          [          PORTS-1:0][ BEAT_ADDR_W-1:0] error_addr;
+  fill_tag_t                                             beat_tag;
+  logic                                                  beat_live;
   logic                                                  mem_req_valid;
   logic          [    BEAT_ADDR_W-1:0]                   mem_req_addr;
   logic          [MEM_REQ_BEATS_W-1:0]                   mem_req_beats;
@@ -97,6 +107,7 @@ module fv_enc_cache
       .tables(tables),
       .epoch_start(epoch_start),
       .mshr_busy(mshr_busy),
+      .mshr_free(mshr_free),
       .mshr_mergeable(mshr_mergeable),
       .mshr_closed(mshr_closed),
       .mshr_key(mshr_key),
@@ -126,7 +137,9 @@ module fv_enc_cache
       .merge_event(merge_event)
   );
 
-  pgn_enc_cache_mshr u_mshr (
+  pgn_enc_cache_mshr #(
+      .TOKENS(TOKENS)
+  ) u_mshr (
       .clk(clk),
       .rst_n(rst_n),
       .alloc_valid(alloc_valid),
@@ -144,6 +157,7 @@ module fv_enc_cache
       .hit_pop(hit_pop),
       .wave_dead(wave_dead),
       .mshr_busy(mshr_busy),
+      .mshr_free(mshr_free),
       .mshr_closed(mshr_closed),
       .mshr_mergeable(mshr_mergeable),
       .mshr_key(mshr_key),
@@ -160,10 +174,13 @@ module fv_enc_cache
       .mem_req_addr(mem_req_addr),
       .mem_req_beats(mem_req_beats),
       .mem_req_tag(mem_req_tag),
-      .beat_valid(beat_valid),
-      .beat_mshr(beat_mshr),
-      .beat_resp(axi_resp_e'(beat_resp)),
+      .arrive_valid(beat_valid),
+      .arrive_tag(beat_tag),
+      .arrive_beat(beat_index),
+      .arrive_resp(axi_resp_e'(beat_resp)),
+      .arrive_live(beat_live),
       .beat_final(beat_final),
+      .acc_busy(acc_busy),
       .fill_done_valid(fill_done_valid),
       .fill_done_mshr(fill_done_mshr),
       .install_start(install_start),
@@ -177,8 +194,11 @@ module fv_enc_cache
       .error_valid(error_valid),
       .error_tag(error_tag),
       .error_status(error_status),
+      .error_addr(error_addr),
       .error_take(error_take)
   );
+
+  assign beat_tag = '{token: beat_token, mshr: beat_mshr, row: beat_row};
 
   // Start from reset
   always_ff @(posedge clk) begin
@@ -242,9 +262,12 @@ module fv_enc_cache
   end
 
   m_beat :
-  assume property (@(posedge clk) !beat_valid ||
-                   ((u_mshr.phase_q[beat_mshr] == MSHR_FILL) &&
-                    (u_mshr.received_q[beat_mshr] < mshr_plan[beat_mshr].beats)));
+  assume property (@(posedge clk) !beat_live ||
+                   (u_mshr.received_q[beat_mshr] < mshr_plan[beat_mshr].beats));
+
+  // A fill's last beat leaves the accumulator pipeline as the fill ends
+  m_fill_done_busy :
+  assume property (@(posedge clk) !fill_done_valid || acc_busy[fill_done_mshr]);
 
   m_fill_done :
   assume property (@(posedge clk) !fill_done_valid ||
@@ -267,6 +290,43 @@ module fv_enc_cache
   for (genvar port = 0; port < PORTS; port++) begin : g_error_take
     m_error_take :
     assume property (@(posedge clk) !error_take[port] || error_valid[port]);
+  end
+
+  // Memory: beats asked under each token at the request port and not yet returned, and
+  // the MSHR that asked. A beat answers a read that was asked. The bounded-response
+  // environment sends only beats of fills still reading, as it did before tokens.
+  logic [TOKENS-1:0][FILL_BEATS_W:0] asked;
+  logic [TOKENS-1:0][MSHR_W-1:0] asked_mshr;
+  fill_tag_t issued_tag;
+
+  assign issued_tag = fill_tag_t'(mem_req_tag[$bits(fill_tag_t)-1:0]);
+
+  for (genvar token = 0; token < TOKENS; token++) begin : g_asked
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        asked[token] <= '0;
+      end else begin
+        asked[token] <= asked[token] + ((mem_req_valid && mem_req_ready &&
+                                         (issued_tag.token == TOKEN_W'(token))) ?
+            (FILL_BEATS_W + 1)'(mem_req_beats) : '0) -
+            (FILL_BEATS_W + 1)'(beat_valid && (beat_token == TOKEN_W'(token)));
+      end
+      if (mem_req_valid && mem_req_ready && (issued_tag.token == TOKEN_W'(token))) begin
+        asked_mshr[token] <= issued_tag.mshr;
+      end
+    end
+  end
+
+  m_token_range :
+  assume property (@(posedge clk) !beat_valid || (32'(beat_token) < TOKENS));
+
+  if (ANSWER) begin : g_live_beats
+    m_beat_live :
+    assume property (@(posedge clk) !beat_valid || beat_live);
+  end else begin : g_asked_beats
+    m_beat_asked :
+    assume property (@(posedge clk) !beat_valid ||
+                     ((asked[beat_token] != '0) && (asked_mshr[beat_token] == beat_mshr)));
   end
 
   // Waiters as the proof sees them, by MSHR and port, with the wave of each
@@ -314,7 +374,13 @@ module fv_enc_cache
             (!current[mshr] && (mshr_key[mshr].epoch == current_epoch))) begin
           closed[mshr] <= 1'b1;
         end
+        // A fill ends with its last beat, or as soon as an orphan has no beat left in the
+        // accumulator
         if (fill_done_valid && (fill_done_mshr == MSHR_W'(mshr))) begin
+          filling[mshr] <= 1'b0;
+        end
+        if (filling[mshr] && (pending[mshr] == '0) && !acc_busy[mshr] &&
+            !(beat_live && (beat_mshr == MSHR_W'(mshr)))) begin
           filling[mshr] <= 1'b0;
         end
         if (epoch_start) begin
@@ -392,7 +458,7 @@ module fv_enc_cache
 
   // Lemmas: the proof's fill and closed flags match the MSHR's, a busy fill is current
   // exactly when the MSHR has not marked it stale, and only a fill that is still
-  // reading and has no waiter left can be orphaned
+  // reading and has no waiter left is an orphan
   for (genvar mshr = 0; mshr < CACHE_MSHRS; mshr++) begin : g_state
     l_current :
     assert property (@(posedge clk) !started || !rst_n || !mshr_busy[mshr] ||
@@ -405,8 +471,9 @@ module fv_enc_cache
                       (closed[mshr] == (u_mshr.closed_q[mshr] || u_mshr.orphan_q[mshr]))));
 
     l_orphan_filling :
-    assert property (@(posedge clk) !started || !rst_n || !u_mshr.orphan_q[mshr] ||
-                     ((u_mshr.phase_q[mshr] == MSHR_FILL) && (mshr_waiting[mshr] == '0)));
+    assert property (@(posedge clk) !started || !rst_n ||
+                     (u_mshr.orphan_q[mshr] ==
+                      ((u_mshr.phase_q[mshr] == MSHR_FILL) && (mshr_waiting[mshr] == '0))));
   end
 
   // Lemma: no two open fills share a key
@@ -472,6 +539,127 @@ module fv_enc_cache
     assert property (@(posedge clk) !started || !rst_n ||
                      !(merge_valid && (merge_mshr == MSHR_W'(mshr))) ||
                      (mshr_key[mshr].epoch != current_epoch) || current[mshr]);
+  end
+
+  // An orphan with no beat left in the accumulator is idle at the next edge
+  logic [CACHE_MSHRS-1:0] releasable;
+
+  for (genvar mshr = 0; mshr < CACHE_MSHRS; mshr++) begin : g_release
+    always_ff @(posedge clk) begin
+      releasable[mshr] <= started && rst_n && u_mshr.orphan_q[mshr] && !acc_busy[mshr] &&
+          !(beat_live && (beat_mshr == MSHR_W'(mshr)));
+    end
+
+    a_orphan_freed :
+    assert property (@(posedge clk) !started || !rst_n || !releasable[mshr] || !mshr_busy[mshr]);
+  end
+
+  if (!ANSWER) begin : g_tokens
+    // A new fill takes a token with no beat asked at the memory or in the request pipeline,
+    // so no late beat of a freed fill is counted for it
+    a_token_clear :
+    assert property (@(posedge clk) !started || !rst_n || !alloc_valid ||
+                     ((asked[u_mshr.free_token] == '0) &&
+                      !(u_mshr.select_valid && (u_mshr.select_tag.token == u_mshr.free_token)) &&
+                      !(u_mshr.stage_valid && (u_mshr.stage_tag.token == u_mshr.free_token)) &&
+                      !(mem_req_valid && (issued_tag.token == u_mshr.free_token))));
+
+    // A beat counts for a fill only under the fill's own token, and every beat of that
+    // token was asked by the fill
+    a_late_dropped :
+    assert property (@(posedge clk) !started || !rst_n || !beat_live ||
+                     ((u_mshr.phase_q[beat_mshr] == MSHR_FILL) &&
+                      (u_mshr.token_q[beat_mshr] == beat_token) &&
+                      u_mshr.token_held[beat_token]));
+
+    // Lemmas: each token owes the beats asked at the memory and those of the requests in
+    // the pipeline, a busy MSHR's token is its own, and the memory's reads of a held token
+    // were asked by its MSHR
+    for (genvar token = 0; token < TOKENS; token++) begin : g_owed
+      l_owed :
+      assert property (@(posedge clk) !started || !rst_n ||
+                       ((32'(u_mshr.owed_q[token]) == 32'(asked[token]) +
+                         ((u_mshr.select_valid && (u_mshr.select_tag.token == TOKEN_W'(token))) ?
+                          32'(u_mshr.select_beats) : 0) +
+                         ((u_mshr.stage_valid && (u_mshr.stage_tag.token == TOKEN_W'(token))) ?
+                          32'(u_mshr.stage_beats) : 0) +
+                         ((mem_req_valid && (issued_tag.token == TOKEN_W'(token))) ?
+                          32'(mem_req_beats) : 0)) &&
+                        (32'(u_mshr.owed_q[token]) <= GROUP_ATTRS * CACHE_ENTRY_WORDS)));
+    end
+
+    for (genvar mshr = 0; mshr < CACHE_MSHRS; mshr++) begin : g_token_owner
+      l_token_range :
+      assert property (@(posedge clk) !started || !rst_n || (32'(u_mshr.token_q[mshr]) < TOKENS));
+
+      l_asked_owner :
+      assert property (@(posedge clk) !started || !rst_n || !mshr_busy[mshr] ||
+                       (asked[u_mshr.token_q[mshr]] == '0) ||
+                       (asked_mshr[u_mshr.token_q[mshr]] == MSHR_W'(mshr)));
+
+      // Lemma: a fill that reads has received, owes or has picked every beat of the rows
+      // it picked
+      l_fill_beats :
+      assert property (@(posedge clk) !started || !rst_n ||
+                       (u_mshr.phase_q[mshr] != MSHR_FILL) ||
+                       ((32'(u_mshr.received_q[mshr]) + 32'(u_mshr.owed_q[u_mshr.token_q[mshr]]) +
+                         ((u_mshr.pick_valid && (u_mshr.pick_mshr == MSHR_W'(mshr))) ?
+                          32'(mshr_plan[mshr].row_beats) : 0)) ==
+                        32'(u_mshr.requested_q[mshr]) * 32'(mshr_plan[mshr].row_beats)));
+
+      l_plan :
+      assert property (@(posedge clk) !started || !rst_n || !mshr_busy[mshr] ||
+                       ((32'(mshr_plan[mshr].beats) ==
+                         32'(mshr_plan[mshr].rows) * 32'(mshr_plan[mshr].row_beats)) &&
+                        ((mshr_plan[mshr].row_beats != '0) || (mshr_plan[mshr].rows == '0))));
+
+      l_plan_size :
+      assert property (@(posedge clk) !started || !rst_n || !mshr_busy[mshr] ||
+                       ((32'(mshr_plan[mshr].rows) <= GROUP_ATTRS) &&
+                        (32'(mshr_plan[mshr].row_beats) <= CACHE_ENTRY_WORDS)));
+
+      l_requested :
+      assert property (@(posedge clk) !started || !rst_n ||
+                       (u_mshr.phase_q[mshr] != MSHR_FILL) ||
+                       ((u_mshr.requested_q[mshr] <= mshr_plan[mshr].rows) &&
+                        (u_mshr.received_q[mshr] <= mshr_plan[mshr].beats) &&
+                        (mshr_plan[mshr].beats != '0)));
+
+      l_stage_owner :
+      assert property (@(posedge clk) !started || !rst_n || !mshr_busy[mshr] ||
+                       ((!u_mshr.select_valid ||
+                         (u_mshr.select_tag.token != u_mshr.token_q[mshr]) ||
+                         (u_mshr.select_tag.mshr == MSHR_W'(mshr))) &&
+                        (!u_mshr.stage_valid ||
+                         (u_mshr.stage_tag.token != u_mshr.token_q[mshr]) ||
+                         (u_mshr.stage_tag.mshr == MSHR_W'(mshr))) &&
+                        (!mem_req_valid || (issued_tag.token != u_mshr.token_q[mshr]) ||
+                         (issued_tag.mshr == MSHR_W'(mshr)))));
+
+      l_pick_busy :
+      assert property (@(posedge clk) !started || !rst_n || !u_mshr.pick_valid ||
+                       (u_mshr.phase_q[u_mshr.pick_mshr] == MSHR_FILL));
+
+      for (genvar other = mshr + 1; other < CACHE_MSHRS; other++) begin : g_other
+        l_token_unique :
+        assert property (@(posedge clk) !started || !rst_n || !mshr_busy[mshr] ||
+                         !mshr_busy[other] || (u_mshr.token_q[mshr] != u_mshr.token_q[other]));
+      end
+    end
+
+    l_stage_size :
+    assert property (@(posedge clk) !started || !rst_n ||
+                     ((!u_mshr.select_valid || ((u_mshr.select_beats != '0) &&
+                                                (32'(u_mshr.select_beats) <= CACHE_ENTRY_WORDS))) &&
+                      (!u_mshr.stage_valid || ((u_mshr.stage_beats != '0) &&
+                                               (32'(u_mshr.stage_beats) <= CACHE_ENTRY_WORDS))) &&
+                      (!mem_req_valid || ((mem_req_beats != '0) &&
+                                          (32'(mem_req_beats) <= CACHE_ENTRY_WORDS)))));
+
+    // Reach a late beat while its MSHR reads again under another token
+    c_late_beat :
+    cover property (@(posedge clk) started && rst_n && beat_valid && !beat_live &&
+                    (u_mshr.phase_q[beat_mshr] == MSHR_FILL));
   end
 
   // Every waiter answered within a bound, once the environment answers within its own
