@@ -331,6 +331,20 @@ the fill adds the rows in an accumulator RAM of 18 bits per lane. The sequencer 
 installs the entry into the data RAM and delivers it to each waiting port from there.
 Hits wait in an 8-entry hit queue and alternate with installs and deliveries.
 
+Each fill holds a read token from its allocation until its MSHR is idle, and the memory
+tag of a row read carries the token, the MSHR and the row. A response beat counts for a
+fill only while that fill still reads under the beat's token, so the beats of an earlier
+fill of the same MSHR are dropped before they reach the accumulator. A token owes the
+beats it has asked for until they return, and an allocation takes the lowest token that
+is neither held nor owed. There are 64 tokens (``FILL_TOKENS``), more than the 8 MSHRs,
+the memory engine's 32 reads and the few requests and beats on their way between the
+cache and the AXI port can hold together, so a token is always free.
+
+When a beat of a fill answers SLVERR or DECERR, the MSHR keeps the beat address of the
+fill's first such beat (the row's base, plus the code times the row size, plus the
+beat). Every waiter of the failed fill, including those that merged into it, gets an
+error response with that address on ``rsp_addr``, and nothing is installed.
+
 The lookup pipeline takes one request a cycle. The data RAM is single-port and one
 response bus serves all ports, so the cache returns one data word a cycle in all. The
 words of one response are not interleaved with another response on the same port.
@@ -1219,11 +1233,13 @@ the key. The new fill installs the key, so a key is held in one way of its set a
 A stale fill is handled the same way (see Cache epochs).
 
 An MSHR in its fill phase whose waiters have all been dropped is marked orphaned, which
-also closes it. It is freed without an install when its read completes. An orphan never
-installs and sums its beats in its own accumulator, so its way is unlocked as soon as it
-is orphaned and another fill can take it. An orphan whose read never returns keeps its
-MSHR, because the memory tag of a table read is the MSHR and row and carries no fill
-generation, so a late beat would otherwise reach the next fill of that MSHR.
+also closes it. An orphan asks for no further row, and it is freed without an install as
+soon as none of its beats is left in the accumulator pipeline, whether its read has
+returned or not. A row picked for it and not yet in the request pipeline's select stage
+is dropped. Its token stays owed until the beats it asked for have returned, and those
+beats are dropped (see Encoding cache), so a read that never returns costs an AXI ID but
+no MSHR. An orphan never installs, so its way is unlocked as soon as it is orphaned and
+another fill can take it.
 
 Reset
 -----
