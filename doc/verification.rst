@@ -980,7 +980,7 @@ Testbench
        with every ready high and no gap between beats when the case sets
        ``latency_min`` and ``latency_max`` equal and the ready and valid chances to
        100. It also counts the read beats of the port while a rate window's range is
-       read (``rate``). A host
+       read (``rate``), and the read bursts that touch a range (``reads``). A host
        step can end a range between jobs. The cycle of the first read of a watched
        range is noted, for a host step that waits for it and for the check of graphs
        that start after an expiry.
@@ -1054,6 +1054,7 @@ The scoreboard checks these.
 * In a rate window the port's read beats from the first beat of the window's range to
   its last, divided by the cycles between them, reach the case's least rate. The
   testbench prints the rate.
+* No more read bursts touch a range than the case allows (``reads``).
 * A performance counter that the case gives a range for (``counter`` in the case file)
   ends inside it, and a job for which the case gives a minimum (``optional``) has at
   least that many graphs that took an alternative outcome.
@@ -1979,9 +1980,10 @@ You run one of these cases with ``make run/vl/small_<case>`` on the reduced top,
    * - ``fault_fill_detail``
      - Two graphs read node table 2, every row of which answers SLVERR, and both look
        up the same row from node 0. In a second job on other tables, one edge-table row
-       answers DECERR 3,000 cycles late and four graphs use it, so the later lookups
-       merge into the first one's fill. Six valid graphs run beside them. Every faulted
-       graph logs a failed row's address.
+       answers DECERR 10,000 cycles late and four graphs use it in the same edge
+       combination, so the later lookups merge into the first one's fill, and at most
+       two read bursts may touch the row. Six valid graphs run beside them. Every
+       faulted graph logs a failed row's address.
      - see below
    * - ``fault_write_detail``
      - Five jobs of one graph of 48 to 64 nodes with 128 output features

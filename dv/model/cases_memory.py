@@ -59,8 +59,11 @@ def _report_details(name, expect):
 
 
 # Cycles by which the failed edge row is answered late, so that the lookups of every
-# graph dispatched meanwhile merge into its fill
-MERGE_DELAY = 3_000
+# graph that reaches the layer meanwhile merge into its fill. The four users' lookups came
+# within about 6,000 cycles of each other on the reduced top. At most two reads of the row
+# show that waiters merged.
+MERGE_DELAY = 10_000
+MERGED_READS = 2
 
 
 @case
@@ -69,8 +72,9 @@ def fault_fill_detail(seed):
     and the waiters that merged into a failed fill.
 
     Job A's graphs read node table 2, all of whose rows answer SLVERR. In job B, on other
-    tables, one edge-table row answers DECERR 3,000 cycles late, and the first four graphs
-    use it, so the later lookups of it merge into the first one's fill.
+    tables, one edge-table row answers DECERR 10,000 cycles late, and the first four graphs
+    use it in the same edge combination, so the later lookups of it merge into the first
+    one's fill.
     """
     built = new_case("fault_fill_detail", seed)
     rng = gcn_setup.rng_for(seed, 501)
@@ -103,10 +107,11 @@ def fault_fill_detail(seed):
              for i in range(6)]
     _reserve_codes(users + valid, edge_code=(1, code))
     for graph in users:
-        graph.edge_codes[graph.edges // 2, 1] = code
+        graph.edge_codes[graph.edges // 2, :3] = (0, code, 0)
         graph.num_slots = graph.slots_used(3)
     built.read_error(low, low + row_bytes, lay.RESP_DECERR)
     built.raw_lines.append(f"slow {low:x} {low + row_bytes:x} {MERGE_DELAY}")
+    built.raw_lines.append(f"reads {low:x} {low + row_bytes:x} {MERGED_READS}")
     second, _ = gcn_setup.submit(built, other, users + valid)
     assert _codes(second) == [[lay.ERR_FILL_DECERR]] * 4 + [[lay.ERR_NONE]] * 6, _codes(second)
     assert [entry.detail for entry in second.log] == [model.bus_detail(low)] * 4

@@ -227,6 +227,7 @@ module tb_axi_memory
           end
         end
         fire_triggers(araddr, araddr + 64 * (arlen + 1));
+        count_reads(araddr, araddr + 64 * (arlen + 1));
         note_watches(araddr, araddr + 64 * (arlen + 1));
         if (read_ids.exists(arid)) begin
           error($sformatf("read ID %0d reused while a read with it is outstanding", arid));

@@ -307,6 +307,26 @@ package tb_top_pkg;
   endclass
 
   RateWindow rate_windows[$];
+
+  // Ranges that at most resp read bursts may touch, skip counting those that did
+  Range read_counts[$];
+
+  function automatic void count_reads(input addr_t low, input addr_t high);
+    foreach (read_counts[i]) begin
+      if (low < read_counts[i].high && read_counts[i].low < high) read_counts[i].skip++;
+    end
+  endfunction
+
+  function automatic void check_read_counts();
+    foreach (read_counts[i]) begin
+      $display("%s: %0d read bursts touched %h to %h, at most %0d allowed", tb_name,
+               read_counts[i].skip, read_counts[i].low, read_counts[i].high, read_counts[i].resp);
+      if (read_counts[i].skip > read_counts[i].resp) begin
+        error($sformatf("%0d read bursts touched %h to %h, more than %0d", read_counts[i].skip,
+                        read_counts[i].low, read_counts[i].high, read_counts[i].resp));
+      end
+    end
+  endfunction
   longint unsigned port_read_beats = 0;
 
   function automatic void note_read_beat(input addr_t addr);
@@ -618,6 +638,11 @@ package tb_top_pkg;
         void'($fscanf(fd, "%h %h %d", range.low, range.high, range.resp));
         if (kind == "slow") slow_reads.push_back(range);
         else slow_writes.push_back(range);
+      end else if (kind == "reads") begin
+        Range range = new;
+        void'($fscanf(fd, "%h %h %d", range.low, range.high, range.resp));
+        range.skip = 0;
+        read_counts.push_back(range);
       end else if (kind == "rate") begin
         RateWindow window = new;
         void'($fscanf(fd, "%h %h %d", window.low, window.high, window.least));
@@ -1484,6 +1509,7 @@ package tb_top_pkg;
     check_same();
     check_log();
     check_rates();
+    check_read_counts();
   endfunction
 
 endpackage
