@@ -1984,7 +1984,9 @@ You run one of these cases with ``make run/vl/small_<case>`` on the reduced top,
        combination, so the later lookups merge into the first one's fill, and at most
        two read bursts may touch the row. Six valid graphs run beside them. Every
        faulted graph logs a failed row's address.
-     - see below
+     - passes in the simulator (``run/sim``, two engines of two MPUs, seed 1). The two
+       node-fill graphs logged 0x202 and 0x210, the four edge-fill graphs 0xad4, and two
+       read bursts touched the failed row
    * - ``fault_write_detail``
      - Five jobs of one graph of 48 to 64 nodes with 128 output features
        (``region_wpn`` 4), whose slot is 192 to 256 lines. Line 20 answers DECERR in
@@ -1992,7 +1994,8 @@ You run one of these cases with ``make run/vl/small_<case>`` on the reduced top,
        response 3,000 cycles late, job 3 line 180's, and jobs 4 and 5 leave the order
        to the memory model. The rest of each output is written, and code and detail name
        the burst whose error response returned first.
-     - see below
+     - passes in the simulator (``run/sim``, two engines of two MPUs, seed 1). Line
+       180's burst returned first in job 2 and line 20's in the others
    * - ``weight_rate_unaligned``
      - One graph whose single layer image has 512 tiles at a ``weight_base`` 0x3c0
        past a 4 KiB page, read at a fixed latency of 200 cycles with every ready high
@@ -2000,16 +2003,18 @@ You run one of these cases with ``make run/vl/small_<case>`` on the reduced top,
        must carry at least 0.990 beats a cycle. The requirements size the memory engine
        for full rate at that latency, and the slack covers the ramp at either end of
        the image and nothing more.
-     - see below
+     - passes in the simulator (``run/sim``, two engines of two MPUs, seed 1) at 0.999
+       beats a cycle
    * - ``weight_rate_aligned``
      - The same with ``weight_base`` on a 4 KiB page.
-     - see below
+     - passes in the simulator (``run/sim``, two engines of two MPUs, seed 1) at 1.000
+       beats a cycle
    * - ``lost_fills``
      - Nine single-graph jobs in turn at ``WDOG_MEM_TERM`` 40 and latency of 20 to 60
        cycles, each needing one new node-table row whose read is never answered, so
        each graph expires in its load. Then a job of 12 graphs on fresh tables at
        ``WDOG_MEM_TERM`` 400, which must complete bit-exact.
-     - see below
+     - passes in the simulator (``run/sim``, two engines of two MPUs, seed 1)
 
 Slot fetch of a wave that ended early
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
