@@ -1808,16 +1808,17 @@ two-layer program of its own).
    * - ``fault_bus_load``
      - SLVERR and DECERR on each of the four graph arrays (the last word of the row
        pointer and column indices, the first of the attribute arrays), between valid
-       graphs.
+       graphs. Each record's detail word names the failed word.
      - passes (``run/sim``)
    * - ``fault_bus_write``
      - Write errors on the first, a middle and the last word of a node-level output
        and on a graph-level output. The rest of the output is written and answered
-       before the record.
+       before the record, and the detail word names the failed burst.
      - passes (``run/sim``)
    * - ``fault_bus_fill``
      - Four table rows (two node attributes, one of them in a group of two, and two edge
-       attributes) fail with SLVERR or DECERR, each used by three graphs, which all fault.
+       attributes) fail with SLVERR or DECERR, each used by three graphs, which all fault
+       and log the failed row's address.
        The rows are then repaired and the same graphs run again in the same cache epoch,
        where every graph must match the model, so no failed fill installed an entry.
      - passes (``run/sim``)
