@@ -1981,13 +1981,14 @@ You run one of these cases with ``make run/vl/small_<case>`` on the reduced top,
    * - ``fault_fill_detail``
      - Two graphs read node table 2, every row of which answers SLVERR, and both look
        up the same row from node 0. In a second job on other tables, one edge-table row
-       answers DECERR 10,000 cycles late and four graphs use it in the same edge
-       combination, so the later lookups merge into the first one's fill, and at most
-       two read bursts may touch the row. Six valid graphs run beside them. Every
-       faulted graph logs a failed row's address.
+       answers DECERR 10,000 cycles late and six graphs use it in the same edge
+       combination. A wave that waits on the failed fill holds its engine, so only
+       lookups from another engine or from the same wave can merge into it, and fewer
+       read bursts than users must touch the row. Six valid graphs run beside them.
+       Every faulted graph logs a failed row's address.
      - passes in the simulator (``run/sim``, two engines of two MPUs, seed 1). The two
-       node-fill graphs logged 0x202 and 0x210, the four edge-fill graphs 0xad4, and two
-       read bursts touched the failed row
+       node-fill graphs logged 0x202 and 0x210 and the six edge-fill graphs 0xad4. In
+       Verilator at seeds 1 to 5, 3 or 4 read bursts touched the failed row
    * - ``fault_write_detail``
      - Five jobs of one graph of 48 to 64 nodes with 128 output features
        (``region_wpn`` 4), whose slot is 192 to 256 lines. Line 20 answers DECERR in

@@ -59,11 +59,11 @@ def _report_details(name, expect):
 
 
 # Cycles by which the failed edge row is answered late, so that the lookups of every
-# graph that reaches the layer meanwhile merge into its fill. The four users' lookups came
-# within about 6,000 cycles of each other on the reduced top. At most two reads of the row
-# show that waiters merged.
+# graph that reaches the layer meanwhile merge into its fill. A wave that waits on the
+# failed fill holds its engine's compute path, so only lookups from the other engine or
+# from the same wave can merge. Fewer reads of the row than users show that some did.
 MERGE_DELAY = 10_000
-MERGED_READS = 2
+EDGE_USERS = 6
 
 
 @case
@@ -72,9 +72,8 @@ def fault_fill_detail(seed):
     and the waiters that merged into a failed fill.
 
     Job A's graphs read node table 2, all of whose rows answer SLVERR. In job B, on other
-    tables, one edge-table row answers DECERR 10,000 cycles late, and the first four graphs
-    use it in the same edge combination, so the later lookups of it merge into the first
-    one's fill.
+    tables, one edge-table row answers DECERR 10,000 cycles late, and the first six graphs
+    use it in the same edge combination, so that lookups of it merge into another's fill.
     """
     built = new_case("fault_fill_detail", seed)
     rng = gcn_setup.rng_for(seed, 501)
@@ -95,14 +94,14 @@ def fault_fill_detail(seed):
     _report_details("fault_fill_detail", first)
     built.wait(1)
 
-    # One edge row fails late, used by the first four graphs
+    # One edge row fails late, used by the first six graphs
     other = place_gcn(built, rng, cfg)
     table = _table_refs(built, other)
     code = gcn.EDGE_VOCABS[1] - 1
     row_bytes = 64 * gcn.EDGE_ROW_WORDS
     low = table["edge_tables"][1][0] + code * row_bytes
     users = [gcn_setup.molecule(rng, int(rng.integers(8, 24)), name=f"edge fill {i}")
-             for i in range(4)]
+             for i in range(EDGE_USERS)]
     valid = [gcn_setup.molecule(rng, int(rng.integers(5, 30)), name=f"valid {i}")
              for i in range(6)]
     _reserve_codes(users + valid, edge_code=(1, code))
@@ -111,10 +110,11 @@ def fault_fill_detail(seed):
         graph.num_slots = graph.slots_used(3)
     built.read_error(low, low + row_bytes, lay.RESP_DECERR)
     built.raw_lines.append(f"slow {low:x} {low + row_bytes:x} {MERGE_DELAY}")
-    built.raw_lines.append(f"reads {low:x} {low + row_bytes:x} {MERGED_READS}")
+    built.raw_lines.append(f"reads {low:x} {low + row_bytes:x} {EDGE_USERS - 1}")
     second, _ = gcn_setup.submit(built, other, users + valid)
-    assert _codes(second) == [[lay.ERR_FILL_DECERR]] * 4 + [[lay.ERR_NONE]] * 6, _codes(second)
-    assert [entry.detail for entry in second.log] == [model.bus_detail(low)] * 4
+    assert (_codes(second) == [[lay.ERR_FILL_DECERR]] * EDGE_USERS + [[lay.ERR_NONE]] * 6), \
+        _codes(second)
+    assert [entry.detail for entry in second.log] == [model.bus_detail(low)] * EDGE_USERS
     _report_details("fault_fill_detail", second)
     built.wait(2)
     return finish(built, 1)
