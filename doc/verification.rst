@@ -1969,7 +1969,9 @@ testbench as given under `Testbench`_.
 
 You run one of these cases with ``make run/vl/small_<case>`` on the reduced top,
 ``make run/sim/<case> TOP_ENGINES=2 TOP_MPUS=2`` in the simulator, and
-``make run/vl/<case>`` or ``make run/sim/<case>`` at the shipped size.
+``make run/vl/<case>`` or ``make run/sim/<case>`` at the shipped size. The shipped-size
+runs in Verilator have not been made. Runs of one case at two sizes in the simulator
+share the folder ``build/sim/<case>``, so run them one after the other.
 
 .. list-table::
    :header-rows: 1
@@ -1986,9 +1988,10 @@ You run one of these cases with ``make run/vl/small_<case>`` on the reduced top,
        lookups from another engine or from the same wave can merge into it, and fewer
        read bursts than users must touch the row. Six valid graphs run beside them.
        Every faulted graph logs a failed row's address.
-     - passes in the simulator (``run/sim``, two engines of two MPUs, seed 1). The two
-       node-fill graphs logged 0x202 and 0x210 and the six edge-fill graphs 0xad4. In
-       Verilator at seeds 1 to 5, 3 or 4 read bursts touched the failed row
+     - passes at seed 1 in both simulators on two engines of two MPUs and in the
+       simulator at the shipped size. The edge-fill graphs logged 0xad4, and 4 read
+       bursts (2 at the shipped size) touched the failed row. In Verilator at seeds 1
+       to 5 it passed with 3 or 4 reads
    * - ``fault_write_detail``
      - Five jobs of one graph of 48 to 64 nodes with 128 output features
        (``region_wpn`` 4), whose slot is 192 to 256 lines. Line 20 answers DECERR in
@@ -1996,8 +1999,9 @@ You run one of these cases with ``make run/vl/small_<case>`` on the reduced top,
        response 3,000 cycles late, job 3 line 180's, and jobs 4 and 5 leave the order
        to the memory model. The rest of each output is written, and code and detail name
        the burst whose error response returned first.
-     - passes in the simulator (``run/sim``, two engines of two MPUs, seed 1). Line
-       180's burst returned first in job 2 and line 20's in the others
+     - passes at seed 1 in both simulators on two engines of two MPUs and in the
+       simulator at the shipped size. In every run line 180's burst returned first in
+       job 2 and line 20's in the others
    * - ``weight_rate_unaligned``
      - One graph whose single layer image has 512 tiles at a ``weight_base`` 0x3c0
        past a 4 KiB page, read at a fixed latency of 200 cycles with every ready high
@@ -2005,18 +2009,19 @@ You run one of these cases with ``make run/vl/small_<case>`` on the reduced top,
        must carry at least 0.990 beats a cycle. The requirements size the memory engine
        for full rate at that latency, and the slack covers the ramp at either end of
        the image and nothing more.
-     - passes in the simulator (``run/sim``, two engines of two MPUs, seed 1) at 0.999
-       beats a cycle
+     - passes at seed 1 in both simulators on two engines of two MPUs and in the
+       simulator at the shipped size, at 0.999 beats a cycle in each
    * - ``weight_rate_aligned``
      - The same with ``weight_base`` on a 4 KiB page.
-     - passes in the simulator (``run/sim``, two engines of two MPUs, seed 1) at 1.000
-       beats a cycle
+     - passes at seed 1 in both simulators on two engines of two MPUs and in the
+       simulator at the shipped size, at 1.000 beats a cycle in each
    * - ``lost_fills``
      - Nine single-graph jobs in turn at ``WDOG_MEM_TERM`` 40 and latency of 20 to 60
        cycles, each needing one new node-table row whose read is never answered, so
        each graph expires in its load. Then a job of 12 graphs on fresh tables at
        ``WDOG_MEM_TERM`` 400, which must complete bit-exact.
-     - passes in the simulator (``run/sim``, two engines of two MPUs, seed 1)
+     - passes at seed 1 in both simulators on two engines of two MPUs and in the
+       simulator at the shipped size
 
 Slot fetch of a wave that ended early
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
