@@ -176,7 +176,8 @@ module tb_axi_memory
       if (burst.beats == burst.len + 1) begin
         BResp b = new;
         b.id = burst.id;
-        b.due = cycle + $urandom_range(setting("b_latency_max", 40), 1);
+        b.due = cycle + $urandom_range(setting("b_latency_max", 40), 1) +
+            write_delay(burst.addr, burst.addr + 64 * (burst.len + 1));
         b.resp = burst.resp;
         b.burst = burst;
         if (!write_hold(burst.addr, burst.addr + 64 * (burst.len + 1))) b_queue.push_back(b);
@@ -230,6 +231,7 @@ module tb_axi_memory
           end
         end
         fire_triggers(araddr, araddr + 64 * (arlen + 1));
+        count_reads(araddr, araddr + 64 * (arlen + 1));
         note_watches(araddr, araddr + 64 * (arlen + 1));
         if (read_ids.exists(arid)) begin
           error($sformatf("read ID %0d reused while a read with it is outstanding", arid));
@@ -261,6 +263,7 @@ module tb_axi_memory
       take_w_beats();
       if (rvalid && rready) begin
         read_beats++;
+        note_read_beat(current.addr + 64 * current.beat);
         if (rlast) begin
           foreach (reads[i]) begin
             if (reads[i] == current) begin
