@@ -355,10 +355,11 @@ is neither held nor owed. There are 64 tokens (``FILL_TOKENS``), more than the 8
 the memory engine's 32 reads and the few requests and beats on their way between the
 cache and the AXI port can hold together, so a token is always free.
 
-When a beat of a fill answers SLVERR or DECERR, the MSHR keeps the beat address of the
-fill's first such beat (the row's base, plus the code times the row size, plus the
-beat). Every waiter of the failed fill, including those that merged into it, gets an
-error response with that address on ``rsp_addr``, and nothing is installed.
+When a beat of a fill answers SLVERR or DECERR, the MSHR keeps the response and the beat
+address of the fill's first such beat (the row's base, plus the code times the row size,
+plus the beat). Every waiter of the failed fill, including those that merged into it,
+gets an error response with that code and that address on ``rsp_addr``, and nothing is
+installed.
 
 The lookup pipeline takes one request a cycle. The data RAM is single-port and one
 response bus serves all ports, so the cache returns one data word a cycle in all. The

@@ -83,7 +83,7 @@ module pgn_enc_cache_mshr
   logic        [ CACHE_MSHRS-1:0]                   expiring;
   logic        [ CACHE_MSHRS-1:0]                   reused;
   logic        [ CACHE_MSHRS-1:0]                   installable;
-  axi_resp_e   [ CACHE_MSHRS-1:0]                   worst_q;
+  axi_resp_e   [ CACHE_MSHRS-1:0]                   first_error_q;
   logic        [ CACHE_MSHRS-1:0][      ROWS_W-1:0] requested_q;
   logic        [ CACHE_MSHRS-1:0][FILL_BEATS_W-1:0] received_q;
   logic        [ CACHE_MSHRS-1:0][ HIT_COUNT_W-1:0] barrier_q;
@@ -231,7 +231,7 @@ module pgn_enc_cache_mshr
         stale_q[mshr]     <= 1'b0;
         orphan_q[mshr]    <= 1'b0;
         closed_q[mshr]    <= 1'b0;
-        worst_q[mshr]     <= RESP_OKAY;
+        first_error_q[mshr]     <= RESP_OKAY;
         requested_q[mshr] <= '0;
         received_q[mshr]  <= '0;
         barrier_q[mshr]   <= '0;
@@ -241,7 +241,7 @@ module pgn_enc_cache_mshr
         stale_q[mshr] <= epoch_start || (alloc_key.epoch != current_epoch);
         orphan_q[mshr] <= 1'b0;
         closed_q[mshr] <= 1'b0;
-        worst_q[mshr] <= RESP_OKAY;
+        first_error_q[mshr] <= RESP_OKAY;
         requested_q[mshr] <= '0;
         received_q[mshr] <= '0;
         barrier_q[mshr] <= hit_count - HIT_COUNT_W'(hit_pop);
@@ -255,12 +255,12 @@ module pgn_enc_cache_mshr
           requested_q[mshr] <= requested_q[mshr] + 1'b1;
         end
 
-        // Count beats and keep the worst response
+        // Count beats and keep the first error, whose beat the failed address names
         if (beat_here) begin
           received_q[mshr] <= received_q[mshr] + 1'b1;
-          if (arrive_resp == RESP_DECERR ||
-              (arrive_resp == RESP_SLVERR && worst_q[mshr] != RESP_DECERR)) begin
-            worst_q[mshr] <= arrive_resp;
+          if ((first_error_q[mshr] == RESP_OKAY) &&
+              (arrive_resp == RESP_SLVERR || arrive_resp == RESP_DECERR)) begin
+            first_error_q[mshr] <= arrive_resp;
           end
         end
 
@@ -287,7 +287,7 @@ module pgn_enc_cache_mshr
           phase_q[mshr]  <= MSHR_IDLE;
           orphan_q[mshr] <= 1'b0;
         end else if (done_here) begin
-          phase_q[mshr] <= (worst_q[mshr] == RESP_SLVERR || worst_q[mshr] == RESP_DECERR) ?
+          phase_q[mshr] <= (first_error_q[mshr] == RESP_SLVERR || first_error_q[mshr] == RESP_DECERR) ?
               MSHR_ERROR : MSHR_COMPLETE;
         end else if (releasing[mshr]) begin
           phase_q[mshr]  <= MSHR_IDLE;
@@ -418,14 +418,14 @@ module pgn_enc_cache_mshr
     end
 
     assign error_tag[port] = waiters_q[error_mshr[port]][port].tag;
-    assign error_status[port] = (worst_q[error_mshr[port]] == RESP_DECERR) ? CACHE_DECERR :
+    assign error_status[port] = (first_error_q[error_mshr[port]] == RESP_DECERR) ? CACHE_DECERR :
         CACHE_SLVERR;
     assign error_addr[port] = failed_addr_q[error_mshr[port]];
   end
 
   // Address of a fill's first failed beat: row base, then code times row size plus the
   // beat, then the sum. It is written before the fill's last beat leaves the accumulator.
-  assign failed_first = arrive_live && (worst_q[arrive_tag.mshr] == RESP_OKAY) &&
+  assign failed_first = arrive_live && (first_error_q[arrive_tag.mshr] == RESP_OKAY) &&
       (arrive_resp == RESP_SLVERR || arrive_resp == RESP_DECERR);
 
   always_ff @(posedge clk) begin

@@ -305,6 +305,10 @@ module tb_enc_cache;
     done.port = port;
 
     if (mon_status[port] != CACHE_OK) begin
+      // Take the code from the failed beat that the address names
+      if (expected != RESP_OKAY) begin
+        expected = beat_resp(longint'(mon_addr[port]));
+      end
       if ((expected == RESP_SLVERR && mon_status[port] != CACHE_SLVERR) ||
           (expected == RESP_DECERR && mon_status[port] != CACHE_DECERR) ||
           (expected == RESP_OKAY)) begin

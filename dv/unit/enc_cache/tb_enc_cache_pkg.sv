@@ -129,7 +129,7 @@ package tb_enc_cache_pkg;
     return base + longint'(codes[row]) * row_beats + beat;
   endfunction
 
-  // Worst response over every beat the lookup reads
+  // Worst response over every beat the lookup reads, OKAY only when none fails
   function automatic axi_resp_e lookup_resp(input table_cfg_t cfg, input bit kind,
                                             input logic [2:0] group, input codes_t codes);
     axi_resp_e   worst;
