@@ -291,18 +291,29 @@ request at a time into bursts, with a separate pool of 32 write IDs. An 8-entry 
 queue takes W beats from the clients in AW order, one beat a cycle. Each burst keeps its
 first beat within the request, and the request record, held at the ID of the request's
 first burst, keeps the first error response (SLVERR or DECERR) to return and that
-burst's first beat. Each client request gets one ``done`` after its last B response,
-with its wave tag and, in ``done_resp`` and ``done_beat``, that first error and beat, or
-OKAY and beat 0.
+burst's first beat. B responses are registered and looked up in two stages, so each
+client sees them three cycles after the B handshake. When a request's first error
+response leaves these stages, its client gets ``error_valid`` with the request's tag and
+wave, the response in ``done_resp`` and the burst's first beat in ``done_beat``. Error
+reports of all clients therefore keep the order in which the error responses returned.
+Each client request also gets one ``done`` after its last B response, with its wave tag
+and the same first error and beat, or OKAY and beat 0. The two share their fields, because
+both come from the one response in the last stage, and an error report in the cycle of a
+completion belongs to the same request.
 
 Weight buffer
 ~~~~~~~~~~~~~
 
 ``pgn_weight_buf`` connects ``load``, ``mem`` and ``tile[8]``. It has 16 banks, one per
 reduction tree, each a ``pgn_ram_sp`` of 1,024 words of 512 bits with an output
-register, and tile *t* is word *t* of all banks. A load reads the image in 64-beat
-requests and writes beat *b* to bank *b* mod 16 at tile ``req_base_tile`` + *b* / 16. One
-load runs at a time, and ``done`` carries the worst response.
+register, and tile *t* is word *t* of all banks. A load reads the image in requests that
+end on 1 KiB boundaries. The first runs from the image's first beat to the next boundary
+and each later one is 64 beats, so every burst of the image but the first and the last
+is 16 beats, and the buffer's 16 read IDs carry 256 beats, enough for full rate at 200
+cycles of latency. A request's tag is its 1 KiB unit counted from the unit of the
+image's first beat, from which each returning beat *b* of the image is placed in bank
+*b* mod 16 at tile ``req_base_tile`` + *b* / 16. One load runs at a time, and ``done``
+carries the worst response.
 
 Reads serve one tile a cycle. A round-robin arbiter picks an engine, and each engine
 that asks for the same tile in that cycle is served by the same read. A bank write takes
@@ -344,10 +355,11 @@ is neither held nor owed. There are 64 tokens (``FILL_TOKENS``), more than the 8
 the memory engine's 32 reads and the few requests and beats on their way between the
 cache and the AXI port can hold together, so a token is always free.
 
-When a beat of a fill answers SLVERR or DECERR, the MSHR keeps the beat address of the
-fill's first such beat (the row's base, plus the code times the row size, plus the
-beat). Every waiter of the failed fill, including those that merged into it, gets an
-error response with that address on ``rsp_addr``, and nothing is installed.
+When a beat of a fill answers SLVERR or DECERR, the MSHR keeps the response and the beat
+address of the fill's first such beat (the row's base, plus the code times the row size,
+plus the beat). Every waiter of the failed fill, including those that merged into it,
+gets an error response with that code and that address on ``rsp_addr``, and nothing is
+installed.
 
 The lookup pipeline takes one request a cycle. The data RAM is single-port and one
 response bus serves all ports, so the cache returns one data word a cycle in all. The
@@ -413,10 +425,12 @@ graph-vector buffers (taken when compute starts, kept through the drain only for
 graph-level output) let a wave be loaded while another computes. ``pgn_writeback`` reads
 the output region or the graph vectors at one word a cycle into a 4-entry queue, writes
 requests of up to 64 beats, and checks each request against the graph's output slot
-before it issues. The tag of a request holds its offset in the slot, and the first
-completion of a graph with an error sets the graph's code and, from the tag's offset
-plus ``done_beat``, the slot line of the failed burst, which the context adds to
-``out_addr`` for the detail word. ``pgn_wtile_mux`` keeps 8 tile requests outstanding and returns the
+before it issues. The tag of a request holds its offset in the slot. The first error
+report (``error_valid``) of a graph sets the graph's code and, from the tag's offset plus
+``done_beat``, the slot line of the failed burst, which the context adds to ``out_addr``
+for the detail word. A graph has several requests in flight, and a request completes only
+on its last response, so its completions can come in another order than its errors.
+Completions only count the graph's requests in flight. ``pgn_wtile_mux`` keeps 8 tile requests outstanding and returns the
 responses in order.
 
 Feature memory and graph vector store
@@ -1119,9 +1133,9 @@ Fault containment
 
 **Wave tags.** Each engine read and write request carries its wave context index on
 ``req_wave``, and the memory engine returns it on ``rsp_wave`` and ``done_wave``. The
-write-back charges each write completion to its wave and graph by ``done_wave``, and its
-tag carries a 3-bit count of the context's lives, so a late completion of an expired wave
-is dropped. The edge loader accepts a read beat only when the load number in its tag
+write-back charges each write completion and error report to its wave and graph by
+``done_wave``, and its tag carries a 3-bit count of the context's lives, so a late
+completion or error report of an expired wave is dropped. The edge loader accepts a read beat only when the load number in its tag
 matches the load in progress, so late data of a cancelled or earlier load is dropped.
 Cache lookups carry ``req_wave``, the wave context and a bit that the edge processor
 flips at every load of that context, and the cache returns it on ``rsp_wave``. The edge
@@ -1254,12 +1268,13 @@ another fill can take it.
 Reset
 -----
 
-``rst_n`` reaches only the first flop of ``pgn_reset_sync``. Its second flop is built
-once for the units at the top and once for each engine, and each copy drives its part of
-the reset tree. The top gives the host interface, the command processor, the memory
-engine, the weight buffer, the encoding cache and the registers of the performance events
-each its own ``pgn_reset_stage`` from the first copy, and each engine gives each of its
-units a stage from its own copy. Every reset net therefore starts at a flop and is timed
+``rst_n`` reaches only the first flop of ``pgn_reset_sync``, and its one second flop
+drives the whole reset tree. A second flop built once for each part of the tree could
+resolve a metastable sample differently in each copy, so it is not replicated. The top
+gives the host interface, the command processor, the memory engine, the weight buffer,
+the encoding cache and the registers of the performance events each its own
+``pgn_reset_stage``, and each engine gives each of its units a stage, all fed from that
+flop. Every reset net therefore starts at a flop and is timed
 as an ordinary one-cycle path, and every unit is one stage behind the synchronizer.
 Counting the first edge at which ``rst_n`` is sampled low as edge 0, every unit, at the
 top or in an engine, samples its reset low from edge 3, and counting the first edge at

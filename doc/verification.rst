@@ -58,6 +58,17 @@ of its own, so that you can run the same case from other start states, and
 runs ``gcn_single`` once more in Verilator as ``gcn_single_start``, from start-state
 seed 7 (``START_STATE_SEED`` in ``dv/top/top.mk``) and in a work folder of its own.
 
+The reset cases (``reset_power_silent``, ``reset_after_jobs`` and ``reset_mid_traffic``)
+depend on the start state most, so each of them also runs as ``<case>_start<n>`` from
+start state *n*, and as ``small_<case>_start<n>`` on the reduced top, each in a work
+folder of its own. ``make test`` runs ``reset_power_silent`` from start states 1 to 7 on
+the reduced top (``RESET_TEST_STARTS``), the other two from the test's seed.
+``make test-reset`` runs every reset case from start states 1 to 7 (``RESET_STARTS``)
+at both sizes in Verilator, and ``make test-reset-sim`` does the same in the simulator,
+where the shipped-size runs need the most memory. The testbench holds the design's
+checkers off over edges 0 to 3 of the first reset only, because no unit is reset before
+edge 3 when the synchronizer starts unknown.
+
 The four ALU slots of each MPU (``pgn_mpu_slots``) are verilated once as a hierarchical
 block (``dv/top/tb_top.vlt``), because a flat build emits the code of each of the 256
 slots apart. Verilator 5.052 built the GEMM adder trees, the GEMM rounding stage and the
@@ -975,7 +986,12 @@ Testbench
        of a range held until a set cycle, for ever, or a set number of cycles after
        the first read of another range, or until the watchdog probe releases them, the
        first write bursts of a range
-       left without a response, and reads answered a set number of cycles late. A host
+       left without a response, reads answered and write bursts of a range given their
+       response a set number of cycles late (``slow``, ``slowb``), and a fixed latency
+       with every ready high and no gap between beats when the case sets
+       ``latency_min`` and ``latency_max`` equal and the ready and valid chances to
+       100. It also counts the read beats of the port while a rate window's range is
+       read (``rate``), and the read bursts that touch a range (``reads``). A host
        step can end a range between jobs. The cycle of the first read of a watched
        range is noted, for a host step that waits for it and for the check of graphs
        that start after an expiry.
@@ -1004,9 +1020,13 @@ limit can still come first, and the run then fails with ``timed out``.
 
 The protocol checks are these.
 
-* From the first clock edge that samples ``rst_n`` low until two edges after it rises,
-  every ready and valid output and ``irq`` are low.
-* ``m_axi_rready`` and ``m_axi_bready`` are high whenever the block is out of reset.
+* Every ready output is low from edge 3 after ``rst_n`` is sampled low, and every valid
+  output and ``irq`` from edge 4, until the reset has passed the same stages after
+  ``rst_n`` rises (the edges of the interface specification, section Reset).
+* ``m_axi_rready`` and ``m_axi_bready`` are high from edge 4 after ``rst_n`` rises, and
+  the handshake and register-port rules hold from that edge.
+* After a reset, with no ring programmed, no AR, AW or W valid and no ``irq`` from edge
+  3 after ``rst_n`` rises (the reset cases).
 * AW, W and AR hold their payload until accepted.
 * Every burst is INCR, 64 bytes a beat, ``cache`` 4'b0011, ``prot`` 0, at most 16 beats,
   64-byte aligned and inside one 4 KiB page. ``wlast`` marks the last beat.
@@ -1028,6 +1048,10 @@ The scoreboard checks these.
   match, and the entry in memory is the one written.
 * ``CQ_PROD`` never shows an entry whose write is unanswered.
 * ``irq`` is high whenever ``IRQ_STATUS`` and ``IRQ_MASK`` share a bit.
+* The performance counters after a reset count from that reset: ``GRAPHS`` and ``JOBS``
+  the records and entries written since, ``CYCLES`` no more than the cycles since, and
+  ``MAC`` and ``CONV_MAC`` exactly the counts that the model gives for the jobs since
+  (rows x ``in_width`` x ``out_width`` of every GEMM pass).
 * A graph carries ``DESC_BUS`` exactly when its descriptor lay in a read burst that
   returned SLVERR or DECERR on any beat. Such a graph may carry ``WEIGHT_BUS`` instead
   when its job's layer image fails.
@@ -1039,7 +1063,17 @@ The scoreboard checks these.
 * Graphs that a case names as a pair (a graph of a clean run and the same graph in a
   malformed run) have equal outputs in memory, word for word.
 * A detail word that the case gives with a mask in its upper half is compared under
-  that mask only, so a ``WATCHDOG`` record is checked for its phase bits.
+  that mask only, so a ``WATCHDOG`` record is checked for its phase bits. A record may
+  carry any one of several detail words that the model lists (``logor``).
+* The code and detail of a graph's ``WRITE_SLVERR`` or ``WRITE_DECERR`` record name the
+  write burst of its output whose error response the memory model returned first: the
+  code that burst's response gives and bits [37:6] of its first address. The model
+  cannot know how the block cuts its bursts, so the testbench takes both from the
+  bursts it answered.
+* In a rate window the port's read beats from the first beat of the window's range to
+  its last, divided by the cycles between them, reach the case's least rate. The
+  testbench prints the rate.
+* No more read bursts touch a range than the case allows (``reads``).
 * A performance counter that the case gives a range for (``counter`` in the case file)
   ends inside it, and a job for which the case gives a minimum (``optional``) has at
   least that many graphs that took an alternative outcome.
@@ -1187,6 +1221,36 @@ bit-identical to the model with the slope broadcast.
        value after the reset in traffic.
      - passes (``run/vl``, two engines of two MPUs, in the last ``.ci/run``). Before
        the design had ``BARRIER_LEAD``, a run at seed 1 gave 24 errors, all on 0x094
+   * - ``reset_power_silent``
+     - Power-up from a random state with ``rst_n`` low for one sampled edge and no
+       register access. The memory port and ``irq`` must stay quiet for 2,000 cycles
+       from edge 3 after the release, every register must then read its reset value,
+       and a four-graph GCN job must be bit-exact with exact ``MAC`` and ``CONV_MAC``.
+     - fails from start states 3, 5 and 7 of 1 to 7 (Verilator, two engines of two
+       MPUs), 3 and 7 in the simulator, and 1, 3 and 7 at the shipped size in the
+       simulator: write-request checkers fail from edge 5, stale reads and writes leave
+       the memory port, the error log and counters are not empty. Listed in
+       ``dv/known_failing.txt``
+   * - ``reset_after_jobs``
+     - Two jobs to their end, then ``rst_n`` low for one edge, with a read and a write
+       held from the cycle before edge 3 that must be taken at edge 3 and answered, a
+       quiet memory port for 500 cycles, every register at its reset value (``EPOCH`` 0,
+       counters 0), every node table rewritten under the same generation, and a job
+       that must see the new rows (reset clears the encoding cache), end with
+       ``EPOCH`` 1 and count its own MACs only.
+     - fails from every start state at both sizes in both simulators on
+       ``a_epoch_only_at_start`` at the first edge after the reset. Listed in
+       ``dv/known_failing.txt``
+   * - ``reset_mid_traffic``
+     - A 24-graph job with two status records written and reads and writes outstanding,
+       then ``rst_n`` low for one edge with the same checks as ``reset_after_jobs``. The
+       memory model abandons every outstanding transfer, nothing may be written for the
+       job that was cut short, and the next job must be bit-exact with its own counts.
+     - fails from every start state at both sizes in both simulators: checkers
+       ``a_epoch_only_at_start`` and the cache's ``a_request_held``, a stale read at
+       edge 12 after the release, counters not at zero after the reset, and at the
+       shipped size ``MAC`` 769,408 against the next job's 768,768. Listed in
+       ``dv/known_failing.txt``
    * - ``gcn_single``
      - One graph with a graph-level and a node-level output.
      - passes (``run/sim``)
@@ -1793,16 +1857,17 @@ two-layer program of its own).
    * - ``fault_bus_load``
      - SLVERR and DECERR on each of the four graph arrays (the last word of the row
        pointer and column indices, the first of the attribute arrays), between valid
-       graphs.
+       graphs. Each record's detail word names the failed word.
      - passes (``run/sim``)
    * - ``fault_bus_write``
      - Write errors on the first, a middle and the last word of a node-level output
        and on a graph-level output. The rest of the output is written and answered
-       before the record.
+       before the record, and the detail word names the failed burst.
      - passes (``run/sim``)
    * - ``fault_bus_fill``
      - Four table rows (two node attributes, one of them in a group of two, and two edge
-       attributes) fail with SLVERR or DECERR, each used by three graphs, which all fault.
+       attributes) fail with SLVERR or DECERR, each used by three graphs, which all fault
+       and log the failed row's address.
        The rows are then repaired and the same graphs run again in the same cache epoch,
        where every graph must match the model, so no failed fill installed an entry.
      - passes (``run/sim``)
@@ -1938,6 +2003,74 @@ two-layer program of its own).
        node-level and a graph-level output. The graph expires in its write-back (detail
        bit 29) with part of its output written, and a third job runs normally.
      - passes (``run/sim``)
+
+Bus-error details, image read rate and lost fills
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model gives the detail word of every ``LOAD_*`` and ``FILL_*`` record as bits
+[37:6] of the first failing beat of a failed read. It cannot know which failed read
+reaches a graph first, so it lists one detail for each failed read of the graph's
+arrays or of the table rows that its lookups read, and the record may carry any of
+them. Within a read it takes the first failing word, and the first failing word after
+each point where a burst must end (a 4 KiB boundary, or 16 beats). A waiter that
+merged into a failed fill has the same list. ``WRITE_*`` details are checked by the
+testbench as given under `Testbench`_.
+
+You run one of these cases with ``make run/vl/small_<case>`` on the reduced top,
+``make run/sim/<case> TOP_ENGINES=2 TOP_MPUS=2`` in the simulator, and
+``make run/vl/<case>`` or ``make run/sim/<case>`` at the shipped size. The shipped-size
+runs in Verilator have not been made. Runs of one case at two sizes in the simulator
+share the folder ``build/sim/<case>``, so run them one after the other.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - Test
+     - What it checks
+     - Status
+   * - ``fault_fill_detail``
+     - Two graphs read node table 2, every row of which answers SLVERR, and both look
+       up the same row from node 0. In a second job on other tables, one edge-table row
+       answers DECERR 10,000 cycles late and six graphs use it in the same edge
+       combination. A wave that waits on the failed fill holds its engine, so only
+       lookups from another engine or from the same wave can merge into it, and fewer
+       read bursts than users must touch the row. Six valid graphs run beside them.
+       Every faulted graph logs a failed row's address.
+     - passes at seed 1 in both simulators on two engines of two MPUs and in the
+       simulator at the shipped size. The edge-fill graphs logged 0xad4, and 4 read
+       bursts (2 at the shipped size) touched the failed row. In Verilator at seeds 1
+       to 5 it passed with 3 or 4 reads
+   * - ``fault_write_detail``
+     - Five jobs of one graph of 48 to 64 nodes with 128 output features
+       (``region_wpn`` 4), whose slot is 192 to 256 lines. Line 20 answers DECERR in
+       every job and line 180 SLVERR in jobs 2 to 5. Job 2 gives line 20's burst its
+       response 3,000 cycles late, job 3 line 180's, and jobs 4 and 5 leave the order
+       to the memory model. The rest of each output is written, and code and detail name
+       the burst whose error response returned first.
+     - passes at seed 1 in both simulators on two engines of two MPUs and in the
+       simulator at the shipped size. In every run line 180's burst returned first in
+       job 2 and line 20's in the others
+   * - ``weight_rate_unaligned``
+     - One graph whose single layer image has 512 tiles at a ``weight_base`` 0x3c0
+       past a 4 KiB page, read at a fixed latency of 200 cycles with every ready high
+       and no gap between beats. From the image's first beat to its last the read port
+       must carry at least 0.990 beats a cycle. The requirements size the memory engine
+       for full rate at that latency, and the slack covers the ramp at either end of
+       the image and nothing more.
+     - passes at seed 1 in both simulators on two engines of two MPUs and in the
+       simulator at the shipped size, at 0.999 beats a cycle in each
+   * - ``weight_rate_aligned``
+     - The same with ``weight_base`` on a 4 KiB page.
+     - passes at seed 1 in both simulators on two engines of two MPUs and in the
+       simulator at the shipped size, at 1.000 beats a cycle in each
+   * - ``lost_fills``
+     - Nine single-graph jobs in turn at ``WDOG_MEM_TERM`` 40 and latency of 20 to 60
+       cycles, each needing one new node-table row whose read is never answered, so
+       each graph expires in its load. Then a job of 12 graphs on fresh tables at
+       ``WDOG_MEM_TERM`` 400, which must complete bit-exact.
+     - passes at seed 1 in both simulators on two engines of two MPUs and in the
+       simulator at the shipped size
 
 Slot fetch of a wave that ended early
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2461,9 +2594,11 @@ a new request).
      - The same harness and size
      - The top address bit marks one request, chosen by the solver. Its bursts cover
        its beats in address order, and its completion reaches its client with its tag
-       and wave only after every one of its bursts is answered, with the worst
-       response of those bursts, no more than once, and exactly once when nothing has
-       been requested, open or in flight for 7 cycles.
+       and wave only after every one of its bursts is answered, with the first error
+       response to return and that burst's first beat, no more than once, and exactly
+       once when nothing has been requested, open or in flight for 7 cycles. Its first
+       error is reported three cycles after its response, with its wave, response and
+       beat (``a_error_report``).
      - k-induction, depth 10
    * - ``writeback``
      - ``pgn_writeback``, package resized to 8 nodes, requests of up to 4 beats and
@@ -2720,7 +2855,8 @@ proofs' properties into simulation at full size, in the testbenches of the memor
 engine, the sequencer (and the engine), the command processor and the encoding cache.
 The write checker follows every request by client, wave and tag. It gives each burst to
 the client whose data it carries and to that client's oldest request with beats left,
-and checks each completion's wave and worst response after the last of the request's
+checks each error report against the oldest error response not yet reported, and
+checks each completion's wave, first error and its beat after the last of the request's
 bursts is answered, and that the completion comes within 8 cycles of that answer. The
 slot checker checks every write request against its graph's slot as the proof does. The
 record checker expects one status write for each record taken, at the job's status base

@@ -1050,6 +1050,7 @@ def regs(seed):
 # Cases of their own modules
 import cases_irq  # noqa: E402,F401
 import cases_fault  # noqa: E402,F401
+import cases_memory  # noqa: E402,F401
 import cases_gat_pna  # noqa: E402,F401
 import cases_watchdog  # noqa: E402,F401
 import cases_gin  # noqa: E402,F401
@@ -1059,6 +1060,7 @@ import cases_program  # noqa: E402,F401
 import cases_release  # noqa: E402,F401
 import cases_weight  # noqa: E402,F401
 import cases_uniform  # noqa: E402,F401
+import cases_reset  # noqa: E402,F401
 
 
 def main():

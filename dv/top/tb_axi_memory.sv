@@ -64,6 +64,9 @@ module tb_axi_memory
   int read_ids[int unsigned];
   int write_ids[int unsigned];
 
+  // rst_n as sampled at the last two edges, newest in bit 0
+  logic [1:0] released = '0;
+
   // Statistics
   longint unsigned read_bursts = 0;
   longint unsigned read_beats = 0;
@@ -173,7 +176,8 @@ module tb_axi_memory
       if (burst.beats == burst.len + 1) begin
         BResp b = new;
         b.id = burst.id;
-        b.due = cycle + $urandom_range(setting("b_latency_max", 40), 1);
+        b.due = cycle + $urandom_range(setting("b_latency_max", 40), 1) +
+            write_delay(burst.addr, burst.addr + 64 * (burst.len + 1));
         b.resp = burst.resp;
         b.burst = burst;
         if (!write_hold(burst.addr, burst.addr + 64 * (burst.len + 1))) b_queue.push_back(b);
@@ -184,6 +188,7 @@ module tb_axi_memory
 
   always @(posedge clk) begin
     cycle++;
+    released <= {released[0], rst_n};
     if (!rst_n) begin
       reset_state();
     end else begin
@@ -226,6 +231,7 @@ module tb_axi_memory
           end
         end
         fire_triggers(araddr, araddr + 64 * (arlen + 1));
+        count_reads(araddr, araddr + 64 * (arlen + 1));
         note_watches(araddr, araddr + 64 * (arlen + 1));
         if (read_ids.exists(arid)) begin
           error($sformatf("read ID %0d reused while a read with it is outstanding", arid));
@@ -257,6 +263,7 @@ module tb_axi_memory
       take_w_beats();
       if (rvalid && rready) begin
         read_beats++;
+        note_read_beat(current.addr + 64 * current.beat);
         if (rlast) begin
           foreach (reads[i]) begin
             if (reads[i] == current) begin
@@ -292,6 +299,16 @@ module tb_axi_memory
       awready <= chance("aw_ready", 70);
       wready  <= chance("w_ready", 70);
       arready <= chance("ar_ready", 70);
+
+      // Take nothing before edge 3 after rst_n rises, as a memory system reset with the
+      // block does, because the block's valid outputs may still show transfers from before
+      // the reset until then. The draws above still run, so that a long reset leaves the
+      // random stream where it was.
+      if (released != 2'b11) begin
+        awready <= 1'b0;
+        wready  <= 1'b0;
+        arready <= 1'b0;
+      end
 
       // Read data, switching bursts between beats where interleaving is allowed
       if (!(rvalid && !rready)) begin
