@@ -134,10 +134,10 @@ fast (BC) corners. Its routed netlist is compared with its RTL by
 | --- | --- | --- | --- | --- |
 | `pgn_host_if` | 15,337 cells, +147 ps (+328 ps) | +898, +1,277 | +35, +28 | proved |
 | `pgn_engine_seq` | 23,399 cells, +382 ps (+229 ps), the synthesis of `make pnr-unit U=pgn_engine_seq PNR_CORES=3` | +596, +1,155 | +17, +18 | proved |
-| `pgn_mem_engine` | 32,201 cells, +103 ps (+131 ps), the synthesis of `make pnr-unit U=pgn_mem_engine PNR_CORES=3` | +321, +1,201 | +47, +16 | proved |
+| `pgn_mem_engine` | 32,252 cells, +255 ps (+275 ps), the synthesis of `make pnr-unit U=pgn_mem_engine PNR_CORES=3` | +277, +1,199 | +44, +15 | proved |
 | `pgn_feature_buf` | 40,581 cells, +93 ps (+72 ps) | +580, +1,179 | +33, +14 | proved |
 | `pgn_scatter` | 52,099 cells, +19 ps (+1 ps) | +755, +1,145 | +46, +24 | not run on this netlist (no answer twice on the one before) |
-| `pgn_enc_cache` | 90,459 cells, +154 ps (+46 ps), the synthesis of `make pnr-unit U=pgn_enc_cache PNR_CORES=3` | +361, +991 | +40, +9.4 | proved, with the RTL's x (reads past the end of two memories) taken as any value, `EQ_X_pgn_enc_cache=any` (layout guide, section Proofs) |
+| `pgn_enc_cache` | 90,491 cells, +81 ps (+21 ps), the synthesis of `make pnr-unit U=pgn_enc_cache PNR_CORES=3` | +450, +1,039 | +44, +8.3 | proved, with the RTL's x (reads past the end of two memories) taken as any value, `EQ_X_pgn_enc_cache=any` (layout guide, section Proofs) |
 | `pgn_cmd_proc` | 85,163 cells, +81 ps (+45 ps) | +463, +1,106 | +49, +11 | no answer |
 | `pgn_edge_proc` | 128,269 cells, -54 ps (+15 ps) on the node encoder's partial-sum add, the synthesis of `make pnr-unit U=pgn_edge_proc PNR_CORES=3` | +340, +1,114 | +33, +11 | proved |
 | `pgn_weight_buf` | 126,132 cells, 128 macros, +141 ps (+69 ps) | -270, +827 (routed clean at 30% utilization) | -3.5, +3.1 | not run |
