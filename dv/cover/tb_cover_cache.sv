@@ -74,22 +74,25 @@ module tb_cover_cache
     cp_event: coverpoint way_taken {bins orphaned = {1'b0}; bins way_taken = {1'b1};}
   endgroup
 
-  cg_cache_lookup                   lookup_cover = new;
-  cg_cache_fill                     fill_cover = new;
-  cg_cache_epoch                    epoch_cover = new;
-  cg_cache_orphan                   orphan_cover = new;
+  cg_cache_lookup                                lookup_cover = new;
+  cg_cache_fill                                  fill_cover = new;
+  cg_cache_epoch                                 epoch_cover = new;
+  cg_cache_orphan                                orphan_cover = new;
 
-  // Orphans and the ways that later fills take from them
-  logic           [CACHE_MSHRS-1:0] orphan_seen;
-  logic                             way_taken;
-  logic                             way_taken_seen;
+  // Orphans and the ways that later fills take from them. An orphan is freed at once, so
+  // its way counts as given up until its MSHR is allocated again.
+  logic           [CACHE_MSHRS-1:0]              orphan_seen;
+  logic           [CACHE_MSHRS-1:0]              given_up;
+  logic           [CACHE_MSHRS-1:0][ENTRY_W-1:0] given_up_entry;
+  logic                                          way_taken;
+  logic                                          way_taken_seen;
 
   always_comb begin
     way_taken = 1'b0;
     for (int unsigned first = 0; first < CACHE_MSHRS; first++) begin
       for (int unsigned second = 0; second < CACHE_MSHRS; second++) begin
-        if (mshr_busy[first] && mshr_orphan[first] && mshr_busy[second] && !mshr_orphan[second] &&
-            (mshr_entry[first] == mshr_entry[second])) begin
+        if ((mshr_orphan[first] || given_up[first]) && mshr_busy[second] &&
+            !mshr_orphan[second] && (given_up_entry[first] == mshr_entry[second])) begin
           way_taken = 1'b1;
         end
       end
@@ -99,6 +102,7 @@ module tb_cover_cache
   always @(posedge clk) begin
     if (!rst_n) begin
       orphan_seen    <= '0;
+      given_up       <= '0;
       way_taken_seen <= 1'b0;
     end else begin
       // Sample lookups
@@ -113,7 +117,9 @@ module tb_cover_cache
       if (install_end && !mshr_stale[install_end_mshr] && mshr_closed[install_end_mshr])
         fill_cover.sample(FILL_CLOSED);
       if (install_end && mshr_stale[install_end_mshr]) fill_cover.sample(FILL_STALE);
-      if (fill_done_valid && mshr_orphan[fill_done_mshr]) fill_cover.sample(FILL_ORPHANED);
+      for (int unsigned mshr = 0; mshr < CACHE_MSHRS; mshr++) begin
+        if (orphan_seen[mshr] && !mshr_busy[mshr]) fill_cover.sample(FILL_ORPHANED);
+      end
 
       // Sample epoch starts
       if (epoch_start) begin
@@ -127,7 +133,11 @@ module tb_cover_cache
         if (mshr_orphan[mshr] && !orphan_seen[mshr]) orphan_cover.sample(1'b0);
       end
       if (way_taken && !way_taken_seen) orphan_cover.sample(1'b1);
-      orphan_seen    <= mshr_orphan;
+      orphan_seen <= mshr_orphan;
+      given_up    <= mshr_orphan | (given_up & ~mshr_busy);
+      for (int unsigned mshr = 0; mshr < CACHE_MSHRS; mshr++) begin
+        if (mshr_orphan[mshr]) given_up_entry[mshr] <= mshr_entry[mshr];
+      end
       way_taken_seen <= way_taken;
     end
   end
