@@ -1446,8 +1446,8 @@ bit-identical to the model with the slope broadcast.
        500, 700 and 900 cycles, so that the star expires inside its projecting and
        routing pass while its GEMM rows, source pieces and destination pieces contend
        for the feature memory. A first job runs a reference copy of each star. A
-       third job of 24 graphs is loaded during the stall and must be bit-exact. Only
-       four rows are held, because each held fill keeps an MSHR of the encoding cache.
+       third job of 24 graphs is loaded during the stall and must be bit-exact. Four
+       rows are held.
        Every star must carry ``WATCHDOG`` with detail 0x40000101 and stop inside pass
        1 before its reference's length of that pass, and ``MAC`` must count part of
        every star's layer 1 GEMM.
@@ -2141,7 +2141,12 @@ which the one table row of a key is held for good while ports 0 and 1 wait on it
 Port 0's wave is killed, and then every port looks up the same key in four rounds, each
 with a new wave. Every one of the 32 lookups must be answered, none may merge into the
 held MSHR, the row must be read again, and the held MSHR must still hold port 1's
-waiter. When port 1's wave is killed too, the MSHR must be orphaned and stay in its fill.
+waiter. When port 1's wave is killed too, the MSHR must be orphaned and freed. Further
+phases lose nine fills in turn and then need a new fill and eight clean fills at once,
+answer a freed fill's read while its MSHR fills again under another token (the new fill
+must be exact), fail a row from its second beat with eight waiters (one allocating,
+seven merged), each of which must get that beat's address and code, and reset the cache
+for one cycle in mid-traffic with every checker bound.
 The engine sequencer testbench counts the pulses of ``wave_end`` and checks that each
 wave ends once, with every graph reported.
 
@@ -4766,12 +4771,9 @@ other compute expiries are checked by their phase bit only.
 Responses that never return
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A cache fill that never returns keeps its MSHR for good once it is orphaned, so the
-cache runs on with one MSHR fewer for each such fill, while its way is freed. A fill that
-is closed to lookups because one waiter's wave expired keeps its MSHR in the same way.
-The specification would also allow the MSHR to be freed, since it fixes only the AXI ID,
-but the read's memory tag names the MSHR, so a late beat would reach the MSHR's next fill
-(microarchitecture guide, section Fault containment).
+A cache fill that never returns frees its MSHR once it is orphaned, and its late beats,
+if any come, are dropped by their read token (microarchitecture guide, section Encoding
+cache). ``lost_fills`` loses nine fills in turn and then needs the cache for a clean job.
 
 A response that never returns to command-processor traffic (descriptors, programs,
 tables, layer images, status records and completion entries) stops the job for good, as

@@ -220,9 +220,7 @@ def wdog_compute_mid_chunk(seed):
 # Expiries while the flushed units may still have feature-memory reads queued
 
 # One held edge row for each star, and how many counted cycles before the star's expiry
-# it is released. Hold four rows only, because each held fill keeps one of the cache's
-# eight MSHRs, and with all eight held the next waves' lookups are refused until their
-# loads expire.
+# it is released
 FLUSH_ROWS = ((0, 4), (0, 3), (1, 5), (1, 4))
 FLUSH_NODES = (6, 7, 8, 9)
 FLUSH_LEAD = (300, 500, 700, 900)
