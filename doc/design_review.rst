@@ -10,8 +10,8 @@ release the cases marked RL. A reading of the RTL against the interface specific
 of the encoding cache's epochs and of mechanisms built after those reviews (the edge
 processor's end and drop of slot-fetch lookups, the sequencer's ``wave_end`` and the
 feature memory's drop of a flushed unit's requests), gave the cases marked BR. The
-review of the revision for 1.0 gave the cases marked R1, which are listed in a section
-of their own. Each row gives the failing case, its severity, the fix, and the test or
+review of the revision for 1.0 gave the cases marked R1, and the review of the reset and
+error-detail fixes the cases marked FX, each listed in a section of its own. Each row gives the failing case, its severity, the fix, and the test or
 run that covers it.
 
 .. list-table::
@@ -534,6 +534,61 @@ comes before any dispatch), and found no fault in them.
      - the MPU testbench's rate case (1.000 items a cycle with the op at positions 4,
        1 and 0) and the routed testbench's report of GAT's passes on the molecule
        (169.1 and 118.8 cycles per chunk against 86.0 without table ops)
+
+Review of the reset and error-detail fixes
+------------------------------------------
+
+A later change makes every unit leave reset at the same edge, frees an orphaned cache
+fill at once with a read token that drops its late beats, gives bus errors the address
+of the failed beat or burst, and cuts the weight buffer's image reads at 1 KiB
+boundaries. A review of that change gave the cases marked FX. It also worked through a
+one-cycle pulse with a flush pending, an orphan freed while its row pick waits, a late
+beat that arrives in the cycle of its MSHR's reallocation, the token budget (at most 47
+of 64 tokens taken), the failed address's timing against the fill's end, bursts cut at
+4 KiB pages, and the weight buffer's 16 read IDs against 200 cycles of latency, and
+found no fault in them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - FX-1
+     - A graph writes three requests. The first request's burst at beat 16 answers
+       SLVERR first, the second request's burst at beat 32 answers DECERR next, and
+       the first request's other bursts answer late, so the second request completes
+       first. The write-back kept the first completion with an error and reported
+       ``WRITE_DECERR`` at beat 96, where the specification names the SLVERR burst.
+     - medium
+     - The memory engine reports each request's first error as its response leaves the
+       response stages, never stalled, so reports of every client come in return order,
+       and the write-back keeps the first report of each graph.
+     - engine sequencer testbench, crossed responses of two requests of one graph
+       (failed on the former design), memory engine testbench's check of every report
+       against the return order, ``make formal/mem_write_done`` (``a_error_report``)
+   * - FX-2
+     - A fill reads two rows. A beat of the first answers SLVERR, then a beat of the
+       second answers DECERR. The waiters got ``FILL_DECERR``, the worst response,
+       with the address of the SLVERR beat.
+     - low
+     - The MSHR keeps the code of its first failed beat with that beat's address.
+     - encoding cache testbench, whose every error response must carry the code of the
+       beat that its address names, and whose fill-error phase reads a SLVERR row and a
+       DECERR row in one fill at random latency. It was not run on the former design.
+   * - FX-3
+     - The synchronizer's second flop was built once for the top and once for each
+       engine. A ``rst_n`` edge inside the setup window of the first flop could
+       resolve differently in two copies, and one engine would leave reset a cycle
+       apart from the units it talks to.
+     - low
+     - One second flop drives every unit's reset stage.
+     - none in simulation, which has no metastability. The reset cases
+       ``reset_power_silent``, ``reset_after_jobs`` and ``reset_mid_traffic`` run on
+       the tree with one second flop.
 
 Mechanisms not reviewed
 -----------------------
