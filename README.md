@@ -99,7 +99,10 @@ The tools that run each step, and their versions, are listed in `tools/README.rs
 | Figure | Result | Target | Make target |
 | --- | --- | --- | --- |
 | Table functions, worst error over all 65,536 inputs | 1 LSB for each of exp, log, sqrt and reciprocal | 1 LSB | `make test-unit T=func` |
-| Memory engine read and write rate at 200 cycles of latency | 1.000 beat per cycle each | one beat per cycle | `make test-unit T=mem_engine` |
+| Memory engine read and write rate at 200 cycles of latency | 1.000 beat per cycle each, and 1.000 for an engine's reads from a base 0x3c0 past a 4 KiB page | one beat per cycle | `make test-unit T=mem_engine` |
+| Weight buffer's image loads at 200 cycles of latency, 256 and 512 tiles, base 0x3c0 past a 4 KiB page and aligned | 0.9998 to 1.0000 and 1.0000 beats per cycle | one beat per cycle | `make test-unit T=wbuf` |
+| The same at the top, a 512-tile image from the image's first beat to its last (`weight_rate_unaligned`, `weight_rate_aligned`) | 0.999 and 1.000 beats per cycle at two engines of two MPUs and at the shipped size | at least 0.990 (the case's limit, for the ramp at either end) | `make run/vl/small_weight_rate_unaligned`, `make run/sim/weight_rate_unaligned` |
+| Bus-error details (`fault_fill_detail`, `fault_write_detail`), nine cache fills that never return followed by a clean job (`lost_fills`) | every detail word the failed beat's or burst's address, the write errors' code of the burst whose response returned first, the clean job's 12 graphs bit-exact | as the interface specification gives | `make run/vl/small_<case>`, `make run/sim/<case>` |
 | GEMM MAC utilization of one 64-node pass at width 128, plain and accumulating | 98.7% and 79.4% | (unit figure) | `make test-unit T=gemm` |
 | Encoding-cache hit rate on the specified workload, unit testbench | 97.7% (seed 1 in the simulator, 96.9% in Verilator) | 95% | `make test-unit T=enc_cache` |
 | Routed stage on a 40-node molecular graph | 86.0 cycles per chunk | at most 115 (the review's cost bound for this graph) | `make test-unit T=routed` |
@@ -140,7 +143,7 @@ fast (BC) corners. Its routed netlist is compared with its RTL by
 | `pgn_enc_cache` | 90,491 cells, +81 ps (+21 ps), the synthesis of `make pnr-unit U=pgn_enc_cache PNR_CORES=3` | +450, +1,039 | +44, +8.3 | proved, with the RTL's x (reads past the end of two memories) taken as any value, `EQ_X_pgn_enc_cache=any` (layout guide, section Proofs) |
 | `pgn_cmd_proc` | 85,163 cells, +81 ps (+45 ps) | +463, +1,106 | +49, +11 | no answer |
 | `pgn_edge_proc` | 128,269 cells, -54 ps (+15 ps) on the node encoder's partial-sum add, the synthesis of `make pnr-unit U=pgn_edge_proc PNR_CORES=3` | +340, +1,114 | +33, +11 | proved |
-| `pgn_weight_buf` | 126,132 cells, 128 macros, +141 ps (+69 ps) | -270, +827 (routed clean at 30% utilization) | -3.5, +3.1 | not run |
+| `pgn_weight_buf` | 126,258 cells, 128 macros, +74 ps (+226 ps) | -213, +320 (routed clean at 30% utilization, pins two tracks apart, ports timed by its own constraints) | +21, +17 | proved |
 | `pgn_gemm_tree` | 20,469 cells in its layout run | +535, +1,325 | +33, +22 | proved |
 | `pgn_gather` | 37,146 cells, +64 ps (+203 ps) | +467, +1,525 | +46, +17 | proved |
 | `pgn_mpu`, with its function stage | 257,193 cells, 53,312 registers, -188 ps (+16 ps) on the stage's place register into unbuffered selects | +101, +1,067 | +2.7, +9.8 | not run on this netlist (no answer twice on the MPU before the stage) |
@@ -177,7 +180,7 @@ built, with its reason and the section that holds its detail.
 - The whole top misses 2.5 ns, and the paths behind its ideal-clock slack have not been
   read. Both runs with path reports were stopped for lack of memory (synthesis guide,
   sections Whole top and Top paths).
-- The edge processor misses 2.5 ns by 62 ps with the ideal clock, on the node encoder's
+- The edge processor misses 2.5 ns by 54 ps with the ideal clock, on the node encoder's
   partial-sum add, which is a ripple of full adders behind a large fan-out (synthesis
   guide, section Results).
 - Each MPU keeps two always-zero bits in each of its 13 item registers at the shipped
@@ -185,17 +188,21 @@ built, with its reason and the section that holds its detail.
   section Results).
 - Several synthesis figures predate later changes of their units, among them the engine's,
   the routed block's and the whole top's (synthesis guide, section Known limits).
-- The weight buffer routes clean at 30% utilization but misses the slow corner by
-  269.8 ps of setup and 3.5 ps of hold, on input-port paths that hold repair lengthened
-  against port delays given at the ideal clock. Its two layout attempts are spent
-  (layout guide, section Results).
+- The weight buffer routes clean but misses the slow corner's setup by 213.0 ps, so
+  `make pnr` fails at it. Its ports are timed against a virtual clock with a fixed
+  850 ps latency for the top's clock tree, which its own tree (1.6 ns after routing)
+  outgrew, and hold repair again lengthened the reset net. That constraint departs from
+  the one SDC of the other blocks, and nothing checks its latency while the top is not
+  laid out. Its layout attempts are spent (layout guide, section Results).
 - The GEMM unit is laid out at four of its 16 trees only, because a whole layout needs 8
   to 10 GB and over an hour. The routed block, the engine and the whole top are past one
   layout run and are only synthesized (layout guide, sections Blocks and Results).
 - The routed netlists of the command processor and of the GEMM unit at four trees are
-  not proved equal to their RTL, and the proofs of the scatter, the encoding cache and
-  the MPU were not run again on their changed netlists after two runs without an answer
-  on the earlier ones, so `make eq` fails (layout guide, section Results).
+  not proved equal to their RTL, and the proofs of the scatter and the MPU were not run
+  again on their changed netlists after two runs without an answer on the earlier ones,
+  so `make eq` fails (layout guide, section Results). The encoding cache is proved only
+  with the RTL's unknown values taken as any value, which leaves two reads past the end
+  of a memory unexamined by the proof (layout guide, section Proofs).
 - The encoding cache and the edge processor route clean only on a platform copy whose
   register file has its M4 obstruction over the whole macro. On the installed platform
   the router leaves violations at that macro's pin edges (layout guide, sections
@@ -228,8 +235,8 @@ built, with its reason and the section that holds its detail.
 - The aborted slot fetch of a queued wave leaves its slot buffer ready until that wave
   reaches compute, so the computing wave fetches one layer at a time meanwhile. It
   costs time only (design review, case BR-5).
-- A cache fill that never returns keeps its MSHR for good, and a response that never
-  returns to command-processor traffic stops its job, as the specification states.
+- A response that never returns to command-processor traffic stops its job, as the
+  specification states.
   Only engine traffic is under a watchdog (verification guide, section Responses that
   never return).
 - A layer-image error cannot meet a graph that is writing back, so the rule that such
