@@ -235,6 +235,14 @@ built, with its reason and the section that holds its detail.
 - The aborted slot fetch of a queued wave leaves its slot buffer ready until that wave
   reaches compute, so the computing wave fetches one layer at a time meanwhile. It
   costs time only (design review, case BR-5).
+- Which failed read reaches a graph first depends on timing, so the model accepts the
+  address of any failed read of the graph's arrays or of its lookups' table rows as a
+  `LOAD` or `FILL` detail word, and a design that named the wrong one of them would pass
+  (verification guide, section Bus-error details, image read rate and lost fills).
+- The cache's read tokens count the beats that each one is owed. A beat that arrived
+  with nothing owed would wrap its count and lose that token for good. Only the
+  checker's `a_beat_asked` would show it (microarchitecture guide, section Encoding
+  cache).
 - A response that never returns to command-processor traffic stops its job, as the
   specification states.
   Only engine traffic is under a watchdog (verification guide, section Responses that
