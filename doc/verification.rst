@@ -1211,11 +1211,8 @@ bit-identical to the model with the slope broadcast.
        register access. The memory port and ``irq`` must stay quiet for 2,000 cycles
        from edge 3 after the release, every register must then read its reset value,
        and a four-graph GCN job must be bit-exact with exact ``MAC`` and ``CONV_MAC``.
-     - fails from start states 3, 5 and 7 of 1 to 7 (Verilator, two engines of two
-       MPUs), 3 and 7 in the simulator, and 1, 3 and 7 at the shipped size in the
-       simulator: write-request checkers fail from edge 5, stale reads and writes leave
-       the memory port, the error log and counters are not empty. Listed in
-       ``dv/known_failing.txt``
+     - passes from start states 1 to 7 at two engines of two MPUs in both simulators
+       and at the shipped size in the simulator, seed 1
    * - ``reset_after_jobs``
      - Two jobs to their end, then ``rst_n`` low for one edge, with a read and a write
        held from the cycle before edge 3 that must be taken at edge 3 and answered, a
@@ -1223,19 +1220,15 @@ bit-identical to the model with the slope broadcast.
        counters 0), every node table rewritten under the same generation, and a job
        that must see the new rows (reset clears the encoding cache), end with
        ``EPOCH`` 1 and count its own MACs only.
-     - fails from every start state at both sizes in both simulators on
-       ``a_epoch_only_at_start`` at the first edge after the reset. Listed in
-       ``dv/known_failing.txt``
+     - passes from start states 1 to 7 at two engines of two MPUs in both simulators
+       and from start state 1 at the shipped size in the simulator, seed 1
    * - ``reset_mid_traffic``
      - A 24-graph job with two status records written and reads and writes outstanding,
        then ``rst_n`` low for one edge with the same checks as ``reset_after_jobs``. The
        memory model abandons every outstanding transfer, nothing may be written for the
        job that was cut short, and the next job must be bit-exact with its own counts.
-     - fails from every start state at both sizes in both simulators: checkers
-       ``a_epoch_only_at_start`` and the cache's ``a_request_held``, a stale read at
-       edge 12 after the release, counters not at zero after the reset, and at the
-       shipped size ``MAC`` 769,408 against the next job's 768,768. Listed in
-       ``dv/known_failing.txt``
+     - passes from start states 1 to 7 at two engines of two MPUs in both simulators
+       and from start states 1 and 3 at the shipped size in the simulator, seed 1
    * - ``gcn_single``
      - One graph with a graph-level and a node-level output.
      - passes (``run/sim``)
