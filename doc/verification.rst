@@ -1212,7 +1212,7 @@ bit-identical to the model with the slope broadcast.
        from edge 3 after the release, every register must then read its reset value,
        and a four-graph GCN job must be bit-exact with exact ``MAC`` and ``CONV_MAC``.
      - passes from start states 1 to 7 at two engines of two MPUs in both simulators
-       and at the shipped size in the simulator, seed 1
+       and at the shipped size in both, seed 1
    * - ``reset_after_jobs``
      - Two jobs to their end, then ``rst_n`` low for one edge, with a read and a write
        held from the cycle before edge 3 that must be taken at edge 3 and answered, a
@@ -1221,14 +1221,15 @@ bit-identical to the model with the slope broadcast.
        that must see the new rows (reset clears the encoding cache), end with
        ``EPOCH`` 1 and count its own MACs only.
      - passes from start states 1 to 7 at two engines of two MPUs in both simulators
-       and from start state 1 at the shipped size in the simulator, seed 1
+       and from start state 1 at the shipped size in both, seed 1
    * - ``reset_mid_traffic``
      - A 24-graph job with two status records written and reads and writes outstanding,
        then ``rst_n`` low for one edge with the same checks as ``reset_after_jobs``. The
        memory model abandons every outstanding transfer, nothing may be written for the
        job that was cut short, and the next job must be bit-exact with its own counts.
      - passes from start states 1 to 7 at two engines of two MPUs in both simulators
-       and from start states 1 and 3 at the shipped size in the simulator, seed 1
+       and at the shipped size from start states 1 and 3 in the simulator and 1 in
+       Verilator, seed 1
    * - ``gcn_single``
      - One graph with a graph-level and a node-level output.
      - passes (``run/sim``)
