@@ -102,6 +102,7 @@ The tools that run each step, and their versions, are listed in `tools/README.rs
 | Memory engine read and write rate at 200 cycles of latency | 1.000 beat per cycle each, and 1.000 for an engine's reads from a base 0x3c0 past a 4 KiB page | one beat per cycle | `make test-unit T=mem_engine` |
 | Weight buffer's image loads at 200 cycles of latency, 256 and 512 tiles, base 0x3c0 past a 4 KiB page and aligned | 0.9998 to 1.0000 and 1.0000 beats per cycle | one beat per cycle | `make test-unit T=wbuf` |
 | The same at the top, a 512-tile image from the image's first beat to its last (`weight_rate_unaligned`, `weight_rate_aligned`) | 0.999 and 1.000 beats per cycle at two engines of two MPUs and at the shipped size | at least 0.990 (the case's limit, for the ramp at either end) | `make run/vl/small_weight_rate_unaligned`, `make run/sim/weight_rate_unaligned` |
+| One-cycle resets at power-up with no register access (`reset_power_silent`), after two jobs (`reset_after_jobs`) and in mid-traffic (`reset_mid_traffic`), every checker on from the first reset | memory port and `irq` silent for 2,000 cycles, every register at its reset value, an access at edge 3 answered, the next job bit-exact with its own MAC counts, at two engines of two MPUs from start states 1 to 7 in both simulators and at the shipped size from starts 1 to 7 (power-up) and 1 (the others) | as the interface specification's section Reset gives | `make test-reset`, `make test-reset-sim` |
 | Bus-error details (`fault_fill_detail`, `fault_write_detail`), nine cache fills that never return followed by a clean job (`lost_fills`) | every detail word the failed beat's or burst's address, the write errors' code of the burst whose response returned first, the clean job's 12 graphs bit-exact | as the interface specification gives | `make run/vl/small_<case>`, `make run/sim/<case>` |
 | GEMM MAC utilization of one 64-node pass at width 128, plain and accumulating | 98.7% and 79.4% | (unit figure) | `make test-unit T=gemm` |
 | Encoding-cache hit rate on the specified workload, unit testbench | 97.7% (seed 1 in the simulator, 96.9% in Verilator) | 95% | `make test-unit T=enc_cache` |
