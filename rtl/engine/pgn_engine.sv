@@ -115,7 +115,7 @@ module pgn_engine
   logic wb_rst_n;
   logic wtile_rst_n;
 
-  // Reset tree, one stage for each unit. rst_n comes from a branch of the top's
+  // Reset tree, one stage for each unit. rst_n comes straight from the top's
   // synchronizer, so these stages are at the depth of the top units' stages and the
   // engine's units enter and leave reset at the same edge as the units at the top.
   pgn_reset_stage u_seq_reset (
