@@ -119,8 +119,8 @@ The tools that run each step, and their versions, are listed in `tools/README.rs
 | Deliberate test bugs | 28 of 30 killed, 2 waived, none surviving | every row killed, at most two waived | `make mutants` |
 | Time of `.ci/run` on 8 cores, clean clone, empty HOME | 1,393 s (23 minutes), `make test` 18 minutes, 124 runs passed and 0 failed | about 30 minutes (aim) | `.ci/run` |
 | Host interface routed netlist, reset from unknown values | every control and register output known after reset | every control output known | `make gate-reset` |
-| Reduced top's synthesized netlist, reset from unknown values, design before the MPU's function stage and the end of a failed job's loading waves | every AXI4 and AXI4-Lite valid, ready and response output and `irq` known in each of 64 cycles after reset | every control output known | `make gate-reset-small` |
-| Reduced top's synthesized netlist, `gcn_single` against the model, design before the MPU's function stage and the end of a failed job's loading waves | both jobs bit-identical to the model in 15,398 cycles, the same counters as at RTL, 9 min 50 s and 6.8 GB | bit-identical to the model | `make gate-run-small` |
+| Reduced top's synthesized netlist, reset from unknown values | every AXI4 and AXI4-Lite valid, ready and response output and `irq` known in each of 64 cycles after reset, 9 s and 4.1 GB | every control output known | `make gate-reset-small` |
+| Reduced top's synthesized netlist, `gcn_single` against the model | both jobs bit-identical to the model in 15,398 cycles, the same counters as at RTL, 3 min 47 s and 7.3 GB | bit-identical to the model | `make gate-run-small` |
 
 Every block below is synthesized at 2.5 ns with `make synth-unit U=<block>` unless its
 row names another target, against a target of no negative slack. Slack is given with
@@ -148,7 +148,7 @@ fast (BC) corners. Its routed netlist is compared with its RTL by
 | `pgn_routed`, MPUs and gathers built once (`SYN_UNIT_KEEP="pgn_mpu pgn_gather"`), before the MPU's function stage | 2.12 M cells, 395 k registers, -464 ps (-97 ps), against 1.5 M cells and 400 k registers | not laid out | not laid out | not run |
 | `pgn_engine`, MPUs, gathers and trees built once (`SYN_UNIT_KEEP="pgn_mpu pgn_gather pgn_gemm_tree"`) | 2.85 M cells, -833 ps (-143 ps), against 2.3 M cells | not laid out | not laid out | not run |
 | Whole top, engines, MPUs, gathers and trees built once (`make synth`) | 21.77 M cells, 4.20 M registers, 3,178 macros, -1,459 ps (-18 ps) | not laid out | not laid out | not run |
-| Reduced top, flat, with path reports (`make synth-small`) | 2.80 M cells, 564 k registers, 424 macros, -256 ps in the routed block (+19 ps), every path of the top's own logic met (worst +19.7 ps in the encoding cache, +59.6 ps across an engine border) | not laid out | not laid out | not run |
+| Reduced top, flat, with path reports (`make synth-small`, 5 min 24 s and 9.9 GB) | 3.04 M cells, 629 k registers, 424 macros, -202 ps in the feature memory (+26 ps), the reset tree and the top's event registers met, one engine border missed by 34 ps (the edge loader's read pointer into the memory engine's burst count) | not laid out | not laid out | not run |
 
 ## Known issues
 
@@ -174,6 +174,10 @@ built, with its reason and the section that holds its detail.
 - PNA's reciprocal stays a 16-lane op in the side queue, because its operand is clamped
   by a constant vector. It runs once per node and chunk, not per edge (verification
   guide, section Function stage cost).
+- In the reduced top, engine 0's edge loader misses 2.5 ns by 34 ps into the memory
+  engine's burst count with the ideal clock, across the engine border, behind unbuffered
+  fan-out. The layout estimate meets the clock on it (synthesis guide, section Top
+  paths).
 - The whole top misses 2.5 ns, and the paths behind its ideal-clock slack have not been
   read. Both runs with path reports were stopped for lack of memory (synthesis guide,
   sections Whole top and Top paths).
