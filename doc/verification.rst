@@ -402,8 +402,9 @@ the shipped model with coverage. Its two builds of the top took about 16 minutes
 top-level runs about 70, and the longest of those runs were the ones that the reduced top
 now takes over.
 
-``make test`` now runs 64 cases on the reduced top and nine on the shipped model. The
-table gives the CPU seconds of each group and where they come from.
+``make test`` runs 83 runs on the reduced top (the cases and the start states of the
+reset cases) and nine on the shipped model. The table gives the CPU seconds of each
+group, measured when it ran 64 cases on the reduced top, and where they come from.
 
 .. list-table::
    :header-rows: 1

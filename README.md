@@ -111,17 +111,17 @@ The tools that run each step, and their versions, are listed in `tools/README.rs
 | GAT's routed passes on the 40-node molecule, as the GAT program writes them (exponential on a lane-uniform operand) | 169.1 cycles per chunk for the mean pass and 118.8 for the weighted pass (291.0 and 209.4 with a 16-lane exponential), beside 86.0 for a pass without table ops | (reported beside the pass without table ops) | `make test-unit T=routed` |
 | A failed job's loading wave held on a table read that never returns, and a next job with the same tables (`fault_weight_loading`, two engines of two MPUs, seed 1) | every graph of the failed job with one record, the next job's 16 graphs bit-exact, last completion at cycle 43,656 in Verilator and 42,774 in the simulator against a load watchdog bound of at least 890,880 | every graph one record, the run ends long before the bound | `make run/vl/small_fault_weight_loading`, `make run/sim/fault_weight_loading TOP_ENGINES=2 TOP_MPUS=2` |
 | Malformed run, 300 graphs with 30 malformed (15 kinds, twice each), seed 1 | 270 of 270 valid graphs bit-identical to the clean run, 30 of 30 malformed graphs with the right code | every valid graph identical, every malformed graph with its code | `make run/sim/fault_malformed` |
-| Reduced top, two engines of two MPUs, in Verilator, seed 1 | 69 of 69 cases that `make test` runs there bit-identical to the model (last `.ci/run`), `fault_malformed` among them with the same counts as above | every case bit-identical to the model | `make run/vl/small_<case>` for each, the runs that `make test` makes |
+| Reduced top, two engines of two MPUs, in Verilator, seed 1 | 83 of 83 runs that `make test` makes there bit-identical to the model (last `.ci/run`), `fault_malformed` among them with the same counts as above | every case bit-identical to the model | `make run/vl/small_<case>` for each, the runs that `make test` makes |
 | One clean job (`gcn_window`, 24 graphs) at the shipped size in the simulator and at two engines of two MPUs in Verilator | 61,328 written bytes (outputs, status records, completion entry) identical | identical | `make run/py/size_compare` |
 | Verilator speed of the reduced top on a GCN case | 2,050 cycles per CPU second on `gcn_window` (201 for the shipped top) | (no target) | `make run/vl/size_small_gcn_window` |
 | Five-layer GIN, 1,024 graphs, in-place program, at the reset barrier lead of 2, design before the MPU's function stage (GIN has no table op) | 69.3% GEMM MAC utilization, 11.4% barrier idle, 98.0% encoding-cache hits | at least 65%, under 15%, at least 95% | `make perf-gin` (the run in the last `make test` that still held the batch) |
 | The same at lead 1, the lock-step barrier | 65.4%, 16.3% and 98.0% (62.2%, 11.9% and 98.0% with a batch-norm pass of its own) | the targets above | `make perf-gin`, run before the lead was built, on the lock-step barrier that lead 1 keeps |
 | First 128 graphs of the same batch, at lead 1 and at lead 2 | 68.5% and 71.1% utilization, 12.3% and 9.0% barrier idle, 97.7% hits at both | (no target on this subset) | `make perf-gin-128 LEAD=1`, `make perf-gin-128 LEAD=2` |
-| Line and branch coverage, unit testbenches and the 69 reduced-top runs of the last `make test` | 98.4% of lines and 98.2% of branches, every design file with procedural code measured | 90% of the RTL | `make coverage` after `make test` |
+| Line and branch coverage, unit testbenches and the 83 reduced-top runs of the last `make test` | 98.6% of lines and 98.5% of branches, every design file with procedural code measured | 90% of the RTL | `make coverage` after `make test` |
 | Cover points of the test plan, same runs | 199 of 201 bins hit, 2 excluded with their reasons, 0 missed | every bin hit | `make coverage` after `make test` |
 | Formal proofs at small sizes | 19 of 19 tasks proved without a bound (each task with its sizes and environment in the verification guide, section Formal proofs) | every property proved | `make formal` |
 | Deliberate test bugs | 28 of 30 killed, 2 waived, none surviving | every row killed, at most two waived | `make mutants` |
-| Time of `.ci/run` on 8 cores, clean clone, empty HOME | 1,393 s (23 minutes), `make test` 18 minutes, 124 runs passed and 0 failed | about 30 minutes (aim) | `.ci/run` |
+| Time of `.ci/run` on 8 cores, clean clone, empty HOME | 1,981 s (33 minutes), 140 runs of `make test` passed and 0 failed, formal 19 of 19, mutants 28 killed and 2 waived | about 30 minutes (aim) | `.ci/run` |
 | Host interface routed netlist, reset from unknown values | every control and register output known after reset | every control output known | `make gate-reset` |
 | Reduced top's synthesized netlist, reset from unknown values | every AXI4 and AXI4-Lite valid, ready and response output and `irq` known in each of 64 cycles after reset, 9 s and 4.1 GB | every control output known | `make gate-reset-small` |
 | Reduced top's synthesized netlist, `gcn_single` against the model | both jobs bit-identical to the model in 15,398 cycles, the same counters as at RTL, 3 min 47 s and 7.3 GB | bit-identical to the model | `make gate-run-small` |
