@@ -665,9 +665,13 @@ size. The block contains the following modules.
   ``pgn_mpu_func``, each of the last two around a ``pgn_func_unit`` of its own, and
   eight ``pgn_gather`` units with ``pgn_gather_finish``.
 - ``pgn_routed_output`` writes one result chunk a cycle to the feature memory or the
-  graph vector store and queues scalar writes. The block counts the writes of each chunk
-  and reports on ``chunks_written`` how many chunks, from the first on, have been
-  written for every live node.
+  graph vector store and queues scalar writes.
+- ``pgn_routed_status`` holds ``busy``, ``done`` and the pass's overflow flags. It
+  counts the writes of each chunk and reports on ``chunks_written`` how many chunks,
+  from the first on, have been written for every live node.
+
+The graph vector chunks that the scatter loads for the ``GVEC`` operand are held in
+``pgn_routed`` itself.
 
 The walker reads source pieces through ``piece_rd`` and the loader reads destination
 pieces through ``dst_rd``, so neither waits for the other. Every read is followed by its

@@ -29,7 +29,6 @@ module pgn_routed
   logic const_fetch;
   logic [TILE_W-1:0] const_tile;
   logic run;
-  logic finishing;
 
   // Operand registers shared by the MPUs
   logic consts_ready;
@@ -68,16 +67,10 @@ module pgn_routed
   logic [MPUS-1:0] out_ready;
   out_entry_t [MPUS-1:0] out_data;
   logic [MPUS-1:0][GRAPHS_PER_WAVE-1:0] mpu_overflow;
-  logic [GRAPHS_PER_WAVE-1:0] overflow;
-  logic [GRAPHS_PER_WAVE-1:0] overflow_now;
 
   // Result chunks written
   logic chunk_write;
   logic [CHUNK_IDX_W-1:0] chunk_write_index;
-  logic [NODE_COUNT_W-1:0] chunk_writes[MAX_CHUNKS];
-  logic [NODE_COUNT_W-1:0] live_nodes;
-  logic [CHUNK_IDX_W:0] chunks_written;
-  logic next_written;
 
   // Staging buffer
   logic [CHUNK_IDX_W:0] stage_complete;
@@ -103,74 +96,31 @@ module pgn_routed
       .const_tile(const_tile)
   );
 
-  assign run = config_ready && !skip;
+  // Busy, done, overflow and chunks written of the pass
+  pgn_routed_status #(
+      .MPUS(MPUS)
+  ) u_status (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(ctrl.start),
+      .config_ready(config_ready),
+      .skip(skip),
+      .num_chunks(scatter_cfg.num_chunks),
+      .node_live(scatter_cfg.node_live),
+      .graph_live(scatter_cfg.graph_live),
+      .scatter_done(scatter_done),
+      .scalar_idle(scalar_idle),
+      .mpu_overflow(mpu_overflow),
+      .chunk_write(chunk_write),
+      .chunk_write_index(chunk_write_index),
+      .run(run),
+      .busy(ctrl.busy),
+      .done(ctrl.done),
+      .overflow(ctrl.overflow),
+      .chunks_written(ctrl.chunks_written)
+  );
 
-  always_comb begin
-    overflow_now = '0;
-    for (int unit = 0; unit < MPUS; unit++) begin
-      overflow_now |= mpu_overflow[unit];
-    end
-  end
-
-  // Busy from start until every result and scalar write has landed
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      finishing <= 1'b0;
-      ctrl.busy <= 1'b0;
-      ctrl.done <= 1'b0;
-      overflow  <= '0;
-    end else begin
-      ctrl.done <= 1'b0;
-      if (ctrl.start) begin
-        ctrl.busy <= 1'b1;
-        overflow  <= '0;
-      end else if (config_ready && skip) begin
-        ctrl.busy <= 1'b0;
-        ctrl.done <= 1'b1;
-      end else if (finishing && scalar_idle) begin
-        finishing <= 1'b0;
-        ctrl.busy <= 1'b0;
-        ctrl.done <= 1'b1;
-      end
-      if (scatter_done) begin
-        finishing <= 1'b1;
-      end
-      if (!ctrl.start) begin
-        overflow <= overflow | (overflow_now & scatter_cfg.graph_live);
-      end
-    end
-  end
-
-  assign ctrl.overflow = overflow;
   assign ctrl.chunks_done = chunks_released;
-
-  // Count the result writes of each chunk. A GEMM pass that reads this pass's output region
-  // may start once the sequencer sees the chunks it needs complete, so a chunk counts only
-  // when every live node has written it, and chunks are counted in order.
-  assign next_written = (chunks_written < scatter_cfg.num_chunks) && (live_nodes != '0) &&
-      (chunk_writes[chunks_written[CHUNK_IDX_W-1:0]] == live_nodes);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctrl.start) begin
-      live_nodes     <= '0;
-      chunks_written <= '0;
-      for (int chunk = 0; chunk < MAX_CHUNKS; chunk++) begin
-        chunk_writes[chunk] <= '0;
-      end
-    end else begin
-      if (config_ready) begin
-        live_nodes <= NODE_COUNT_W'($countones(scatter_cfg.node_live));
-      end
-      if (chunk_write) begin
-        chunk_writes[chunk_write_index] <= chunk_writes[chunk_write_index] + 1'b1;
-      end
-      if (next_written) begin
-        chunks_written <= chunks_written + 1'b1;
-      end
-    end
-  end
-
-  assign ctrl.chunks_written = chunks_written;
 
   pgn_routed_const u_const (
       .clk(clk),
