@@ -669,9 +669,11 @@ size. The block contains the following modules.
 - ``pgn_routed_status`` holds ``busy``, ``done`` and the pass's overflow flags. It
   counts the writes of each chunk and reports on ``chunks_written`` how many chunks,
   from the first on, have been written for every live node.
+- ``pgn_routed_gvec`` holds the graph vector chunks that the scatter loads for the
+  ``GVEC`` operand, one for each graph of the wave and chunk parity.
 
-The graph vector chunks that the scatter loads for the ``GVEC`` operand are held in
-``pgn_routed`` itself.
+``pgn_routed`` itself holds only these instances and the wires between them, so every
+gate and register of the block lies in a module that is laid out alone.
 
 The walker reads source pieces through ``piece_rd`` and the loader reads destination
 pieces through ``dst_rd``, so neither waits for the other. Every read is followed by its

@@ -11,6 +11,7 @@ rtl/engine/routed/pgn_routed_const.sv
 rtl/engine/routed/pgn_routed_config.sv
 rtl/engine/routed/pgn_routed_output.sv
 rtl/engine/routed/pgn_routed_status.sv
+rtl/engine/routed/pgn_routed_gvec.sv
 rtl/engine/routed/pgn_scatter_loader.sv
 rtl/engine/routed/pgn_scatter_stage.sv
 rtl/engine/routed/pgn_scatter.sv

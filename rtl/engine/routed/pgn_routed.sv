@@ -137,11 +137,14 @@ module pgn_routed
   );
 
   // Graph vector chunks for the GVEC operand
-  always_ff @(posedge clk) begin
-    if (gvec_load_valid) begin
-      gvec[gvec_load_parity][gvec_load_graph] <= gvec_load_data;
-    end
-  end
+  pgn_routed_gvec u_gvec (
+      .clk(clk),
+      .load_valid(gvec_load_valid),
+      .load_parity(gvec_load_parity),
+      .load_graph(gvec_load_graph),
+      .load_data(gvec_load_data),
+      .gvec(gvec)
+  );
 
   pgn_scalar_table u_scalars (
       .clk(clk),
