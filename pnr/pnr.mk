@@ -11,13 +11,16 @@ PNR_CORES ?= $(shell nproc)
 
 # Blocks that make pnr lays out, the units smallest first and the engine's
 # repeated blocks last
-PNR_UNITS ?= pgn_routed_status pgn_scatter_stage pgn_host_if pgn_engine_seq \
-  pgn_mem_engine pgn_feature_buf pgn_scatter pgn_enc_cache pgn_cmd_proc pgn_edge_proc \
-  pgn_weight_buf pgn_gemm pgn_gemm_tree pgn_gather pgn_mpu
+PNR_UNITS ?= pgn_routed_status pgn_scatter_stage pgn_routed_output pgn_host_if \
+  pgn_engine_seq pgn_mem_engine pgn_feature_buf pgn_scatter pgn_enc_cache pgn_cmd_proc \
+  pgn_edge_proc pgn_weight_buf pgn_gemm pgn_gemm_tree pgn_gather pgn_mpu
 
 # Core utilization in percent, lower for blocks whose ports need a longer edge
 PNR_UTILIZATION ?= 45
 PNR_UTILIZATION_pgn_mem_engine ?= 25
+# The routed block's result writer has 4,913 port bits on 2,317 cells, and its pins
+# need a core edge of about 75 um.
+PNR_UTILIZATION_pgn_routed_output ?= 4
 # The weight buffer's router did not end at 45%, and routes clean at 30%.
 PNR_UTILIZATION_pgn_weight_buf ?= 30
 
