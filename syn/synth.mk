@@ -42,6 +42,8 @@ SYN_SOURCES_pgn_routed_status := rtl/engine/routed/pgn_routed_status.sv
 SYN_SOURCES_pgn_scatter_stage := rtl/engine/routed/pgn_scatter_stage.sv
 SYN_SOURCES_pgn_routed_output := rtl/engine/routed/pgn_routed_pkg.sv \
   rtl/engine/routed/pgn_routed_output.sv
+SYN_SOURCES_pgn_routed_config := rtl/engine/routed/pgn_routed_pkg.sv \
+  rtl/engine/routed/pgn_routed_config.sv
 SYN_SOURCES_pgn_edge_proc := rtl/engine/pgn_degree_rom.sv rtl/engine/edge.f
 SYN_SOURCES_pgn_engine_seq := rtl/engine/seq.f
 SYN_SOURCES_pgn_feature_buf := rtl/engine/seq/pgn_feature_buf_queue.sv rtl/engine/seq/pgn_feature_buf.sv
