@@ -33,5 +33,12 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance $(PNR_PIN_TRACKS) -min_distance_in_tracks
 
+# A second hold repair after the clock tree, for a block that sets its own buffer limit
+PNR_HOLD_LIMIT ?=
+ifneq ($(PNR_HOLD_LIMIT),)
+export PNR_HOLD_LIMIT
+export POST_CTS_TCL = $(PNR_HOME)/hold.tcl
+endif
+
 # Per-corner slack and routing checks after the final report
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)/signoff.tcl

@@ -13,8 +13,8 @@ PNR_CORES ?= $(shell nproc)
 # repeated blocks last
 PNR_UNITS ?= pgn_routed_status pgn_scatter_stage pgn_routed_output pgn_routed_config \
   pgn_routed_gvec pgn_scalar_table pgn_host_if pgn_engine_seq pgn_mem_engine \
-  pgn_feature_buf pgn_scatter pgn_enc_cache pgn_cmd_proc pgn_edge_proc pgn_weight_buf \
-  pgn_gemm pgn_gemm_tree pgn_gather pgn_mpu
+  pgn_routed_const pgn_feature_buf pgn_scatter pgn_enc_cache pgn_cmd_proc pgn_edge_proc \
+  pgn_weight_buf pgn_gemm pgn_gemm_tree pgn_gather pgn_mpu
 
 # Core utilization in percent, lower for blocks whose ports need a longer edge
 PNR_UTILIZATION ?= 45
@@ -24,12 +24,20 @@ PNR_UTILIZATION_pgn_mem_engine ?= 25
 PNR_UTILIZATION_pgn_routed_output ?= 4
 # The weight buffer's router did not end at 45%, and routes clean at 30%.
 PNR_UTILIZATION_pgn_weight_buf ?= 30
+# The constant block's hold buffers would fill a core at 45%.
+PNR_UTILIZATION_pgn_routed_const ?= 30
 
 # Tracks between pins on the pin layers
 # The weight buffer's router left a short between two tile output nets where its pins
 # filled every M6 track of the edge, and its 66,391 pins take 40% of the tracks.
 PNR_PIN_TRACKS ?= 1
 PNR_PIN_TRACKS_pgn_weight_buf ?= 2
+
+# Buffer limit of a second hold repair after the clock tree, in percent of the instances
+# The constant block loads 8,192 bits of the weight tile straight from its port into
+# registers that the clock tree reaches about 190 ps late, and the flow's repair stopped
+# at its limit of 20% with hold missed by 97 ps.
+PNR_HOLD_LIMIT_pgn_routed_const ?= 100
 
 # Parameters of a block that is laid out at a reduced size of its own
 # The GEMM unit's whole netlist of 482,913 cells would need about twice the memory of
@@ -80,7 +88,8 @@ pnr-unit: $(if $(filter 1,$(PNR_PLATFORM_COPY)),pnr-platform)
 	  PNR_HOME=$(PNR_HOME) NUM_CORES=$(PNR_CORES) $(PNR_PLATFORM) \
 	  CORE_UTILIZATION=$(or $(PNR_UTILIZATION_$(U)),$(PNR_UTILIZATION)) \
 	  MACRO_PLACE_HALO="$(or $(PNR_MACRO_HALO_$(U)),$(PNR_MACRO_HALO))" \
-	  PNR_PIN_TRACKS=$(or $(PNR_PIN_TRACKS_$(U)),$(PNR_PIN_TRACKS)) $(PNR_FLOW_VARS) \
+	  PNR_PIN_TRACKS=$(or $(PNR_PIN_TRACKS_$(U)),$(PNR_PIN_TRACKS)) \
+	  PNR_HOLD_LIMIT=$(PNR_HOLD_LIMIT_$(U)) $(PNR_FLOW_VARS) \
 	  > $(PNR_DIR)/$(U)/flow.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/$(U)/flow.log; echo "pnr: FAIL $(U) (flow stopped)"; exit 1; }
 	@$(MAKE) pnr-check U=$(U)

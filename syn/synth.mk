@@ -47,6 +47,8 @@ SYN_SOURCES_pgn_routed_config := rtl/engine/routed/pgn_routed_pkg.sv \
 SYN_SOURCES_pgn_routed_gvec := rtl/engine/routed/pgn_routed_gvec.sv
 SYN_SOURCES_pgn_scalar_table := rtl/engine/routed/pgn_routed_pkg.sv \
   rtl/engine/routed/pgn_scalar_table.sv
+SYN_SOURCES_pgn_routed_const := rtl/engine/routed/pgn_routed_pkg.sv \
+  rtl/engine/routed/pgn_routed_const.sv
 SYN_SOURCES_pgn_edge_proc := rtl/engine/pgn_degree_rom.sv rtl/engine/edge.f
 SYN_SOURCES_pgn_engine_seq := rtl/engine/seq.f
 SYN_SOURCES_pgn_feature_buf := rtl/engine/seq/pgn_feature_buf_queue.sv rtl/engine/seq/pgn_feature_buf.sv
