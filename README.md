@@ -147,9 +147,16 @@ fast (BC) corners. Its routed netlist is compared with its RTL by
 | `pgn_weight_buf` | 126,258 cells, 128 macros, +74 ps (+226 ps) | -213, +320 (routed clean at 30% utilization, pins two tracks apart, ports timed by its own constraints) | +21, +17 | proved |
 | `pgn_gemm_tree` | 20,469 cells in its layout run | +535, +1,325 | +33, +22 | proved |
 | `pgn_gather` | 37,146 cells, +64 ps (+203 ps) | +467, +1,525 | +46, +17 | proved |
+| `pgn_routed_status` | 528 cells, +1,020 ps (+1,072 ps) | +1,133, +1,445 | +45, +43 | proved |
+| `pgn_scatter_stage` | 2,166 cells, 4 macros, +1,320 ps (+1,261 ps) | +1,277, +1,393 | +9.9, +6.5 | proved |
+| `pgn_routed_output` | 2,317 cells, +207 ps (+77 ps) | +452, +992 (at 4% utilization for its 4,913 port bits) | +84, +39 | proved |
+| `pgn_routed_config` | 3,035 cells, +1,105 ps (+1,005 ps) | +1,223, +1,612 | +19, +21 | proved |
+| `pgn_routed_gvec` | 3,086 cells, +1,470 ps (+1,245 ps) | +1,741, +1,871 | +24, +24 | proved |
+| `pgn_scalar_table` | 9,534 cells, 8 macros, +778 ps (+900 ps) | +1,183, +1,350 | +51, +21 | proved |
+| `pgn_routed_const` | 35,917 cells, +1,154 ps (+829 ps) | +1,494, +1,756 (at 30% utilization with a second hold repair) | +37, +23 | proved |
 | `pgn_mpu`, with its function stage | 257,193 cells, 53,312 registers, -188 ps (+16 ps) on the stage's place register into unbuffered selects | +101, +1,067 | +2.7, +9.8 | not run on this netlist (no answer twice on the MPU before the stage) |
 | `pgn_gemm` | 477,164 cells, +188 ps (+105 ps) | four of its 16 trees (137,387 cells): +684, +1,323 | +46, +14 | no answer at four trees |
-| `pgn_routed`, MPUs and gathers built once (`SYN_UNIT_KEEP="pgn_mpu pgn_gather"`), before the MPU's function stage | 2.12 M cells, 395 k registers, -464 ps (-97 ps), against 1.5 M cells and 400 k registers | not laid out | not laid out | not run |
+| `pgn_routed`, MPUs and gathers built once (`SYN_UNIT_KEEP="pgn_mpu pgn_gather"`), before the MPU's function stage and before its own logic moved into `pgn_routed_status` and `pgn_routed_gvec` | 2.12 M cells, 395 k registers, -464 ps (-97 ps), against 1.5 M cells and 400 k registers | unit by unit, in the rows of its units | unit by unit | unit by unit |
 | `pgn_engine`, MPUs, gathers and trees built once (`SYN_UNIT_KEEP="pgn_mpu pgn_gather pgn_gemm_tree"`) | 2.85 M cells, -833 ps (-143 ps), against 2.3 M cells | not laid out | not laid out | not run |
 | Whole top, engines, MPUs, gathers and trees built once (`make synth`) | 21.77 M cells, 4.20 M registers, 3,178 macros, -1,459 ps (-18 ps) | not laid out | not laid out | not run |
 | Reduced top, flat, with path reports (`make synth-small`, 5 min 24 s and 9.9 GB) | 3.04 M cells, 629 k registers, 424 macros, -202 ps in the feature memory (+26 ps), the reset tree and the top's event registers met, one engine border missed by 34 ps (the edge loader's read pointer into the memory engine's burst count) | not laid out | not laid out | not run |
