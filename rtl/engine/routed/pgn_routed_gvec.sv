@@ -3,11 +3,11 @@
 module pgn_routed_gvec
   import pgn_pkg::*;
 (
-    input  logic                                             clk,
-    input  logic                                             load_valid,
-    input  logic                                             load_parity,
-    input  logic                                             load_graph,
-    input  logic [CHUNK_W-1:0]                               load_data,
+    input  logic                                                 clk,
+    input  logic                                                 load_valid,
+    input  logic                                                 load_parity,
+    input  logic                                                 load_graph,
+    input  logic [CHUNK_W-1:0]                                   load_data,
     output logic [        1:0][GRAPHS_PER_WAVE-1:0][CHUNK_W-1:0] gvec
 );
 

@@ -10,27 +10,26 @@ module pgn_routed_status
     input  logic                                            start,
     input  logic                                            config_ready,
     input  logic                                            skip,
-    input  logic [                     CHUNK_IDX_W:0]       num_chunks,
-    input  logic [                     MAX_NODES-1:0]       node_live,
-    input  logic [               GRAPHS_PER_WAVE-1:0]       graph_live,
+    input  logic [      CHUNK_IDX_W:0]                      num_chunks,
+    input  logic [      MAX_NODES-1:0]                      node_live,
+    input  logic [GRAPHS_PER_WAVE-1:0]                      graph_live,
     input  logic                                            scatter_done,
     input  logic                                            scalar_idle,
-    input  logic [                          MPUS-1:0]
-           [GRAPHS_PER_WAVE-1:0]                            mpu_overflow,
+    input  logic [           MPUS-1:0][GRAPHS_PER_WAVE-1:0] mpu_overflow,
     input  logic                                            chunk_write,
-    input  logic [                   CHUNK_IDX_W-1:0]       chunk_write_index,
+    input  logic [    CHUNK_IDX_W-1:0]                      chunk_write_index,
     output logic                                            run,
     output logic                                            busy,
     output logic                                            done,
-    output logic [               GRAPHS_PER_WAVE-1:0]       overflow,
-    output logic [                     CHUNK_IDX_W:0]       chunks_written
+    output logic [GRAPHS_PER_WAVE-1:0]                      overflow,
+    output logic [      CHUNK_IDX_W:0]                      chunks_written
 );
 
-  logic                                finishing;
-  logic [GRAPHS_PER_WAVE-1:0]          overflow_now;
-  logic [   NODE_COUNT_W-1:0]          chunk_writes [MAX_CHUNKS];
-  logic [   NODE_COUNT_W-1:0]          live_nodes;
-  logic                                next_written;
+  logic                       finishing;
+  logic [GRAPHS_PER_WAVE-1:0] overflow_now;
+  logic [   NODE_COUNT_W-1:0] chunk_writes [MAX_CHUNKS];
+  logic [   NODE_COUNT_W-1:0] live_nodes;
+  logic                       next_written;
 
   assign run = config_ready && !skip;
 
