@@ -28,6 +28,16 @@ interface pgn_wtile_if;
       output rsp_data
   );
 
+  // Weight buffer side without the data, which the buffer drives on one port for all
+  // engines
+  modport control(
+      input req_valid,
+      output req_ready,
+      input req_tile,
+      output rsp_valid,
+      output rsp_tile
+  );
+
   modport monitor(
       input req_valid,
       input req_ready,

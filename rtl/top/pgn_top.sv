@@ -83,7 +83,6 @@ module pgn_top
   logic                                       host_rst_n;
   logic                                       cmd_rst_n;
   logic                                       mem_rst_n;
-  logic                                       wbuf_rst_n;
   logic                                       cache_rst_n;
   logic                                       perf_rst_n;
   logic [  PERF_COUNTERS-1:0][PERF_ADD_W-1:0] perf_add;
@@ -96,6 +95,7 @@ module pgn_top
   logic                                       cache_merge;
   logic [        ENGINES-1:0]                 layer_active;
   logic [        ENGINES-1:0]                 conv_active;
+  logic [      NUM_TREES-1:0][    WORD_W-1:0] tile_data;
 
   // Unit connections
   pgn_host_cmd_if host_cmd ();
@@ -117,8 +117,8 @@ module pgn_top
   );
 
   // Reset tree, one stage for each unit. Each engine gives each of its units a stage fed
-  // from the synchronizer, so every unit, at the top or in an engine, enters and leaves
-  // reset at the same edge.
+  // from the synchronizer, and the weight buffer holds its own, so every unit, at the top
+  // or in an engine, enters and leaves reset at the same edge.
   pgn_reset_stage u_host_reset (
       .clk(clk),
       .rst_n(rst_n_sync),
@@ -135,12 +135,6 @@ module pgn_top
       .clk(clk),
       .rst_n(rst_n_sync),
       .rst_n_out(mem_rst_n)
-  );
-
-  pgn_reset_stage u_wbuf_reset (
-      .clk(clk),
-      .rst_n(rst_n_sync),
-      .rst_n_out(wbuf_rst_n)
   );
 
   pgn_reset_stage u_cache_reset (
@@ -254,11 +248,12 @@ module pgn_top
   pgn_weight_buf #(
       .ENGINES(ENGINES)
   ) u_weight_buf (
-      .clk  (clk),
-      .rst_n(wbuf_rst_n),
-      .load (wload),
-      .mem  (mem_rd[RD_CLIENT_WBUF]),
-      .tile (wtile)
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .load(wload),
+      .mem(mem_rd[RD_CLIENT_WBUF]),
+      .tile(wtile),
+      .tile_data(tile_data)
   );
 
   // Encoding cache
@@ -292,6 +287,8 @@ module pgn_top
         .wtile(wtile[engine]),
         .wdog_mem_term(wdog_mem_term)
     );
+
+    assign wtile[engine].rsp_data = tile_data;
   end
 
   // Performance events, registered per engine and summed in the next stage. The registers

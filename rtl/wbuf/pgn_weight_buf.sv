@@ -12,7 +12,9 @@ module pgn_weight_buf
 
     pgn_wload_if.buffer  load,
     pgn_mem_rd_if.client mem,
-    pgn_wtile_if.buffer  tile[ENGINES]
+    pgn_wtile_if.control tile[ENGINES],
+
+    output logic [BANKS-1:0][WORD_W-1:0] tile_data
 );
 
   localparam int unsigned BANK_INDEX_W = $clog2(BANKS);
@@ -22,13 +24,15 @@ module pgn_weight_buf
   localparam int unsigned BURST_OFFSET_W = $clog2(BURST_BEATS);
   localparam int unsigned UNIT_W = LOAD_BEATS_W - BURST_OFFSET_W;
   localparam int unsigned ENGINE_INDEX_W = (ENGINES > 1) ? $clog2(ENGINES) : 1;
-  // RAM read, RAM output register, two broadcast slices
+  // Read address register, RAM read, RAM output register, broadcast slice
   localparam int unsigned READ_STAGES = 4;
 
   // Refuse tags too narrow for the 1 KiB unit of every beat of an image
   if (UNIT_W > MEM_TAG_W) begin : g_bad_tag
     $error("pgn_weight_buf: %0d-bit read units, %0d-bit tags", UNIT_W, MEM_TAG_W);
   end
+
+  logic                                        unit_rst_n;
 
   // Image load state
   logic                                        loading;
@@ -69,16 +73,32 @@ module pgn_weight_buf
   // Read pipeline
   logic      [   READ_STAGES-1:0][ENGINES-1:0] stage_served;
   logic      [   READ_STAGES-1:0][ TILE_W-1:0] stage_tile;
+  logic                                        bank_read;
+  logic      [        TILE_W-1:0]              bank_read_tile;
   logic      [         BANKS-1:0][ WORD_W-1:0] bank_rdata;
-  logic      [         BANKS-1:0][ WORD_W-1:0] slice_data      [2];
+
+  // Bank write stage
+  logic                                        store_valid;
+  logic      [        TILE_W-1:0]              store_tile;
+  logic      [  BANK_INDEX_W-1:0]              store_bank;
+  logic      [        WORD_W-1:0]              store_data;
+
+  // Take the unit's reset stage inside the block
+  // The top feeds rst_n straight from its synchronizer, so the port reaches one flop, and
+  // the wide reset fan-out starts from a register in the block.
+  pgn_reset_stage u_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_n_out(unit_rst_n)
+  );
 
   // Accept one image load at a time
-  assign load.req_ready = rst_n && !loading;
+  assign load.req_ready = unit_rst_n && !loading;
   assign remaining_beats = load_beats - issued_beats;
   assign issue_fire = mem.req_valid && mem.req_ready;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       loading <= 1'b0;
       load_addr <= '0;
       load_beats <= '0;
@@ -145,7 +165,7 @@ module pgn_weight_buf
 
   // Register each returning beat before its bank write
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       write_valid <= 1'b0;
       write_beat  <= '0;
       write_data  <= '0;
@@ -170,7 +190,7 @@ module pgn_weight_buf
       .N(ENGINES)
   ) u_arb (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .req(request & {ENGINES{!write_valid}}),
       .hold(1'b0),
       .grant(granted),
@@ -187,13 +207,37 @@ module pgn_weight_buf
   assign read_fire = grant_valid && !write_valid;
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_served
     assign served[engine] = read_fire && request[engine] && requested_tile[engine] == read_tile;
-    assign tile[engine].req_ready = rst_n && served[engine];
+    assign tile[engine].req_ready = unit_rst_n && served[engine];
+  end
+
+  // Register the bank access
+  // Reads and writes reach the banks a cycle after they are decided, so the tile
+  // requests stop at these registers and only registers drive the 128 macros. A read is
+  // granted only in a cycle with no beat in the write stage, so it never meets a write.
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) begin
+      bank_read <= 1'b0;
+      bank_read_tile <= '0;
+      store_valid <= 1'b0;
+      store_tile <= '0;
+      store_bank <= '0;
+    end else begin
+      bank_read <= read_fire;
+      bank_read_tile <= read_tile;
+      store_valid <= write_valid;
+      store_tile <= write_tile;
+      store_bank <= write_bank;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    store_data <= write_data;
   end
 
   // Banks
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic bank_write;
-    assign bank_write = write_valid && write_bank == BANK_INDEX_W'(bank);
+    assign bank_write = store_valid && store_bank == BANK_INDEX_W'(bank);
 
     pgn_ram_sp #(
         .WORDS(TILES),
@@ -201,18 +245,18 @@ module pgn_weight_buf
         .OUTPUT_REG(1'b1)
     ) u_bank (
         .clk(clk),
-        .rst_n(rst_n),
-        .en(bank_write || read_fire),
+        .rst_n(unit_rst_n),
+        .en(bank_write || bank_read),
         .we(bank_write),
-        .addr(bank_write ? write_tile : read_tile),
-        .wdata(write_data),
+        .addr(bank_write ? store_tile : bank_read_tile),
+        .wdata(store_data),
         .rdata(bank_rdata[bank])
     );
   end
 
   // Track served engines alongside the read
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       stage_served <= '0;
       stage_tile   <= '0;
     end else begin
@@ -225,16 +269,14 @@ module pgn_weight_buf
     end
   end
 
-  // Register slices on the broadcast bus
+  // Register the broadcast slice, one copy for every engine
   always_ff @(posedge clk) begin
-    slice_data[0] <= bank_rdata;
-    slice_data[1] <= slice_data[0];
+    tile_data <= bank_rdata;
   end
 
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_response
     assign tile[engine].rsp_valid = stage_served[READ_STAGES-1][engine];
     assign tile[engine].rsp_tile  = stage_tile[READ_STAGES-1];
-    assign tile[engine].rsp_data  = slice_data[1];
   end
 
   // Address bits of the response are implied by the load state

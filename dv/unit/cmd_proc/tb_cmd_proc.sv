@@ -76,6 +76,7 @@ module tb_cmd_proc;
   pgn_mem_rd_if mem_rd[2] ();
   pgn_mem_wr_if mem_wr ();
   pgn_wtile_if wtile[Engines] ();
+  logic [NUM_TREES-1:0][WORD_W-1:0] tile_data;
   pgn_dispatch_if dispatch[Engines] ();
   pgn_barrier_if barrier[Engines] ();
 
@@ -143,12 +144,21 @@ module tb_cmd_proc;
   pgn_weight_buf #(
       .ENGINES(Engines)
   ) u_weight_buf (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .load (wload),
-      .mem  (mem_rd[1]),
-      .tile (wtile)
+      .load(wload),
+      .mem(mem_rd[1]),
+      .tile(wtile),
+      .tile_data(tile_data)
   );
+
+  // Hold the weight buffer's checkers off until the first reset has passed its reset
+  // stage, whose flop starts unknown
+  initial begin
+    $assertoff(0, u_weight_buf);
+    repeat (3) @(posedge clk);
+    $asserton(0, u_weight_buf);
+  end
 
   tb_cmd_proc_read_port #(
       .PORT(0)
@@ -217,6 +227,8 @@ module tb_cmd_proc;
         .image_fail_ahead(image_fail_ahead),
         .image_fail_addr(image_fail_addr)
     );
+
+    assign wtile[engine].rsp_data = tile_data;
   end
 
   // --------------------------------------------------------------------------

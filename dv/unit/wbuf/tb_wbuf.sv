@@ -45,17 +45,27 @@ module tb_wbuf;
   pgn_wload_if load ();
   pgn_mem_rd_if rd[Clients] ();
   pgn_wtile_if tile[Engines] ();
+  logic [Banks-1:0][WORD_W-1:0] tile_data;
 
   // Design
   pgn_weight_buf #(
       .ENGINES(Engines)
   ) dut (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .load (load),
-      .mem  (rd[RD_CLIENT_WBUF]),
-      .tile (tile)
+      .load(load),
+      .mem(rd[RD_CLIENT_WBUF]),
+      .tile(tile),
+      .tile_data(tile_data)
   );
+
+  // Hold the checkers off until the first reset has passed the block's reset stage, whose
+  // flop starts unknown
+  initial begin
+    $assertoff(0, dut);
+    repeat (3) @(posedge clk);
+    $asserton(0, dut);
+  end
 
   // Memory engine read path, the other clients idle
   logic      [        Clients-1:0] rd_req_valid;
@@ -305,7 +315,7 @@ module tb_wbuf;
       tile[0].req_valid <= 1'b0;
       do @(posedge clk); while (!tile[0].rsp_valid);
       for (int bank = 0; bank < Banks; bank++) begin
-        if (tile[0].rsp_data[bank] != word_at(base_beat + longint'(index) * Banks + bank)) begin
+        if (tile_data[bank] != word_at(base_beat + longint'(index) * Banks + bank)) begin
           if (mismatches < 4) begin
             $display("tb_wbuf: FAIL image %0d: tile %0d bank %0d holds the wrong word", image,
                      tile_index, bank);
@@ -356,8 +366,7 @@ module tb_wbuf;
     logic unused_tile;
     assign tile[engine].req_valid = 1'b0;
     assign tile[engine].req_tile = '0;
-    assign unused_tile = ^{tile[engine].req_ready, tile[engine].rsp_valid, tile[engine].rsp_tile,
-                           tile[engine].rsp_data};
+    assign unused_tile = ^{tile[engine].req_ready, tile[engine].rsp_valid, tile[engine].rsp_tile};
   end
 
 endmodule
