@@ -3,8 +3,6 @@
 PNR_HOME := $(abspath pnr)
 PNR_CONFIG := $(PNR_HOME)/config.mk
 PNR_SDC ?= $(SYN_SDC)
-# Constraints of a block that times its ports against its own clock tree
-PNR_SDC_pgn_weight_buf ?= pnr/pgn_weight_buf.sdc
 PNR_DIR ?= $(BUILD)/pnr
 # Cores of the flow, every core of the machine unless set
 PNR_CORES ?= $(shell nproc)
@@ -18,14 +16,12 @@ PNR_UNITS ?= pgn_host_if pgn_engine_seq pgn_mem_engine pgn_feature_buf pgn_scatt
 # Core utilization in percent, lower for blocks whose ports need a longer edge
 PNR_UTILIZATION ?= 45
 PNR_UTILIZATION_pgn_mem_engine ?= 25
-# The weight buffer's router did not end at 45%, and routes clean at 30%.
-PNR_UTILIZATION_pgn_weight_buf ?= 30
+# The weight buffer's core is nearly all macros. At 55% its clock tree is shorter than at
+# 45% (728 to 756 ps against 866 to 899 ps at the slow corner), and the router ends sooner.
+PNR_UTILIZATION_pgn_weight_buf ?= 55
 
 # Tracks between pins on the pin layers
-# The weight buffer's router left a short between two tile output nets where its pins
-# filled every M6 track of the edge, and its 66,391 pins take 40% of the tracks.
 PNR_PIN_TRACKS ?= 1
-PNR_PIN_TRACKS_pgn_weight_buf ?= 2
 
 # Parameters of a block that is laid out at a reduced size of its own
 # The GEMM unit's whole netlist of 482,913 cells would need about twice the memory of
@@ -72,7 +68,7 @@ pnr-unit: $(if $(filter 1,$(PNR_PLATFORM_COPY)),pnr-platform)
 	@echo "pnr: $(U) (log $(PNR_DIR)/$(U)/flow.log)"
 	@MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
 	  WORK_HOME=$(abspath $(PNR_DIR)/$(U)) DESIGN_NAME=$(U) \
-	  PNR_NETLIST=$(abspath $(PNR_DIR)/$(U)/syn/$(U)/$(U).v) PNR_SDC=$(abspath $(or $(PNR_SDC_$(U)),$(PNR_SDC))) \
+	  PNR_NETLIST=$(abspath $(PNR_DIR)/$(U)/syn/$(U)/$(U).v) PNR_SDC=$(abspath $(PNR_SDC)) \
 	  PNR_HOME=$(PNR_HOME) NUM_CORES=$(PNR_CORES) $(PNR_PLATFORM) \
 	  CORE_UTILIZATION=$(or $(PNR_UTILIZATION_$(U)),$(PNR_UTILIZATION)) \
 	  MACRO_PLACE_HALO="$(or $(PNR_MACRO_HALO_$(U)),$(PNR_MACRO_HALO))" \
