@@ -5,6 +5,7 @@
 -f rtl/cmd.f
 -f rtl/cmd_sva.f
 rtl/wbuf/pgn_weight_buf.sv
+-f rtl/wbuf_sva.f
 dv/unit/cmd_proc/tb_cmd_proc_pkg.sv
 dv/unit/cmd_proc/tb_cmd_proc_read_port.sv
 dv/unit/cmd_proc/tb_cmd_proc_write_port.sv

@@ -5,4 +5,5 @@
 -f rtl/mem.f
 -f rtl/mem_sva.f
 rtl/wbuf/pgn_weight_buf.sv
+-f rtl/wbuf_sva.f
 dv/unit/wbuf/tb_wbuf.sv

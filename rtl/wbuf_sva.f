@@ -1,0 +1,1 @@
+rtl/wbuf/pgn_weight_buf_checker.sv
