@@ -269,7 +269,7 @@ module pgn_weight_buf
     end
   end
 
-  // Register the broadcast slice, one copy for every engine
+  // Register the broadcast slice that every engine reads
   always_ff @(posedge clk) begin
     tile_data <= bank_rdata;
   end
