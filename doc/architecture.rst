@@ -79,7 +79,10 @@ Instance         Interface              Carries
                                         buffer), 2 (cache) and 3 to 10 (engines).
 ``mem_wr[9]``    ``pgn_mem_wr_if``      Writes of client 0 (command processor) and 1 to 8
                                         (engines).
-``wtile[8]``     ``pgn_wtile_if``       Tile requests and responses of each engine.
+``wtile[8]``     ``pgn_wtile_if``       Tile requests and responses of each engine. The
+                                        weight buffer drives the tile data once, on
+                                        ``tile_data``, which the top wires to the
+                                        ``rsp_data`` of every instance.
 ``enc[8]``       ``pgn_enc_if``         Cache lookups and responses of each engine.
 ``dispatch[8]``  ``pgn_dispatch_if``    Waves to each engine, graph completions, MAC count
                                         and barrier idle back.
@@ -304,7 +307,8 @@ completion belongs to the same request.
 Weight buffer
 ~~~~~~~~~~~~~
 
-``pgn_weight_buf`` connects ``load``, ``mem`` and ``tile[8]``. It has 16 banks, one per
+``pgn_weight_buf`` connects ``load``, ``mem``, ``tile[8]`` (modport ``control``, without
+the data) and the 8,192-bit broadcast output ``tile_data``. It has 16 banks, one per
 reduction tree, each a ``pgn_ram_sp`` of 1,024 words of 512 bits with an output
 register, and tile *t* is word *t* of all banks. A load reads the image in requests that
 end on 1 KiB boundaries. The first runs from the image's first beat to the next boundary
@@ -317,9 +321,15 @@ carries the worst response.
 
 Reads serve one tile a cycle. A round-robin arbiter picks an engine, and each engine
 that asks for the same tile in that cycle is served by the same read. A bank write takes
-the cycle, so no read is granted while load beats arrive. The 16 words of a tile reach
-the engines four cycles after the grant through two register slices of the 8,192-bit
-broadcast bus. Each engine's requests are answered in order.
+the cycle, so no read is granted while load beats arrive. Reads and writes reach the
+banks through one register stage, so only registers drive the macros, and a read that
+is granted never meets the write of the next cycle. The 16 words of a tile reach every
+engine four cycles after the grant, through one register slice on ``tile_data``. Each
+engine's requests are answered in order.
+
+The buffer takes ``rst_n`` from the top's synchronizer and holds its own
+``pgn_reset_stage``, so the port reaches one flop and the reset fan-out starts from a
+register inside the block.
 
 Encoding cache
 ~~~~~~~~~~~~~~
@@ -1019,9 +1029,9 @@ D2     Zero words past the entry, port register   Register
 Stage  Work                                       Limiting element
 =====  =========================================  ================================================
 T0     Grant, compare each engine's tile          8-way arbiter and eight 10-bit compares
-T1     Bank read                                  RAM access, then register
-T2     First slice of the broadcast bus           Wire
-T3     Second slice, response to the engines      Wire
+T1     Bank address register to the macros        Wire and fan-out to 128 macros
+T2     Bank read                                  RAM access, then register
+T3     Broadcast slice, response to the engines   Wire
 =====  =========================================  ================================================
 
 **Memory engine read path** (``pgn_mem_read``)
@@ -1271,10 +1281,10 @@ Reset
 ``rst_n`` reaches only the first flop of ``pgn_reset_sync``, and its one second flop
 drives the whole reset tree. A second flop built once for each part of the tree could
 resolve a metastable sample differently in each copy, so it is not replicated. The top
-gives the host interface, the command processor, the memory engine, the weight buffer,
-the encoding cache and the registers of the performance events each its own
-``pgn_reset_stage``, and each engine gives each of its units a stage, all fed from that
-flop. Every reset net therefore starts at a flop and is timed
+gives the host interface, the command processor, the memory engine, the encoding cache
+and the registers of the performance events each its own ``pgn_reset_stage``, the
+weight buffer holds its own stage inside, and each engine gives each of its units a
+stage, all fed from that flop. Every reset net therefore starts at a flop and is timed
 as an ordinary one-cycle path, and every unit is one stage behind the synchronizer.
 Counting the first edge at which ``rst_n`` is sampled low as edge 0, every unit, at the
 top or in an engine, samples its reset low from edge 3, and counting the first edge at

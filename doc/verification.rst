@@ -2849,6 +2849,11 @@ checker in the sequencer testbench. The memory engine's
 address-as-data check has no bound checker. In simulation, the memory engine
 testbench's read clients compare each beat's data with the word at its address.
 
+The weight buffer's checker (``pgn_weight_buf_checker``) asserts that a granted tile
+read never reaches the banks in the cycle of a bank write, since both use one port of
+each macro. With the grant no longer held off by the write stage, it fails the command
+processor testbench, which instantiates the weight buffer, in both simulators.
+
 The bound checkers ``pgn_mem_write_proof_checker``, ``pgn_writeback_slot_checker``,
 ``pgn_cmd_record_proof_checker`` and ``pgn_enc_cache_proof_checker`` carry the later
 proofs' properties into simulation at full size, in the testbenches of the memory

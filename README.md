@@ -144,7 +144,7 @@ fast (BC) corners. Its routed netlist is compared with its RTL by
 | `pgn_enc_cache` | 90,491 cells, +81 ps (+21 ps), the synthesis of `make pnr-unit U=pgn_enc_cache PNR_CORES=3` | +450, +1,039 | +44, +8.3 | proved, with the RTL's x (reads past the end of two memories) taken as any value, `EQ_X_pgn_enc_cache=any` (layout guide, section Proofs) |
 | `pgn_cmd_proc` | 85,163 cells, +81 ps (+45 ps) | +463, +1,106 | +49, +11 | no answer |
 | `pgn_edge_proc` | 128,269 cells, -54 ps (+15 ps) on the node encoder's partial-sum add, the synthesis of `make pnr-unit U=pgn_edge_proc PNR_CORES=3` | +340, +1,114 | +33, +11 | proved |
-| `pgn_weight_buf` | 126,258 cells, 128 macros, +74 ps (+226 ps) | -213, +320 (routed clean at 30% utilization, pins two tracks apart, ports timed by its own constraints) | +21, +17 | proved |
+| `pgn_weight_buf` | 53,572 cells, 128 macros, +141 ps (+195 ps) | +194, +994 (at 55% utilization) | +46, +9.8 | proved |
 | `pgn_gemm_tree` | 20,469 cells in its layout run | +535, +1,325 | +33, +22 | proved |
 | `pgn_gather` | 37,146 cells, +64 ps (+203 ps) | +467, +1,525 | +46, +17 | proved |
 | `pgn_mpu`, with its function stage | 257,193 cells, 53,312 registers, -188 ps (+16 ps) on the stage's place register into unbuffered selects | +101, +1,067 | +2.7, +9.8 | not run on this netlist (no answer twice on the MPU before the stage) |
@@ -193,12 +193,6 @@ built, with its reason and the section that holds its detail.
   section Results).
 - Several synthesis figures predate later changes of their units, among them the engine's,
   the routed block's and the whole top's (synthesis guide, section Known limits).
-- The weight buffer routes clean but misses the slow corner's setup by 213.0 ps, so
-  `make pnr` fails at it. Its ports are timed against a virtual clock with a fixed
-  850 ps latency for the top's clock tree, which its own tree (1.6 ns after routing)
-  outgrew, and hold repair again lengthened the reset net. That constraint departs from
-  the one SDC of the other blocks, and nothing checks its latency while the top is not
-  laid out. Its layout attempts are spent (layout guide, section Results).
 - The GEMM unit is laid out at four of its 16 trees only, because a whole layout needs 8
   to 10 GB and over an hour. The routed block, the engine and the whole top are past one
   layout run and are only synthesized (layout guide, sections Blocks and Results).
