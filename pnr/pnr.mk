@@ -92,7 +92,8 @@ $(PNR_PLATFORM_DIR)/.copied: pnr/platform.py
 # Read the reports of a finished layout
 pnr-check:
 	@test -n "$(U)" || { echo "pnr-check: set U=MODULE"; exit 1; }
-	@python3 pnr/check.py $(PNR_DIR)/$(U) $(U)
+	@python3 pnr/check.py $(PNR_DIR)/$(U) $(U) --constraints $(or $(PNR_SDC_$(U)),$(PNR_SDC)) \
+	  --shared $(SYN_SDC) --guide pnr/README.rst
 
 # Prove each routed netlist equal to its RTL
 eq:
