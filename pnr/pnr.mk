@@ -80,7 +80,7 @@ pnr-unit: $(if $(filter 1,$(PNR_PLATFORM_COPY)),pnr-platform)
 	@echo "pnr: $(U) (log $(PNR_DIR)/$(U)/flow.log)"
 	@MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
 	  WORK_HOME=$(abspath $(PNR_DIR)/$(U)) DESIGN_NAME=$(U) \
-	  PNR_NETLIST=$(abspath $(PNR_DIR)/$(U)/syn/$(U)/$(U).v) PNR_SDC=$(abspath $(PNR_SDC)) \
+	  PNR_NETLIST=$(abspath $(PNR_DIR)/$(U)/syn/$(U)/$(U).v) PNR_SDC=$(abspath $(or $(PNR_SDC_$(U)),$(PNR_SDC))) \
 	  PNR_HOME=$(PNR_HOME) NUM_CORES=$(PNR_CORES) $(PNR_PLATFORM) \
 	  CORE_UTILIZATION=$(or $(PNR_UTILIZATION_$(U)),$(PNR_UTILIZATION)) \
 	  MACRO_PLACE_HALO="$(or $(PNR_MACRO_HALO_$(U)),$(PNR_MACRO_HALO))" \
@@ -101,7 +101,8 @@ $(PNR_PLATFORM_DIR)/.copied: pnr/platform.py
 # Read the reports of a finished layout
 pnr-check:
 	@test -n "$(U)" || { echo "pnr-check: set U=MODULE"; exit 1; }
-	@python3 pnr/check.py $(PNR_DIR)/$(U) $(U)
+	@python3 pnr/check.py $(PNR_DIR)/$(U) $(U) --constraints $(or $(PNR_SDC_$(U)),$(PNR_SDC)) \
+	  --shared $(SYN_SDC) --guide pnr/README.rst
 
 # Prove each routed netlist equal to its RTL
 eq:
