@@ -5,4 +5,5 @@ rtl/engine/pgn_degree_rom.sv
 -f rtl/engine/routed.f
 -f rtl/engine/edge.f
 -f rtl/engine/seq.f
+rtl/engine/pgn_engine_reset.sv
 rtl/engine/pgn_engine.sv

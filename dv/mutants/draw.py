@@ -34,6 +34,7 @@ FILE_MAP = [
     ("rtl/engine/seq/pgn_feature_buf.sv", "seq", "feature_buf"),
     ("rtl/engine/seq/pgn_gvec_store.sv", "seq", "feature_buf"),
     ("rtl/engine/seq/*.sv", "seq", "engine_seq"),
+    ("rtl/engine/pgn_engine_reset.sv", "seq", "engine"),
     ("rtl/engine/pgn_engine.sv", "seq", "engine"),
     ("rtl/host/*.sv", "host", "top_regs"),
     ("rtl/wbuf/*.sv", "host", "top_regs"),

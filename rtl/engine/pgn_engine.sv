@@ -98,11 +98,8 @@ module pgn_engine
   logic [Waves-1:0][GRAPHS_PER_WAVE-1:0][OffsetWidth-1:0] wb_offset;
 
   logic [9:0] mac_count;
-  // GEMM and routed flush
   logic unit_flush;
   logic units_quiet;
-  logic units_rst_n;
-  logic units_ports_rst_n;
   logic [FeaturePorts-1:0] feature_flush;
 
   // Local resets
@@ -115,72 +112,23 @@ module pgn_engine
   logic wb_rst_n;
   logic wtile_rst_n;
 
-  // Reset tree, one stage for each unit. rst_n comes straight from the top's
-  // synchronizer, so these stages are at the depth of the top units' stages and the
-  // engine's units enter and leave reset at the same edge as the units at the top.
-  pgn_reset_stage u_seq_reset (
+  // Reset tree and unit flush
+  pgn_engine_reset #(
+      .PORTS(FeaturePorts),
+      .FLUSH_PORTS(FeatureUnitPorts)
+  ) u_reset (
       .clk(clk),
       .rst_n(rst_n),
-      .rst_n_out(seq_rst_n)
-  );
-
-  pgn_reset_stage u_feature_reset (
-      .clk(clk),
-      .rst_n(rst_n),
-      .rst_n_out(fbuf_rst_n)
-  );
-
-  pgn_reset_stage u_gvec_reset (
-      .clk(clk),
-      .rst_n(rst_n),
-      .rst_n_out(gvec_rst_n)
-  );
-
-  pgn_reset_stage u_edge_reset (
-      .clk(clk),
-      .rst_n(rst_n),
-      .rst_n_out(edge_rst_n)
-  );
-
-  // A flush resets the GEMM and routed control state through their own stages. The
-  // sequencer's flush counts only once the sequencer is out of reset: in the cycle of its
-  // reset it still drives its state from before, which would hold these units in reset
-  // one edge longer than the rest of the block.
-  assign units_rst_n = rst_n && !(unit_flush && seq_rst_n);
-
-  pgn_reset_stage u_gemm_reset (
-      .clk(clk),
-      .rst_n(units_rst_n),
-      .rst_n_out(gemm_rst_n)
-  );
-
-  pgn_reset_stage u_routed_reset (
-      .clk(clk),
-      .rst_n(units_rst_n),
-      .rst_n_out(routed_rst_n)
-  );
-
-  // Drop the units' feature-memory requests and responses in the cycles of their reset.
-  // A read that waits in a port queue through the flush would otherwise answer the
-  // unit's first read of the next wave.
-  pgn_reset_stage u_feature_flush (
-      .clk(clk),
-      .rst_n(units_rst_n),
-      .rst_n_out(units_ports_rst_n)
-  );
-
-  assign feature_flush = units_ports_rst_n ? '0 : FeatureUnitPorts;
-
-  pgn_reset_stage u_writeback_reset (
-      .clk(clk),
-      .rst_n(rst_n),
-      .rst_n_out(wb_rst_n)
-  );
-
-  pgn_reset_stage u_wtile_reset (
-      .clk(clk),
-      .rst_n(rst_n),
-      .rst_n_out(wtile_rst_n)
+      .unit_flush(unit_flush),
+      .seq_rst_n(seq_rst_n),
+      .fbuf_rst_n(fbuf_rst_n),
+      .gvec_rst_n(gvec_rst_n),
+      .edge_rst_n(edge_rst_n),
+      .gemm_rst_n(gemm_rst_n),
+      .routed_rst_n(routed_rst_n),
+      .wb_rst_n(wb_rst_n),
+      .wtile_rst_n(wtile_rst_n),
+      .port_flush(feature_flush)
   );
 
   // Sequencer
