@@ -108,51 +108,17 @@ module pgn_top
   pgn_dispatch_if dispatch[ENGINES] ();
   pgn_barrier_if barrier[ENGINES] ();
 
-  // Reset synchronizer. Its one second flop feeds every unit's stage, because branches
-  // taken after the first flop could resolve a metastable sample differently.
-  pgn_reset_sync u_reset_sync (
+  // Reset tree
+  pgn_top_reset u_reset (
       .clk(clk),
       .rst_n(rst_n),
-      .rst_n_sync(rst_n_sync)
-  );
-
-  // Reset tree, one stage for each unit. Each engine gives each of its units a stage fed
-  // from the synchronizer, so every unit, at the top or in an engine, enters and leaves
-  // reset at the same edge.
-  pgn_reset_stage u_host_reset (
-      .clk(clk),
-      .rst_n(rst_n_sync),
-      .rst_n_out(host_rst_n)
-  );
-
-  pgn_reset_stage u_cmd_reset (
-      .clk(clk),
-      .rst_n(rst_n_sync),
-      .rst_n_out(cmd_rst_n)
-  );
-
-  pgn_reset_stage u_mem_reset (
-      .clk(clk),
-      .rst_n(rst_n_sync),
-      .rst_n_out(mem_rst_n)
-  );
-
-  pgn_reset_stage u_wbuf_reset (
-      .clk(clk),
-      .rst_n(rst_n_sync),
-      .rst_n_out(wbuf_rst_n)
-  );
-
-  pgn_reset_stage u_cache_reset (
-      .clk(clk),
-      .rst_n(rst_n_sync),
-      .rst_n_out(cache_rst_n)
-  );
-
-  pgn_reset_stage u_perf_reset (
-      .clk(clk),
-      .rst_n(rst_n_sync),
-      .rst_n_out(perf_rst_n)
+      .rst_n_sync(rst_n_sync),
+      .host_rst_n(host_rst_n),
+      .cmd_rst_n(cmd_rst_n),
+      .mem_rst_n(mem_rst_n),
+      .wbuf_rst_n(wbuf_rst_n),
+      .cache_rst_n(cache_rst_n),
+      .perf_rst_n(perf_rst_n)
   );
 
   // Host interface

@@ -11,6 +11,8 @@ module tb_rstsync;
   logic        [Outputs-1:0] rst_n_sync;
   logic        [Outputs-1:0] rst_n_stage;
   logic        [  Delay-1:0] history = '0;
+  logic                      top_sync;
+  logic        [        5:0] top_stage;
 
   int unsigned               seed = 1;
   int unsigned               errors = 0;
@@ -37,6 +39,19 @@ module tb_rstsync;
     );
   end
 
+  // The top's reset tree on the same pad
+  pgn_top_reset u_top_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_n_sync(top_sync),
+      .host_rst_n(top_stage[0]),
+      .cmd_rst_n(top_stage[1]),
+      .mem_rst_n(top_stage[2]),
+      .wbuf_rst_n(top_stage[3]),
+      .cache_rst_n(top_stage[4]),
+      .perf_rst_n(top_stage[5])
+  );
+
   // Check the branches two cycles and the stages three cycles behind the pad
   always @(posedge clk) begin
     if ($time > 10 * (Delay + 1)) begin
@@ -48,6 +63,13 @@ module tb_rstsync;
         end
       end else begin
         checked++;
+      end
+      if (top_sync !== history[1] || top_stage !== {6{history[2]}}) begin
+        errors++;
+        if (errors <= 10) begin
+          $display("ERROR %0t: top tree rst_n_sync %b stages %b, expected %b and %b", $time,
+                   top_sync, top_stage, history[1], {6{history[2]}});
+        end
       end
     end
     history <= {history[Delay-2:0], rst_n};
