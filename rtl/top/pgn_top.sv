@@ -69,6 +69,7 @@ module pgn_top
 );
 
   localparam int unsigned PERF_ADD_W = 16;
+  localparam int unsigned MacW = 10;
 
   // Refuse sizes that the node placement and the engine fields cannot take
   if (ENGINES < MIN_ENGINES || ENGINES > NUM_ENGINES) begin : g_bad_engines
@@ -260,66 +261,33 @@ module pgn_top
     );
   end
 
-  // Performance events, registered per engine and summed in the next stage. The registers
-  // leave reset with the host interface and the units whose events they carry.
-  localparam int unsigned MacW = 10;
-  localparam int unsigned MacSumW = MacW + $clog2(ENGINES);
-
+  // Performance events
   logic [ENGINES-1:0][MacW-1:0] mac_count;
-  logic [ENGINES-1:0][MacW-1:0] mac_q;
-  logic [ENGINES-1:0][MacW-1:0] conv_mac_q;
   logic [ENGINES-1:0]           barrier_idle;
-  logic [ENGINES-1:0]           barrier_idle_q;
-  logic [ENGINES-1:0]           layer_active_q;
-  logic [ENGINES-1:0]           conv_active_q;
 
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_perf
     assign mac_count[engine]    = dispatch[engine].mac_count;
     assign barrier_idle[engine] = dispatch[engine].barrier_idle;
   end
 
-  always_ff @(posedge clk) begin
-    if (!perf_rst_n) begin
-      mac_q          <= '0;
-      conv_mac_q     <= '0;
-      barrier_idle_q <= '0;
-      layer_active_q <= '0;
-      conv_active_q  <= '0;
-    end else begin
-      for (int engine = 0; engine < ENGINES; engine++) begin
-        mac_q[engine]      <= mac_count[engine];
-        conv_mac_q[engine] <= conv_active[engine] ? mac_count[engine] : '0;
-      end
-      barrier_idle_q <= barrier_idle;
-      layer_active_q <= layer_active;
-      conv_active_q  <= conv_active;
-    end
-  end
-
-  // Add up the engines
-  function automatic logic [MacSumW-1:0] add_macs(input logic [ENGINES-1:0][MacW-1:0] values);
-    logic [MacSumW-1:0] sum;
-    sum = '0;
-    for (int engine = 0; engine < ENGINES; engine++) begin
-      sum = sum + MacSumW'(values[engine]);
-    end
-    return sum;
-  endfunction
-
-  // The host interface registers these sums before its counters add them
-  always_comb begin
-    perf_add = '0;
-    perf_add[PERF_MAC_ACTIVE] = PERF_ADD_W'(add_macs(mac_q));
-    perf_add[PERF_CONV_MAC] = PERF_ADD_W'(add_macs(conv_mac_q));
-    perf_add[PERF_BARRIER_IDLE] = PERF_ADD_W'($countones(barrier_idle_q));
-    perf_add[PERF_LAYER_BUSY] = PERF_ADD_W'($countones(layer_active_q));
-    perf_add[PERF_CONV_BUSY] = PERF_ADD_W'($countones(conv_active_q));
-    perf_add[PERF_CACHE_LOOKUPS] = PERF_ADD_W'(cache_lookup);
-    perf_add[PERF_CACHE_HITS] = PERF_ADD_W'(cache_hit);
-    perf_add[PERF_CACHE_MISSES] = PERF_ADD_W'(cache_miss);
-    perf_add[PERF_CACHE_MERGES] = PERF_ADD_W'(cache_merge);
-    perf_add[PERF_READ_BEATS] = PERF_ADD_W'(read_beat);
-    perf_add[PERF_WRITE_BEATS] = PERF_ADD_W'(write_beat);
-  end
+  pgn_perf_events #(
+      .ENGINES(ENGINES),
+      .MAC_W(MacW),
+      .PERF_ADD_W(PERF_ADD_W)
+  ) u_perf (
+      .clk(clk),
+      .rst_n(perf_rst_n),
+      .mac_count(mac_count),
+      .barrier_idle(barrier_idle),
+      .layer_active(layer_active),
+      .conv_active(conv_active),
+      .cache_lookup(cache_lookup),
+      .cache_hit(cache_hit),
+      .cache_miss(cache_miss),
+      .cache_merge(cache_merge),
+      .read_beat(read_beat),
+      .write_beat(write_beat),
+      .perf_add(perf_add)
+  );
 
 endmodule
