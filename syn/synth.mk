@@ -46,6 +46,7 @@ SYN_SOURCES_pgn_cmd_proc := rtl/cmd.f
 SYN_SOURCES_pgn_mem_engine := rtl/mem.f
 SYN_SOURCES_pgn_weight_buf := rtl/wbuf/pgn_weight_buf.sv
 SYN_SOURCES_pgn_host_if := rtl/host/pgn_host_if.sv
+SYN_SOURCES_pgn_top_reset := rtl/top/pgn_top_reset.sv
 
 .PHONY: synth synth-unit synth-small
 
