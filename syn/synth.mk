@@ -48,6 +48,7 @@ SYN_SOURCES_pgn_mem_engine := rtl/mem.f
 SYN_SOURCES_pgn_weight_buf := rtl/wbuf/pgn_weight_buf.sv
 SYN_SOURCES_pgn_host_if := rtl/host/pgn_host_if.sv
 SYN_SOURCES_pgn_top_reset := rtl/top/pgn_top_reset.sv
+SYN_SOURCES_pgn_perf_events := rtl/top/pgn_perf_events.sv
 
 .PHONY: synth synth-unit synth-small
 
