@@ -12,8 +12,9 @@ PNR_CORES ?= $(shell nproc)
 # Blocks that make pnr lays out, the units smallest first and the engine's
 # repeated blocks last
 PNR_UNITS ?= pgn_top_reset pgn_engine_reset pgn_perf_events pgn_writeback pgn_host_if \
-  pgn_wtile_mux pgn_engine_seq pgn_mem_engine pgn_feature_buf pgn_scatter pgn_enc_cache \
-  pgn_cmd_proc pgn_edge_proc pgn_weight_buf pgn_gemm pgn_gemm_tree pgn_gather pgn_mpu
+  pgn_wtile_mux pgn_engine_seq pgn_mem_engine pgn_gvec_store pgn_feature_buf pgn_scatter \
+  pgn_enc_cache pgn_cmd_proc pgn_edge_proc pgn_weight_buf pgn_gemm pgn_gemm_tree \
+  pgn_gather pgn_mpu
 
 # Core utilization in percent, lower for blocks whose ports need a longer edge
 PNR_UTILIZATION ?= 45

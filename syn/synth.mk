@@ -41,6 +41,7 @@ SYN_SOURCES_pgn_scatter := rtl/engine/routed/pgn_routed_pkg.sv \
 SYN_SOURCES_pgn_edge_proc := rtl/engine/pgn_degree_rom.sv rtl/engine/edge.f
 SYN_SOURCES_pgn_engine_seq := rtl/engine/seq.f
 SYN_SOURCES_pgn_feature_buf := rtl/engine/seq/pgn_feature_buf_queue.sv rtl/engine/seq/pgn_feature_buf.sv
+SYN_SOURCES_pgn_gvec_store := rtl/engine/seq/pgn_gvec_store.sv
 SYN_SOURCES_pgn_writeback := rtl/engine/seq/pgn_writeback.sv
 SYN_SOURCES_pgn_wtile_mux := rtl/engine/seq/pgn_wtile_mux.sv
 SYN_SOURCES_pgn_engine_reset := rtl/engine/pgn_engine_reset.sv
