@@ -32,10 +32,11 @@ word and the chunk formats depend on them. The tables below give the shipped siz
 Top level
 ---------
 
-``pgn_top`` has flat ports only. Beside the units below it holds ``pgn_reset_sync`` and
-the reset stages of the units at the top (see Reset), and adds the MAC counts and
-barrier-idle flags of the engines (``g_engine[0..7]``) into the performance counter
-inputs.
+``pgn_top`` has flat ports only. Beside the units below it holds the reset tree of the
+units at the top (``pgn_top_reset``, see Reset) and ``pgn_perf_events``, which
+registers the MAC counts and barrier-idle flags of the engines (``g_engine[0..7]``) and
+adds them into the performance counter inputs. The top itself holds only instances and
+wiring.
 
 ::
 
@@ -92,8 +93,9 @@ Graph engine
 
 ``pgn_engine`` holds one sequencer, one edge processor, one GEMM unit, one routed block,
 one write-back unit, the feature memory and the graph vector store, each with its own
-reset stage. The GEMM unit and the routed block share the engine's weight port through
-``pgn_wtile_mux``.
+reset stage in ``pgn_engine_reset``. The GEMM unit and the routed block share the
+engine's weight port through ``pgn_wtile_mux``. The engine itself holds only instances
+and wiring.
 
 ::
 
@@ -1268,14 +1270,15 @@ another fill can take it.
 Reset
 -----
 
-``rst_n`` reaches only the first flop of ``pgn_reset_sync``, and its one second flop
-drives the whole reset tree. A second flop built once for each part of the tree could
-resolve a metastable sample differently in each copy, so it is not replicated. The top
-gives the host interface, the command processor, the memory engine, the weight buffer,
-the encoding cache and the registers of the performance events each its own
-``pgn_reset_stage``, and each engine gives each of its units a stage, all fed from that
-flop. Every reset net therefore starts at a flop and is timed
-as an ordinary one-cycle path, and every unit is one stage behind the synchronizer.
+``rst_n`` reaches only the first flop of ``pgn_reset_sync`` in ``pgn_top_reset``, and
+its one second flop drives the whole reset tree. A second flop built once for each part
+of the tree could resolve a metastable sample differently in each copy, so it is not
+replicated. The top gives the host interface, the command processor, the memory engine,
+the weight buffer, the encoding cache and the registers of the performance events each
+its own ``pgn_reset_stage``, and each engine gives each of its units a stage in its
+``pgn_engine_reset``, all fed from that flop. Every reset net therefore starts at a flop
+and is timed as an ordinary one-cycle path, and every unit is one stage behind the
+synchronizer.
 Counting the first edge at which ``rst_n`` is sampled low as edge 0, every unit, at the
 top or in an engine, samples its reset low from edge 3, and counting the first edge at
 which ``rst_n`` is sampled high again as edge 0, every unit leaves reset at edge 3.

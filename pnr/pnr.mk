@@ -19,8 +19,8 @@ PNR_UNITS ?= pgn_top_reset pgn_engine_reset pgn_perf_events pgn_writeback pgn_ho
 # Core utilization in percent, lower for blocks whose ports need a longer edge
 PNR_UTILIZATION ?= 45
 PNR_UTILIZATION_pgn_mem_engine ?= 25
-# The weight tile mux passes the 8,192 bits of a tile's response to both of its clients,
-# so its 24,648 pins need a core edge of about 170 um, and its cells fill 2% of that.
+# The weight tile mux passes the 8,192 bits of a tile response to both of its clients,
+# so its 24,648 pins need a core edge of about 170 um, which its cells fill to 4%.
 PNR_UTILIZATION_pgn_wtile_mux ?= 2
 # The weight buffer's router did not end at 45%, and routes clean at 30%.
 PNR_UTILIZATION_pgn_weight_buf ?= 30
