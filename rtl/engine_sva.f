@@ -32,3 +32,4 @@ rtl/engine/seq/pgn_writeback_checker.sv
 rtl/engine/seq/pgn_writeback_slot_checker.sv
 rtl/engine/seq/pgn_wtile_mux_checker.sv
 rtl/engine/routed/pgn_scatter_loader_checker.sv
+rtl/engine/pgn_engine_reset_checker.sv

@@ -7,19 +7,19 @@ module pgn_perf_events
     parameter int unsigned MAC_W      = 10,
     parameter int unsigned PERF_ADD_W = 16
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic [      ENGINES-1:0][      MAC_W-1:0] mac_count,
-    input  logic [      ENGINES-1:0]                  barrier_idle,
-    input  logic [      ENGINES-1:0]                  layer_active,
-    input  logic [      ENGINES-1:0]                  conv_active,
-    input  logic                                      cache_lookup,
-    input  logic                                      cache_hit,
-    input  logic                                      cache_miss,
-    input  logic                                      cache_merge,
-    input  logic                                      read_beat,
-    input  logic                                      write_beat,
-    output logic [PERF_COUNTERS-1:0][ PERF_ADD_W-1:0] perf_add
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic [      ENGINES-1:0][     MAC_W-1:0] mac_count,
+    input  logic [      ENGINES-1:0]                 barrier_idle,
+    input  logic [      ENGINES-1:0]                 layer_active,
+    input  logic [      ENGINES-1:0]                 conv_active,
+    input  logic                                     cache_lookup,
+    input  logic                                     cache_hit,
+    input  logic                                     cache_miss,
+    input  logic                                     cache_merge,
+    input  logic                                     read_beat,
+    input  logic                                     write_beat,
+    output logic [PERF_COUNTERS-1:0][PERF_ADD_W-1:0] perf_add
 );
 
   localparam int unsigned MacSumW = MAC_W + $clog2(ENGINES);
