@@ -136,9 +136,15 @@ fast (BC) corners. Its routed netlist is compared with its RTL by
 
 | Block | Synthesis | Layout setup, WC and BC (ps) | Layout hold, WC and BC (ps) | Routed netlist against RTL |
 | --- | --- | --- | --- | --- |
+| `pgn_top_reset` | 11 cells, 3 registers after merging its equal stages, +1,810 ps (+1,790 ps) | +1,818, +1,916 | +34, +29 | proved |
+| `pgn_engine_reset` | 19 cells, 2 registers after merging its equal stages, +1,758 ps (+1,775 ps) | +1,812, +1,912 | +41, +43 | proved |
+| `pgn_perf_events` | 824 cells, +837 ps (+788 ps) | +872, +1,453 | +8.7, +25 | proved |
+| `pgn_writeback` | 12,277 cells, +32 ps (+28 ps) | +509, +1,244 | +36, +24 | proved |
 | `pgn_host_if` | 15,337 cells, +147 ps (+328 ps) | +898, +1,277 | +35, +28 | proved |
+| `pgn_wtile_mux` | 16,540 cells, 24,648 port bits, +1,083 ps (+928 ps) | +937, +1,228 (at 2% utilization for its pins) | +73, +49 | proved |
 | `pgn_engine_seq` | 23,399 cells, +382 ps (+229 ps), the synthesis of `make pnr-unit U=pgn_engine_seq PNR_CORES=3` | +596, +1,155 | +17, +18 | proved |
 | `pgn_mem_engine` | 32,252 cells, +255 ps (+275 ps), the synthesis of `make pnr-unit U=pgn_mem_engine PNR_CORES=3` | +277, +1,199 | +44, +15 | proved |
+| `pgn_gvec_store` | 34,185 cells, +680 ps (+553 ps) | +836, +1,176 | +57, +26 | proved |
 | `pgn_feature_buf` | 40,581 cells, +93 ps (+72 ps) | +580, +1,179 | +33, +14 | proved |
 | `pgn_scatter` | 52,099 cells, +19 ps (+1 ps) | +755, +1,145 | +46, +24 | not run on this netlist (no answer twice on the one before) |
 | `pgn_enc_cache` | 90,491 cells, +81 ps (+21 ps), the synthesis of `make pnr-unit U=pgn_enc_cache PNR_CORES=3` | +450, +1,039 | +44, +8.3 | proved, with the RTL's x (reads past the end of two memories) taken as any value, `EQ_X_pgn_enc_cache=any` (layout guide, section Proofs) |
