@@ -9,10 +9,11 @@ PNR_CORES ?= $(shell nproc)
 
 # Blocks that make pnr lays out, the units smallest first and the engine's
 # repeated blocks last
-PNR_UNITS ?= pgn_routed_status pgn_scatter_stage pgn_routed_output pgn_routed_config \
-  pgn_routed_gvec pgn_scalar_table pgn_host_if pgn_engine_seq pgn_mem_engine \
-  pgn_routed_const pgn_feature_buf pgn_scatter pgn_enc_cache pgn_cmd_proc pgn_edge_proc \
-  pgn_weight_buf pgn_gemm pgn_gemm_tree pgn_gather pgn_mpu
+PNR_UNITS ?= pgn_top_reset pgn_engine_reset pgn_routed_status pgn_perf_events \
+  pgn_scatter_stage pgn_routed_output pgn_routed_config pgn_routed_gvec pgn_writeback \
+  pgn_scalar_table pgn_host_if pgn_wtile_mux pgn_engine_seq pgn_mem_engine pgn_gvec_store \
+  pgn_routed_const pgn_feature_buf pgn_scatter pgn_weight_buf pgn_enc_cache pgn_cmd_proc \
+  pgn_edge_proc pgn_gemm pgn_gemm_tree pgn_gather pgn_mpu
 
 # Core utilization in percent, lower for blocks whose ports need a longer edge
 PNR_UTILIZATION ?= 45
@@ -25,6 +26,9 @@ PNR_UTILIZATION_pgn_routed_output ?= 4
 PNR_UTILIZATION_pgn_weight_buf ?= 55
 # The constant block's hold buffers would fill a core at 45%.
 PNR_UTILIZATION_pgn_routed_const ?= 30
+# The weight tile mux passes the 8,192 bits of a tile response to both of its clients,
+# so its 24,648 pins need a core edge of about 170 um, which its cells fill to 4%.
+PNR_UTILIZATION_pgn_wtile_mux ?= 2
 
 # Tracks between pins on the pin layers
 PNR_PIN_TRACKS ?= 1

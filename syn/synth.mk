@@ -52,11 +52,17 @@ SYN_SOURCES_pgn_routed_const := rtl/engine/routed/pgn_routed_pkg.sv \
 SYN_SOURCES_pgn_edge_proc := rtl/engine/pgn_degree_rom.sv rtl/engine/edge.f
 SYN_SOURCES_pgn_engine_seq := rtl/engine/seq.f
 SYN_SOURCES_pgn_feature_buf := rtl/engine/seq/pgn_feature_buf_queue.sv rtl/engine/seq/pgn_feature_buf.sv
+SYN_SOURCES_pgn_gvec_store := rtl/engine/seq/pgn_gvec_store.sv
+SYN_SOURCES_pgn_writeback := rtl/engine/seq/pgn_writeback.sv
+SYN_SOURCES_pgn_wtile_mux := rtl/engine/seq/pgn_wtile_mux.sv
+SYN_SOURCES_pgn_engine_reset := rtl/engine/pgn_engine_reset.sv
 SYN_SOURCES_pgn_enc_cache := rtl/cache.f
 SYN_SOURCES_pgn_cmd_proc := rtl/cmd.f
 SYN_SOURCES_pgn_mem_engine := rtl/mem.f
 SYN_SOURCES_pgn_weight_buf := rtl/wbuf/pgn_weight_buf.sv
 SYN_SOURCES_pgn_host_if := rtl/host/pgn_host_if.sv
+SYN_SOURCES_pgn_top_reset := rtl/top/pgn_top_reset.sv
+SYN_SOURCES_pgn_perf_events := rtl/top/pgn_perf_events.sv
 
 .PHONY: synth synth-unit synth-small
 
