@@ -70,8 +70,11 @@ batch of the performance targets in the simulator, and `make perf-gin-128` its f
 128 graphs. The verification guide, section Running the tests, gives the details.
 
 `make synth` synthesizes the whole top, `make synth-unit U=MODULE` one unit and
-`make synth-small` the reduced top (see the synthesis guide). `make pnr` lays out the
-blocks that the layout guide lists, `make pnr-unit U=MODULE` one of them, and `make eq`
+`make synth-small` the reduced top (see the synthesis guide). `make pnr` lays out every
+unit of the design from one configuration and one set of constraints: each block whole
+at its shipped size, the GEMM unit at four of its 16 trees, and the top, the engine and
+the routed block unit by unit, since they hold only instances and wiring. The layout
+guide's section Blocks lists the units. `make pnr-unit U=MODULE` lays out one of them, and `make eq`
 and `make eq-unit U=MODULE` prove the routed netlists equal to their RTL.
 `make gate-reset` runs the host interface's routed netlist through reset from unknown
 values, and `make gate-reset-small` and `make gate-run-small` run the reduced top's
@@ -164,7 +167,7 @@ fast (BC) corners. Its routed netlist is compared with its RTL by
 | `pgn_gemm` | 477,164 cells, +188 ps (+105 ps) | four of its 16 trees (137,387 cells): +684, +1,323 | +46, +14 | no answer at four trees |
 | `pgn_routed`, MPUs and gathers built once (`SYN_UNIT_KEEP="pgn_mpu pgn_gather"`), before the MPU's function stage and before its own logic moved into `pgn_routed_status` and `pgn_routed_gvec` | 2.12 M cells, 395 k registers, -464 ps (-97 ps), against 1.5 M cells and 400 k registers | unit by unit, in the rows of its units | unit by unit | unit by unit |
 | `pgn_engine`, MPUs, gathers and trees built once (`SYN_UNIT_KEEP="pgn_mpu pgn_gather pgn_gemm_tree"`) | 2.85 M cells, -833 ps (-143 ps), against 2.3 M cells | not laid out | not laid out | not run |
-| Whole top, engines, MPUs, gathers and trees built once (`make synth`) | 21.77 M cells, 4.20 M registers, 3,178 macros, -1,459 ps (-18 ps) | not laid out | not laid out | not run |
+| Whole top, engines, MPUs, gathers and trees built once (`make synth`, 2 min 37 s) | 25.53 M cells, 5.25 M registers, 3,178 macros, -338 ps (-22 ps, from the edge loader's `request_address` to the engine's `rd.req_addr`) | unit by unit, in the rows of its units | unit by unit | unit by unit |
 | Reduced top, flat, with path reports (`make synth-small`, 5 min 24 s and 9.9 GB) | 3.04 M cells, 629 k registers, 424 macros, -202 ps in the feature memory (+26 ps), the reset tree and the top's event registers met, one engine border missed by 34 ps (the edge loader's read pointer into the memory engine's burst count) | not laid out | not laid out | not run |
 
 ## Known issues
@@ -180,8 +183,9 @@ built, with its reason and the section that holds its detail.
   (synthesis guide, section Results).
 - The MPU's function stage for lane-uniform table ops adds 53,610 cells and 15,597
   registers to each MPU, about 3.4 M cells over the top, because it holds nine whole
-  items beside its function unit. The routed block, the engine and the whole top have
-  not been synthesized with it (verification guide, section Function stage cost).
+  items beside its function unit. The whole top has been synthesized with it
+  (25.53 M cells), the routed block and the engine alone have not (verification guide,
+  section Function stage cost).
 - The MPU misses 2.5 ns by 188 ps with the ideal clock, where the function stage's
   place register drives about 1,700 unbuffered selects. The layout estimate meets the
   clock by 16 ps and the layout by 100.6 ps (synthesis guide, section Results).
@@ -208,7 +212,10 @@ built, with its reason and the section that holds its detail.
   the routed block's and the whole top's (synthesis guide, section Known limits).
 - The GEMM unit is laid out at four of its 16 trees only, because a whole layout needs 8
   to 10 GB and over an hour. The routed block, the engine and the whole top are past one
-  layout run and are only synthesized (layout guide, sections Blocks and Results).
+  layout run and are laid out unit by unit. No layout covers the wires between their
+  units, so a path from one unit into another is bounded only by the port budgets of the
+  constraints, and the whole top's synthesis misses its layout estimate by 22 ps on the
+  engine's read address out of the edge loader (layout guide, section Blocks).
 - The routed netlists of the command processor and of the GEMM unit at four trees are
   not proved equal to their RTL, and the proofs of the scatter and the MPU were not run
   again on their changed netlists after two runs without an answer on the earlier ones,
