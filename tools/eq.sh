@@ -129,6 +129,7 @@ write_job() {
 
 # Prove the netlist whatever the reference's x hold; only a proof passes
 prove() {
+  golden_x=$1
   write_job "$1"
   echo "equivalence: $top proof with golden_x $1 (log $out/eq_$1.log)"
   status=0
@@ -156,8 +157,19 @@ else
     prove dont_care
   fi
 fi
+
+# Name every setting that narrows the claim on the verdict line
+settings=()
+[[ -z $reset ]] || settings+=("after $reset held for $reset_cycles cycles")
+[[ $unreset != any ]] || settings+=("unset registers free after reset")
+[[ $golden_x != dont_care ]] || settings+=("reference x taken as any value")
+claim=
+if (( ${#settings[@]} )); then
+  claim=$(printf '%s, ' "${settings[@]}")
+  claim=" (${claim%, })"
+fi
 case $status in
-  0) echo "equivalence: PASS $top" ;;
+  0) echo "equivalence: PASS $top$claim" ;;
   1) fail "not equivalent" ;;
   2) fail "no answer" ;;
   *) fail "exit $status" ;;
