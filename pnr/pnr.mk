@@ -112,6 +112,12 @@ eq:
 # The cache reads its overflow flags and data RAM past their ends (x in the RTL) from
 # states that only a power-up reaches, so its proof has no answer with that x left free.
 EQ_X_pgn_enc_cache ?= any
+# The same holds for the scatter's three FIFOs of 12 entries, the command processor's
+# error-log write queue of 17 entries and one-row RAM, and the GEMM unit's prefetch
+# FIFO of 3 entries and one-row RAMs.
+EQ_X_pgn_scatter ?= any
+EQ_X_pgn_cmd_proc ?= any
+EQ_X_pgn_gemm ?= any
 
 eq-unit:
 	@test -n "$(U)" || { echo "eq-unit: set U=MODULE"; exit 1; }
