@@ -149,9 +149,9 @@ fast (BC) corners. Its routed netlist is compared with its RTL by
 | `pgn_mem_engine` | 32,252 cells, +255 ps (+275 ps), the synthesis of `make pnr-unit U=pgn_mem_engine PNR_CORES=3` | +277, +1,199 | +44, +15 | proved |
 | `pgn_gvec_store` | 34,185 cells, +680 ps (+553 ps) | +836, +1,176 | +57, +26 | proved |
 | `pgn_feature_buf` | 40,581 cells, +93 ps (+72 ps) | +580, +1,179 | +33, +14 | proved |
-| `pgn_scatter` | 52,099 cells, +19 ps (+1 ps) | +755, +1,145 | +46, +24 | not run on this netlist (no answer twice on the one before) |
+| `pgn_scatter` | 52,099 cells, +19 ps (+1 ps) | +755, +1,145 | +46, +24 | proved, with the RTL's x taken as any value (`EQ_X_pgn_scatter=any`) |
 | `pgn_enc_cache` | 90,491 cells, +81 ps (+21 ps), the synthesis of `make pnr-unit U=pgn_enc_cache PNR_CORES=3` | +450, +1,039 | +44, +8.3 | proved, with the RTL's x (reads past the end of two memories) taken as any value, `EQ_X_pgn_enc_cache=any` (layout guide, section Proofs) |
-| `pgn_cmd_proc` | 85,163 cells, +81 ps (+45 ps) | +463, +1,106 | +49, +11 | no answer |
+| `pgn_cmd_proc` | 85,190 cells in its layout run | +450, +1,041 | +45, +8.7 | proved, with the RTL's x taken as any value (`EQ_X_pgn_cmd_proc=any`) |
 | `pgn_edge_proc` | 128,269 cells, -54 ps (+15 ps) on the node encoder's partial-sum add, the synthesis of `make pnr-unit U=pgn_edge_proc PNR_CORES=3` | +340, +1,114 | +33, +11 | proved |
 | `pgn_weight_buf` | 53,572 cells, 128 macros, +141 ps (+195 ps) | +194, +994 (at 55% utilization) | +46, +9.8 | proved |
 | `pgn_gemm_tree` | 20,469 cells in its layout run | +535, +1,325 | +33, +22 | proved |
@@ -164,7 +164,7 @@ fast (BC) corners. Its routed netlist is compared with its RTL by
 | `pgn_scalar_table` | 9,534 cells, 8 macros, +778 ps (+900 ps) | +1,183, +1,350 | +51, +21 | proved |
 | `pgn_routed_const` | 35,917 cells, +1,154 ps (+829 ps) | +1,494, +1,756 (at 30% utilization with a second hold repair) | +37, +23 | proved |
 | `pgn_mpu`, with its function stage | 257,193 cells, 53,312 registers, -188 ps (+16 ps) on the stage's place register into unbuffered selects | +101, +1,067 | +2.7, +9.8 | not run on this netlist (no answer twice on the MPU before the stage) |
-| `pgn_gemm` | 477,164 cells, +188 ps (+105 ps) | four of its 16 trees (137,387 cells): +684, +1,323 | +46, +14 | no answer at four trees |
+| `pgn_gemm` | 477,164 cells, +188 ps (+105 ps) | four of its 16 trees (137,387 cells): +684, +1,323 | +46, +14 | proved at four trees, with the RTL's x taken as any value (`EQ_X_pgn_gemm=any`) |
 | `pgn_routed`, MPUs and gathers built once (`SYN_UNIT_KEEP="pgn_mpu pgn_gather"`), before the MPU's function stage and before its own logic moved into `pgn_routed_status` and `pgn_routed_gvec` | 2.12 M cells, 395 k registers, -464 ps (-97 ps), against 1.5 M cells and 400 k registers | unit by unit, in the rows of its units | unit by unit | unit by unit |
 | `pgn_engine`, MPUs, gathers and trees built once (`SYN_UNIT_KEEP="pgn_mpu pgn_gather pgn_gemm_tree"`) | 2.85 M cells, -833 ps (-143 ps), against 2.3 M cells | not laid out | not laid out | not run |
 | Whole top, engines, MPUs, gathers and trees built once (`make synth`, 2 min 37 s) | 25.53 M cells, 5.25 M registers, 3,178 macros, -338 ps (-22 ps, from the edge loader's `request_address` to the engine's `rd.req_addr`) | unit by unit, in the rows of its units | unit by unit | unit by unit |
@@ -216,12 +216,12 @@ built, with its reason and the section that holds its detail.
   units, so a path from one unit into another is bounded only by the port budgets of the
   constraints, and the whole top's synthesis misses its layout estimate by 22 ps on the
   engine's read address out of the edge loader (layout guide, section Blocks).
-- The routed netlists of the command processor and of the GEMM unit at four trees are
-  not proved equal to their RTL, and the proofs of the scatter and the MPU were not run
-  again on their changed netlists after two runs without an answer on the earlier ones,
-  so `make eq` fails (layout guide, section Results). The encoding cache is proved only
-  with the RTL's unknown values taken as any value, which leaves two reads past the end
-  of a memory unexamined by the proof (layout guide, section Proofs).
+- The MPU's routed netlist has not been proved equal to its RTL on its current design,
+  after two runs without an answer on the MPU before its function stage, so `make eq`
+  fails at `pgn_mpu`. The encoding cache, the scatter, the command processor and the GEMM
+  unit at four trees are proved only with the RTL's unknown values taken as any value,
+  which leaves reads past the end of a memory, reached only from a power-up without
+  reset, unexamined by the proof (layout guide, section Proofs).
 - The encoding cache and the edge processor route clean only on a platform copy whose
   register file has its M4 obstruction over the whole macro. On the installed platform
   the router leaves violations at that macro's pin edges (layout guide, sections
