@@ -168,7 +168,7 @@ fast (BC) corners. Its routed netlist is compared with its RTL by
 | `pgn_routed`, MPUs and gathers built once (`SYN_UNIT_KEEP="pgn_mpu pgn_gather"`), before the MPU's function stage and before its own logic moved into `pgn_routed_status` and `pgn_routed_gvec` | 2.12 M cells, 395 k registers, -464 ps (-97 ps), against 1.5 M cells and 400 k registers | unit by unit, in the rows of its units | unit by unit | unit by unit |
 | `pgn_engine`, MPUs, gathers and trees built once (`SYN_UNIT_KEEP="pgn_mpu pgn_gather pgn_gemm_tree"`) | 2.85 M cells, -833 ps (-143 ps), against 2.3 M cells | not laid out | not laid out | not run |
 | Whole top, engines, MPUs, gathers and trees built once (`make synth`, 2 min 37 s) | 25.53 M cells, 5.25 M registers, 3,178 macros, -338 ps (-22 ps, from the edge loader's `request_address` to the engine's `rd.req_addr`) | unit by unit, in the rows of its units | unit by unit | unit by unit |
-| Reduced top, flat, with path reports (`make synth-small`, 5 min 24 s and 9.9 GB) | 3.04 M cells, 629 k registers, 424 macros, -202 ps in the feature memory (+26 ps), the reset tree and the top's event registers met, one engine border missed by 34 ps (the edge loader's read pointer into the memory engine's burst count) | not laid out | not laid out | not run |
+| Reduced top, flat, with path reports (`make synth-small SYN_THREADS=3`, 29 min on a loaded machine) | 3.03 M cells, 622 k registers, 424 macros, -1,526 ps (+55 ps), the worst ends behind unbuffered fan-out: the encoding cache's install valid bit into its overflow flags' read register -1,526 ps, the write-back's address -166 ps, the edge loader's read pointer into the memory engine's burst count -137 ps; the reset tree and the top's event registers met | not laid out | not laid out | not run |
 
 ## Known issues
 
@@ -195,10 +195,12 @@ built, with its reason and the section that holds its detail.
 - PNA's reciprocal stays a 16-lane op in the side queue, because its operand is clamped
   by a constant vector. It runs once per node and chunk, not per edge (verification
   guide, section Function stage cost).
-- In the reduced top, engine 0's edge loader misses 2.5 ns by 34 ps into the memory
-  engine's burst count with the ideal clock, across the engine border, behind unbuffered
-  fan-out. The layout estimate meets the clock on it (synthesis guide, section Top
-  paths).
+- In the reduced top, three paths miss 2.5 ns with the ideal clock behind unbuffered
+  fan-out, which the layout estimate meets: the encoding cache's install valid bit into
+  its overflow flags' read register (-1,526 ps, on a full adder of the smallest size
+  driving 16 loads), the write-back's address (-166 ps) and engine 0's edge loader into
+  the memory engine's burst count, across the engine border (-137 ps). No layout has
+  timed them in the reduced top (synthesis guide, section Top paths).
 - The whole top misses 2.5 ns, and the paths behind its ideal-clock slack have not been
   read. Both runs with path reports were stopped for lack of memory (synthesis guide,
   sections Whole top and Top paths).
