@@ -126,8 +126,8 @@ The tools that run each step, and their versions, are listed in `tools/README.rs
 | Deliberate test bugs | 28 of 30 killed, 2 waived, none surviving | every row killed, at most two waived | `make mutants` |
 | Time of `.ci/run` on 8 cores, clean clone, empty HOME | 1,981 s (33 minutes), 140 runs of `make test` passed and 0 failed, formal 19 of 19, mutants 28 killed and 2 waived | about 30 minutes (aim) | `.ci/run` |
 | Host interface routed netlist, reset from unknown values | every control and register output known after reset | every control output known | `make gate-reset` |
-| Reduced top's synthesized netlist, reset from unknown values | every AXI4 and AXI4-Lite valid, ready and response output and `irq` known in each of 64 cycles after reset, 9 s and 4.1 GB | every control output known | `make gate-reset-small` |
-| Reduced top's synthesized netlist, `gcn_single` against the model | both jobs bit-identical to the model in 15,398 cycles, the same counters as at RTL, 3 min 47 s and 7.3 GB | bit-identical to the model | `make gate-run-small` |
+| Reduced top's synthesized netlist, reset from unknown values | every AXI4 and AXI4-Lite valid, ready and response output and `irq` known in each of 64 cycles after reset, on the current design (14 s on a loaded machine) | every control output known | `make gate-reset-small` |
+| Reduced top's synthesized netlist, `gcn_single` against the model | both jobs bit-identical to the model in 15,398 cycles, the same counters as at RTL, on the current design (6 min 28 s on a loaded machine) | bit-identical to the model | `make gate-run-small` |
 
 Every block below is synthesized at 2.5 ns with `make synth-unit U=<block>` unless its
 row names another target, against a target of no negative slack. Slack is given with
