@@ -439,17 +439,14 @@ cases did before, so the shipped model is built without coverage and coverage co
 from the reduced model's runs and the unit testbenches alone. The lines that only the
 shipped-size cases reach count as missed (see `Coverage`_).
 
-The last ``.ci/run``, on a clean clone with an empty HOME on 8 cores of an otherwise
-idle machine, passed in 1,393 s (23 minutes), within its aim of about 30 minutes. Lint
-and elaboration took 3 minutes, ``make test`` 18, and ``make coverage``, ``make formal``
-and ``make mutants`` together about 3. ``make test`` gave 124 passed, 0 failed and 0
-known failing: every unit testbench in both simulators, 69 top-level cases on the
-reduced top and 9 on the shipped model in Verilator, and the Python checks. The shipped
-model's ``lead_mid_job`` (604 s) and ``wdog_in_place`` (588 s) ended last. ``make
+The last ``.ci/run``, on a clean clone with an empty HOME on 8 cores, passed in 2,885 s
+(48 minutes), against its aim of about 30 minutes, while layout runs shared the same
+cores. ``make test`` gave 140 passed, 0 failed and 0 known failing, and the shipped
+model's ``wdog_in_place`` (1,340 s) and ``lead_mid_job`` (1,393 s) ended last. ``make
 coverage`` gave the figures of `Coverage`_, ``make formal`` proved its 19 tasks, and
 ``make mutants`` killed 28 of its 30 rows with 2 waived and none surviving (see
-`Mutants`_). The ``.ci/run`` before it took 2,765 s, because two layout jobs took a
-share of the cores equal to the run's while the two models of the top were built.
+`Mutants`_). The run before it, on an otherwise idle machine, took 1,981 s, and one
+before that 1,393 s (23 minutes), of which ``make test`` took 18 minutes.
 
 On a machine shared with other work, three runs at a time, the 64 reduced-top runs
 (``make run/vl/small_<case>``) took 30 minutes of wall time and 2,699 CPU seconds, and

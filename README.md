@@ -124,7 +124,7 @@ The tools that run each step, and their versions, are listed in `tools/README.rs
 | Cover points of the test plan, same runs | 199 of 201 bins hit, 2 excluded with their reasons, 0 missed | every bin hit | `make coverage` after `make test` |
 | Formal proofs at small sizes | 19 of 19 tasks proved without a bound (each task with its sizes and environment in the verification guide, section Formal proofs) | every property proved | `make formal` |
 | Deliberate test bugs | 28 of 30 killed, 2 waived, none surviving | every row killed, at most two waived | `make mutants` |
-| Time of `.ci/run` on 8 cores, clean clone, empty HOME | 1,981 s (33 minutes), 140 runs of `make test` passed and 0 failed, formal 19 of 19, mutants 28 killed and 2 waived | about 30 minutes (aim) | `.ci/run` |
+| Time of `.ci/run` on 8 cores, clean clone, empty HOME | 2,885 s (48 minutes, beside layout runs on the same cores), 140 runs of `make test` passed and 0 failed, formal 19 of 19, mutants 28 killed and 2 waived | about 30 minutes (aim) | `.ci/run` |
 | Host interface routed netlist, reset from unknown values | every control and register output known after reset | every control output known | `make gate-reset` |
 | Reduced top's synthesized netlist, reset from unknown values | every AXI4 and AXI4-Lite valid, ready and response output and `irq` known in each of 64 cycles after reset, on the current design (14 s on a loaded machine) | every control output known | `make gate-reset-small` |
 | Reduced top's synthesized netlist, `gcn_single` against the model | both jobs bit-identical to the model in 15,398 cycles, the same counters as at RTL, on the current design (6 min 28 s on a loaded machine) | bit-identical to the model | `make gate-run-small` |
