@@ -139,11 +139,11 @@ fast (BC) corners. Its routed netlist is compared with its RTL by
 
 | Block | Synthesis | Layout setup, WC and BC (ps) | Layout hold, WC and BC (ps) | Routed netlist against RTL |
 | --- | --- | --- | --- | --- |
-| `pgn_top_reset` | 11 cells, 3 registers after merging its equal stages, +1,810 ps (+1,790 ps) | +1,818, +1,916 | +34, +29 | proved |
+| `pgn_top_reset` | 10 cells, 3 registers after merging its equal stages, in its layout run | +1,824, +1,919 | +35, +29 | proved |
 | `pgn_engine_reset` | 19 cells, 2 registers after merging its equal stages, +1,758 ps (+1,775 ps) | +1,812, +1,912 | +41, +43 | proved |
 | `pgn_perf_events` | 824 cells, +837 ps (+788 ps) | +872, +1,453 | +8.7, +25 | proved |
 | `pgn_writeback` | 12,277 cells, +32 ps (+28 ps) | +509, +1,244 | +36, +24 | proved |
-| `pgn_host_if` | 15,337 cells, +147 ps (+328 ps) | +898, +1,277 | +35, +28 | proved |
+| `pgn_host_if` | 15,407 cells in its layout run | +889, +1,278 | +26, +19 | proved |
 | `pgn_wtile_mux` | 16,540 cells, 24,648 port bits, +1,083 ps (+928 ps) | +937, +1,228 (at 2% utilization for its pins) | +73, +49 | proved |
 | `pgn_engine_seq` | 23,399 cells, +382 ps (+229 ps), the synthesis of `make pnr-unit U=pgn_engine_seq PNR_CORES=3` | +596, +1,155 | +17, +18 | proved |
 | `pgn_mem_engine` | 32,252 cells, +255 ps (+275 ps), the synthesis of `make pnr-unit U=pgn_mem_engine PNR_CORES=3` | +277, +1,199 | +44, +15 | proved |
