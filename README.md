@@ -135,7 +135,11 @@ the ideal clock and, in parentheses, in the layout estimate. Every laid-out bloc
 laid out with `make pnr-unit U=<block>` and had every net routed and no router
 violation, against a target of no negative setup or hold slack at the slow (WC) and
 fast (BC) corners. Its routed netlist is compared with its RTL by
-`make eq-unit U=<block>`, against a target of a proof.
+`make eq-unit U=<block>`, against a target of a proof. On the current design, from a
+clean checkout, `make synth` passed and every one of the 26 blocks of `make pnr` passed
+its gate with these figures. That `make pnr` stopped for lack of disk space after 14
+blocks, and the other 12 were run with `make pnr-unit` in the same folder (layout guide,
+section Results). `make eq` still fails at `pgn_mpu`, whose proof has not been run.
 
 | Block | Synthesis | Layout setup, WC and BC (ps) | Layout hold, WC and BC (ps) | Routed netlist against RTL |
 | --- | --- | --- | --- | --- |
